@@ -1,0 +1,99 @@
+# Lint, test and elaboration of the mem and lsx builds
+
+BUILD ?= build
+BUILDS := mem lsx
+
+TOP_mem := mq_decoder_mem
+TOP_lsx := mq_decoder_lsx
+LIST_mem ?= rtl/mq_mem.f
+LIST_lsx ?= rtl/mq_lsx.f
+DEFINES_mem ?=
+DEFINES_lsx ?=
+
+WAIVERS := lint/waivers.vlt
+
+VERILATOR_TEST_FLAGS := --cc --exe --build -j 0 --assert -Wall -O2 -CFLAGS -O2 \
+	-CFLAGS -I$(CURDIR)/dv/unit --x-assign unique --x-initial unique
+TEST_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+
+FLOW_DIR := $(BUILD)/flow
+FLOW_ARGS ?=
+
+.PHONY: lint test elab sram synth pnr clean
+
+# A build whose top module is not in its file list cannot be checked, so it fails.
+define require_top
+test -f $(LIST_$(1)) || { echo "$(1): file list $(LIST_$(1)) does not exist"; exit 1; }; \
+grep -Eqs '^[[:space:]]*module[[:space:]]+$(TOP_$(1))\b' $$(grep -v '^+' $(LIST_$(1))) || \
+	{ echo "$(1): top module $(TOP_$(1)) is not defined in any file of $(LIST_$(1))"; exit 1; }
+endef
+
+# Each build is checked even when the other one fails.
+define each_build
+status=0; for build in $(BUILDS); do $(MAKE) --no-print-directory $(1)-$$build || status=1; done; exit $$status
+endef
+
+# Lint
+lint:
+	@$(call each_build,lint)
+
+lint-%:
+	@$(call require_top,$*)
+	@status=0; \
+	verilator --lint-only --quiet -Wall $(WAIVERS) -f $(LIST_$*) --top-module $(TOP_$*) $(DEFINES_$*) || status=1; \
+	slang -q -Wextra -Werror -f $(LIST_$*) --top $(TOP_$*) $(DEFINES_$*) || status=1; \
+	if [ $$status -eq 0 ]; then echo "lint $*: clean"; else echo "lint $*: FAILED"; fi; \
+	exit $$status
+
+# Tests
+test:
+	@BUILD=$(BUILD) dv/run_tests.sh
+
+.SECONDEXPANSION:
+$(BUILD)/unit/%/tb: dv/unit/%/files.f $$(shell cat dv/unit/$$*/files.f) dv/unit/tb_util.h $(WAIVERS)
+	@mkdir -p $(@D)
+	verilator $(VERILATOR_TEST_FLAGS) --Mdir $(@D) --top-module $*_tb -o tb $(WAIVERS) -f $<
+
+unit-%: $(BUILD)/unit/%/tb
+	$< $(TEST_RUN_FLAGS)
+
+# Elaboration
+elab:
+	@$(call each_build,elab)
+
+elab-%:
+	@$(call require_top,$*)
+	@mkdir -p $(BUILD)/elab
+	@yosys -q -l $(BUILD)/elab/$*.log \
+		-p "read_slang -f $(LIST_$*) --top $(TOP_$*) $(DEFINES_$*); hierarchy -check -top $(TOP_$*); script syn/elab.ys" || \
+		{ grep -i ': error' $(BUILD)/elab/$*.log; echo "elab $*: FAILED, log in $(BUILD)/elab/$*.log"; exit 1; }
+	@echo "elab $*: no latch, combinational loop, undriven or multiply driven net"
+
+# SRAM bits of the RAM wrappers
+sram:
+	@$(call each_build,sram)
+
+sram-%:
+	@$(call require_top,$*)
+	@mkdir -p $(BUILD)/sram
+	@yosys -q -l $(BUILD)/sram/$*.log \
+		-p "read_slang -f $(LIST_$*) --top $(TOP_$*) --keep-hierarchy $(DEFINES_$*); hierarchy -check -top $(TOP_$*); write_json $(BUILD)/sram/$*.json" || \
+		{ grep -i ': error' $(BUILD)/sram/$*.log; echo "sram $*: FAILED, log in $(BUILD)/sram/$*.log"; exit 1; }
+	@python3 syn/sram_report.py $(BUILD)/sram/$*.json $(TOP_$*)
+
+# OpenROAD flow, mem build
+define run_flow
+@$(call require_top,mem)
+@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
+@mkdir -p $(FLOW_DIR)
+$(MAKE) -C $(FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk $(FLOW_ARGS) $(1)
+endef
+
+synth:
+	$(call run_flow,synth)
+
+pnr:
+	$(call run_flow,finish)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,13 @@
+Moulins-QEC
+===========
+
+.. toctree::
+   :maxdepth: 1
+
+   decoder
+   interface
+   microarchitecture
+   verification
+   test_plan
+   design_review
+   known_issues

@@ -1,0 +1,186 @@
+Interface
+=========
+
+The decoder has one clock, one synchronous active-low reset, an AXI4-Stream slave for syndrome rounds, an AXI4-Stream master for records and an APB4 slave for registers. Everything here is seen at the ports of the build tops mq_decoder_mem and mq_decoder_lsx. The results carried by the streams are defined in :doc:`decoder`.
+
+Ports
+-----
+
+================  =====  =====  ==========================================================
+port              dir    width  meaning
+================  =====  =====  ==========================================================
+clk               in     1      clock, 533 MHz in the reference flow
+rst_n             in     1      synchronous reset, active low
+s_axis_tdata      in     64     ingress beat
+s_axis_tvalid     in     1
+s_axis_tready     out    1
+s_axis_tlast      in     1      last beat of a round packet
+m_axis_tdata      out    64     record beat
+m_axis_tvalid     out    1
+m_axis_tready     in     1
+m_axis_tlast      out    1      last beat of a record
+s_apb_psel        in     1
+s_apb_penable     in     1
+s_apb_pwrite      in     1
+s_apb_paddr       in     12     byte address, bits 1:0 ignored
+s_apb_pwdata      in     32
+s_apb_pstrb       in     4
+s_apb_pprot       in     3      ignored
+s_apb_prdata      out    32
+s_apb_pready      out    1
+s_apb_pslverr     out    1
+irq               out    1      level, high while an enabled interrupt status bit is set
+================  =====  =====  ==========================================================
+
+The two builds have the same ports. The mem build takes d up to 17 and the lsx build d up to 11.
+
+Ingress stream
+--------------
+
+Every round arrives as one packet: a header beat followed by its payload beats, with TLAST on the last beat. Header beat fields:
+
+=======  =========  ===============================================================
+bits     field      meaning
+=======  =========  ===============================================================
+3:0      KIND       0 FIRST, 1 BULK, 2 FINAL, 3 MERGE, 4 SPLIT, 5 ABORT
+7:4      reserved   ignored
+23:8     ROUND      round number
+63:24    reserved   ignored
+=======  =========  ===============================================================
+
+An experiment is one FIRST packet (round 0), BULK packets for rounds 1 to R - 1 and a FINAL packet with ROUND = R, where R is the ROUNDS register. FIRST, BULK, MERGE and SPLIT packets carry stabilizer payload, FINAL carries the data readout, and ABORT has no payload.
+
+Stabilizer payload. Ancilla n (in the controller's order of :doc:`decoder`) has two bits in the concatenated payload: bit 2n is its measurement outcome and bit 2n + 1 its erasure flag. Bit k of the payload is bit k mod 64 of payload beat k / 64. A stabilizer packet has ceil((d * d - 1) / 32) payload beats, from 1 at d = 3 to 9 at d = 17. Unused bits are ignored.
+
+Readout payload. Data qubit q (raster order) is bit q of the concatenated payload, with ceil(d * d / 64) beats, from 1 at d = 3 to 5 at d = 17. Each bit is the qubit's readout in the experiment's basis.
+
+The ingress holds TREADY low at a header beat while either type's detection history is full, and at a FIRST header until every record of the previous experiment has been sent. It also holds TREADY low at a FIRST header in any cycle in which an APB write is in its access phase, so a configuration write always lands wholly before or wholly after the start of an experiment. Inside a packet TREADY may drop for any number of cycles.
+
+MERGE and SPLIT are rejected with error BAD_KIND in both builds for now, because the merge controller is not built.
+
+Record stream
+-------------
+
+Every record is a header beat and zero or more payload beats, with TLAST on its last beat. Header beat fields:
+
+=======  ===========  ===============================================================
+bits     field        meaning
+=======  ===========  ===============================================================
+3:0      KIND         1 FRAME, 2 LOGICAL, 3 ABORT, 4 ERROR, 5 MERGED (lsx)
+4        TYPE         FRAME: graph type (0 X, 1 Z). LOGICAL: basis (0 X, 1 Z)
+7:5      reserved     0
+23:8     ROUND        FRAME: committed round. LOGICAL: R. ERROR: ROUND of the offending
+                      header, or the first round of the failed window. ABORT: rounds accepted
+31:24    CODE         ERROR: error code (below). Otherwise 0
+47:32    SEQ          experiment number, counted from 0 after reset, incremented at every
+                      accepted FIRST header
+48       OUTCOME      LOGICAL: logical outcome
+49       RAW          LOGICAL: raw readout parity on the cut
+50       CORR         LOGICAL: correction parity on the cut
+63:51    reserved     0
+=======  ===========  ===============================================================
+
+A FRAME record has ceil(d * d / 64) payload beats. Bit q of the payload is 1 when data qubit q was flipped in that round by that type's corrections (a Z flip for the X graph, an X flip for the Z graph). LOGICAL, ABORT and ERROR records are a header beat only.
+
+Records of one type come in round order. The logical record comes after every FRAME record of the basis type's earlier windows and before the FRAME records of its last window. The interleaving of the two types' FRAME records is otherwise free, because a final readout may preempt the other type's job.
+
+While the master has TVALID high it keeps TDATA and TLAST until TREADY. A record is never cut: once its header beat is valid, its beats follow up to TLAST.
+
+Registers
+---------
+
+All registers are 32 bits wide. Accesses complete without wait states, except accesses to WEIGHT_DATA, which may hold PREADY low for a few cycles and wait during the initialization sweep. A write with PSTRB other than 4'b1111, an access to an address not in the table and every refused write below answer PSLVERR and change nothing. Reserved bits read 0.
+
+==========  =================  ======  ============  ====================================================
+address     name               access  reset         fields
+==========  =================  ======  ============  ====================================================
+0x000       ID                 RO      0x4D51_0100
+0x004       BUILD              RO      build         7:0 D_MAX, 8 LSX
+0x008       CTRL               RW      0             0 SOFT_RESET (write 1 to start, reads 1 until done),
+                                                     1 CLEAR_COUNTERS (write 1, reads 0)
+0x00C       STATUS             RO      see below     0 BUSY, 1 HIST_FULL, 2 BACKLOG_HIGH, 3 INIT_BUSY,
+                                                     4 ABORTING, 5 SOFT_RESET_BUSY
+0x010       IRQ_ENABLE         RW      0             3:0, one bit per IRQ_STATUS bit
+0x014       IRQ_STATUS         W1C     0             0 BACKLOG, 1 DONE, 2 ERROR, 3 SOFT_RESET_DONE
+0x020       DISTANCE           RW      3             5:0 d, odd, 3 to D_MAX
+0x024       ROUNDS             RW      6             15:0 R, 1 to 65535
+0x028       BASIS              RW      0             0 basis (0 X, 1 Z)
+0x02C       BACKLOG_LIMIT      RW      3             5:0 limit, 1 to d
+0x030       MERGE_CFG          RW      0             0 (0 ZZ, 1 XX), lsx build only
+0x034       WATCHDOG           RW      0x0004_0000   23:0 cycle limit per job, at least 1024
+0x040       WEIGHT_ADDR        RW      0             4:0 b or s, 9:5 a or u, 11:10 kind,
+                                                     13:12 class, 14 type
+0x044       WEIGHT_DATA        RW      1             3:0 weight at WEIGHT_ADDR
+0x080       CNT_ROUNDS         RO      0             rounds accepted (stabilizer and readout packets)
+0x084       CNT_DEFECTS        RO      0             detection events written by the ingress
+0x088       CNT_WINDOWS        RO      0             jobs completed, one per window and type
+0x08C       MAX_WINDOW_CYCLES  RO      0             most cycles from a window becoming ready to its
+                                                     second job ending
+0x090       CNT_ERRORS         RO      0             malformed packets and watchdog ends
+0x094       CNT_FALLBACK       RO      0             list overflows that used a slow path
+0x098       CNT_ABORTS         RO      0             aborts, including those after an error
+==========  =================  ======  ============  ====================================================
+
+STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last record has been sent, or until an abort is complete. HIST_FULL is 1 while either history is full. BACKLOG_HIGH is 1 while the backlog is at or above BACKLOG_LIMIT. INIT_BUSY is 1 while the work memories and, after rst_n, the weight table are being initialized. ABORTING is 1 from an abort or error until the ingress waits for a new FIRST header. SOFT_RESET_BUSY mirrors CTRL.SOFT_RESET.
+
+Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
+
+Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights.
+
+Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
+
+Interrupt. An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. BACKLOG is set when the backlog reaches BACKLOG_LIMIT, DONE when a logical record has been sent, ERROR when an error record has been sent and SOFT_RESET_DONE when a soft reset completes. irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1.
+
+Backlog. The backlog is the number of received layers of the basis type above the top of its oldest window that is not yet committed, and it is 0 while fewer layers are held. It never exceeds d + 1, because the history holds 3d + 1 layers.
+
+Reset and soft reset
+--------------------
+
+While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0, so no port accepts a transfer. In the first cycle after rst_n rises every register holds its reset value and APB accesses complete, except WEIGHT_DATA accesses, which wait while STATUS.INIT_BUSY is 1. The block then initializes its work memories and the weight table in a sweep of a few thousand cycles, and s_axis_tready stays 0 until the sweep is done.
+
+Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress (a header accepted in the same cycle as the write starts a packet that is discarded), and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters and IRQ_ENABLE are kept. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header.
+
+Errors and abort
+----------------
+
+An ABORT packet, and every malformed packet, aborts the experiment in progress:
+
+#. The ingress takes the packet up to its TLAST. A malformed packet counts in CNT_ERRORS and gives an ERROR record with its code.
+#. The engine stops its job and clears it. No correction of that job reaches the frame or the history.
+#. The record master finishes the record it is sending, drops every record not yet started, empties the commit buffer and sends the ERROR record (if any) and then an ABORT record.
+#. The histories are emptied, CNT_ABORTS counts, and the ingress holds TREADY low until the clear is done. Then it waits for a FIRST header.
+
+An ABORT packet with no experiment running gives an ABORT record too. Error codes:
+
+====  ===========  ==================================================================
+code  name         case
+====  ===========  ==================================================================
+1     EARLY_TLAST  TLAST before the packet's last beat
+2     LATE_TLAST   no TLAST on the packet's last beat, beats are discarded through the
+                   next TLAST
+3     BAD_KIND     KIND above 5, or MERGE or SPLIT
+4     BAD_ROUND    ROUND out of order, FIRST during an experiment, BULK at or above R,
+                   FINAL not at R
+5     NO_FIRST     BULK or FINAL with no experiment running
+6     WATCHDOG     a job ran past WATCHDOG cycles, its window commits no flips
+====  ===========  ==================================================================
+
+A watchdog end does not abort. Its job commits its rounds with empty FRAME records, the ERROR record follows them, and decoding goes on.
+
+Requests that meet
+------------------
+
+=============================================================  =========================================================
+case                                                           outcome
+=============================================================  =========================================================
+counter read in the cycle it increments                        either value, and the increment is never lost
+IRQ_STATUS write-1 in the cycle its event sets the bit         the bit stays set
+configuration write and FIRST header in the same cycle         the header waits, the write lands first
+configuration write in the cycle after a FIRST handshake       refused (BUSY is already 1)
+CTRL.SOFT_RESET write and a header handshake in one cycle      the packet is discarded through its TLAST
+ABORT header while a record is being sent                      that record ends normally at its TLAST, then ERROR (if
+                                                               any) and ABORT follow
+final readout while the other type's job grows                 that job is abandoned and run again later, and only
+                                                               the FRAME interleaving of the two types changes
+two lanes growing into one free detector                       internal, no effect on any record
+=============================================================  =========================================================

@@ -1,0 +1,235 @@
+// Shared geometry, encodings and helper functions. Included inside a module
+// body after the module's D_MAX parameter.
+
+// Each unit uses only some of these constants, so unused-parameter warnings
+// are switched off for this file alone.
+/* verilator lint_off UNUSEDPARAM */
+
+// geometry at the build's largest distance
+localparam MQ_SLOTS = (D_MAX - 1) / 2;
+localparam MQ_ROWS = D_MAX + 1;
+localparam MQ_LAYERS = 2 * D_MAX;
+localparam MQ_VPL = MQ_ROWS * MQ_SLOTS;
+localparam MQ_VERTS = MQ_LAYERS * MQ_VPL;
+localparam MQ_HIST_LAYERS = 3 * D_MAX + 1;
+localparam MQ_QUBITS = D_MAX * D_MAX;
+localparam MQ_ANCILLAS = D_MAX * D_MAX - 1;
+localparam MQ_STAB_BEATS = (2 * MQ_ANCILLAS + 63) / 64;
+localparam MQ_DATA_BEATS = (MQ_QUBITS + 63) / 64;
+
+// field widths
+localparam MQ_D_W = 6;
+localparam MQ_ROUND_W = 16;
+localparam MQ_ROW_W = $clog2(MQ_ROWS);
+localparam MQ_SLOT_W = (MQ_SLOTS > 1) ? $clog2(MQ_SLOTS) : 1;
+localparam MQ_LAYER_W = $clog2(MQ_LAYERS + 1);
+localparam MQ_HLAYER_W = $clog2(MQ_HIST_LAYERS + 1);
+localparam MQ_VADDR_W = $clog2(MQ_VERTS);
+localparam MQ_QADDR_W = ($clog2(MQ_QUBITS) > MQ_D_W) ? $clog2(MQ_QUBITS) : MQ_D_W;
+localparam MQ_DIR_W = 4;
+localparam MQ_WEIGHT_W = 4;
+localparam MQ_RADIUS_W = 4;
+localparam MQ_RADIUS_MAX = 15;
+localparam MQ_CYCLE_W = 24;
+localparam MQ_SEQ_W = 16;
+
+// graph types and layer classes
+localparam MQ_TYPE_X = 1'b0;
+localparam MQ_TYPE_Z = 1'b1;
+localparam MQ_CLASS_FIRST = 2'd0;
+localparam MQ_CLASS_BULK = 2'd1;
+localparam MQ_CLASS_FINAL = 2'd2;
+
+// edge directions, in peeling order
+localparam MQ_DIR_NW = 4'd0;
+localparam MQ_DIR_NE = 4'd1;
+localparam MQ_DIR_SW = 4'd2;
+localparam MQ_DIR_SE = 4'd3;
+localparam MQ_DIR_DN = 4'd4;
+localparam MQ_DIR_UP = 4'd5;
+localparam MQ_DIR_DNW = 4'd6;
+localparam MQ_DIR_DNE = 4'd7;
+localparam MQ_DIR_USW = 4'd8;
+localparam MQ_DIR_USE = 4'd9;
+localparam MQ_DIRS = 10;
+localparam MQ_DIR_NONE = 4'd15;
+
+// ingress header kinds
+localparam MQ_KIND_FIRST = 4'd0;
+localparam MQ_KIND_BULK = 4'd1;
+localparam MQ_KIND_FINAL = 4'd2;
+localparam MQ_KIND_MERGE = 4'd3;
+localparam MQ_KIND_SPLIT = 4'd4;
+localparam MQ_KIND_ABORT = 4'd5;
+
+// record kinds and header fields
+localparam MQ_REC_FRAME = 4'd1;
+localparam MQ_REC_LOGICAL = 4'd2;
+localparam MQ_REC_ABORT = 4'd3;
+localparam MQ_REC_ERROR = 4'd4;
+localparam MQ_REC_MERGED = 4'd5;
+localparam MQ_HDR_KIND_LSB = 0;
+localparam MQ_HDR_TYPE_BIT = 4;
+localparam MQ_HDR_ROUND_LSB = 8;
+localparam MQ_HDR_CODE_LSB = 24;
+localparam MQ_HDR_SEQ_LSB = 32;
+localparam MQ_HDR_OUTCOME_BIT = 48;
+localparam MQ_HDR_RAW_BIT = 49;
+localparam MQ_HDR_CORR_BIT = 50;
+
+// error codes
+localparam MQ_ERR_EARLY_TLAST = 8'd1;
+localparam MQ_ERR_LATE_TLAST = 8'd2;
+localparam MQ_ERR_BAD_KIND = 8'd3;
+localparam MQ_ERR_BAD_ROUND = 8'd4;
+localparam MQ_ERR_NO_FIRST = 8'd5;
+localparam MQ_ERR_WATCHDOG = 8'd6;
+
+// union-find word: free is all zeros
+localparam MQ_UF_W = 16;
+localparam MQ_UF_CHILD_BIT = 15;
+localparam MQ_UF_BOUNDARY_BIT = 14;
+localparam MQ_UF_PARITY_BIT = 13;
+localparam MQ_UF_SIZE_W = 13;
+
+// window address of (layer, row, slot), fixed strides at D_MAX
+function automatic [MQ_VADDR_W-1:0] mq_vaddr;
+  input [MQ_LAYER_W-1:0] f_layer;
+  input [MQ_ROW_W-1:0] f_row;
+  input [MQ_SLOT_W-1:0] f_slot;
+  // the upper bits of the sum are zero at every legal address
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] f_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  begin
+    f_sum = {{(32 - MQ_LAYER_W) {1'b0}}, f_layer} * MQ_VPL
+        + {{(32 - MQ_ROW_W) {1'b0}}, f_row} * MQ_SLOTS
+        + {{(32 - MQ_SLOT_W) {1'b0}}, f_slot};
+    mq_vaddr = f_sum[MQ_VADDR_W-1:0];
+  end
+endfunction
+
+// Neighbour of (row, slot) in direction dir, with existence flags. The
+// caller supplies the live distance, window height and open top. Result
+// fields: {exists, boundary, layer step (2'b11 down, 2'b00 same, 2'b01 up),
+// far row, far slot}. A missing edge has exists = 0.
+localparam MQ_NBR_W = 2 + 2 + MQ_ROW_W + MQ_SLOT_W;
+localparam [1:0] MQ_STEP_DOWN = 2'b11;
+localparam [1:0] MQ_STEP_SAME = 2'b00;
+localparam [1:0] MQ_STEP_UP = 2'b01;
+
+function automatic [MQ_NBR_W-1:0] mq_neighbour;
+  input [MQ_D_W-1:0] f_distance;
+  input [MQ_LAYER_W-1:0] f_layers;
+  input f_top_open;
+  input [MQ_LAYER_W-1:0] f_layer;
+  input [MQ_ROW_W-1:0] f_row;
+  input [MQ_SLOT_W-1:0] f_slot;
+  input [MQ_DIR_W-1:0] f_dir;
+  reg f_north;
+  reg f_west;
+  reg f_top;
+  reg [1:0] f_step;
+  reg f_exists;
+  reg f_boundary;
+  reg [MQ_ROW_W-1:0] f_far_row;
+  reg [MQ_SLOT_W-1:0] f_far_slot;
+  reg [MQ_D_W-1:0] f_last_slot;
+  reg f_west_edge;
+  reg f_east_edge;
+  begin
+    f_last_slot = (f_distance - 6'd3) >> 1;
+    f_top = (f_layer == f_layers - 1'b1);
+    f_north = (f_dir == MQ_DIR_NW) || (f_dir == MQ_DIR_NE) || (f_dir == MQ_DIR_DNW) || (f_dir == MQ_DIR_DNE);
+    f_west = (f_dir == MQ_DIR_NW) || (f_dir == MQ_DIR_SW) || (f_dir == MQ_DIR_DNW) || (f_dir == MQ_DIR_USW);
+    case (f_dir)
+      MQ_DIR_DN, MQ_DIR_DNW, MQ_DIR_DNE: f_step = MQ_STEP_DOWN;
+      MQ_DIR_UP, MQ_DIR_USW, MQ_DIR_USE: f_step = MQ_STEP_UP;
+      default: f_step = MQ_STEP_SAME;
+    endcase
+
+    // neighbour slot in the adjacent row
+    if (f_row[0]) begin
+      f_west_edge = (f_slot == {MQ_SLOT_W{1'b0}});
+      f_east_edge = 1'b0;
+      f_far_slot = f_west ? f_slot - 1'b1 : f_slot;
+    end else begin
+      f_west_edge = 1'b0;
+      f_east_edge = ({{(MQ_D_W - MQ_SLOT_W) {1'b0}}, f_slot} == f_last_slot);
+      f_far_slot = f_west ? f_slot : f_slot + 1'b1;
+    end
+    f_far_row = f_north ? f_row - 1'b1 : f_row + 1'b1;
+
+    f_exists = 1'b1;
+    f_boundary = 1'b0;
+    if (f_dir == MQ_DIR_DN) begin
+      f_exists = (f_layer != {MQ_LAYER_W{1'b0}});
+      f_far_row = f_row;
+      f_far_slot = f_slot;
+    end else if (f_dir == MQ_DIR_UP) begin
+      f_far_row = f_row;
+      f_far_slot = f_slot;
+      if (f_top) begin
+        f_exists = f_top_open;
+        f_boundary = f_top_open;
+      end
+    end else begin
+      // space and diagonal directions need the data qubit
+      if (f_north && (f_row == {MQ_ROW_W{1'b0}})) f_exists = 1'b0;
+      if (!f_north && ({{(MQ_D_W - MQ_ROW_W) {1'b0}}, f_row} == f_distance)) f_exists = 1'b0;
+      if (f_exists && ((f_west && f_west_edge) || (!f_west && f_east_edge))) begin
+        // only the in-layer direction reaches the space boundary
+        if (f_step == MQ_STEP_SAME) f_boundary = 1'b1;
+        else f_exists = 1'b0;
+      end
+      if ((f_step == MQ_STEP_DOWN) && (f_layer == {MQ_LAYER_W{1'b0}})) f_exists = 1'b0;
+      if ((f_step == MQ_STEP_UP) && f_top) f_exists = 1'b0;
+    end
+    if (f_dir >= MQ_DIRS) f_exists = 1'b0;
+    mq_neighbour = {f_exists, f_boundary, f_step, f_far_row, f_far_slot};
+  end
+endfunction
+
+// Global raster index of the data qubit under a space or diagonal direction.
+function automatic [MQ_QADDR_W-1:0] mq_data_qubit;
+  input [MQ_D_W-1:0] f_distance;
+  input f_type;
+  input [MQ_ROW_W-1:0] f_row;
+  input [MQ_SLOT_W-1:0] f_slot;
+  input [MQ_DIR_W-1:0] f_dir;
+  reg f_north;
+  reg f_west;
+  reg [MQ_D_W-1:0] f_v;
+  reg [MQ_D_W-1:0] f_a;
+  reg [MQ_D_W-1:0] f_b;
+  reg [MQ_QADDR_W-1:0] f_major;
+  reg [MQ_QADDR_W-1:0] f_minor;
+  begin
+    f_north = (f_dir == MQ_DIR_NW) || (f_dir == MQ_DIR_NE) || (f_dir == MQ_DIR_DNW) || (f_dir == MQ_DIR_DNE);
+    f_west = (f_dir == MQ_DIR_NW) || (f_dir == MQ_DIR_SW) || (f_dir == MQ_DIR_DNW) || (f_dir == MQ_DIR_USW);
+    f_v = {{(MQ_D_W - MQ_SLOT_W - 1) {1'b0}}, f_slot, 1'b0} + (f_row[0] ? 6'd1 : 6'd2);
+    f_a = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, f_row} - (f_north ? 6'd1 : 6'd0);
+    f_b = f_v - (f_west ? 6'd1 : 6'd0);
+    // local (a, b) to global raster index r * d + c
+    if (f_type == MQ_TYPE_X) begin
+      f_major = {{(MQ_QADDR_W - MQ_D_W) {1'b0}}, f_a};
+      f_minor = {{(MQ_QADDR_W - MQ_D_W) {1'b0}}, f_b};
+    end else begin
+      f_major = {{(MQ_QADDR_W - MQ_D_W) {1'b0}}, f_distance - 6'd1 - f_b};
+      f_minor = {{(MQ_QADDR_W - MQ_D_W) {1'b0}}, f_a};
+    end
+    mq_data_qubit = f_major * {{(MQ_QADDR_W - MQ_D_W) {1'b0}}, f_distance} + f_minor;
+  end
+endfunction
+
+// Growth test of an edge with its effective weight.
+function automatic mq_edge_grown;
+  input [MQ_RADIUS_W:0] f_growth;
+  input [MQ_WEIGHT_W-1:0] f_weight;
+  begin
+    mq_edge_grown = (f_weight == {MQ_WEIGHT_W{1'b0}}) ? (f_growth != {(MQ_RADIUS_W + 1) {1'b0}})
+        : (f_growth >= {1'b0, f_weight});
+  end
+endfunction
+
+/* verilator lint_on UNUSEDPARAM */
