@@ -1,0 +1,139 @@
+// Bound checker for mq_ingress
+module mq_ingress_checker #(
+    parameter int ROW_W = 5,
+    parameter int SLOTS = 8,
+    parameter int DEFECT_COUNT_W = 4
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [               5:0] cfg_distance,
+    input logic                      apb_write_active,
+    input logic                      soft_reset_req,
+    input logic                      ing_hold,
+    input logic                      hist_space,
+    input logic [               3:0] header_kind,
+    input logic                      s_axis_tvalid,
+    input logic                      s_axis_tready,
+    input logic                      in_packet,
+    input logic                      row_valid,
+    input logic                      row_ready,
+    input logic                      row_type,
+    input logic [         ROW_W-1:0] row_index,
+    input logic [         SLOTS-1:0] row_events,
+    input logic [         SLOTS-1:0] row_erasures,
+    input logic                      row_last,
+    input logic                      row_final,
+    input logic                      ing_first,
+    input logic                      ing_round_done,
+    input logic                      ing_final_done,
+    input logic                      ing_abort,
+    input logic [               7:0] ing_error_code,
+    input logic                      ev_round,
+    input logic                      ev_defects,
+    input logic [DEFECT_COUNT_W-1:0] ev_defects_count
+);
+
+  logic header_taken;
+  logic [SLOTS-1:0] slot_mask;
+
+  assign header_taken = s_axis_tvalid && s_axis_tready && !in_packet;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) slot_mask[s] = (int'(cfg_distance) >= 2 * s + 3);
+  end
+
+  // Stream slave
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  a_header_needs_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tready && !in_packet |-> hist_space && !ing_hold && !soft_reset_req);
+
+  a_first_after_apb_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tready && !in_packet && header_kind == 4'd0 |-> !apb_write_active);
+
+  a_header_with_rows_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready && !in_packet |-> !row_valid);
+
+  a_first_on_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_first |-> header_taken);
+
+  // Row handshake. Soft reset may withdraw a row.
+  a_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && !row_ready && !soft_reset_req |=> row_valid || soft_reset_req);
+
+  a_row_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && !row_ready && !soft_reset_req |=> soft_reset_req ||
+      $stable(
+      {row_type, row_index, row_events, row_erasures, row_last, row_final}
+  ));
+
+  a_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> int'(row_index) <= int'(cfg_distance));
+
+  a_row_last_at_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid |-> row_last == (int'(row_index) == int'(cfg_distance)));
+
+  a_row_slots_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> ((row_events | row_erasures) & ~slot_mask) == '0);
+
+  a_final_row_no_erasure :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_final |-> row_erasures == '0);
+
+  // Pulses
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_round_done || ing_final_done || ing_abort |=> !(ing_round_done || ing_final_done || ing_abort));
+
+  a_done_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ing_round_done, ing_final_done, ing_abort}));
+
+  a_error_code_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_abort |-> ing_error_code <= 8'd5);
+
+  a_round_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_round == (ing_round_done || ing_final_done));
+
+  a_defects_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_defects |-> int'(ev_defects_count) <= SLOTS);
+
+endmodule
+
+bind mq_ingress mq_ingress_checker #(
+    .ROW_W(MQ_ROW_W),
+    .SLOTS(MQ_SLOTS),
+    .DEFECT_COUNT_W(DEFECT_COUNT_W)
+) ingress_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_distance    (cfg_distance),
+    .apb_write_active(apb_write_active),
+    .soft_reset_req  (soft_reset_req),
+    .ing_hold        (ing_hold),
+    .hist_space      (hist_space),
+    .header_kind     (s_axis_tdata[3:0]),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .in_packet       (in_packet_reg),
+    .row_valid       (row_valid),
+    .row_ready       (row_ready),
+    .row_type        (row_type),
+    .row_index       (row_index),
+    .row_events      (row_events),
+    .row_erasures    (row_erasures),
+    .row_last        (row_last),
+    .row_final       (row_final),
+    .ing_first       (ing_first),
+    .ing_round_done  (ing_round_done),
+    .ing_final_done  (ing_final_done),
+    .ing_abort       (ing_abort),
+    .ing_error_code  (ing_error_code),
+    .ev_round        (ev_round),
+    .ev_defects      (ev_defects),
+    .ev_defects_count(ev_defects_count)
+);
