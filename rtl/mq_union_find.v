@@ -1,0 +1,469 @@
+// Union-find unit of the growth engine. The vertex words sit in two banks by
+// address parity, and two union lanes, two status find engines, the load port,
+// the raw port and the init sweep share their read and write ports. Load, raw
+// and sweep accesses have fixed timing and always win, and the lanes and status
+// engines take turns on what is left.
+module mq_union_find (
+    clk,
+    rst_n,
+    ld_valid,
+    ld_addr,
+    sf_valid,
+    sf_ready,
+    sf_addr,
+    sf_tag,
+    sfr_valid,
+    sfr_tag,
+    sfr_root,
+    sfr_grow,
+    un_valid,
+    un_ready,
+    un_a,
+    un_b,
+    un_boundary,
+    jn_valid,
+    jn_ready,
+    jn_addr,
+    cd_valid,
+    cd_delta,
+    cd_wake,
+    uf_idle,
+    ra_valid,
+    ra_write,
+    ra_addr,
+    ra_wdata,
+    ra_rvalid,
+    ra_rdata,
+    uf_init_start,
+    uf_init_done
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  localparam TAG_W = 10;
+  localparam LANES = 2;
+  localparam BANKS = 2;
+  localparam READERS = 4;
+  localparam BANK_DEPTH = MQ_VERTS / 2;
+  localparam BANK_W = $clog2(BANK_DEPTH);
+  localparam JOIN_DEPTH = 4;
+  localparam JOIN_COUNT_W = 3;
+  localparam [BANK_W-1:0] LAST_WORD = BANK_DEPTH[BANK_W-1:0] - 1'b1;
+  localparam [MQ_UF_W-1:0] FREE_WORD = {MQ_UF_W{1'b0}};
+  localparam [MQ_UF_W-1:0] DEFECT_WORD = {3'b001, {(MQ_UF_SIZE_W - 1) {1'b0}}, 1'b1};
+
+  input wire clk;
+  input wire rst_n;
+
+  // load
+  input wire ld_valid;
+  input wire [MQ_VADDR_W-1:0] ld_addr;
+
+  // status find, one port per bank
+  input wire [BANKS-1:0] sf_valid;
+  output wire [BANKS-1:0] sf_ready;
+  input wire [BANKS*MQ_VADDR_W-1:0] sf_addr;
+  input wire [BANKS*TAG_W-1:0] sf_tag;
+  output wire [BANKS-1:0] sfr_valid;
+  output wire [BANKS*TAG_W-1:0] sfr_tag;
+  output wire [BANKS*MQ_VADDR_W-1:0] sfr_root;
+  output wire [BANKS-1:0] sfr_grow;
+
+  // union lanes
+  input wire [LANES-1:0] un_valid;
+  output wire [LANES-1:0] un_ready;
+  input wire [LANES*MQ_VADDR_W-1:0] un_a;
+  input wire [LANES*MQ_VADDR_W-1:0] un_b;
+  input wire [LANES-1:0] un_boundary;
+
+  // join and cluster delta events
+  output wire jn_valid;
+  input wire jn_ready;
+  output wire [MQ_VADDR_W-1:0] jn_addr;
+  output wire cd_valid;
+  output wire [1:0] cd_delta;
+  output wire cd_wake;
+  output wire uf_idle;
+
+  // raw access
+  input wire ra_valid;
+  input wire ra_write;
+  input wire [MQ_VADDR_W-1:0] ra_addr;
+  input wire [MQ_UF_W-1:0] ra_wdata;
+  output wire ra_rvalid;
+  output wire [MQ_UF_W-1:0] ra_rdata;
+
+  // sweep
+  input wire uf_init_start;
+  output wire uf_init_done;
+
+  integer index;
+
+  // Banks
+  reg [BANKS-1:0] bank_rd_en;
+  reg [BANKS*BANK_W-1:0] bank_rd_addr;
+  reg [BANKS-1:0] bank_wr_en;
+  reg [BANKS*MQ_UF_W-1:0] bank_wr_data;
+  wire [MQ_UF_W-1:0] bank_rd_data[0:BANKS-1];
+  reg [MQ_UF_W-1:0] bank_word_reg[0:BANKS-1];
+
+  // Only the bound checker reads these and the bank bit of each write vertex.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BANKS*MQ_VADDR_W-1:0] bank_wr_vertex;
+  reg [BANKS-1:0] bank_wr_raw;
+  wire [2*LANES-1:0] lock_held_valid;
+  wire [2*LANES*MQ_VADDR_W-1:0] lock_held_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      mq_ram_1r1w #(
+          .DEPTH (BANK_DEPTH),
+          .WIDTH (MQ_UF_W),
+          .ADDR_W(BANK_W)
+      ) words (
+          .clk    (clk),
+          .wr_en  (bank_wr_en[bank]),
+          .wr_addr(bank_wr_vertex[bank*MQ_VADDR_W+1+:BANK_W]),
+          .wr_data(bank_wr_data[bank*MQ_UF_W+:MQ_UF_W]),
+          .rd_en  (bank_rd_en[bank]),
+          .rd_addr(bank_rd_addr[bank*BANK_W+:BANK_W]),
+          .rd_data(bank_rd_data[bank])
+      );
+
+      always @(posedge clk) begin
+        bank_word_reg[bank] <= bank_rd_data[bank];
+      end
+    end
+  endgenerate
+
+  wire [2*MQ_UF_W-1:0] bank_word = {bank_word_reg[1], bank_word_reg[0]};
+
+  // Init sweep
+  reg init_busy_reg;
+  reg init_done_reg;
+  reg [BANK_W-1:0] init_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy_reg <= 1'b0;
+      init_done_reg <= 1'b0;
+      init_addr_reg <= {BANK_W{1'b0}};
+    end else begin
+      init_done_reg <= 1'b0;
+      if (init_busy_reg) begin
+        init_addr_reg <= init_addr_reg + 1'b1;
+        if (init_addr_reg == LAST_WORD) begin
+          init_busy_reg <= 1'b0;
+          init_done_reg <= 1'b1;
+        end
+      end else if (uf_init_start) begin
+        init_busy_reg <= 1'b1;
+        init_addr_reg <= {BANK_W{1'b0}};
+      end
+    end
+  end
+
+  assign uf_init_done = init_done_reg;
+
+  // Raw port
+  wire raw_read = ra_valid && !ra_write;
+  wire raw_write = ra_valid && ra_write;
+  reg  raw_read1_reg;
+  reg  raw_read2_reg;
+  reg  raw_bank1_reg;
+  reg  raw_bank2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_read1_reg <= 1'b0;
+      raw_read2_reg <= 1'b0;
+    end else begin
+      raw_read1_reg <= raw_read;
+      raw_read2_reg <= raw_read1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    raw_bank1_reg <= ra_addr[0];
+    raw_bank2_reg <= raw_bank1_reg;
+  end
+
+  assign ra_rvalid = raw_read2_reg;
+  assign ra_rdata  = bank_word_reg[raw_bank2_reg];
+
+  // Lanes, one read and one write request per lane and bank
+  wire [LANES*BANKS-1:0] lane_rd_request;
+  wire [LANES*BANKS*MQ_VADDR_W-1:0] lane_rd_addr;
+  reg [LANES*BANKS-1:0] lane_rd_grant;
+  wire [LANES*BANKS-1:0] lane_wr_request;
+  wire [LANES*BANKS-1:0] lane_wr_link;
+  wire [LANES*BANKS*MQ_VADDR_W-1:0] lane_wr_addr;
+  wire [LANES*BANKS*MQ_UF_W-1:0] lane_wr_data;
+  reg [LANES*BANKS-1:0] lane_wr_grant;
+  wire [LANES-1:0] lock_request;
+  wire [LANES*MQ_VADDR_W-1:0] lock_first;
+  wire [LANES*MQ_VADDR_W-1:0] lock_second;
+  wire [LANES-1:0] lock_pair;
+  wire [LANES-1:0] lock_grant;
+  wire [LANES-1:0] lock_release;
+  wire [LANES-1:0] ev_request;
+  wire [LANES-1:0] ev_join;
+  wire [LANES*MQ_VADDR_W-1:0] ev_join_addr;
+  wire [2*LANES-1:0] ev_delta;
+  wire [LANES-1:0] ev_wake;
+  reg [LANES-1:0] ev_grant;
+  wire [LANES-1:0] lane_busy;
+
+  // Status engines, one read request each
+  wire [BANKS-1:0] status_rd_request;
+  wire [BANKS*MQ_VADDR_W-1:0] status_rd_addr;
+  reg [BANKS-1:0] status_rd_grant;
+
+  // Read arbitration per bank, readers 0 and 1 are the lanes and 2 and 3 the
+  // status engines
+  reg [READERS-1:0] reader_request;
+  reg [READERS*MQ_VADDR_W-1:0] reader_addr;
+  reg [1:0] read_turn_reg[0:BANKS-1];
+  reg [1:0] read_turn_next[0:BANKS-1];
+  reg [1:0] reader;
+  reg [BANKS-1:0] raw_bank;
+  reg [BANKS-1:0] read_taken;
+  reg [1:0] read_winner[0:BANKS-1];
+  integer offset;
+
+  always @(*) begin
+    lane_rd_grant   = {LANES * BANKS{1'b0}};
+    status_rd_grant = {BANKS{1'b0}};
+    for (index = 0; index < BANKS; index = index + 1) begin
+      raw_bank[index] = raw_read && (ra_addr[0] == index[0]);
+      bank_rd_en[index] = raw_bank[index];
+      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[MQ_VADDR_W-1:1];
+      read_turn_next[index] = read_turn_reg[index];
+      read_taken[index] = 1'b0;
+      read_winner[index] = 2'd0;
+
+      reader_request[0] = lane_rd_request[index];
+      reader_request[1] = lane_rd_request[BANKS+index];
+      reader_request[2] = status_rd_request[0] && (status_rd_addr[0] == index[0]);
+      reader_request[3] = status_rd_request[1] && (status_rd_addr[MQ_VADDR_W] == index[0]);
+      reader_addr[0+:MQ_VADDR_W] = lane_rd_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
+      reader_addr[MQ_VADDR_W+:MQ_VADDR_W] = lane_rd_addr[(BANKS+index)*MQ_VADDR_W+:MQ_VADDR_W];
+      reader_addr[2*MQ_VADDR_W+:2*MQ_VADDR_W] = status_rd_addr;
+
+      // raw reads first, then the lowest offset from the turn pointer
+      for (offset = READERS - 1; offset >= 0; offset = offset - 1) begin
+        reader = read_turn_reg[index] + offset[1:0];
+        if (!init_busy_reg && !raw_bank[index] && reader_request[reader]) begin
+          read_taken[index]  = 1'b1;
+          read_winner[index] = reader;
+        end
+      end
+
+      if (read_taken[index]) begin
+        bank_rd_en[index] = 1'b1;
+        bank_rd_addr[index*BANK_W+:BANK_W] = reader_addr[read_winner[index]*MQ_VADDR_W+1+:BANK_W];
+        read_turn_next[index] = read_winner[index] + 1'b1;
+        case (read_winner[index])
+          2'd0: lane_rd_grant[index] = 1'b1;
+          2'd1: lane_rd_grant[BANKS+index] = 1'b1;
+          2'd2: status_rd_grant[0] = 1'b1;
+          default: status_rd_grant[1] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_turn_reg[0] <= 2'd0;
+      read_turn_reg[1] <= 2'd0;
+    end else begin
+      read_turn_reg[0] <= read_turn_next[0];
+      read_turn_reg[1] <= read_turn_next[1];
+    end
+  end
+
+  // Write arbitration: sweep, load, raw, then lanes with link writes ahead of
+  // path halving
+  reg [BANKS-1:0] write_turn_reg;
+  reg [BANKS-1:0] write_turn_next;
+  reg [LANES-1:0] lane_on_bank;
+  reg [LANES-1:0] lane_link;
+  reg lane_pick;
+
+  always @(*) begin
+    lane_wr_grant   = {LANES * BANKS{1'b0}};
+    write_turn_next = write_turn_reg;
+    for (index = 0; index < BANKS; index = index + 1) begin
+      bank_wr_en[index] = 1'b0;
+      bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = FREE_WORD;
+      bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = {MQ_VADDR_W{1'b0}};
+      bank_wr_raw[index] = 1'b0;
+      lane_on_bank = {lane_wr_request[BANKS+index], lane_wr_request[index]};
+      lane_link = {lane_wr_link[BANKS+index], lane_wr_link[index]};
+      if (&lane_on_bank) begin
+        if (lane_link[0] != lane_link[1]) lane_pick = lane_link[1];
+        else lane_pick = write_turn_reg[index];
+      end else begin
+        lane_pick = lane_on_bank[1];
+      end
+      if (init_busy_reg) begin
+        bank_wr_en[index] = 1'b1;
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = {init_addr_reg, index[0]};
+      end else if (ld_valid && (ld_addr[0] == index[0])) begin
+        bank_wr_en[index] = 1'b1;
+        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = DEFECT_WORD;
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ld_addr;
+      end else if (raw_write && (ra_addr[0] == index[0])) begin
+        bank_wr_en[index] = 1'b1;
+        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = ra_wdata;
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ra_addr;
+        bank_wr_raw[index] = 1'b1;
+      end else if (|lane_on_bank) begin
+        bank_wr_en[index] = 1'b1;
+        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = lane_wr_data[(lane_pick*BANKS+index)*MQ_UF_W+:MQ_UF_W];
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = lane_wr_addr[(lane_pick*BANKS+index)*MQ_VADDR_W+:MQ_VADDR_W];
+        lane_wr_grant[lane_pick*BANKS+index] = 1'b1;
+        if (&lane_on_bank) write_turn_next[index] = !lane_pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) write_turn_reg <= {BANKS{1'b0}};
+    else write_turn_reg <= write_turn_next;
+  end
+
+  // Lock table
+  mq_uf_lock_table #(
+      .D_MAX(D_MAX)
+  ) lock_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lock_request(lock_request),
+      .lock_first  (lock_first),
+      .lock_second (lock_second),
+      .lock_pair   (lock_pair),
+      .lock_grant  (lock_grant),
+      .lock_release(lock_release),
+      .held_valid  (lock_held_valid),
+      .held_addr   (lock_held_addr)
+  );
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      mq_uf_lane #(
+          .D_MAX(D_MAX)
+      ) union_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_valid     (un_valid[lane]),
+          .s_ready     (un_ready[lane]),
+          .s_a         (un_a[lane*MQ_VADDR_W+:MQ_VADDR_W]),
+          .s_b         (un_b[lane*MQ_VADDR_W+:MQ_VADDR_W]),
+          .s_boundary  (un_boundary[lane]),
+          .rd_request  (lane_rd_request[lane*BANKS+:BANKS]),
+          .rd_addr     (lane_rd_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
+          .rd_grant    (lane_rd_grant[lane*BANKS+:BANKS]),
+          .bank_word   (bank_word),
+          .wr_request  (lane_wr_request[lane*BANKS+:BANKS]),
+          .wr_link     (lane_wr_link[lane*BANKS+:BANKS]),
+          .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
+          .wr_data     (lane_wr_data[lane*BANKS*MQ_UF_W+:BANKS*MQ_UF_W]),
+          .wr_grant    (lane_wr_grant[lane*BANKS+:BANKS]),
+          .lock_request(lock_request[lane]),
+          .lock_first  (lock_first[lane*MQ_VADDR_W+:MQ_VADDR_W]),
+          .lock_second (lock_second[lane*MQ_VADDR_W+:MQ_VADDR_W]),
+          .lock_pair   (lock_pair[lane]),
+          .lock_grant  (lock_grant[lane]),
+          .lock_release(lock_release[lane]),
+          .ev_request  (ev_request[lane]),
+          .ev_join     (ev_join[lane]),
+          .ev_join_addr(ev_join_addr[lane*MQ_VADDR_W+:MQ_VADDR_W]),
+          .ev_delta    (ev_delta[2*lane+:2]),
+          .ev_wake     (ev_wake[lane]),
+          .ev_grant    (ev_grant[lane]),
+          .busy        (lane_busy[lane])
+      );
+    end
+  endgenerate
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_status
+      mq_uf_status #(
+          .D_MAX(D_MAX)
+      ) status_find (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .s_valid   (sf_valid[bank]),
+          .s_ready   (sf_ready[bank]),
+          .s_addr    (sf_addr[bank*MQ_VADDR_W+:MQ_VADDR_W]),
+          .s_tag     (sf_tag[bank*TAG_W+:TAG_W]),
+          .m_valid   (sfr_valid[bank]),
+          .m_tag     (sfr_tag[bank*TAG_W+:TAG_W]),
+          .m_root    (sfr_root[bank*MQ_VADDR_W+:MQ_VADDR_W]),
+          .m_grow    (sfr_grow[bank]),
+          .rd_request(status_rd_request[bank]),
+          .rd_addr   (status_rd_addr[bank*MQ_VADDR_W+:MQ_VADDR_W]),
+          .rd_grant  (status_rd_grant[bank]),
+          .bank_word (bank_word)
+      );
+    end
+  endgenerate
+
+  // Events, one lane per cycle
+  reg event_turn_reg;
+  reg cd_valid_reg;
+  reg [1:0] cd_delta_reg;
+  reg cd_wake_reg;
+  wire join_ready;
+  wire [JOIN_COUNT_W-1:0] join_count;
+  wire [LANES-1:0] event_ok = ev_request & (~ev_join | {LANES{join_ready}});
+  wire event_lane = event_ok[1] && (!event_ok[0] || event_turn_reg);
+  wire event_take = |event_ok;
+
+  always @(*) begin
+    ev_grant = {LANES{1'b0}};
+    ev_grant[event_lane] = event_take;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_turn_reg <= 1'b0;
+      cd_valid_reg   <= 1'b0;
+    end else begin
+      if (event_take) event_turn_reg <= !event_lane;
+      cd_valid_reg <= event_take && !ev_join[event_lane];
+    end
+  end
+
+  always @(posedge clk) begin
+    cd_delta_reg <= ev_delta[2*event_lane+:2];
+    cd_wake_reg  <= ev_wake[event_lane];
+  end
+
+  mq_fifo #(
+      .DEPTH(JOIN_DEPTH),
+      .WIDTH(MQ_VADDR_W)
+  ) join_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(event_take && ev_join[event_lane]),
+      .s_ready(join_ready),
+      .s_data (ev_join_addr[event_lane*MQ_VADDR_W+:MQ_VADDR_W]),
+      .m_valid(jn_valid),
+      .m_ready(jn_ready),
+      .m_data (jn_addr),
+      .count  (join_count)
+  );
+
+  assign cd_valid = cd_valid_reg;
+  assign cd_delta = cd_delta_reg;
+  assign cd_wake  = cd_wake_reg;
+  assign uf_idle  = !(|lane_busy) && (join_count == {JOIN_COUNT_W{1'b0}}) && !cd_valid_reg;
+
+endmodule
