@@ -1,0 +1,37 @@
+// Checker binding for mq_growth
+bind mq_growth mq_growth_checker #(
+    .D_MAX(D_MAX)
+) growth_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .init_start            (init_start),
+    .init_done             (init_done),
+    .load_start            (load_start),
+    .load_done             (load_done),
+    .grow_start            (grow_start),
+    .grow_abandon          (grow_abandon),
+    .grow_done             (grow_done),
+    .grow_error            (grow_error),
+    .peel_start            (peel_start),
+    .peel_done             (peel_done),
+    .clear_start           (clear_start),
+    .clear_done            (clear_done),
+    .ld_valid              (ld_valid),
+    .sf_valid              (sf_valid),
+    .sf_ready              (sf_ready),
+    .sf_addr               (sf_addr),
+    .sf_tag                (sf_tag),
+    .un_valid              (un_valid),
+    .un_ready              (un_ready),
+    .un_a                  (un_a),
+    .un_b                  (un_b),
+    .un_boundary           (un_boundary),
+    .lane_wr_valid         (lane_wr_valid),
+    .mem_wr_valid          (mem_wr_valid),
+    .mem_wr_layer_quotient (mem_wr_layer_quotient),
+    .mem_wr_layer_remainder(mem_wr_layer_remainder),
+    .mem_wr_row_quotient   (mem_wr_row_quotient),
+    .mem_wr_row_remainder  (mem_wr_row_remainder),
+    .mem_wr_data           (mem_wr_data),
+    .scan_mode             (scan_mode_reg)
+);

@@ -1,0 +1,261 @@
+// Bound checker for mq_growth
+module mq_growth_checker (
+    clk,
+    rst_n,
+    init_start,
+    init_done,
+    load_start,
+    load_done,
+    grow_start,
+    grow_abandon,
+    grow_done,
+    grow_error,
+    peel_start,
+    peel_done,
+    clear_start,
+    clear_done,
+    ld_valid,
+    sf_valid,
+    sf_ready,
+    sf_addr,
+    sf_tag,
+    un_valid,
+    un_ready,
+    un_a,
+    un_b,
+    un_boundary,
+    lane_wr_valid,
+    mem_wr_valid,
+    mem_wr_layer_quotient,
+    mem_wr_layer_remainder,
+    mem_wr_row_quotient,
+    mem_wr_row_remainder,
+    mem_wr_data,
+    scan_mode
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  localparam TAG_W = 10;
+  localparam VA = MQ_VADDR_W;
+  localparam ENTRY_W = 7;
+  localparam WORD_W = MQ_SLOTS * ENTRY_W;
+  localparam ROW_WORDS = MQ_LAYERS * MQ_ROWS;
+  localparam MAX_BOUNDARY_EDGES = 3;
+
+  // job phases as seen from the start and done pulses
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_LOAD = 3'd1;
+  localparam [PHASE_W-1:0] PHASE_LOADED = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_GROW = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_GROWN = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_PEEL = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_PEELED = 3'd6;
+  localparam [PHASE_W-1:0] PHASE_BUSY = 3'd7;
+
+  input logic clk;
+  input logic rst_n;
+  input logic init_start;
+  input logic init_done;
+  input logic load_start;
+  input logic load_done;
+  input logic grow_start;
+  input logic grow_abandon;
+  input logic grow_done;
+  input logic grow_error;
+  input logic peel_start;
+  input logic peel_done;
+  input logic clear_start;
+  input logic clear_done;
+  input logic ld_valid;
+  input logic [1:0] sf_valid;
+  input logic [1:0] sf_ready;
+  input logic [2*VA-1:0] sf_addr;
+  input logic [2*TAG_W-1:0] sf_tag;
+  input logic [1:0] un_valid;
+  input logic [1:0] un_ready;
+  input logic [2*VA-1:0] un_a;
+  input logic [2*VA-1:0] un_b;
+  input logic [1:0] un_boundary;
+  input logic [1:0] lane_wr_valid;
+  input logic mem_wr_valid;
+  input logic [MQ_LAYER_W-1:0] mem_wr_layer_quotient;
+  input logic [1:0] mem_wr_layer_remainder;
+  input logic [MQ_ROW_W-1:0] mem_wr_row_quotient;
+  input logic [1:0] mem_wr_row_remainder;
+  input logic [WORD_W-1:0] mem_wr_data;
+  input logic scan_mode;
+
+  // Phase order
+  logic [PHASE_W-1:0] phase;
+  logic abandoned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= PHASE_IDLE;
+      abandoned <= 1'b0;
+    end else begin
+      if (grow_abandon || (grow_done && grow_error)) abandoned <= 1'b1;
+      if (init_start) phase <= PHASE_BUSY;
+      if (init_done) phase <= PHASE_IDLE;
+      if (load_start) begin
+        phase <= PHASE_LOAD;
+        abandoned <= grow_abandon;
+      end
+      if (load_done) phase <= PHASE_LOADED;
+      if (grow_start) phase <= PHASE_GROW;
+      if (grow_done) phase <= PHASE_GROWN;
+      if (peel_start) phase <= PHASE_PEEL;
+      if (peel_done) phase <= PHASE_PEELED;
+      if (clear_start) phase <= PHASE_BUSY;
+      if (clear_done) phase <= PHASE_IDLE;
+    end
+  end
+
+  a_load_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> phase == PHASE_IDLE);
+
+  a_init_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |-> phase == PHASE_IDLE);
+
+  a_grow_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) grow_start |-> phase == PHASE_LOADED);
+
+  a_peel_after_grow :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_start |-> phase == PHASE_GROWN);
+
+  // A job that was abandoned or ended by the watchdog skips peel.
+  a_clear_after_peel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_start |-> phase == PHASE_PEELED || (abandoned && (phase == PHASE_LOADED || phase == PHASE_GROWN)));
+
+  a_done_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(load_done && phase != PHASE_LOAD) && !(grow_done && phase != PHASE_GROW) && !(clear_done && phase != PHASE_BUSY));
+
+  a_defects_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_valid |-> phase == PHASE_LOAD);
+
+  // Handshakes
+  logic [1:0] un_wait;
+  logic [2*VA-1:0] un_a_last;
+  logic [2*VA-1:0] un_b_last;
+  logic [1:0] un_boundary_last;
+  logic [1:0] sf_wait;
+  logic [2*VA-1:0] sf_addr_last;
+  logic [2*TAG_W-1:0] sf_tag_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      un_wait <= 2'b00;
+      sf_wait <= 2'b00;
+    end else begin
+      un_wait <= un_valid & ~un_ready;
+      sf_wait <= sf_valid & ~sf_ready;
+    end
+    un_a_last <= un_a;
+    un_b_last <= un_b;
+    un_boundary_last <= un_boundary;
+    sf_addr_last <= sf_addr;
+    sf_tag_last <= sf_tag;
+  end
+
+  genvar side;
+  generate
+    for (side = 0; side < 2; side = side + 1) begin : g_side
+      a_union_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !un_wait[side] || (un_valid[side] && un_a[side*VA+:VA] == un_a_last[side*VA+:VA]
+          && un_b[side*VA+:VA] == un_b_last[side*VA+:VA] && un_boundary[side] == un_boundary_last[side]));
+
+      a_status_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !sf_wait[side] || (sf_valid[side] && sf_addr[side*VA+:VA] == sf_addr_last[side*VA+:VA]
+          && sf_tag[side*TAG_W+:TAG_W] == sf_tag_last[side*TAG_W+:TAG_W]));
+
+      a_status_bank :
+      assert property (@(posedge clk) disable iff (!rst_n) !sf_valid[side] || sf_addr[side*VA] == side[0]);
+    end
+  endgenerate
+
+  a_one_status_find :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_valid != 2'b11);
+
+  // Lane exclusivity
+  a_one_lane_write :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_valid != 2'b11);
+
+  a_lane_write_in_grow :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_valid == 2'b00 || phase == PHASE_GROW);
+
+  // Radius shadow. Inside a job a lane write never lowers a radius, which also
+  // catches a sum that wrapped past 15 instead of saturating.
+  logic [MQ_RADIUS_W-1:0] shadow[ROW_WORDS][MQ_SLOTS];
+  int unsigned row_word;
+
+  always_comb begin
+    row_word = (int'(mem_wr_layer_quotient) * 3 + int'(mem_wr_layer_remainder)) * MQ_ROWS
+             + int'(mem_wr_row_quotient) * 3 + int'(mem_wr_row_remainder);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && mem_wr_valid && row_word < ROW_WORDS) begin
+      for (int slot = 0; slot < MQ_SLOTS; slot++) begin
+        if (lane_wr_valid != 2'b00) begin
+          a_radius_monotonic :
+          assert (mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W] >= shadow[row_word][slot]);
+        end
+        shadow[row_word][slot] <= mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W];
+      end
+    end
+  end
+
+  a_radius_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !mem_wr_valid || row_word < ROW_WORDS);
+
+  // Edge scoreboard, cleared with each job. The slow path reports grown edges
+  // again in later passes, so the check stops once a job has fallen back.
+  bit reported[longint unsigned];
+  int unsigned boundary_edges[int unsigned];
+  longint unsigned edge_key;
+  int unsigned near_end;
+  int unsigned far_end;
+
+  // Blocking updates let the second lane see an edge the first lane reported
+  // in the same cycle.
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_start) begin
+      reported.delete();
+      boundary_edges.delete();
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (un_valid[lane] && un_ready[lane]) begin
+          near_end = int'(un_a[lane*VA+:VA]);
+          far_end  = int'(un_b[lane*VA+:VA]);
+          if (un_boundary[lane]) begin
+            if (!scan_mode) begin
+              a_boundary_edges :
+              assert (!boundary_edges.exists(
+                  near_end
+              ) || boundary_edges[near_end] < MAX_BOUNDARY_EDGES);
+            end
+            if (boundary_edges.exists(near_end))
+              boundary_edges[near_end] = boundary_edges[near_end] + 1;
+            else boundary_edges[near_end] = 1;
+          end else begin
+            edge_key = (near_end < far_end) ? {near_end, far_end} : {far_end, near_end};
+            if (!scan_mode) begin
+              a_edge_once : assert (!reported.exists(edge_key));
+            end
+            reported[edge_key] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule

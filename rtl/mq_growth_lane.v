@@ -1,0 +1,517 @@
+// Growth lane. A lane takes one detector visit with its neighbourhood, weights
+// and step, adds the step to the radius, finds the edges that became grown,
+// offers the smallest share and writes the radius row back one cycle after the
+// data arrives. Grown edges wait in a small queue and go to the union port one
+// per cycle, and the issue side reserves a queue slot before it sends a visit.
+module mq_growth_lane (
+    clk,
+    rst_n,
+    issue,
+    can_issue,
+    idle,
+    in_valid,
+    in_kind,
+    in_addr,
+    in_row_odd,
+    in_layer_quotient,
+    in_layer_remainder,
+    in_row_quotient,
+    in_row_remainder,
+    in_slot,
+    in_step,
+    in_exists,
+    in_boundary,
+    in_adjust,
+    in_self,
+    in_near,
+    in_row_word,
+    in_weights,
+    snoop_valid,
+    snoop_layer_quotient,
+    snoop_layer_remainder,
+    snoop_row_quotient,
+    snoop_row_remainder,
+    snoop_data,
+    wr_valid,
+    wr_layer_quotient,
+    wr_layer_remainder,
+    wr_row_quotient,
+    wr_row_remainder,
+    wr_data,
+    share_valid,
+    share_value,
+    un_valid,
+    un_ready,
+    un_a,
+    un_b,
+    un_boundary
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  localparam ENTRY_W = 7;
+  localparam WORD_W = MQ_SLOTS * ENTRY_W;
+  localparam ERASED_BIT = 4;
+  localparam FLAG_BIT = 6;
+
+  // visit kinds
+  localparam KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_GROW = 3'd0;
+  localparam [KIND_W-1:0] KIND_MARK = 3'd1;
+  localparam [KIND_W-1:0] KIND_SETTLE = 3'd2;
+  localparam [KIND_W-1:0] KIND_SILENT = 3'd3;
+  localparam [KIND_W-1:0] KIND_REPORT = 3'd4;
+
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_COUNT_W = 4;
+  localparam QUEUE_W = MQ_VADDR_W + 1 + 2 * MQ_DIRS;
+  localparam RESERVE_W = 4;
+  localparam [MQ_RADIUS_W-1:0] NO_SHARE = MQ_RADIUS_MAX;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire issue;
+  output wire can_issue;
+  output wire idle;
+
+  input wire in_valid;
+  input wire [KIND_W-1:0] in_kind;
+  input wire [MQ_VADDR_W-1:0] in_addr;
+  input wire in_row_odd;
+  input wire [MQ_LAYER_W-1:0] in_layer_quotient;
+  input wire [1:0] in_layer_remainder;
+  input wire [MQ_ROW_W-1:0] in_row_quotient;
+  input wire [1:0] in_row_remainder;
+  input wire [MQ_SLOT_W-1:0] in_slot;
+  input wire [MQ_RADIUS_W-1:0] in_step;
+  input wire [MQ_DIRS-1:0] in_exists;
+  input wire [MQ_DIRS-1:0] in_boundary;
+  input wire [MQ_DIRS-1:0] in_adjust;
+  input wire [ENTRY_W-1:0] in_self;
+  input wire [MQ_DIRS*ENTRY_W-1:0] in_near;
+  input wire [WORD_W-1:0] in_row_word;
+  input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] in_weights;
+
+  input wire snoop_valid;
+  input wire [MQ_LAYER_W-1:0] snoop_layer_quotient;
+  input wire [1:0] snoop_layer_remainder;
+  input wire [MQ_ROW_W-1:0] snoop_row_quotient;
+  input wire [1:0] snoop_row_remainder;
+  input wire [WORD_W-1:0] snoop_data;
+
+  output wire wr_valid;
+  output wire [MQ_LAYER_W-1:0] wr_layer_quotient;
+  output wire [1:0] wr_layer_remainder;
+  output wire [MQ_ROW_W-1:0] wr_row_quotient;
+  output wire [1:0] wr_row_remainder;
+  output reg [WORD_W-1:0] wr_data;
+
+  output reg share_valid;
+  output reg [MQ_RADIUS_W-1:0] share_value;
+
+  output wire un_valid;
+  input wire un_ready;
+  output wire [MQ_VADDR_W-1:0] un_a;
+  output wire [MQ_VADDR_W-1:0] un_b;
+  output wire un_boundary;
+
+  integer direction;
+  integer slot;
+
+  function [MQ_RADIUS_W-1:0] saturated_sum;
+    input [MQ_RADIUS_W-1:0] left;
+    input [MQ_RADIUS_W-1:0] right;
+    reg [MQ_RADIUS_W:0] sum;
+    begin
+      sum = {1'b0, left} + {1'b0, right};
+      saturated_sum = sum[MQ_RADIUS_W] ? MQ_RADIUS_MAX[MQ_RADIUS_W-1:0] : sum[MQ_RADIUS_W-1:0];
+    end
+  endfunction
+
+  // Window address step to the far end. Slots shift by one between rows of
+  // opposite parity.
+  function [MQ_VADDR_W-1:0] far_offset;
+    input odd;
+    input [MQ_DIR_W-1:0] dir;
+    reg [MQ_VADDR_W-1:0] north_west;
+    reg [MQ_VADDR_W-1:0] north_east;
+    reg [MQ_VADDR_W-1:0] south_west;
+    reg [MQ_VADDR_W-1:0] south_east;
+    reg [MQ_VADDR_W-1:0] layer;
+    begin
+      layer = MQ_VPL[MQ_VADDR_W-1:0];
+      north_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
+      north_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
+      south_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
+      south_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
+      case (dir)
+        MQ_DIR_NW: far_offset = -north_west;
+        MQ_DIR_NE: far_offset = -north_east;
+        MQ_DIR_SW: far_offset = south_west;
+        MQ_DIR_SE: far_offset = south_east;
+        MQ_DIR_DN: far_offset = -layer;
+        MQ_DIR_UP: far_offset = layer;
+        MQ_DIR_DNW: far_offset = -layer - north_west;
+        MQ_DIR_DNE: far_offset = -layer - north_east;
+        MQ_DIR_USW: far_offset = layer + south_west;
+        default: far_offset = layer + south_east;
+      endcase
+    end
+  endfunction
+
+  function [MQ_VADDR_W-1:0] far_address;
+    input [MQ_VADDR_W-1:0] addr;
+    input odd;
+    input [MQ_DIR_W-1:0] dir;
+    reg [MQ_VADDR_W-1:0] offset;
+    begin
+      offset = far_offset(odd, dir);
+      far_address = addr + offset;
+    end
+  endfunction
+
+  // Directions whose far end has the higher window address
+  localparam [MQ_DIRS-1:0] UPWARD = (1 << MQ_DIR_SW) | (1 << MQ_DIR_SE) | (1 << MQ_DIR_UP) |
+      (1 << MQ_DIR_USW) | (1 << MQ_DIR_USE);
+
+  // Stage A, effective radii and thresholds
+  reg a_valid_reg;
+  reg [KIND_W-1:0] a_kind_reg;
+  reg [MQ_VADDR_W-1:0] a_addr_reg;
+  reg a_row_odd_reg;
+  reg [MQ_LAYER_W-1:0] a_layer_quotient_reg;
+  reg [1:0] a_layer_remainder_reg;
+  reg [MQ_ROW_W-1:0] a_row_quotient_reg;
+  reg [1:0] a_row_remainder_reg;
+  reg [MQ_SLOT_W-1:0] a_slot_reg;
+  reg a_member_reg;
+  reg [ENTRY_W-1:0] a_self_reg;
+  reg [MQ_RADIUS_W-1:0] a_radius_old_reg;
+  reg [MQ_RADIUS_W-1:0] a_radius_new_reg;
+  reg [MQ_DIRS*MQ_RADIUS_W-1:0] a_far_radius_reg;
+  reg [MQ_DIRS-1:0] a_far_flag_reg;
+  reg [MQ_DIRS*MQ_WEIGHT_W-1:0] a_threshold_reg;
+  reg [MQ_DIRS-1:0] a_exists_reg;
+  reg [MQ_DIRS-1:0] a_boundary_reg;
+  reg [WORD_W-1:0] a_row_word_reg;
+
+  reg [MQ_RADIUS_W-1:0] step_used;
+  reg [MQ_RADIUS_W-1:0] radius_new;
+  reg [MQ_RADIUS_W-1:0] far_radius;
+  reg [MQ_WEIGHT_W-1:0] weight;
+  reg [MQ_DIRS*MQ_RADIUS_W-1:0] far_radius_next;
+  reg [MQ_DIRS-1:0] far_flag_next;
+  reg [MQ_DIRS*MQ_WEIGHT_W-1:0] threshold_next;
+
+  wire snoop_hit = snoop_valid && (snoop_layer_quotient == in_layer_quotient) && (snoop_layer_remainder == in_layer_remainder) &&
+                   (snoop_row_quotient == in_row_quotient) && (snoop_row_remainder == in_row_remainder);
+
+  always @(*) begin
+    step_used = ((in_kind == KIND_GROW) || (in_kind == KIND_SILENT)) ? in_step : {MQ_RADIUS_W{1'b0}};
+    radius_new = saturated_sum(in_self[MQ_RADIUS_W-1:0], step_used);
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      far_radius = in_near[direction*ENTRY_W+:MQ_RADIUS_W];
+      if (in_adjust[direction]) far_radius = saturated_sum(far_radius, in_step);
+      far_radius_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = far_radius;
+      far_flag_next[direction] = in_near[direction*ENTRY_W+FLAG_BIT] || in_adjust[direction];
+      // Erasure puts the weight to 0, which grows at the first unit of radius.
+      weight = in_weights[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      if (in_self[ERASED_BIT] || (!in_boundary[direction] && in_near[direction*ENTRY_W+ERASED_BIT]))
+        weight = {MQ_WEIGHT_W{1'b0}};
+      threshold_next[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W] = (weight == 0) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    a_kind_reg <= in_kind;
+    a_addr_reg <= in_addr;
+    a_row_odd_reg <= in_row_odd;
+    a_layer_quotient_reg <= in_layer_quotient;
+    a_layer_remainder_reg <= in_layer_remainder;
+    a_row_quotient_reg <= in_row_quotient;
+    a_row_remainder_reg <= in_row_remainder;
+    a_slot_reg <= in_slot;
+    a_member_reg <= in_self[FLAG_BIT];
+    a_self_reg <= in_self;
+    a_radius_old_reg <= in_self[MQ_RADIUS_W-1:0];
+    a_radius_new_reg <= radius_new;
+    a_far_radius_reg <= far_radius_next;
+    a_far_flag_reg <= far_flag_next;
+    a_threshold_reg <= threshold_next;
+    a_exists_reg <= in_exists;
+    a_boundary_reg <= in_boundary;
+    a_row_word_reg <= snoop_hit ? snoop_data : in_row_word;
+  end
+
+  // Row write-back
+  reg [ENTRY_W-1:0] entry_new;
+
+  always @(*) begin
+    entry_new = a_self_reg;
+    entry_new[MQ_RADIUS_W-1:0] = a_radius_new_reg;
+    if (a_kind_reg == KIND_MARK) entry_new[FLAG_BIT] = 1'b1;
+    wr_data = a_row_word_reg;
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+      if (a_slot_reg == slot[MQ_SLOT_W-1:0]) wr_data[slot*ENTRY_W+:ENTRY_W] = entry_new;
+    end
+  end
+
+  assign wr_valid = a_valid_reg && ((a_kind_reg == KIND_MARK) || (((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT)) && a_member_reg));
+  assign wr_layer_quotient = a_layer_quotient_reg;
+  assign wr_layer_remainder = a_layer_remainder_reg;
+  assign wr_row_quotient = a_row_quotient_reg;
+  assign wr_row_remainder = a_row_remainder_reg;
+
+  // Stage B, grown edges and shares
+  reg b_valid_reg;
+  reg b_counted_reg;
+  reg b_offer_reg;
+  reg [MQ_VADDR_W-1:0] b_addr_reg;
+  reg b_row_odd_reg;
+  reg [MQ_DIRS-1:0] b_report_reg;
+  reg [MQ_DIRS-1:0] b_boundary_reg;
+  reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] b_share_reg;
+
+  reg [MQ_RADIUS_W:0] sum_old;
+  reg [MQ_RADIUS_W:0] sum_new;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MQ_RADIUS_W:0] gap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [MQ_RADIUS_W-1:0] threshold;
+  reg grown_old;
+  reg grown_new;
+  reg [MQ_DIRS-1:0] report_next;
+  reg [MQ_RADIUS_W-1:0] far_radius_b;
+  reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] share_next;
+  wire is_visit = a_member_reg && ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SETTLE) || (a_kind_reg == KIND_REPORT));
+
+  always @(*) begin
+    gap = {(MQ_RADIUS_W + 1) {1'b0}};
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      threshold = a_threshold_reg[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      if (a_boundary_reg[direction]) begin
+        sum_old = {1'b0, a_radius_old_reg};
+        sum_new = {1'b0, a_radius_new_reg};
+      end else begin
+        sum_old = {1'b0, a_radius_old_reg} + {1'b0, a_far_radius_reg[direction*MQ_RADIUS_W+:MQ_RADIUS_W]};
+        sum_new = {1'b0, a_radius_new_reg} + {1'b0, a_far_radius_reg[direction*MQ_RADIUS_W+:MQ_RADIUS_W]};
+      end
+      grown_old = (sum_old >= {1'b0, threshold});
+      grown_new = (sum_new >= {1'b0, threshold});
+
+      // The slow path reports each grown edge once per pass from the end with
+      // the larger radius, the upper end on a tie. Radii hold still during the
+      // scan, whereas flags change as detectors join, so the choice never
+      // depends on a flag.
+      far_radius_b = a_far_radius_reg[direction*MQ_RADIUS_W+:MQ_RADIUS_W];
+      if (a_kind_reg == KIND_REPORT) begin
+        report_next[direction] = a_exists_reg[direction] && grown_new &&
+            (a_boundary_reg[direction] || (a_radius_new_reg > far_radius_b) ||
+             ((a_radius_new_reg == far_radius_b) && UPWARD[direction]));
+      end else begin
+        report_next[direction] = a_exists_reg[direction] && grown_new && !grown_old;
+      end
+
+      // A free far end or the boundary needs this side to cover the whole
+      // weight, and a clustered far end meets it halfway.
+      share_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = NO_SHARE;
+      if (a_exists_reg[direction] && !grown_new) begin
+        if (a_boundary_reg[direction] || !a_far_flag_reg[direction]) begin
+          share_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = threshold - a_radius_new_reg;
+        end else begin
+          gap = {1'b0, threshold} - sum_new + 1'b1;
+          share_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = gap[MQ_RADIUS_W:1];
+        end
+      end
+    end
+    share_next[MQ_DIRS*MQ_RADIUS_W+:MQ_RADIUS_W] = NO_SHARE - a_radius_new_reg;
+    if (a_radius_new_reg == MQ_RADIUS_MAX[MQ_RADIUS_W-1:0])
+      share_next[MQ_DIRS*MQ_RADIUS_W+:MQ_RADIUS_W] = NO_SHARE;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    b_counted_reg <= (a_kind_reg != KIND_MARK);
+    b_offer_reg <= is_visit && ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SETTLE));
+    b_addr_reg <= a_addr_reg;
+    b_row_odd_reg <= a_row_odd_reg;
+    b_report_reg <= (is_visit && ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_REPORT))) ? report_next : {MQ_DIRS{1'b0}};
+    b_boundary_reg <= a_boundary_reg;
+    b_share_reg <= share_next;
+  end
+
+  // Stages C and D, minimum share of four inputs per level
+  reg c_valid_reg;
+  reg [3*MQ_RADIUS_W-1:0] c_share_reg;
+  reg [3*MQ_RADIUS_W-1:0] c_share_next;
+  integer group;
+
+  // eleven shares padded to three groups of four
+  wire [12*MQ_RADIUS_W-1:0] share_padded = {NO_SHARE, b_share_reg};
+  reg [MQ_RADIUS_W-1:0] pair_first;
+  reg [MQ_RADIUS_W-1:0] pair_second;
+  reg [MQ_RADIUS_W-1:0] item_first;
+  reg [MQ_RADIUS_W-1:0] item_second;
+
+  always @(*) begin
+    for (group = 0; group < 3; group = group + 1) begin
+      item_first = share_padded[(4*group)*MQ_RADIUS_W+:MQ_RADIUS_W];
+      item_second = share_padded[(4*group+1)*MQ_RADIUS_W+:MQ_RADIUS_W];
+      pair_first = (item_second < item_first) ? item_second : item_first;
+      item_first = share_padded[(4*group+2)*MQ_RADIUS_W+:MQ_RADIUS_W];
+      item_second = share_padded[(4*group+3)*MQ_RADIUS_W+:MQ_RADIUS_W];
+      pair_second = (item_second < item_first) ? item_second : item_first;
+      c_share_next[group*MQ_RADIUS_W+:MQ_RADIUS_W] = (pair_second < pair_first) ? pair_second : pair_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+      share_valid <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg && b_offer_reg;
+      share_valid <= c_valid_reg;
+    end
+  end
+
+  reg [MQ_RADIUS_W-1:0] share_minimum;
+
+  always @(*) begin
+    share_minimum = c_share_reg[0+:MQ_RADIUS_W];
+    if (c_share_reg[MQ_RADIUS_W+:MQ_RADIUS_W] < share_minimum)
+      share_minimum = c_share_reg[MQ_RADIUS_W+:MQ_RADIUS_W];
+    if (c_share_reg[2*MQ_RADIUS_W+:MQ_RADIUS_W] < share_minimum)
+      share_minimum = c_share_reg[2*MQ_RADIUS_W+:MQ_RADIUS_W];
+  end
+
+  always @(posedge clk) begin
+    c_share_reg <= c_share_next;
+    share_value <= share_minimum;
+  end
+
+  // Union queue with reservations taken at issue
+  wire queue_push = b_valid_reg && (b_report_reg != {MQ_DIRS{1'b0}});
+  wire queue_valid;
+  wire queue_space;
+  wire queue_pop;
+  wire [QUEUE_W-1:0] queue_data;
+  wire [QUEUE_COUNT_W-1:0] queue_count;
+  reg [RESERVE_W-1:0] reserved_reg;
+
+  mq_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(QUEUE_W)
+  ) queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(queue_push),
+      .s_ready(queue_space),
+      .s_data({b_addr_reg, b_row_odd_reg, b_report_reg, b_boundary_reg}),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data(queue_data),
+      .count(queue_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg <= {RESERVE_W{1'b0}};
+    end else begin
+      case ({
+        issue, b_valid_reg && b_counted_reg
+      })
+        2'b10:   reserved_reg <= reserved_reg + 1'b1;
+        2'b01:   reserved_reg <= reserved_reg - 1'b1;
+        default: reserved_reg <= reserved_reg;
+      endcase
+    end
+  end
+
+  wire unused_queue_space = queue_space;
+  assign can_issue = ({1'b0, queue_count} + {1'b0, reserved_reg}) < QUEUE_DEPTH;
+
+  // Edge emitter
+  reg [MQ_VADDR_W-1:0] emit_addr_reg;
+  reg emit_odd_reg;
+  reg [MQ_DIRS-1:0] emit_mask_reg;
+  reg [MQ_DIRS-1:0] emit_boundary_reg;
+  reg out_valid_reg;
+  reg [MQ_VADDR_W-1:0] out_a_reg;
+  reg [MQ_VADDR_W-1:0] out_b_reg;
+  reg out_boundary_reg;
+
+  reg [MQ_DIR_W-1:0] emit_dir;
+  reg [MQ_DIRS-1:0] emit_lowest;
+
+  always @(*) begin
+    emit_dir = {MQ_DIR_W{1'b0}};
+    emit_lowest = emit_mask_reg & (~emit_mask_reg + 1'b1);
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      if (emit_lowest[direction]) emit_dir = emit_dir | direction[MQ_DIR_W-1:0];
+    end
+  end
+
+  reg [MQ_VADDR_W-1:0] emit_far;
+
+  always @(*) begin
+    emit_far = far_address(emit_addr_reg, emit_odd_reg, emit_dir);
+  end
+
+  wire emit_have = (emit_mask_reg != {MQ_DIRS{1'b0}});
+  wire out_free = !out_valid_reg || un_ready;
+  assign queue_pop = queue_valid && (!emit_have || (out_free && (emit_mask_reg == emit_lowest)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      emit_mask_reg <= {MQ_DIRS{1'b0}};
+      out_valid_reg <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        emit_mask_reg <= queue_data[2*MQ_DIRS-1:MQ_DIRS];
+      end else if (emit_have && out_free) begin
+        emit_mask_reg <= emit_mask_reg & ~emit_lowest;
+      end
+      if (out_free) out_valid_reg <= emit_have;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_pop) begin
+      emit_addr_reg <= queue_data[QUEUE_W-1-:MQ_VADDR_W];
+      emit_odd_reg <= queue_data[2*MQ_DIRS];
+      emit_boundary_reg <= queue_data[MQ_DIRS-1:0];
+    end
+    if (out_free && emit_have) begin
+      out_a_reg <= emit_addr_reg;
+      out_b_reg <= emit_far;
+      out_boundary_reg <= |(emit_boundary_reg & emit_lowest);
+    end
+  end
+
+  assign un_valid = out_valid_reg;
+  assign un_a = out_a_reg;
+  assign un_b = out_boundary_reg ? out_a_reg : out_b_reg;
+  assign un_boundary = out_boundary_reg;
+
+  assign idle = (reserved_reg == {RESERVE_W{1'b0}}) && !queue_valid && !emit_have && !out_valid_reg && !a_valid_reg && !b_valid_reg &&
+                !c_valid_reg && !share_valid;
+
+endmodule
