@@ -1,0 +1,38 @@
+// Checker binding for mq_peeler
+bind mq_peeler mq_peeler_checker #(
+    .D_MAX   (D_MAX),
+    .SL_DEPTH(SL_DEPTH)
+) peeler_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_distance (cfg_distance),
+    .job_layers   (job_layers),
+    .job_top_open (job_top_open),
+    .peel_start   (peel_start),
+    .peel_done    (peel_done),
+    .peel_fallback(peel_fallback),
+    .nb_valid     (nb_valid),
+    .nb_addr      (nb_addr),
+    .nb_rvalid    (nb_rvalid),
+    .wrd_valid    (wrd_valid),
+    .wrd_row      (wrd_row),
+    .wrd_slot     (wrd_slot),
+    .wrd_class    (wrd_class),
+    .wrd_class_up (wrd_class_up),
+    .wrd_rvalid   (wrd_rvalid),
+    .ra_valid     (ra_valid),
+    .ra_write     (ra_write),
+    .ra_addr      (ra_addr),
+    .ra_wdata     (ra_wdata),
+    .ra_rvalid    (ra_rvalid),
+    .sl_valid     (sl_valid),
+    .sl_write     (sl_write),
+    .sl_index     (sl_index),
+    .sl_rvalid    (sl_rvalid),
+    .ce_valid     (ce_valid),
+    .ce_ready     (ce_ready),
+    .ce_layer     (ce_layer),
+    .ce_row       (ce_row),
+    .ce_slot      (ce_slot),
+    .ce_dir       (ce_dir)
+);
