@@ -1,0 +1,37 @@
+// Checker binding for mq_csr
+bind mq_csr mq_csr_checker #(
+    .D_MAX(D_MAX)
+) csr_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .cfg_distance     (cfg_distance),
+    .cfg_rounds       (cfg_rounds),
+    .cfg_basis        (cfg_basis),
+    .cfg_backlog_limit(cfg_backlog_limit),
+    .cfg_watchdog     (cfg_watchdog),
+    .cfg_merge_xx     (cfg_merge_xx),
+    .soft_reset_req   (soft_reset_req),
+    .soft_reset_done  (soft_reset_done),
+    .wt_req_valid     (wt_req_valid),
+    .wt_req_ready     (wt_req_ready),
+    .wt_rsp_valid     (wt_rsp_valid),
+    .wt_init_busy     (wt_init_busy),
+    .st_busy          (st_busy),
+    .irq              (irq),
+    .irq_status_reg   (irq_status_reg),
+    .irq_enable_reg   (irq_enable_reg),
+    .irq_set          (irq_set),
+    .clear_counters   (clear_counters),
+    .cnt_rounds_reg   (cnt_rounds_reg),
+    .cnt_defects_reg  (cnt_defects_reg),
+    .cnt_windows_reg  (cnt_windows_reg),
+    .cnt_errors_reg   (cnt_errors_reg),
+    .cnt_fallback_reg (cnt_fallback_reg),
+    .cnt_aborts_reg   (cnt_aborts_reg)
+);

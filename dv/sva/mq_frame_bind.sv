@@ -1,0 +1,19 @@
+// Checker binding for mq_frame
+bind mq_frame mq_frame_checker #(
+    .D_MAX(D_MAX)
+) frame_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_distance (cfg_distance),
+    .fl_valid     (fl_valid),
+    .fl_ready     (fl_ready),
+    .fl_round     (fl_round),
+    .fl_qubit     (fl_qubit),
+    .rq_valid     (rq_valid),
+    .rq_ready     (rq_ready),
+    .fr_idle      (fr_idle),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast)
+);

@@ -1,0 +1,123 @@
+// Bound checker for mq_frame
+module mq_frame_checker #(
+    parameter int D_MAX = 17
+) (
+    clk,
+    rst_n,
+    cfg_distance,
+    fl_valid,
+    fl_ready,
+    fl_round,
+    fl_qubit,
+    rq_valid,
+    rq_ready,
+    fr_idle,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast
+);
+
+  `include "mq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [MQ_D_W-1:0] cfg_distance;
+  input logic fl_valid;
+  input logic fl_ready;
+  input logic [MQ_LAYER_W-1:0] fl_round;
+  input logic [MQ_QADDR_W-1:0] fl_qubit;
+  input logic rq_valid;
+  input logic rq_ready;
+  input logic fr_idle;
+  input logic [63:0] m_axis_tdata;
+  input logic m_axis_tvalid;
+  input logic m_axis_tready;
+  input logic m_axis_tlast;
+
+  logic started;
+  logic stall_last;
+  logic [63:0] data_last;
+  logic last_last;
+  logic in_record;
+  logic [3:0] record_kind;
+  logic [3:0] beats_left;
+  logic [3:0] payload_beats;
+
+  // payload beats of a FRAME record at the live distance
+  always_comb begin
+    case (cfg_distance)
+      6'd3, 6'd5, 6'd7: payload_beats = 4'd1;
+      6'd9, 6'd11: payload_beats = 4'd2;
+      6'd13: payload_beats = 4'd3;
+      6'd15: payload_beats = 4'd4;
+      default: payload_beats = 4'd5;
+    endcase
+  end
+
+  wire take = m_axis_tvalid && m_axis_tready;
+  wire [3:0] kind = m_axis_tdata[3:0];
+  wire header_reserved_clear = (m_axis_tdata[7:5] == 3'd0) && (m_axis_tdata[63:51] == 13'd0);
+  wire header_kind_known = (kind >= MQ_REC_FRAME) && (kind <= MQ_REC_ERROR);
+
+  always_ff @(posedge clk) begin
+    started    <= rst_n;
+    stall_last <= m_axis_tvalid && !m_axis_tready;
+    data_last  <= m_axis_tdata;
+    last_last  <= m_axis_tlast;
+    if (!rst_n) begin
+      in_record   <= 1'b0;
+      record_kind <= 4'd0;
+      beats_left  <= 4'd0;
+    end else if (take) begin
+      if (!in_record) begin
+        record_kind <= kind;
+        beats_left  <= (kind == MQ_REC_FRAME) ? payload_beats : 4'd0;
+        in_record   <= !m_axis_tlast;
+      end else begin
+        beats_left <= beats_left - 1'b1;
+        in_record  <= !m_axis_tlast;
+      end
+    end
+  end
+
+  // AXI4-Stream master rules
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) rst_n || !m_axis_tvalid);
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) !stall_last || m_axis_tvalid);
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      !stall_last || (m_axis_tdata == data_last && m_axis_tlast == last_last));
+
+  // Record framing
+  a_header_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && !in_record) || header_kind_known);
+
+  a_header_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && !in_record) || header_reserved_clear);
+
+  a_frame_header_has_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(take && !in_record) || (m_axis_tlast == (kind != MQ_REC_FRAME)));
+
+  a_payload_length :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && in_record) || (m_axis_tlast == (beats_left == 4'd1)));
+
+  a_idle_means_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) !fr_idle || (!m_axis_tvalid && !in_record));
+
+  // Flips land in the commit buffer only
+  a_flip_in_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fl_valid && fl_ready) || (fl_round < {cfg_distance[MQ_LAYER_W-2:0], 1'b0}));
+
+  a_flip_qubit_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fl_valid && fl_ready) || (int'(fl_qubit) < int'(cfg_distance) * int'(cfg_distance)));
+
+  wire unused_ports = ^{rq_valid, rq_ready, record_kind};
+
+endmodule

@@ -1,0 +1,37 @@
+// Checker binding for mq_window_manager
+bind mq_window_manager mq_window_manager_checker #(
+    .D_MAX(D_MAX)
+) window_manager_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ing_first        (ing_first),
+    .hist_flush       (hist_flush),
+    .soft_reset_req   (soft_reset_req),
+    .soft_reset_done  (soft_reset_done),
+    .stopping         (stopping),
+    .load_start       (load_start),
+    .load_done        (load_done),
+    .grow_start       (grow_start),
+    .grow_done        (grow_done),
+    .grow_abandon     (grow_abandon),
+    .peel_start       (peel_start),
+    .peel_done        (peel_done),
+    .clear_start      (clear_start),
+    .clear_done       (clear_done),
+    .init_start       (init_start),
+    .job_type         (job_type),
+    .job_commit_layers(job_commit_layers),
+    .hcm_valid        (hcm_valid),
+    .hcm_type         (hcm_type),
+    .hcm_layers       (hcm_layers),
+    .fl_valid         (fl_valid),
+    .fl_round         (fl_round),
+    .htg_valid        (htg_valid),
+    .htg_layer        (htg_layer),
+    .rq_valid         (rq_valid),
+    .rq_ready         (rq_ready),
+    .rq_kind          (rq_kind),
+    .rq_type          (rq_type),
+    .rq_round         (rq_round),
+    .rq_count         (rq_count)
+);

@@ -1,0 +1,474 @@
+// APB4 register block. We decode the address and check every write in the
+// setup phase and register the result, so the access phase only combines
+// those flops with the live BUSY level and answers without a wait state.
+// WEIGHT_DATA accesses are the exception: they go to the weight table and
+// hold PREADY low until its answer is back.
+module mq_csr #(
+    parameter D_MAX = 17,
+    parameter LSX   = 0
+) (
+    clk,
+    rst_n,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    cfg_distance,
+    cfg_rounds,
+    cfg_basis,
+    cfg_backlog_limit,
+    cfg_watchdog,
+    cfg_merge_xx,
+    soft_reset_req,
+    soft_reset_done,
+    apb_write_active,
+    wt_req_valid,
+    wt_req_ready,
+    wt_req_write,
+    wt_req_addr,
+    wt_req_data,
+    wt_rsp_valid,
+    wt_rsp_data,
+    wt_init_busy,
+    st_busy,
+    st_hist_full,
+    st_backlog_high,
+    st_init_busy,
+    st_aborting,
+    ev_round,
+    ev_defects,
+    ev_defects_count,
+    ev_window,
+    ev_window_cycles,
+    ev_window_cycles_value,
+    ev_error,
+    ev_fallback,
+    ev_abort,
+    ev_backlog,
+    ev_logical_sent,
+    ev_error_sent,
+    irq
+);
+
+  `include "mq_defs.vh"
+
+  localparam WT_ADDR_W = 15;
+  localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_apb_psel;
+  input wire s_apb_penable;
+  input wire s_apb_pwrite;
+  input wire [11:0] s_apb_paddr;
+  input wire [31:0] s_apb_pwdata;
+  input wire [3:0] s_apb_pstrb;
+  input wire [2:0] s_apb_pprot;
+  output wire [31:0] s_apb_prdata;
+  output wire s_apb_pready;
+  output wire s_apb_pslverr;
+  output wire [MQ_D_W-1:0] cfg_distance;
+  output wire [MQ_ROUND_W-1:0] cfg_rounds;
+  output wire cfg_basis;
+  output wire [MQ_D_W-1:0] cfg_backlog_limit;
+  output wire [MQ_CYCLE_W-1:0] cfg_watchdog;
+  output wire cfg_merge_xx;
+  output wire soft_reset_req;
+  input wire soft_reset_done;
+  output wire apb_write_active;
+  output wire wt_req_valid;
+  input wire wt_req_ready;
+  output wire wt_req_write;
+  output wire [WT_ADDR_W-1:0] wt_req_addr;
+  output wire [MQ_WEIGHT_W-1:0] wt_req_data;
+  input wire wt_rsp_valid;
+  input wire [MQ_WEIGHT_W-1:0] wt_rsp_data;
+  input wire wt_init_busy;
+  input wire st_busy;
+  input wire st_hist_full;
+  input wire st_backlog_high;
+  input wire st_init_busy;
+  input wire st_aborting;
+  input wire ev_round;
+  input wire ev_defects;
+  input wire [DEFECT_COUNT_W-1:0] ev_defects_count;
+  input wire ev_window;
+  input wire ev_window_cycles;
+  input wire [31:0] ev_window_cycles_value;
+  input wire ev_error;
+  input wire ev_fallback;
+  input wire ev_abort;
+  input wire ev_backlog;
+  input wire ev_logical_sent;
+  input wire ev_error_sent;
+  output wire irq;
+
+  // register word indices (byte address bits 11:2)
+  localparam [9:0] REG_ID = 10'h000;
+  localparam [9:0] REG_BUILD = 10'h001;
+  localparam [9:0] REG_CTRL = 10'h002;
+  localparam [9:0] REG_STATUS = 10'h003;
+  localparam [9:0] REG_IRQ_ENABLE = 10'h004;
+  localparam [9:0] REG_IRQ_STATUS = 10'h005;
+  localparam [9:0] REG_DISTANCE = 10'h008;
+  localparam [9:0] REG_ROUNDS = 10'h009;
+  localparam [9:0] REG_BASIS = 10'h00A;
+  localparam [9:0] REG_BACKLOG_LIMIT = 10'h00B;
+  localparam [9:0] REG_MERGE_CFG = 10'h00C;
+  localparam [9:0] REG_WATCHDOG = 10'h00D;
+  localparam [9:0] REG_WEIGHT_ADDR = 10'h010;
+  localparam [9:0] REG_WEIGHT_DATA = 10'h011;
+  localparam [9:0] REG_CNT_ROUNDS = 10'h020;
+  localparam [9:0] REG_CNT_DEFECTS = 10'h021;
+  localparam [9:0] REG_CNT_WINDOWS = 10'h022;
+  localparam [9:0] REG_MAX_WINDOW_CYCLES = 10'h023;
+  localparam [9:0] REG_CNT_ERRORS = 10'h024;
+  localparam [9:0] REG_CNT_FALLBACK = 10'h025;
+  localparam [9:0] REG_CNT_ABORTS = 10'h026;
+
+  // reset values and limits
+  localparam [31:0] ID_VALUE = 32'h4D51_0100;
+  localparam [MQ_D_W-1:0] DISTANCE_RESET = 6'd3;
+  localparam [MQ_ROUND_W-1:0] ROUNDS_RESET = 16'd6;
+  localparam [MQ_D_W-1:0] BACKLOG_LIMIT_RESET = 6'd3;
+  localparam [MQ_CYCLE_W-1:0] WATCHDOG_RESET = 24'h04_0000;
+  localparam [MQ_CYCLE_W-1:0] WATCHDOG_MIN = 24'd1024;
+  localparam [MQ_D_W-1:0] DISTANCE_MAX = D_MAX[MQ_D_W-1:0];
+  localparam [7:0] BUILD_D_MAX = D_MAX[7:0];
+  localparam BUILD_LSX = (LSX != 0) ? 1'b1 : 1'b0;
+  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+
+  // WEIGHT_ADDR fields
+  localparam [1:0] WEIGHT_KIND_SPACE = 2'd0;
+  localparam [1:0] WEIGHT_KIND_TIME = 2'd1;
+  localparam [1:0] WEIGHT_KIND_DIAG = 2'd2;
+  localparam [1:0] WEIGHT_CLASS_BAD = 2'd3;
+
+  // weight access states
+  localparam [1:0] WEIGHT_IDLE = 2'd0;
+  localparam [1:0] WEIGHT_REQUEST = 2'd1;
+  localparam [1:0] WEIGHT_WAIT = 2'd2;
+  localparam [1:0] WEIGHT_DONE = 2'd3;
+
+  // IRQ_STATUS bits
+  localparam IRQ_BACKLOG = 0;
+  localparam IRQ_DONE = 1;
+  localparam IRQ_ERROR = 2;
+  localparam IRQ_SOFT_RESET_DONE = 3;
+  localparam IRQ_W = 4;
+
+  reg  [    MQ_D_W-1:0] distance_reg;
+  reg  [MQ_ROUND_W-1:0] rounds_reg;
+  reg                   basis_reg;
+  reg  [    MQ_D_W-1:0] backlog_limit_reg;
+  reg                   merge_xx_reg;
+  reg  [MQ_CYCLE_W-1:0] watchdog_reg;
+  reg  [ WT_ADDR_W-1:0] weight_addr_reg;
+  reg                   soft_reset_reg;
+  reg  [     IRQ_W-1:0] irq_enable_reg;
+  reg  [     IRQ_W-1:0] irq_status_reg;
+  reg  [          31:0] cnt_rounds_reg;
+  reg  [          31:0] cnt_defects_reg;
+  reg  [          31:0] cnt_windows_reg;
+  reg  [          31:0] max_window_cycles_reg;
+  reg  [          31:0] cnt_errors_reg;
+  reg  [          31:0] cnt_fallback_reg;
+  reg  [          31:0] cnt_aborts_reg;
+
+  // decoded access, captured in the setup phase
+  reg  [           9:0] access_index_reg;
+  reg                   access_write_reg;
+  reg                   access_error_reg;
+  reg                   access_config_reg;
+  reg                   access_weight_reg;
+  reg  [          31:0] prdata_reg;
+  reg  [           1:0] weight_state_reg;
+
+  reg  [           9:0] setup_index;
+  reg                   setup_known;
+  reg                   setup_read_only;
+  reg                   setup_config;
+  reg                   setup_range_error;
+  reg  [          31:0] read_data;
+
+  wire                  setup_phase = s_apb_psel && !s_apb_penable;
+  wire                  access_phase = s_apb_psel && s_apb_penable;
+
+  // Address decode and write checks
+  wire [    MQ_D_W-1:0] write_distance = s_apb_pwdata[MQ_D_W-1:0];
+  wire [MQ_ROUND_W-1:0] write_rounds = s_apb_pwdata[MQ_ROUND_W-1:0];
+  wire [    MQ_D_W-1:0] write_backlog_limit = s_apb_pwdata[MQ_D_W-1:0];
+  wire [MQ_CYCLE_W-1:0] write_watchdog = s_apb_pwdata[MQ_CYCLE_W-1:0];
+  wire [           4:0] write_weight_low = s_apb_pwdata[4:0];
+  wire [           4:0] write_weight_high = s_apb_pwdata[9:5];
+  wire [           1:0] write_weight_kind = s_apb_pwdata[11:10];
+  wire [           1:0] write_weight_class = s_apb_pwdata[13:12];
+  wire [    MQ_D_W-1:0] last_slot = (distance_reg - 6'd3) >> 1;
+
+  reg                   weight_addr_bad;
+
+  always @(*) begin
+    weight_addr_bad = (write_weight_class == WEIGHT_CLASS_BAD);
+    case (write_weight_kind)
+      WEIGHT_KIND_SPACE, WEIGHT_KIND_DIAG: begin
+        if ({1'b0, write_weight_high} >= distance_reg) weight_addr_bad = 1'b1;
+        if ({1'b0, write_weight_low} >= distance_reg) weight_addr_bad = 1'b1;
+      end
+      WEIGHT_KIND_TIME: begin
+        if ({1'b0, write_weight_high} > distance_reg) weight_addr_bad = 1'b1;
+        if ({1'b0, write_weight_low} > last_slot) weight_addr_bad = 1'b1;
+      end
+      default: weight_addr_bad = 1'b1;
+    endcase
+  end
+
+  always @(*) begin
+    setup_index       = s_apb_paddr[11:2];
+    setup_known       = 1'b1;
+    setup_read_only   = 1'b0;
+    setup_config      = 1'b0;
+    setup_range_error = 1'b0;
+    case (setup_index)
+      REG_ID, REG_BUILD, REG_STATUS, REG_CNT_ROUNDS, REG_CNT_DEFECTS, REG_CNT_WINDOWS,
+      REG_MAX_WINDOW_CYCLES, REG_CNT_ERRORS, REG_CNT_FALLBACK, REG_CNT_ABORTS:
+      setup_read_only = 1'b1;
+      REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS: ;
+      REG_DISTANCE: begin
+        setup_config = 1'b1;
+        setup_range_error = !write_distance[0] || (write_distance < 6'd3) ||
+            (write_distance > DISTANCE_MAX) || (write_distance < backlog_limit_reg);
+      end
+      REG_ROUNDS: begin
+        setup_config = 1'b1;
+        setup_range_error = (write_rounds == 0);
+      end
+      REG_BASIS: setup_config = 1'b1;
+      REG_BACKLOG_LIMIT: begin
+        setup_config = 1'b1;
+        setup_range_error = (write_backlog_limit == 0) || (write_backlog_limit > distance_reg);
+      end
+      REG_MERGE_CFG: begin
+        setup_config = 1'b1;
+        setup_range_error = !BUILD_LSX;
+      end
+      REG_WATCHDOG: begin
+        setup_config = 1'b1;
+        setup_range_error = (write_watchdog < WATCHDOG_MIN);
+      end
+      REG_WEIGHT_ADDR: begin
+        setup_config = 1'b1;
+        setup_range_error = weight_addr_bad;
+      end
+      REG_WEIGHT_DATA: setup_config = 1'b1;
+      default: setup_known = 1'b0;
+    endcase
+  end
+
+  // Read multiplexer
+  always @(*) begin
+    read_data = 32'd0;
+    case (setup_index)
+      REG_ID: read_data = ID_VALUE;
+      REG_BUILD: read_data[8:0] = {BUILD_LSX, BUILD_D_MAX};
+      REG_CTRL: read_data[0] = soft_reset_reg;
+      REG_STATUS:
+      read_data[5:0] = {
+        soft_reset_reg, st_aborting, st_init_busy || wt_init_busy, st_backlog_high, st_hist_full, st_busy
+      };
+      REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
+      REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
+      REG_DISTANCE: read_data[MQ_D_W-1:0] = distance_reg;
+      REG_ROUNDS: read_data[MQ_ROUND_W-1:0] = rounds_reg;
+      REG_BASIS: read_data[0] = basis_reg;
+      REG_BACKLOG_LIMIT: read_data[MQ_D_W-1:0] = backlog_limit_reg;
+      REG_MERGE_CFG: read_data[0] = merge_xx_reg;
+      REG_WATCHDOG: read_data[MQ_CYCLE_W-1:0] = watchdog_reg;
+      REG_WEIGHT_ADDR: read_data[WT_ADDR_W-1:0] = weight_addr_reg;
+      REG_CNT_ROUNDS: read_data = cnt_rounds_reg;
+      REG_CNT_DEFECTS: read_data = cnt_defects_reg;
+      REG_CNT_WINDOWS: read_data = cnt_windows_reg;
+      REG_MAX_WINDOW_CYCLES: read_data = max_window_cycles_reg;
+      REG_CNT_ERRORS: read_data = cnt_errors_reg;
+      REG_CNT_FALLBACK: read_data = cnt_fallback_reg;
+      REG_CNT_ABORTS: read_data = cnt_aborts_reg;
+      default: read_data = 32'd0;
+    endcase
+  end
+
+  // Setup-phase capture
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_index_reg  <= 10'd0;
+      access_write_reg  <= 1'b0;
+      access_error_reg  <= 1'b0;
+      access_config_reg <= 1'b0;
+      access_weight_reg <= 1'b0;
+      prdata_reg        <= 32'd0;
+    end else begin
+      if (setup_phase) begin
+        access_index_reg <= setup_index;
+        access_write_reg <= s_apb_pwrite;
+        access_error_reg <= !setup_known ||
+            (s_apb_pwrite && (setup_read_only || setup_range_error || (s_apb_pstrb != 4'b1111)));
+        access_config_reg <= s_apb_pwrite && setup_config;
+        access_weight_reg <= setup_known && (setup_index == REG_WEIGHT_DATA) &&
+            !(s_apb_pwrite && (s_apb_pstrb != 4'b1111));
+        prdata_reg <= read_data;
+      end else if (weight_state_reg == WEIGHT_WAIT && wt_rsp_valid) begin
+        prdata_reg <= {{(32 - MQ_WEIGHT_W) {1'b0}}, wt_rsp_data};
+      end
+    end
+  end
+
+  // A configuration write is refused by the BUSY level of its access phase,
+  // because a FIRST header may have been taken in the setup cycle.
+  wire access_refused = access_error_reg || (access_config_reg && st_busy);
+  wire weight_access = access_phase && access_weight_reg && !access_refused;
+  wire access_done = access_phase && (!weight_access || (weight_state_reg == WEIGHT_DONE));
+  wire write_commit = access_done && access_write_reg && !access_refused;
+
+  // Weight table access
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      weight_state_reg <= WEIGHT_IDLE;
+    end else begin
+      case (weight_state_reg)
+        WEIGHT_IDLE: if (weight_access) weight_state_reg <= WEIGHT_REQUEST;
+        WEIGHT_REQUEST: if (wt_req_valid && wt_req_ready) weight_state_reg <= WEIGHT_WAIT;
+        WEIGHT_WAIT: if (wt_rsp_valid) weight_state_reg <= WEIGHT_DONE;
+        default: weight_state_reg <= WEIGHT_IDLE;
+      endcase
+    end
+  end
+
+  assign wt_req_valid = (weight_state_reg == WEIGHT_REQUEST) && !wt_init_busy;
+  assign wt_req_write = access_write_reg;
+  assign wt_req_addr  = weight_addr_reg;
+  assign wt_req_data  = s_apb_pwdata[MQ_WEIGHT_W-1:0];
+
+  // Configuration and control registers
+  wire write_ctrl = write_commit && (access_index_reg == REG_CTRL);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      distance_reg      <= DISTANCE_RESET;
+      rounds_reg        <= ROUNDS_RESET;
+      basis_reg         <= 1'b0;
+      backlog_limit_reg <= BACKLOG_LIMIT_RESET;
+      merge_xx_reg      <= 1'b0;
+      watchdog_reg      <= WATCHDOG_RESET;
+      weight_addr_reg   <= {WT_ADDR_W{1'b0}};
+      irq_enable_reg    <= {IRQ_W{1'b0}};
+      soft_reset_reg    <= 1'b0;
+    end else begin
+      if (write_commit) begin
+        case (access_index_reg)
+          REG_DISTANCE: distance_reg <= write_distance;
+          REG_ROUNDS: rounds_reg <= write_rounds;
+          REG_BASIS: basis_reg <= s_apb_pwdata[0];
+          REG_BACKLOG_LIMIT: backlog_limit_reg <= write_backlog_limit;
+          REG_MERGE_CFG: merge_xx_reg <= s_apb_pwdata[0];
+          REG_WATCHDOG: watchdog_reg <= write_watchdog;
+          REG_WEIGHT_ADDR: weight_addr_reg <= s_apb_pwdata[WT_ADDR_W-1:0];
+          REG_IRQ_ENABLE: irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
+          default: ;
+        endcase
+      end
+      if (soft_reset_done) soft_reset_reg <= 1'b0;
+      else if (write_ctrl && s_apb_pwdata[0]) soft_reset_reg <= 1'b1;
+    end
+  end
+
+  // Interrupt status, the setting event wins over a write-1
+  reg [IRQ_W-1:0] irq_set;
+
+  always @(*) begin
+    irq_set                      = {IRQ_W{1'b0}};
+    irq_set[IRQ_BACKLOG]         = ev_backlog;
+    irq_set[IRQ_DONE]            = ev_logical_sent;
+    irq_set[IRQ_ERROR]           = ev_error_sent;
+    irq_set[IRQ_SOFT_RESET_DONE] = soft_reset_done;
+  end
+
+  wire [IRQ_W-1:0] irq_clear = (write_commit && (access_index_reg == REG_IRQ_STATUS)) ?
+      s_apb_pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
+
+  // A soft reset returns the status bits to their reset value before it
+  // reports its own completion.
+  wire [IRQ_W-1:0] irq_keep = soft_reset_done ? {IRQ_W{1'b0}} : irq_status_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) irq_status_reg <= {IRQ_W{1'b0}};
+    else irq_status_reg <= (irq_keep & ~irq_clear) | irq_set;
+  end
+
+  assign irq = |(irq_status_reg & irq_enable_reg);
+
+  // Counters
+  wire clear_counters = write_ctrl && s_apb_pwdata[1];
+
+  function [31:0] saturating_add;
+    input [31:0] f_count;
+    input [31:0] f_step;
+    input f_clear;
+    reg [32:0] f_sum;
+    begin
+      if (f_clear) begin
+        saturating_add = f_step;
+      end else begin
+        f_sum = {1'b0, f_count} + {1'b0, f_step};
+        saturating_add = f_sum[32] ? COUNT_MAX : f_sum[31:0];
+      end
+    end
+  endfunction
+
+  wire [31:0] defects_step = ev_defects ? {{(32 - DEFECT_COUNT_W) {1'b0}}, ev_defects_count} : 32'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_rounds_reg        <= 32'd0;
+      cnt_defects_reg       <= 32'd0;
+      cnt_windows_reg       <= 32'd0;
+      max_window_cycles_reg <= 32'd0;
+      cnt_errors_reg        <= 32'd0;
+      cnt_fallback_reg      <= 32'd0;
+      cnt_aborts_reg        <= 32'd0;
+    end else begin
+      cnt_rounds_reg   <= saturating_add(cnt_rounds_reg, {31'd0, ev_round}, clear_counters);
+      cnt_defects_reg  <= saturating_add(cnt_defects_reg, defects_step, clear_counters);
+      cnt_windows_reg  <= saturating_add(cnt_windows_reg, {31'd0, ev_window}, clear_counters);
+      cnt_errors_reg   <= saturating_add(cnt_errors_reg, {31'd0, ev_error}, clear_counters);
+      cnt_fallback_reg <= saturating_add(cnt_fallback_reg, {31'd0, ev_fallback}, clear_counters);
+      cnt_aborts_reg   <= saturating_add(cnt_aborts_reg, {31'd0, ev_abort}, clear_counters);
+      if (clear_counters) begin
+        max_window_cycles_reg <= ev_window_cycles ? ev_window_cycles_value : 32'd0;
+      end else if (ev_window_cycles && (ev_window_cycles_value > max_window_cycles_reg)) begin
+        max_window_cycles_reg <= ev_window_cycles_value;
+      end
+    end
+  end
+
+  // APB response
+  assign s_apb_pready      = rst_n && (!weight_access || (weight_state_reg == WEIGHT_DONE));
+  assign s_apb_pslverr     = access_phase && access_refused;
+  assign s_apb_prdata      = prdata_reg;
+  assign apb_write_active  = s_apb_psel && s_apb_penable && s_apb_pwrite;
+
+  // configuration outputs
+  assign cfg_distance      = distance_reg;
+  assign cfg_rounds        = rounds_reg;
+  assign cfg_basis         = basis_reg;
+  assign cfg_backlog_limit = backlog_limit_reg;
+  assign cfg_watchdog      = watchdog_reg;
+  assign cfg_merge_xx      = merge_xx_reg;
+  assign soft_reset_req    = soft_reset_reg;
+
+  wire unused_inputs = ^{s_apb_pprot, s_apb_paddr[1:0], s_apb_pwdata[31:24]};
+
+endmodule

@@ -1,0 +1,725 @@
+// Decoder top. The units are wired as in the block diagram of the design
+// notes. The growth engine and the peeler use the weight table read port and
+// the union-find raw access port in different phases, so we merge their
+// requests here with a simple OR of the valids.
+module mq_decoder #(
+    parameter D_MAX = 17,
+    parameter LSX   = 0
+) (
+    clk,
+    rst_n,
+    s_axis_tdata,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tlast,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    irq
+);
+
+  `include "mq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [63:0] s_axis_tdata;
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire s_axis_tlast;
+  output wire [63:0] m_axis_tdata;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire m_axis_tlast;
+  input wire s_apb_psel;
+  input wire s_apb_penable;
+  input wire s_apb_pwrite;
+  input wire [11:0] s_apb_paddr;
+  input wire [31:0] s_apb_pwdata;
+  input wire [3:0] s_apb_pstrb;
+  input wire [2:0] s_apb_pprot;
+  output wire [31:0] s_apb_prdata;
+  output wire s_apb_pready;
+  output wire s_apb_pslverr;
+  output wire irq;
+
+  // unit interface widths
+  localparam LANES = 2;
+  localparam BANKS = 2;
+  localparam TAG_W = 10;
+  localparam WT_ADDR_W = 15;
+  localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
+  localparam SL_INDEX_W = 9;
+  localparam SL_DATA_W = 2 * MQ_VADDR_W;
+  localparam NB_SELF_W = 7;
+
+  // Configuration
+  wire [MQ_D_W-1:0] cfg_distance;
+  wire [MQ_ROUND_W-1:0] cfg_rounds;
+  wire cfg_basis;
+  wire [MQ_D_W-1:0] cfg_backlog_limit;
+  wire [MQ_CYCLE_W-1:0] cfg_watchdog;
+  wire cfg_merge_xx;
+  wire soft_reset_req;
+  wire soft_reset_done;
+  wire apb_write_active;
+
+  // ingress to history and window manager
+  wire row_valid;
+  wire row_ready;
+  wire row_type;
+  wire [MQ_ROW_W-1:0] row_index;
+  wire [MQ_SLOTS-1:0] row_events;
+  wire [MQ_SLOTS-1:0] row_erasures;
+  wire row_last;
+  wire row_final;
+  wire hist_space;
+  wire ing_first;
+  wire ing_round_done;
+  wire ing_final_done;
+  wire ing_raw_parity;
+  wire ing_abort;
+  wire [7:0] ing_error_code;
+  wire [MQ_ROUND_W-1:0] ing_error_round;
+  wire ing_hold;
+  wire ev_round;
+  wire ev_defects;
+  wire [DEFECT_COUNT_W-1:0] ev_defects_count;
+
+  // history
+  wire hrd_valid;
+  wire hrd_type;
+  wire [MQ_HLAYER_W-1:0] grow_hrd_layer;
+  wire [MQ_ROW_W-1:0] hrd_row;
+  wire hrd_rvalid;
+  wire [MQ_SLOTS-1:0] hrd_events;
+  wire [MQ_SLOTS-1:0] hrd_erasures;
+  wire htg_valid;
+  wire htg_ready;
+  wire htg_type;
+  wire [MQ_LAYER_W-1:0] htg_layer;
+  wire [MQ_ROW_W-1:0] htg_row;
+  wire [MQ_SLOT_W-1:0] htg_slot;
+  wire hcm_valid;
+  wire hcm_type;
+  wire [MQ_LAYER_W-1:0] hcm_layers;
+  wire hist_flush;
+  wire [MQ_HLAYER_W-1:0] hist_layers_x;
+  wire [MQ_HLAYER_W-1:0] hist_layers_z;
+  wire hist_full;
+
+  // weight table
+  wire wrd_valid;
+  wire wrd_type;
+  wire [MQ_ROW_W-1:0] wrd_row;
+  wire [MQ_SLOT_W-1:0] wrd_slot;
+  wire [1:0] wrd_class;
+  wire [1:0] wrd_class_up;
+  wire wrd_rvalid;
+  wire [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights;
+  wire grow_wrd_valid;
+  wire grow_wrd_type;
+  wire [MQ_ROW_W-1:0] grow_wrd_row;
+  wire [MQ_SLOT_W-1:0] grow_wrd_slot;
+  wire [1:0] grow_wrd_class;
+  wire [1:0] grow_wrd_class_up;
+  wire peel_wrd_valid;
+  wire peel_wrd_type;
+  wire [MQ_ROW_W-1:0] peel_wrd_row;
+  wire [MQ_SLOT_W-1:0] peel_wrd_slot;
+  wire [1:0] peel_wrd_class;
+  wire [1:0] peel_wrd_class_up;
+  wire wt_req_valid;
+  wire wt_req_ready;
+  wire wt_req_write;
+  wire [WT_ADDR_W-1:0] wt_req_addr;
+  wire [MQ_WEIGHT_W-1:0] wt_req_data;
+  wire wt_rsp_valid;
+  wire [MQ_WEIGHT_W-1:0] wt_rsp_data;
+  wire wt_init_busy;
+
+  // job control
+  wire job_type;
+  wire [MQ_LAYER_W-1:0] job_layers;
+  wire job_top_open;
+  wire job_first;
+  wire job_final;
+  wire [MQ_LAYER_W-1:0] job_commit_layers;
+  wire load_start;
+  wire load_done;
+  wire grow_start;
+  wire grow_done;
+  wire grow_abandon;
+  wire grow_error;
+  wire peel_start;
+  wire peel_done;
+  wire clear_start;
+  wire clear_done;
+  wire init_start;
+  wire init_done;
+  wire uf_init_start;
+  wire uf_init_done;
+
+  // union-find
+  wire ld_valid;
+  wire [MQ_VADDR_W-1:0] ld_addr;
+  wire [BANKS-1:0] sf_valid;
+  wire [BANKS-1:0] sf_ready;
+  wire [BANKS*MQ_VADDR_W-1:0] sf_addr;
+  wire [BANKS*TAG_W-1:0] sf_tag;
+  wire [BANKS-1:0] sfr_valid;
+  wire [BANKS*TAG_W-1:0] sfr_tag;
+  wire [BANKS*MQ_VADDR_W-1:0] sfr_root;
+  wire [BANKS-1:0] sfr_grow;
+  wire [LANES-1:0] un_valid;
+  wire [LANES-1:0] un_ready;
+  wire [LANES*MQ_VADDR_W-1:0] un_a;
+  wire [LANES*MQ_VADDR_W-1:0] un_b;
+  wire [LANES-1:0] un_boundary;
+  wire jn_valid;
+  wire jn_ready;
+  wire [MQ_VADDR_W-1:0] jn_addr;
+  wire cd_valid;
+  wire [1:0] cd_delta;
+  wire cd_wake;
+  wire uf_idle;
+  wire ra_valid;
+  wire ra_write;
+  wire [MQ_VADDR_W-1:0] ra_addr;
+  wire [MQ_UF_W-1:0] ra_wdata;
+  wire ra_rvalid;
+  wire [MQ_UF_W-1:0] ra_rdata;
+  wire grow_ra_valid;
+  wire grow_ra_write;
+  wire [MQ_VADDR_W-1:0] grow_ra_addr;
+  wire [MQ_UF_W-1:0] grow_ra_wdata;
+  wire peel_ra_valid;
+  wire peel_ra_write;
+  wire [MQ_VADDR_W-1:0] peel_ra_addr;
+  wire [MQ_UF_W-1:0] peel_ra_wdata;
+
+  // peeler
+  wire nb_valid;
+  wire [MQ_VADDR_W-1:0] nb_addr;
+  wire nb_rvalid;
+  wire [NB_SELF_W-1:0] nb_self;
+  wire [MQ_DIRS*MQ_RADIUS_W-1:0] nb_radius;
+  wire [MQ_DIRS-1:0] nb_erased;
+  wire sl_valid;
+  wire sl_write;
+  wire [SL_INDEX_W-1:0] sl_index;
+  wire [SL_DATA_W-1:0] sl_wdata;
+  wire sl_rvalid;
+  wire [SL_DATA_W-1:0] sl_rdata;
+  wire ce_valid;
+  wire ce_ready;
+  wire [MQ_LAYER_W-1:0] ce_layer;
+  wire [MQ_ROW_W-1:0] ce_row;
+  wire [MQ_SLOT_W-1:0] ce_slot;
+  wire [MQ_DIR_W-1:0] ce_dir;
+
+  // frame
+  wire fl_valid;
+  wire fl_ready;
+  wire fl_type;
+  wire [MQ_LAYER_W-1:0] fl_round;
+  wire [MQ_QADDR_W-1:0] fl_qubit;
+  wire fl_cut;
+  wire rq_valid;
+  wire rq_ready;
+  wire [3:0] rq_kind;
+  wire rq_type;
+  wire [MQ_ROUND_W-1:0] rq_round;
+  wire [MQ_LAYER_W-1:0] rq_count;
+  wire [7:0] rq_code;
+  wire rq_raw_parity;
+  wire [MQ_SEQ_W-1:0] rq_seq;
+  wire fr_start;
+  wire fr_drop;
+  wire fr_idle;
+  wire [MQ_QUBITS-1:0] frame_x;
+  wire [MQ_QUBITS-1:0] frame_z;
+
+  // status and counter events
+  wire st_busy;
+  wire st_backlog_high;
+  wire st_aborting;
+  wire st_init_busy;
+  wire ev_backlog;
+  wire ev_window;
+  wire ev_window_cycles;
+  wire [31:0] ev_window_cycles_value;
+  wire ev_error;
+  wire ev_fallback;
+  wire grow_fallback;
+  wire peel_fallback;
+  wire ev_abort;
+  wire ev_logical_sent;
+  wire ev_error_sent;
+
+  // Shared read ports, used by one phase at a time
+  assign ev_fallback  = grow_fallback || peel_fallback;
+  assign wrd_valid    = grow_wrd_valid || peel_wrd_valid;
+  assign wrd_type     = peel_wrd_valid ? peel_wrd_type : grow_wrd_type;
+  assign wrd_row      = peel_wrd_valid ? peel_wrd_row : grow_wrd_row;
+  assign wrd_slot     = peel_wrd_valid ? peel_wrd_slot : grow_wrd_slot;
+  assign wrd_class    = peel_wrd_valid ? peel_wrd_class : grow_wrd_class;
+  assign wrd_class_up = peel_wrd_valid ? peel_wrd_class_up : grow_wrd_class_up;
+  assign ra_valid     = grow_ra_valid || peel_ra_valid;
+  assign ra_write     = peel_ra_valid ? peel_ra_write : grow_ra_write;
+  assign ra_addr      = peel_ra_valid ? peel_ra_addr : grow_ra_addr;
+  assign ra_wdata     = peel_ra_valid ? peel_ra_wdata : grow_ra_wdata;
+
+  // Units
+  mq_csr #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) csr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_apb_psel            (s_apb_psel),
+      .s_apb_penable         (s_apb_penable),
+      .s_apb_pwrite          (s_apb_pwrite),
+      .s_apb_paddr           (s_apb_paddr),
+      .s_apb_pwdata          (s_apb_pwdata),
+      .s_apb_pstrb           (s_apb_pstrb),
+      .s_apb_pprot           (s_apb_pprot),
+      .s_apb_prdata          (s_apb_prdata),
+      .s_apb_pready          (s_apb_pready),
+      .s_apb_pslverr         (s_apb_pslverr),
+      .cfg_distance          (cfg_distance),
+      .cfg_rounds            (cfg_rounds),
+      .cfg_basis             (cfg_basis),
+      .cfg_backlog_limit     (cfg_backlog_limit),
+      .cfg_watchdog          (cfg_watchdog),
+      .cfg_merge_xx          (cfg_merge_xx),
+      .soft_reset_req        (soft_reset_req),
+      .soft_reset_done       (soft_reset_done),
+      .apb_write_active      (apb_write_active),
+      .wt_req_valid          (wt_req_valid),
+      .wt_req_ready          (wt_req_ready),
+      .wt_req_write          (wt_req_write),
+      .wt_req_addr           (wt_req_addr),
+      .wt_req_data           (wt_req_data),
+      .wt_rsp_valid          (wt_rsp_valid),
+      .wt_rsp_data           (wt_rsp_data),
+      .wt_init_busy          (wt_init_busy),
+      .st_busy               (st_busy),
+      .st_hist_full          (hist_full),
+      .st_backlog_high       (st_backlog_high),
+      .st_init_busy          (st_init_busy),
+      .st_aborting           (st_aborting),
+      .ev_round              (ev_round),
+      .ev_defects            (ev_defects),
+      .ev_defects_count      (ev_defects_count),
+      .ev_window             (ev_window),
+      .ev_window_cycles      (ev_window_cycles),
+      .ev_window_cycles_value(ev_window_cycles_value),
+      .ev_error              (ev_error),
+      .ev_fallback           (ev_fallback),
+      .ev_abort              (ev_abort),
+      .ev_backlog            (ev_backlog),
+      .ev_logical_sent       (ev_logical_sent),
+      .ev_error_sent         (ev_error_sent),
+      .irq                   (irq)
+  );
+
+  mq_ingress #(
+      .D_MAX(D_MAX)
+  ) ingress (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_distance    (cfg_distance),
+      .cfg_rounds      (cfg_rounds),
+      .cfg_basis       (cfg_basis),
+      .apb_write_active(apb_write_active),
+      .soft_reset_req  (soft_reset_req),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tlast    (s_axis_tlast),
+      .row_valid       (row_valid),
+      .row_ready       (row_ready),
+      .row_type        (row_type),
+      .row_index       (row_index),
+      .row_events      (row_events),
+      .row_erasures    (row_erasures),
+      .row_last        (row_last),
+      .row_final       (row_final),
+      .hist_space      (hist_space),
+      .ing_first       (ing_first),
+      .ing_round_done  (ing_round_done),
+      .ing_final_done  (ing_final_done),
+      .ing_raw_parity  (ing_raw_parity),
+      .ing_abort       (ing_abort),
+      .ing_error_code  (ing_error_code),
+      .ing_error_round (ing_error_round),
+      .ing_hold        (ing_hold),
+      .ev_round        (ev_round),
+      .ev_defects      (ev_defects),
+      .ev_defects_count(ev_defects_count)
+  );
+
+  mq_history #(
+      .D_MAX(D_MAX)
+  ) history (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_distance (cfg_distance),
+      .row_valid    (row_valid),
+      .row_ready    (row_ready),
+      .row_type     (row_type),
+      .row_index    (row_index),
+      .row_events   (row_events),
+      .row_erasures (row_erasures),
+      .row_last     (row_last),
+      .row_final    (row_final),
+      .hist_space   (hist_space),
+      .hrd_valid    (hrd_valid),
+      .hrd_type     (hrd_type),
+      .hrd_layer    (grow_hrd_layer[MQ_LAYER_W-1:0]),
+      .hrd_row      (hrd_row),
+      .hrd_rvalid   (hrd_rvalid),
+      .hrd_events   (hrd_events),
+      .hrd_erasures (hrd_erasures),
+      .htg_valid    (htg_valid),
+      .htg_ready    (htg_ready),
+      .htg_type     (htg_type),
+      .htg_layer    (htg_layer),
+      .htg_row      (htg_row),
+      .htg_slot     (htg_slot),
+      .hcm_valid    (hcm_valid),
+      .hcm_type     (hcm_type),
+      .hcm_layers   (hcm_layers),
+      .hist_flush   (hist_flush),
+      .hist_layers_x(hist_layers_x),
+      .hist_layers_z(hist_layers_z),
+      .hist_full    (hist_full)
+  );
+
+  mq_weight_table #(
+      .D_MAX(D_MAX)
+  ) weight_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_distance(cfg_distance),
+      .wrd_valid   (wrd_valid),
+      .wrd_type    (wrd_type),
+      .wrd_row     (wrd_row),
+      .wrd_slot    (wrd_slot),
+      .wrd_class   (wrd_class),
+      .wrd_class_up(wrd_class_up),
+      .wrd_rvalid  (wrd_rvalid),
+      .wrd_weights (wrd_weights),
+      .wt_req_valid(wt_req_valid),
+      .wt_req_ready(wt_req_ready),
+      .wt_req_write(wt_req_write),
+      .wt_req_addr (wt_req_addr),
+      .wt_req_data (wt_req_data),
+      .wt_rsp_valid(wt_rsp_valid),
+      .wt_rsp_data (wt_rsp_data),
+      .wt_init_busy(wt_init_busy)
+  );
+
+  mq_growth #(
+      .D_MAX(D_MAX)
+  ) growth (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_distance(cfg_distance),
+      .cfg_watchdog(cfg_watchdog),
+      .job_type    (job_type),
+      .job_layers  (job_layers),
+      .job_top_open(job_top_open),
+      .job_first   (job_first),
+      .job_final   (job_final),
+      .load_start  (load_start),
+      .load_done   (load_done),
+      .grow_start  (grow_start),
+      .grow_done   (grow_done),
+      .grow_abandon(grow_abandon),
+      .grow_error  (grow_error),
+      .peel_start  (peel_start),
+      .peel_done   (peel_done),
+      .clear_start (clear_start),
+      .clear_done  (clear_done),
+      .fallback    (grow_fallback),
+      .init_start  (init_start),
+      .init_done   (init_done),
+      .hrd_valid   (hrd_valid),
+      .hrd_type    (hrd_type),
+      .hrd_layer   (grow_hrd_layer),
+      .hrd_row     (hrd_row),
+      .hrd_rvalid  (hrd_rvalid),
+      .hrd_events  (hrd_events),
+      .hrd_erasures(hrd_erasures),
+      .wrd_valid   (grow_wrd_valid),
+      .wrd_type    (grow_wrd_type),
+      .wrd_row     (grow_wrd_row),
+      .wrd_slot    (grow_wrd_slot),
+      .wrd_class   (grow_wrd_class),
+      .wrd_class_up(grow_wrd_class_up),
+      .wrd_rvalid  (wrd_rvalid),
+      .wrd_weights (wrd_weights),
+      .ld_valid    (ld_valid),
+      .ld_addr     (ld_addr),
+      .sf_valid    (sf_valid),
+      .sf_ready    (sf_ready),
+      .sf_addr     (sf_addr),
+      .sf_tag      (sf_tag),
+      .sfr_valid   (sfr_valid),
+      .sfr_tag     (sfr_tag),
+      .sfr_root    (sfr_root),
+      .sfr_grow    (sfr_grow),
+      .un_valid    (un_valid),
+      .un_ready    (un_ready),
+      .un_a        (un_a),
+      .un_b        (un_b),
+      .un_boundary (un_boundary),
+      .jn_valid    (jn_valid),
+      .jn_ready    (jn_ready),
+      .jn_addr     (jn_addr),
+      .cd_valid    (cd_valid),
+      .cd_delta    (cd_delta),
+      .cd_wake     (cd_wake),
+      .uf_idle     (uf_idle),
+      .ra_valid    (grow_ra_valid),
+      .ra_write    (grow_ra_write),
+      .ra_addr     (grow_ra_addr),
+      .ra_wdata    (grow_ra_wdata),
+      .nb_valid    (nb_valid),
+      .nb_addr     (nb_addr),
+      .nb_rvalid   (nb_rvalid),
+      .nb_self     (nb_self),
+      .nb_radius   (nb_radius),
+      .nb_erased   (nb_erased),
+      .sl_valid    (sl_valid),
+      .sl_write    (sl_write),
+      .sl_index    (sl_index),
+      .sl_wdata    (sl_wdata),
+      .sl_rvalid   (sl_rvalid),
+      .sl_rdata    (sl_rdata)
+  );
+
+  mq_union_find #(
+      .D_MAX(D_MAX)
+  ) union_find (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ld_valid     (ld_valid),
+      .ld_addr      (ld_addr),
+      .sf_valid     (sf_valid),
+      .sf_ready     (sf_ready),
+      .sf_addr      (sf_addr),
+      .sf_tag       (sf_tag),
+      .sfr_valid    (sfr_valid),
+      .sfr_tag      (sfr_tag),
+      .sfr_root     (sfr_root),
+      .sfr_grow     (sfr_grow),
+      .un_valid     (un_valid),
+      .un_ready     (un_ready),
+      .un_a         (un_a),
+      .un_b         (un_b),
+      .un_boundary  (un_boundary),
+      .jn_valid     (jn_valid),
+      .jn_ready     (jn_ready),
+      .jn_addr      (jn_addr),
+      .cd_valid     (cd_valid),
+      .cd_delta     (cd_delta),
+      .cd_wake      (cd_wake),
+      .uf_idle      (uf_idle),
+      .ra_valid     (ra_valid),
+      .ra_write     (ra_write),
+      .ra_addr      (ra_addr),
+      .ra_wdata     (ra_wdata),
+      .ra_rvalid    (ra_rvalid),
+      .ra_rdata     (ra_rdata),
+      .uf_init_start(uf_init_start),
+      .uf_init_done (uf_init_done)
+  );
+
+  mq_peeler #(
+      .D_MAX(D_MAX)
+  ) peeler (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_distance (cfg_distance),
+      .job_type     (job_type),
+      .job_layers   (job_layers),
+      .job_top_open (job_top_open),
+      .job_first    (job_first),
+      .job_final    (job_final),
+      .peel_start   (peel_start),
+      .peel_done    (peel_done),
+      .peel_fallback(peel_fallback),
+      .nb_valid     (nb_valid),
+      .nb_addr      (nb_addr),
+      .nb_rvalid    (nb_rvalid),
+      .nb_self      (nb_self),
+      .nb_radius    (nb_radius),
+      .nb_erased    (nb_erased),
+      .sl_valid     (sl_valid),
+      .sl_write     (sl_write),
+      .sl_index     (sl_index),
+      .sl_wdata     (sl_wdata),
+      .sl_rvalid    (sl_rvalid),
+      .sl_rdata     (sl_rdata),
+      .ra_valid     (peel_ra_valid),
+      .ra_write     (peel_ra_write),
+      .ra_addr      (peel_ra_addr),
+      .ra_wdata     (peel_ra_wdata),
+      .ra_rvalid    (ra_rvalid),
+      .ra_rdata     (ra_rdata),
+      .wrd_valid    (peel_wrd_valid),
+      .wrd_type     (peel_wrd_type),
+      .wrd_row      (peel_wrd_row),
+      .wrd_slot     (peel_wrd_slot),
+      .wrd_class    (peel_wrd_class),
+      .wrd_class_up (peel_wrd_class_up),
+      .wrd_rvalid   (wrd_rvalid),
+      .wrd_weights  (wrd_weights),
+      .ce_valid     (ce_valid),
+      .ce_ready     (ce_ready),
+      .ce_layer     (ce_layer),
+      .ce_row       (ce_row),
+      .ce_slot      (ce_slot),
+      .ce_dir       (ce_dir)
+  );
+
+  mq_window_manager #(
+      .D_MAX(D_MAX)
+  ) window_manager (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_distance          (cfg_distance),
+      .cfg_rounds            (cfg_rounds),
+      .cfg_basis             (cfg_basis),
+      .cfg_backlog_limit     (cfg_backlog_limit),
+      .cfg_watchdog          (cfg_watchdog),
+      .soft_reset_req        (soft_reset_req),
+      .soft_reset_done       (soft_reset_done),
+      .wt_init_busy          (wt_init_busy),
+      .ing_first             (ing_first),
+      .ing_round_done        (ing_round_done),
+      .ing_final_done        (ing_final_done),
+      .ing_raw_parity        (ing_raw_parity),
+      .ing_abort             (ing_abort),
+      .ing_error_code        (ing_error_code),
+      .ing_error_round       (ing_error_round),
+      .ing_hold              (ing_hold),
+      .hcm_valid             (hcm_valid),
+      .hcm_type              (hcm_type),
+      .hcm_layers            (hcm_layers),
+      .hist_flush            (hist_flush),
+      .job_type              (job_type),
+      .job_layers            (job_layers),
+      .job_top_open          (job_top_open),
+      .job_first             (job_first),
+      .job_final             (job_final),
+      .job_commit_layers     (job_commit_layers),
+      .load_start            (load_start),
+      .load_done             (load_done),
+      .grow_start            (grow_start),
+      .grow_done             (grow_done),
+      .grow_abandon          (grow_abandon),
+      .grow_error            (grow_error),
+      .peel_start            (peel_start),
+      .peel_done             (peel_done),
+      .clear_start           (clear_start),
+      .clear_done            (clear_done),
+      .init_start            (init_start),
+      .init_done             (init_done),
+      .uf_init_start         (uf_init_start),
+      .uf_init_done          (uf_init_done),
+      .ce_valid              (ce_valid),
+      .ce_ready              (ce_ready),
+      .ce_layer              (ce_layer),
+      .ce_row                (ce_row),
+      .ce_slot               (ce_slot),
+      .ce_dir                (ce_dir),
+      .fl_valid              (fl_valid),
+      .fl_ready              (fl_ready),
+      .fl_type               (fl_type),
+      .fl_round              (fl_round),
+      .fl_qubit              (fl_qubit),
+      .fl_cut                (fl_cut),
+      .htg_valid             (htg_valid),
+      .htg_ready             (htg_ready),
+      .htg_type              (htg_type),
+      .htg_layer             (htg_layer),
+      .htg_row               (htg_row),
+      .htg_slot              (htg_slot),
+      .rq_valid              (rq_valid),
+      .rq_ready              (rq_ready),
+      .rq_kind               (rq_kind),
+      .rq_type               (rq_type),
+      .rq_round              (rq_round),
+      .rq_count              (rq_count),
+      .rq_code               (rq_code),
+      .rq_raw_parity         (rq_raw_parity),
+      .rq_seq                (rq_seq),
+      .fr_start              (fr_start),
+      .fr_drop               (fr_drop),
+      .fr_idle               (fr_idle),
+      .st_busy               (st_busy),
+      .st_backlog_high       (st_backlog_high),
+      .st_aborting           (st_aborting),
+      .st_init_busy          (st_init_busy),
+      .ev_backlog            (ev_backlog),
+      .ev_window             (ev_window),
+      .ev_window_cycles      (ev_window_cycles),
+      .ev_window_cycles_value(ev_window_cycles_value),
+      .ev_error              (ev_error),
+      .ev_abort              (ev_abort)
+  );
+
+  mq_frame #(
+      .D_MAX(D_MAX)
+  ) frame (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_distance   (cfg_distance),
+      .fr_start       (fr_start),
+      .fl_valid       (fl_valid),
+      .fl_ready       (fl_ready),
+      .fl_type        (fl_type),
+      .fl_round       (fl_round),
+      .fl_qubit       (fl_qubit),
+      .fl_cut         (fl_cut),
+      .rq_valid       (rq_valid),
+      .rq_ready       (rq_ready),
+      .rq_kind        (rq_kind),
+      .rq_type        (rq_type),
+      .rq_round       (rq_round),
+      .rq_count       (rq_count),
+      .rq_code        (rq_code),
+      .rq_raw_parity  (rq_raw_parity),
+      .rq_seq         (rq_seq),
+      .fr_drop        (fr_drop),
+      .fr_idle        (fr_idle),
+      .frame_x        (frame_x),
+      .frame_z        (frame_z),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tlast   (m_axis_tlast),
+      .ev_logical_sent(ev_logical_sent),
+      .ev_error_sent  (ev_error_sent)
+  );
+
+  // The merge controller will read the frame, the seam and the history
+  // occupancy. Until it exists these signals end here.
+  wire unused_merge = ^{cfg_merge_xx, frame_x, frame_z, hist_layers_x, hist_layers_z, job_commit_layers};
+  wire unused_widths = ^{grow_hrd_layer};
+
+endmodule

@@ -1,0 +1,510 @@
+// Commit buffer, Pauli frame and record master. Flips of the running job are
+// merged into the commit buffer by read-modify-write, and record requests
+// from the window manager are turned into records on m_axis. A FRAME run
+// reads its rounds out of the buffer and writes them back to zero as it goes.
+module mq_frame #(
+    parameter D_MAX = 17
+) (
+    clk,
+    rst_n,
+    cfg_distance,
+    fr_start,
+    fl_valid,
+    fl_ready,
+    fl_type,
+    fl_round,
+    fl_qubit,
+    fl_cut,
+    rq_valid,
+    rq_ready,
+    rq_kind,
+    rq_type,
+    rq_round,
+    rq_count,
+    rq_code,
+    rq_raw_parity,
+    rq_seq,
+    fr_drop,
+    fr_idle,
+    frame_x,
+    frame_z,
+    m_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tlast,
+    ev_logical_sent,
+    ev_error_sent
+);
+
+  `include "mq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MQ_D_W-1:0] cfg_distance;
+  input wire fr_start;
+  input wire fl_valid;
+  output wire fl_ready;
+  input wire fl_type;
+  input wire [MQ_LAYER_W-1:0] fl_round;
+  input wire [MQ_QADDR_W-1:0] fl_qubit;
+  input wire fl_cut;
+  input wire rq_valid;
+  output wire rq_ready;
+  input wire [3:0] rq_kind;
+  input wire rq_type;
+  input wire [MQ_ROUND_W-1:0] rq_round;
+  input wire [MQ_LAYER_W-1:0] rq_count;
+  input wire [7:0] rq_code;
+  input wire rq_raw_parity;
+  input wire [MQ_SEQ_W-1:0] rq_seq;
+  input wire fr_drop;
+  output wire fr_idle;
+  output wire [MQ_QUBITS-1:0] frame_x;
+  output wire [MQ_QUBITS-1:0] frame_z;
+  output wire [63:0] m_axis_tdata;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire m_axis_tlast;
+  output wire ev_logical_sent;
+  output wire ev_error_sent;
+
+  // commit buffer geometry, rounds at a fixed stride of MQ_DATA_BEATS words
+  localparam BUFFER_DEPTH = MQ_LAYERS * MQ_DATA_BEATS;
+  localparam BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
+  localparam WORD_W = (MQ_DATA_BEATS > 1) ? $clog2(MQ_DATA_BEATS) : 1;
+  localparam [BUFFER_ADDR_W-1:0] BUFFER_LAST = BUFFER_DEPTH[BUFFER_ADDR_W-1:0] - 1'b1;
+  localparam [BUFFER_ADDR_W-1:0] ROUND_STRIDE = MQ_DATA_BEATS[BUFFER_ADDR_W-1:0];
+  localparam [2:0] WORD_LIMIT = MQ_DATA_BEATS[2:0] - 1'b1;
+  localparam QUBIT_WORD_W = MQ_QADDR_W - 6;
+
+  // The beat FIFO covers the four-cycle round trip from issue to pop, so a
+  // record streams at one beat per cycle. mq_fifo needs a power-of-two depth.
+  localparam BEAT_FIFO_DEPTH = 4;
+  localparam BEAT_COUNT_W = 3;
+  localparam [BEAT_COUNT_W-1:0] BEAT_CREDITS = BEAT_FIFO_DEPTH[BEAT_COUNT_W-1:0];
+  localparam BEAT_W = 64 + 3;
+  localparam BEAT_LAST_BIT = 64;
+  localparam BEAT_LOGICAL_BIT = 65;
+  localparam BEAT_ERROR_BIT = 66;
+
+  // record engine states
+  localparam [2:0] STATE_SWEEP = 3'd0;
+  localparam [2:0] STATE_IDLE = 3'd1;
+  localparam [2:0] STATE_START = 3'd2;
+  localparam [2:0] STATE_HEADER = 3'd3;
+  localparam [2:0] STATE_PAYLOAD = 3'd4;
+  localparam [2:0] STATE_DROP = 3'd5;
+
+  // Words per FRAME record at the live distance
+  reg [2:0] last_word_full;
+
+  always @(*) begin
+    case (cfg_distance)
+      6'd3, 6'd5, 6'd7: last_word_full = 3'd0;
+      6'd9, 6'd11: last_word_full = 3'd1;
+      6'd13: last_word_full = 3'd2;
+      6'd15: last_word_full = 3'd3;
+      default: last_word_full = 3'd4;
+    endcase
+  end
+
+  wire [       2:0] last_word_clipped = (last_word_full > WORD_LIMIT) ? WORD_LIMIT : last_word_full;
+  wire [WORD_W-1:0] last_word = last_word_clipped[WORD_W-1:0];
+
+  reg  [WORD_W-1:0] last_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) last_word_reg <= {WORD_W{1'b0}};
+    else last_word_reg <= last_word;
+  end
+
+  // State
+  reg  [              2:0] state_reg;
+  reg                      drop_pending_reg;
+  reg  [BUFFER_ADDR_W-1:0] sweep_addr_reg;
+  reg  [              3:0] kind_reg;
+  reg                      type_reg;
+  reg  [   MQ_ROUND_W-1:0] round_reg;
+  reg  [   MQ_LAYER_W-1:0] records_left_reg;
+  reg  [BUFFER_ADDR_W-1:0] round_base_reg;
+  reg  [       WORD_W-1:0] word_reg;
+  reg  [              7:0] code_reg;
+  reg                      raw_parity_reg;
+  reg  [     MQ_SEQ_W-1:0] seq_reg;
+  reg                      logical_reg;
+  reg  [    MQ_QUBITS-1:0] frame_x_reg;
+  reg  [    MQ_QUBITS-1:0] frame_z_reg;
+  reg  [ BEAT_COUNT_W-1:0] credits_used_reg;
+
+  // flip pipeline
+  reg                      flip1_valid_reg;
+  reg  [BUFFER_ADDR_W-1:0] flip1_addr_reg;
+  reg  [              5:0] flip1_bit_reg;
+  reg                      flip1_type_reg;
+  reg  [   MQ_QADDR_W-1:0] flip1_qubit_reg;
+  reg                      flip1_cut_reg;
+  reg                      flip2_valid_reg;
+  reg  [BUFFER_ADDR_W-1:0] flip2_addr_reg;
+  reg  [              5:0] flip2_bit_reg;
+  reg                      flip2_type_reg;
+  reg  [   MQ_QADDR_W-1:0] flip2_qubit_reg;
+  reg                      flip2_cut_reg;
+  reg  [             63:0] flip2_word_reg;
+  reg                      write1_valid_reg;
+  reg  [BUFFER_ADDR_W-1:0] write1_addr_reg;
+  reg  [             63:0] write1_data_reg;
+  reg                      write2_valid_reg;
+  reg  [BUFFER_ADDR_W-1:0] write2_addr_reg;
+  reg  [             63:0] write2_data_reg;
+
+  // beat pipeline
+  reg                      beat1_valid_reg;
+  reg                      beat1_from_ram_reg;
+  reg  [       BEAT_W-1:0] beat1_reg;
+  reg                      beat2_valid_reg;
+  reg                      beat2_from_ram_reg;
+  reg  [       BEAT_W-1:0] beat2_reg;
+  reg  [             63:0] beat2_ram_reg;
+
+  // output register
+  reg                      out_valid_reg;
+  reg  [             63:0] out_data_reg;
+  reg                      out_last_reg;
+  reg                      out_logical_reg;
+  reg                      out_error_reg;
+
+  wire [             63:0] ram_rd_data;
+  wire                     fifo_s_ready;
+  wire                     fifo_m_valid;
+  wire [       BEAT_W-1:0] fifo_m_data;
+  wire [ BEAT_COUNT_W-1:0] fifo_count;
+
+  wire                     flips_empty = !flip1_valid_reg && !flip2_valid_reg;
+  wire                     flip_take = fl_valid && fl_ready;
+  wire                     request_take = rq_valid && rq_ready;
+  wire                     credit_free = (credits_used_reg != BEAT_CREDITS);
+  wire                     fifo_pop = fifo_m_valid && (!out_valid_reg || m_axis_tready);
+  wire                     is_frame = (kind_reg == MQ_REC_FRAME);
+  wire                     dropping = drop_pending_reg || fr_drop;
+  wire                     header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
+  wire                     payload_issue = (state_reg == STATE_PAYLOAD) && credit_free;
+  wire                     payload_last = (word_reg == last_word_reg);
+  wire                     record_end = (header_issue && !is_frame) || (payload_issue && payload_last);
+  wire                     more_records = is_frame && (records_left_reg != 1);
+
+  assign fl_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
+  assign rq_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
+
+  // Flip read-modify-write
+  wire [BUFFER_ADDR_W-1:0] flip_round_base = fl_round * ROUND_STRIDE;
+  wire [BUFFER_ADDR_W-1:0] flip_word = {{(BUFFER_ADDR_W - QUBIT_WORD_W) {1'b0}}, fl_qubit[MQ_QADDR_W-1:6]};
+  wire [BUFFER_ADDR_W-1:0] flip_addr = flip_round_base + flip_word;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flip1_valid_reg <= 1'b0;
+      flip2_valid_reg <= 1'b0;
+    end else begin
+      flip1_valid_reg <= flip_take;
+      flip2_valid_reg <= flip1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    flip1_addr_reg  <= flip_addr;
+    flip1_bit_reg   <= fl_qubit[5:0];
+    flip1_type_reg  <= fl_type;
+    flip1_qubit_reg <= fl_qubit;
+    flip1_cut_reg   <= fl_cut;
+    flip2_addr_reg  <= flip1_addr_reg;
+    flip2_bit_reg   <= flip1_bit_reg;
+    flip2_type_reg  <= flip1_type_reg;
+    flip2_qubit_reg <= flip1_qubit_reg;
+    flip2_cut_reg   <= flip1_cut_reg;
+    flip2_word_reg  <= ram_rd_data;
+  end
+
+  // The two writes issued after this flip's read are not in the word read
+  // back, so they are forwarded, the newer one first.
+  reg [63:0] flip_old_word;
+
+  always @(*) begin
+    if (write1_valid_reg && (write1_addr_reg == flip2_addr_reg)) flip_old_word = write1_data_reg;
+    else if (write2_valid_reg && (write2_addr_reg == flip2_addr_reg)) flip_old_word = write2_data_reg;
+    else flip_old_word = flip2_word_reg;
+  end
+
+  wire [             63:0] flip_mask = 64'd1 << flip2_bit_reg;
+  wire [             63:0] flip_new_word = flip_old_word ^ flip_mask;
+
+  // Commit buffer ports
+  reg                      ram_wr_en;
+  reg  [BUFFER_ADDR_W-1:0] ram_wr_addr;
+  reg  [             63:0] ram_wr_data;
+  reg                      ram_rd_en;
+  reg  [BUFFER_ADDR_W-1:0] ram_rd_addr;
+  wire [BUFFER_ADDR_W-1:0] payload_addr = round_base_reg + {{(BUFFER_ADDR_W - WORD_W) {1'b0}}, word_reg};
+
+  always @(*) begin
+    ram_wr_en   = 1'b0;
+    ram_wr_addr = flip2_addr_reg;
+    ram_wr_data = flip_new_word;
+    ram_rd_en   = flip_take;
+    ram_rd_addr = flip_addr;
+    if (flip2_valid_reg) begin
+      ram_wr_en = 1'b1;
+    end else if (state_reg == STATE_SWEEP) begin
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = sweep_addr_reg;
+      ram_wr_data = 64'd0;
+    end else if (payload_issue) begin
+      // read the word out and clear it in the same cycle
+      ram_wr_en   = 1'b1;
+      ram_wr_addr = payload_addr;
+      ram_wr_data = 64'd0;
+      ram_rd_en   = 1'b1;
+      ram_rd_addr = payload_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write1_valid_reg <= 1'b0;
+      write2_valid_reg <= 1'b0;
+    end else begin
+      write1_valid_reg <= flip2_valid_reg;
+      write2_valid_reg <= write1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    write1_addr_reg <= flip2_addr_reg;
+    write1_data_reg <= flip_new_word;
+    write2_addr_reg <= write1_addr_reg;
+    write2_data_reg <= write1_data_reg;
+  end
+
+  mq_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(64)
+  ) commit_buffer (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // Pauli frame and logical accumulator
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_x_reg <= {MQ_QUBITS{1'b0}};
+      frame_z_reg <= {MQ_QUBITS{1'b0}};
+      logical_reg <= 1'b0;
+    end else if (fr_start || fr_drop) begin
+      frame_x_reg <= {MQ_QUBITS{1'b0}};
+      frame_z_reg <= {MQ_QUBITS{1'b0}};
+      logical_reg <= 1'b0;
+    end else if (flip2_valid_reg) begin
+      // the X graph corrects with Z flips and the Z graph with X flips
+      if (flip2_type_reg == MQ_TYPE_X) frame_z_reg[flip2_qubit_reg] <= !frame_z_reg[flip2_qubit_reg];
+      else frame_x_reg[flip2_qubit_reg] <= !frame_x_reg[flip2_qubit_reg];
+      if (flip2_cut_reg) logical_reg <= !logical_reg;
+    end
+  end
+
+  assign frame_x = frame_x_reg;
+  assign frame_z = frame_z_reg;
+
+  // Record engine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= STATE_SWEEP;
+      drop_pending_reg <= 1'b0;
+      sweep_addr_reg   <= {BUFFER_ADDR_W{1'b0}};
+      kind_reg         <= 4'd0;
+      records_left_reg <= {MQ_LAYER_W{1'b0}};
+      word_reg         <= {WORD_W{1'b0}};
+    end else begin
+      if (fr_drop) drop_pending_reg <= 1'b1;
+
+      case (state_reg)
+        STATE_SWEEP: begin
+          sweep_addr_reg <= sweep_addr_reg + 1'b1;
+          if (sweep_addr_reg == BUFFER_LAST) begin
+            sweep_addr_reg <= {BUFFER_ADDR_W{1'b0}};
+            state_reg      <= STATE_IDLE;
+          end
+        end
+
+        STATE_IDLE: begin
+          if (drop_pending_reg) state_reg <= STATE_DROP;
+          else if (request_take) state_reg <= STATE_START;
+        end
+
+        // a request that has not sent its header yet is dropped whole
+        STATE_START: begin
+          if (dropping) state_reg <= STATE_DROP;
+          else if (flips_empty) state_reg <= STATE_HEADER;
+        end
+
+        STATE_HEADER: begin
+          if (dropping) begin
+            state_reg <= STATE_DROP;
+          end else if (header_issue) begin
+            word_reg  <= {WORD_W{1'b0}};
+            state_reg <= is_frame ? STATE_PAYLOAD : STATE_IDLE;
+          end
+        end
+
+        STATE_PAYLOAD: begin
+          if (payload_issue) begin
+            word_reg <= word_reg + 1'b1;
+            if (payload_last) begin
+              records_left_reg <= records_left_reg - 1'b1;
+              if (dropping) state_reg <= STATE_DROP;
+              else if (more_records) state_reg <= STATE_HEADER;
+              else state_reg <= STATE_IDLE;
+            end
+          end
+        end
+
+        STATE_DROP: begin
+          if (flips_empty) begin
+            drop_pending_reg <= fr_drop;
+            state_reg        <= STATE_SWEEP;
+          end
+        end
+
+        default: state_reg <= STATE_SWEEP;
+      endcase
+
+      if (request_take) begin
+        kind_reg         <= rq_kind;
+        records_left_reg <= rq_count;
+      end
+    end
+  end
+
+  // request fields and the next round of a FRAME run
+  always @(posedge clk) begin
+    if (request_take) begin
+      type_reg       <= rq_type;
+      round_reg      <= rq_round;
+      round_base_reg <= {BUFFER_ADDR_W{1'b0}};
+      code_reg       <= rq_code;
+      raw_parity_reg <= rq_raw_parity;
+      seq_reg        <= rq_seq;
+    end else if (payload_issue && payload_last) begin
+      round_reg      <= round_reg + 1'b1;
+      round_base_reg <= round_base_reg + ROUND_STRIDE;
+    end
+  end
+
+  // Header beat
+  reg [63:0] header;
+
+  always @(*) begin
+    header = 64'd0;
+    header[MQ_HDR_KIND_LSB+:4] = kind_reg;
+    header[MQ_HDR_ROUND_LSB+:MQ_ROUND_W] = round_reg;
+    header[MQ_HDR_SEQ_LSB+:MQ_SEQ_W] = seq_reg;
+    case (kind_reg)
+      MQ_REC_FRAME: header[MQ_HDR_TYPE_BIT] = type_reg;
+      MQ_REC_LOGICAL: begin
+        header[MQ_HDR_TYPE_BIT]    = type_reg;
+        header[MQ_HDR_OUTCOME_BIT] = raw_parity_reg ^ logical_reg;
+        header[MQ_HDR_RAW_BIT]     = raw_parity_reg;
+        header[MQ_HDR_CORR_BIT]    = logical_reg;
+      end
+      MQ_REC_ERROR: header[MQ_HDR_CODE_LSB+:8] = code_reg;
+      default:      ;
+    endcase
+  end
+
+  // Beat pipeline, matched to the commit buffer read latency
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat1_valid_reg  <= 1'b0;
+      beat2_valid_reg  <= 1'b0;
+      credits_used_reg <= {BEAT_COUNT_W{1'b0}};
+    end else begin
+      beat1_valid_reg <= header_issue || payload_issue;
+      beat2_valid_reg <= beat1_valid_reg;
+      case ({
+        header_issue || payload_issue, fifo_pop
+      })
+        2'b10:   credits_used_reg <= credits_used_reg + 1'b1;
+        2'b01:   credits_used_reg <= credits_used_reg - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    beat1_from_ram_reg          <= payload_issue;
+    beat1_reg[63:0]             <= header;
+    beat1_reg[BEAT_LAST_BIT]    <= record_end;
+    beat1_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
+    beat1_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
+    beat2_from_ram_reg          <= beat1_from_ram_reg;
+    beat2_reg                   <= beat1_reg;
+    beat2_ram_reg               <= ram_rd_data;
+  end
+
+  wire [BEAT_W-1:0] beat2_data = {beat2_reg[BEAT_W-1:64], beat2_from_ram_reg ? beat2_ram_reg : beat2_reg[63:0]};
+
+  mq_fifo #(
+      .DEPTH(BEAT_FIFO_DEPTH),
+      .WIDTH(BEAT_W)
+  ) beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat2_valid_reg),
+      .s_ready(fifo_s_ready),
+      .s_data (beat2_data),
+      .m_valid(fifo_m_valid),
+      .m_ready(fifo_pop),
+      .m_data (fifo_m_data),
+      .count  (fifo_count)
+  );
+
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (!out_valid_reg || m_axis_tready) begin
+      out_valid_reg <= fifo_m_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_data_reg    <= 64'd0;
+      out_last_reg    <= 1'b0;
+      out_logical_reg <= 1'b0;
+      out_error_reg   <= 1'b0;
+    end else if (fifo_pop) begin
+      out_data_reg    <= fifo_m_data[63:0];
+      out_last_reg    <= fifo_m_data[BEAT_LAST_BIT];
+      out_logical_reg <= fifo_m_data[BEAT_LOGICAL_BIT];
+      out_error_reg   <= fifo_m_data[BEAT_ERROR_BIT];
+    end
+  end
+
+  wire out_take = out_valid_reg && m_axis_tready;
+
+  assign m_axis_tvalid = out_valid_reg && rst_n;
+  assign m_axis_tdata = out_data_reg;
+  assign m_axis_tlast = out_last_reg;
+  assign ev_logical_sent = out_take && out_logical_reg;
+  assign ev_error_sent = out_take && out_error_reg;
+
+  assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty &&
+      (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
+
+  wire unused_signals = ^{fifo_s_ready, fifo_count, last_word_clipped};
+
+endmodule
