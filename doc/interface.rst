@@ -32,7 +32,7 @@ s_apb_pslverr     out    1
 irq               out    1      level, high while an enabled interrupt status bit is set
 ================  =====  =====  ==========================================================
 
-The two builds have the same ports. The mem build takes d up to 17 and the lsx build d up to 11.
+The two builds have the same ports. The mem build takes d up to 17 and the lsx build d up to 11. Until the merge controller is built, the lsx build decodes one patch of d up to 11.
 
 Ingress stream
 --------------
@@ -80,6 +80,8 @@ bits     field        meaning
 63:51    reserved     0
 =======  ===========  ===============================================================
 
+SEQ of the first experiment after rst_n is 0, and soft reset keeps the count. An experiment takes its number when its FIRST header is accepted, so a FIRST packet that then fails its length check uses one up. ERROR and ABORT records with no experiment running carry the number the next experiment will take, and their TYPE bit is 0.
+
 A FRAME record has ceil(d * d / 64) payload beats. Bit q of the payload is 1 when data qubit q was flipped in that round by that type's corrections (a Z flip for the X graph, an X flip for the Z graph). LOGICAL, ABORT and ERROR records are a header beat only.
 
 Records of one type come in round order. The logical record comes after every FRAME record of the basis type's earlier windows and before the FRAME records of its last window. The interleaving of the two types' FRAME records is otherwise free, because a final readout may preempt the other type's job.
@@ -89,7 +91,7 @@ While the master has TVALID high it keeps TDATA and TLAST until TREADY. A record
 Registers
 ---------
 
-All registers are 32 bits wide. Accesses complete without wait states, except accesses to WEIGHT_DATA, which may hold PREADY low for a few cycles and wait during the initialization sweep. A write with PSTRB other than 4'b1111, an access to an address not in the table and every refused write below answer PSLVERR and change nothing. Reserved bits read 0.
+All registers are 32 bits wide. Accesses complete without wait states, except accesses to WEIGHT_DATA, which may hold PREADY low for a few cycles and wait during the initialization sweep. A write with PSTRB other than 4'b1111, a write to a read-only register, an access to an address not in the table and every refused write below answer PSLVERR and change nothing. Reserved bits read 0 and are ignored by range checks.
 
 ==========  =================  ======  ============  ====================================================
 address     name               access  reset         fields
@@ -121,11 +123,11 @@ address     name               access  reset         fields
 0x098       CNT_ABORTS         RO      0             aborts, including those after an error
 ==========  =================  ======  ============  ====================================================
 
-STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last record has been sent, or until an abort is complete. HIST_FULL is 1 while either history is full. BACKLOG_HIGH is 1 while the backlog is at or above BACKLOG_LIMIT. INIT_BUSY is 1 while the work memories and, after rst_n, the weight table are being initialized. ABORTING is 1 from an abort or error until the ingress waits for a new FIRST header. SOFT_RESET_BUSY mirrors CTRL.SOFT_RESET.
+STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last record has been sent and the engine has cleared its last job, or until an abort is complete. The clear takes at most one sweep of the work memories (a few thousand cycles). HIST_FULL is 1 while either history is full. BACKLOG_HIGH is 1 while the backlog is at or above BACKLOG_LIMIT. INIT_BUSY is 1 while the work memories and, after rst_n, the weight table are being initialized. ABORTING is 1 from an abort or error until the ingress waits for a new FIRST header. SOFT_RESET_BUSY mirrors CTRL.SOFT_RESET.
 
 Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
 
-Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights.
+Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d, so weights must be written after DISTANCE.
 
 Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
 
@@ -138,7 +140,7 @@ Reset and soft reset
 
 While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0, so no port accepts a transfer. In the first cycle after rst_n rises every register holds its reset value and APB accesses complete, except WEIGHT_DATA accesses, which wait while STATUS.INIT_BUSY is 1. The block then initializes its work memories and the weight table in a sweep of a few thousand cycles, and s_axis_tready stays 0 until the sweep is done.
 
-Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress (a header accepted in the same cycle as the write starts a packet that is discarded), and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters and IRQ_ENABLE are kept. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header.
+Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress (a header accepted in the same cycle as the write starts a packet that is discarded), and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters, SEQ and IRQ_ENABLE are kept, and IRQ_STATUS bits BACKLOG, DONE and ERROR are cleared. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header. STATUS.BUSY reads 1 while a soft reset runs.
 
 Errors and abort
 ----------------
@@ -150,7 +152,7 @@ An ABORT packet, and every malformed packet, aborts the experiment in progress:
 #. The record master finishes the record it is sending, drops every record not yet started, empties the commit buffer and sends the ERROR record (if any) and then an ABORT record.
 #. The histories are emptied, CNT_ABORTS counts, and the ingress holds TREADY low until the clear is done. Then it waits for a FIRST header.
 
-An ABORT packet with no experiment running gives an ABORT record too. Error codes:
+An ABORT packet with no experiment running gives an ABORT record too, and so does a malformed packet, after its ERROR record. The ABORT record's ROUND is the number of stabilizer and readout packets accepted in the experiment, and 0 with no experiment running. The header is checked before the length, in the order BAD_KIND, NO_FIRST, BAD_ROUND, and a packet with a header error is discarded through its TLAST without a length check. An ABORT header without TLAST is LATE_TLAST. Error codes:
 
 ====  ===========  ==================================================================
 code  name         case
@@ -159,10 +161,10 @@ code  name         case
 2     LATE_TLAST   no TLAST on the packet's last beat, beats are discarded through the
                    next TLAST
 3     BAD_KIND     KIND above 5, or MERGE or SPLIT
-4     BAD_ROUND    ROUND out of order, FIRST during an experiment, BULK at or above R,
-                   FINAL not at R
+4     BAD_ROUND    ROUND out of order, FIRST with ROUND other than 0, FIRST during an
+                   experiment, BULK at or above R, FINAL not at R
 5     NO_FIRST     BULK or FINAL with no experiment running
-6     WATCHDOG     a job ran past WATCHDOG cycles, its window commits no flips
+6     WATCHDOG     a job's load and grow ran past WATCHDOG cycles, its window commits no flips
 ====  ===========  ==================================================================
 
 A watchdog end does not abort. Its job commits its rounds with empty FRAME records, the ERROR record follows them, and decoding goes on.

@@ -90,20 +90,14 @@ module mq_growth_checker (
 
   // Phase order
   logic [PHASE_W-1:0] phase;
-  logic abandoned;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase <= PHASE_IDLE;
-      abandoned <= 1'b0;
     end else begin
-      if (grow_abandon || (grow_done && grow_error)) abandoned <= 1'b1;
       if (init_start) phase <= PHASE_BUSY;
       if (init_done) phase <= PHASE_IDLE;
-      if (load_start) begin
-        phase <= PHASE_LOAD;
-        abandoned <= grow_abandon;
-      end
+      if (load_start) phase <= PHASE_LOAD;
       if (load_done) phase <= PHASE_LOADED;
       if (grow_start) phase <= PHASE_GROW;
       if (grow_done) phase <= PHASE_GROWN;
@@ -126,10 +120,18 @@ module mq_growth_checker (
   a_peel_after_grow :
   assert property (@(posedge clk) disable iff (!rst_n) peel_start |-> phase == PHASE_GROWN);
 
-  // A job that was abandoned or ended by the watchdog skips peel.
+  // A job that was abandoned, aborted or ended by the watchdog skips peel, so
+  // clear may follow any finished phase.
+  a_abandon_in_grow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grow_abandon |-> phase == PHASE_LOADED || phase == PHASE_GROW || phase == PHASE_GROWN);
+
+  a_error_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) grow_error |-> grow_done);
+
   a_clear_after_peel :
   assert property (@(posedge clk) disable iff (!rst_n)
-    clear_start |-> phase == PHASE_PEELED || (abandoned && (phase == PHASE_LOADED || phase == PHASE_GROWN)));
+    clear_start |-> phase == PHASE_PEELED || phase == PHASE_LOADED || phase == PHASE_GROWN);
 
   a_done_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,182 @@
+Top-level test plan
+===================
+
+The top-level tests drive the build top (mq_decoder_mem, or mq_decoder_lsx with the same ports) through its three ports and compare every record with the reference model. They are written from :doc:`interface` and :doc:`decoder` only, so a test failure points at a difference between the block and those documents, or at a question the documents leave open.
+
+Testbench
+---------
+
+The testbench is a C++ Verilator harness in ``dv/harness``. It runs one clock, drives the inputs at the falling edge and samples handshakes just before the rising edge. The DUT starts from random register values (``randReset(2)`` with X assignment ``unique``), seeded from the test seed, so nothing may rely on initial values. The parts are:
+
+=====================  ==========================================================================================
+part                   what it does
+=====================  ==========================================================================================
+APB master             Setup and access phases, random PPROT, back-to-back transfers. Every access must complete
+                       without wait states except WEIGHT_DATA.
+AXI4-Stream source     Sends round packets built with ``make_stab_packet`` and ``make_final_packet``, with a random
+                       TVALID gap in a given percentage of cycles. TVALID never drops before its handshake.
+AXI4-Stream sink       Random TREADY (output backpressure in percent), or stalled on request, for example right
+                       after a record header.
+model and scoreboard   Every packet goes to the model when its last beat is taken. The records it returns are
+                       compared with the block's records, see below.
+watchdog               A test fails when nothing moves on any port for a number of cycles (100,000 by default)
+                       while packets, records or an APB access are still outstanding. A wait for a condition
+                       also fails after 50 times that limit.
+=====================  ==========================================================================================
+
+Record comparison
+~~~~~~~~~~~~~~~~~
+
+The model returns the records of each packet in canonical order. The scoreboard splits them into three queues: the FRAME records of the X graph, the FRAME records of the Z graph, and the LOGICAL, ERROR and ABORT records. Each queue must match the block's records of that class exactly, header and payload, in order. Within these queues the interleaving of the two types is free, as :doc:`interface` allows.
+
+These ordering rules are checked on top:
+
+* A LOGICAL record comes after exactly as many basis-type FRAME records of its experiment as the canonical order puts before it, so after the earlier windows and before the last window.
+* Every record of an experiment has been sent before a FIRST header is taken (the last beat may go out in the same cycle), and no record of an experiment comes while a record of an earlier experiment is still due.
+* While TVALID is high and TREADY low, TDATA and TLAST hold and TVALID stays high.
+* While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0.
+* TREADY is low at a FIRST header in every cycle with an APB write in its access phase.
+
+An abort makes the block drop the records it has not started. When the model answers a packet with an ABORT record, every record still due becomes optional. The block must send a prefix of each queue's optional records (the record in progress finishes, the rest are dropped), then the ERROR record if any, then the ABORT record. Optional records that remain are removed when the ABORT record arrives. A soft reset makes the records due optional in the same way, and they are removed once CTRL.SOFT_RESET reads 0 and the record in progress has ended.
+
+Statistics
+~~~~~~~~~~
+
+Each test ends with a ``STAT`` line. It gives the number of LOGICAL records whose OUTCOME differs from the sampler's true observable (logical errors, a statistic and never a failure), and the reaction time per shot, counted from the cycle the last beat of the FINAL packet is taken to the first cycle in which the LOGICAL header is valid (minimum, mean and maximum). Random tests also read MAX_WINDOW_CYCLES and CNT_FALLBACK. The same test at d = 17 with ``--bp 0 --gap 0`` gives the throughput and reaction-time figures of the performance run.
+
+Running a test
+--------------
+
+Every test is one line of ``dv/tests.list`` and one command:
+
+.. code-block:: text
+
+   dv/harness/run_top.sh mem --name top_random_d3_x_cc --test random --seed 11 --d 3 --basis 0 \
+       --noise cc --p 0.03 --shots 40 --rounds sweep --bp 30 --gap 20
+
+``run_top.sh`` rebuilds the testbench in ``build/harness/obj_mem`` (or ``obj_lsx``) when an RTL, model or harness source is newer than the binary. It reads the build's file list ``rtl/mq_mem.f`` or ``rtl/mq_lsx.f``, and ``FILE_LIST`` names another one. The options are:
+
+==================  ===========================================================================================
+option              meaning
+==================  ===========================================================================================
+--test              test body, see the tables below
+--seed              seed of the stimulus, the sampler and the random initial state
+--d, --basis        distance and basis (0 X, 1 Z)
+--noise, --p        sampler noise (cc code capacity, phen phenomenological, circuit) and its probability
+--shots             experiments in the test
+--rounds            R of every experiment: a number, ``sweep`` (1 to 3d in turn) or ``random`` (1 to 3d)
+--bp, --gap         percentage of cycles with m_axis_tready low, and with an s_axis TVALID gap
+--weights           ``uniform`` (every weight 1), ``random`` (every table entry 0 to 15) or ``noise`` (weights
+                    derived from the noise model), always mirrored in the model
+--stall-limit       watchdog limit in cycles
+--verbose           print every record with its cycle
+==================  ===========================================================================================
+
+A test prints ``PASS name``, or ``FAIL name: options: cycle N: expected ..., observed ...`` with the options needed to replay it. Only the first failure is reported.
+
+Random tests
+------------
+
+Random tests configure DISTANCE, ROUNDS and BASIS, send the sampler's shots as FIRST, BULK and FINAL packets and compare every record. A new shot is queued as soon as the previous one is nearly sent, so a FIRST header often arrives while the previous experiment is still decoding. When R changes between shots the testbench first waits for STATUS.BUSY to fall. At the end STATUS.BUSY must read 0 within 64 cycles of the last record (it was seen 5 to 17 cycles after), and CNT_ROUNDS, CNT_DEFECTS, CNT_WINDOWS, CNT_ERRORS and CNT_ABORTS must equal the model's counters.
+
+=========================  ===============================================================================
+test                       stimulus
+=========================  ===============================================================================
+top_random_d3_x_cc         d = 3, X basis, code capacity, R swept 1 to 9, 30 % backpressure, 20 % gaps
+top_random_d3_z_phen       d = 3, Z basis, phenomenological, R swept, 50 % backpressure
+top_random_d5_x_phen       d = 5, X basis, phenomenological, R swept 1 to 15
+top_random_d5_z_cc         d = 5, Z basis, code capacity, R swept, no backpressure and no gaps
+top_random_d3_z_circuit    d = 3, Z basis, circuit noise, random R
+top_random_d5_x_bp90       d = 5, R = 16, 90 % backpressure, so the histories fill and the ingress stalls
+top_random_d7_x_phen       d = 7, phenomenological p = 0.02, random R, a first step toward the larger distances
+top_weighted_random        d = 5, random weight table, random R
+top_weighted_random_d3     d = 3, random weight table, random R, phenomenological noise
+top_weighted_noise         d = 5, the 4-bit weights that ``integer_weights`` derives from the noise model
+top_final_phase            d = 3, R swept twice over 1 to 3d, so the final round falls at every phase of
+                           the window and after every possible number of ordinary windows
+top_final_phase_d5         the same at d = 5
+=========================  ===============================================================================
+
+Cover points: a LOGICAL record for every R from 1 to 3d, last windows of every height from 2 to 2d layers, at least one shot with logical errors at the higher noise levels, and FIRST headers that had to wait (``first_waits`` in the STAT line).
+
+Directed tests
+--------------
+
+The directed tests cover the findings of :doc:`design_review` that concern the main path, plus the register map and the error paths.
+
+=========================  ==========================================================================================
+test                       stimulus and checks
+=========================  ==========================================================================================
+top_pass_step              Every weight of both types is set to 10, then a chain is placed in the local frame of
+                           the basis type: defect a = (3, 3), b = (2, 2), c = (1, 1), with w(a, b) = 2,
+                           w(b, c) = 1 and the boundary edge of c (data qubit (0, 0)) at 4, all in the class of the
+                           defect's layer. The defect appears in layer 2 of R = 3d (committed by window 0), layer 2
+                           of R = 4 (last window only) and layer 2d - 1 of R = 2d + 1 (top of window 0). Both types
+                           are used. The frame must flip the three chain qubits in that round.
+top_pass_step_erased       The same with b erased in the defect's layer.
+top_corners                Defects at the four corner detectors of both types, (1, 0), (0, (d - 3) / 2), (d, 0)
+                           and (d - 1, (d - 3) / 2), in layer 2d - 1, the top layer of window 0, with R = 3d + 1.
+                           Three shapes: a one-round pulse (defects in layers 2d - 1 and 2d), a step (the outcome
+                           stays flipped, so one defect per detector and a final-layer defect for the basis type),
+                           and a step with the corners also erased in layer 2d - 1.
+top_corners_d5_weighted    The same at d = 5 with a random weight table.
+top_last_window_open       One measurement error in the last stabilizer round, on detectors of the other type
+                           (corners and centre) and of the basis type, for R = 1, 2, d, 2d, 2d + 1 and 3d.
+top_erasure_leak           Erasures (30 %) on one type with no defects in that type, noise on the other type, so
+                           that an erased flag left in the work memory would change the next job at the same
+                           address. The erased type alternates between shots.
+top_back_to_back           R = 7 at d = 3 with 80 % backpressure and no gaps: every FIRST header comes right after
+                           the previous FINAL. Fails unless at least one FIRST header had to wait for records.
+top_back_to_back_d5        The same at d = 5.
+top_preempt                d = 5, R = 2d + 1: the FINAL packet follows window 0 after a delay swept from 0 to 1,500
+                           cycles, so it meets the other type's window-0 job in every phase. Fails unless at least
+                           one LOGICAL record came ahead of the other type's window-0 FRAME records.
+top_reset                  rst_n for 6 cycles in mid-traffic (a packet in progress, records being sent, random
+                           weights). In the first cycle after rst_n rises an APB read of ID starts and a FIRST header
+                           is presented. The read must complete in the next cycle, every register must read its
+                           reset value, TREADY must stay low while STATUS.INIT_BUSY is 1, WEIGHT_DATA must read 1,
+                           and the experiment must match a model with the reset configuration.
+top_soft_reset_ingress     A soft reset written while the ingress is inside a BULK packet (the source holds after
+                           the header). The rest of the packet is discarded, the next experiment's FIRST header
+                           waits while CTRL.SOFT_RESET reads 1, SOFT_RESET_BUSY mirrors it, IRQ_STATUS
+                           .SOFT_RESET_DONE is set, and configuration, weights and counters are kept.
+top_soft_reset_output      A soft reset written while the sink holds a record after its header. The record must
+                           hold and then finish, CTRL.SOFT_RESET reads 1 until then, no further record of the old
+                           experiment may follow, and the next experiment must match.
+top_abort_stalled_record   An ABORT packet while the sink holds a record of window 0 after its header. The record
+                           finishes, the remaining records are dropped and the ABORT record follows. A new
+                           experiment must then match.
+top_abort_phases           An ABORT packet at a delay swept from 0 to 2,000 cycles after window 0 became ready, with
+                           50 % backpressure, so aborts land in every job phase. CNT_ABORTS must match the model.
+top_truncated_round        TLAST one beat early on a BULK, FIRST and FINAL packet, each followed by an ABORT packet
+                           and a complete experiment (EARLY_TLAST).
+top_overlong_round         One to three extra beats before TLAST on the same packets (LATE_TLAST).
+top_malformed              KIND above 5, MERGE, SPLIT, a BULK out of order, a FIRST during an experiment, a FINAL
+                           not at R and a BULK with no experiment, each followed by a complete experiment.
+top_registers              Reset values of every register, PSLVERR for unmapped addresses and PSTRB other than
+                           4'b1111, DISTANCE even, below 3 or above D_MAX, DISTANCE below BACKLOG_LIMIT,
+                           BACKLOG_LIMIT 0 or above d, WATCHDOG below 1024, MERGE_CFG in the mem build, WEIGHT_ADDR
+                           with class or kind 3 or an index out of range, every configuration write while BUSY,
+                           WEIGHT_DATA keeping bits 3:0, writes to read-only registers, the DONE and ERROR
+                           interrupts with irq, write-1-to-clear, and CLEAR_COUNTERS.
+=========================  ==========================================================================================
+
+lsx build
+---------
+
+The lsx build has the same ports and runs the same harness, built with ``-DMQ_LSX`` so that BUILD reads D_MAX = 11 and LSX = 1 and MERGE_CFG writes are accepted.
+
+=============================  ===============================================================================
+test                           stimulus
+=============================  ===============================================================================
+top_lsx_registers              the register test of the mem build
+top_lsx_random_d3              d = 3, Z basis, phenomenological, R swept, 30 % backpressure
+top_lsx_random_d5              d = 5, X basis, phenomenological p = 0.02, random R, 30 % backpressure
+top_lsx_random_d9              d = 9, X basis, phenomenological p = 0.002, R = 19
+top_lsx_last_window_open_d9    top_last_window_open at d = 9
+=============================  ===============================================================================
+
+Not covered yet
+---------------
+
+The watchdog error, the touched-list and search-list overflows (top_burst_overflow, top_watchdog), the lsx build's merge and split, and the performance runs at d = 17 need stimulus that these tests do not generate. The harness can already run d = 17 shots for the reaction-time and throughput figures.

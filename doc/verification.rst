@@ -1,0 +1,104 @@
+Reference model and sampler
+===========================
+
+The reference model is the specification of :doc:`decoder` and :doc:`interface` written as C++17. It works on whole packets and whole records, with no clock, and it is what the top-level testbench compares the block against. It has three parts: a window decoder that knows nothing about streams, a transaction model that parses ingress packets and produces records, and the testbench's own sampler of the surface code memory experiment with the weight derivation that goes with it.
+
+=============================  ===============================================================
+file                           contents
+=============================  ===============================================================
+``dv/model/mq_graph.h``        lattice, window graph, unit-step growth, peeling, weight tables
+``dv/model/mq_model.h``        ``Model``, packet builders, record header fields
+``dv/sampler/mq_sampler.h``    ``Sampler``, the circuit, explicit-fault shots for unit tests
+``dv/sampler/mq_weights.h``    edge probabilities, 4-bit and real weight tables
+``dv/model/tests/``            self-tests, run by ``dv/model/tests/run.sh NAME``
+=============================  ===============================================================
+
+Window decoder
+--------------
+
+``decode_window()`` takes one window of one type (distance, height, open or closed top, whether its bottom is experiment layer 0 and whether its top is the final layer, and the events and erasure flags by window address) together with a weight table. It builds the graph with every edge stored once, applies the erasure rule to the weights, grows the clusters one unit step at a time exactly as the growth section defines it, and peels. It returns the radius of every detector, the grown edges and the correction, so a test can compare any of the three.
+
+An edge is named by one end detector and a direction code. The canonical name starts at the end with the lower window address, which gives codes 2, 3, 5, 8 and 9 for edges between detectors. Boundary edges keep the code of their only end (0 to 3 for the space boundary, 5 for the time boundary). The peeler of the block may name an edge from either end, so the testbench should convert it before comparing.
+
+``decode_window_by_passes()`` runs the same growth with the pass rule of :doc:`microarchitecture`. The self-tests check on random windows that it gives the unit-step radii, grown edges and correction, which confirms the pass rule as written. The model itself always uses unit steps.
+
+``decode_window_float()`` is the same algorithm with real weights. Each advance moves every growing detector by the exact distance to the next edge event: ``w - r(x)`` for a boundary edge or an edge to a detector that does not grow, and ``(w - r(x) - r(y)) / 2`` for an edge between two growing detectors. Radii do not saturate, and a zero-weight edge is grown as soon as a cluster reaches it. It is used for the accuracy comparison with the 4-bit table.
+
+Transaction model
+-----------------
+
+``Model`` takes ingress packets with ``push()`` in arrival order and returns the records due so far with ``take_records()``. It keeps the histories of both types as whole layers, the commit lines, the last outcome of every ancilla, the logical accumulator and the SEQ counter. Every window is decoded as soon as it is ready, so the records come in the order the block would send them with no preemption and no backpressure:
+
+#. for every ordinary window, the basis type's FRAME records and then the other type's,
+#. on the final readout, the LOGICAL record, the basis type's last FRAME records (up to round R) and the other type's last FRAME records,
+#. on a malformed packet, the ERROR record and then the ABORT record, and on an ABORT packet the ABORT record alone.
+
+A watchdog end cannot be predicted, so the testbench reports it with ``mark_watchdog(seq, type, first_round)``, normally after it has seen the block's ERROR record with code 6. That job then commits no flips and no toggles, and its ERROR record follows its FRAME records. For the basis type's last window the order is LOGICAL, FRAME records, ERROR.
+
+The ingress is modelled beat by beat, so a packet may be split over several ``push()`` calls and a packet with no TLAST carries on into the next call. The header is checked first (BAD_KIND, then NO_FIRST, then BAD_ROUND), and a packet with a header error is taken through its TLAST without a length check. A FIRST header that passes the check starts the experiment and takes its SEQ at once, so a FIRST packet that then fails its length check still uses up a number.
+
+====================  ============================================================================
+record field          value in the model
+====================  ============================================================================
+SEQ of an experiment  number of FIRST headers accepted before it (the first experiment after reset
+                      is 0)
+SEQ outside one       number the next experiment will get (ERROR and ABORT records with no
+                      experiment running)
+ABORT ROUND           stabilizer and readout packets accepted in the experiment, 0 with none running
+ERROR ROUND           ROUND of the offending header, or the first round of the window for WATCHDOG
+====================  ============================================================================
+
+An experiment ends when its FINAL packet is accepted. An ABORT packet after that point finds no experiment in the model, while the block may still be sending the last records. Tests that abort an experiment should therefore send the ABORT before the FINAL packet or after the experiment's last record. When an experiment is aborted, the block drops the records it has not started, so its FRAME records of that experiment are a prefix of the model's for each type.
+
+``counters()`` gives CNT_ROUNDS, CNT_DEFECTS, CNT_WINDOWS, CNT_ERRORS and CNT_ABORTS as they stand with no preemption. ``soft_reset()`` drops the experiment and any packet in progress without a record and keeps SEQ, the weights and the counters. ``config()`` may be changed between experiments, as the block accepts configuration writes only while it is idle.
+
+Sampler
+-------
+
+``Sampler`` draws shots of the memory experiment in either basis on the lattice of :doc:`decoder`. The prepared logical value is drawn at random per shot and returned as ``true_observable``, so a decoder that always reports 0 fails half of the shots. The basis type's stabilizers start deterministic, and the other type's start from a random reference per stabilizer that is kept through the rounds. The readout is also multiplied by a random set of the other type's stabilizers, because single readout bits of the real experiment are random, and only the parities that the decoder uses are fixed.
+
+================  ===============================================================================
+mode              noise
+================  ===============================================================================
+CodeCapacity      independent X and Z flips on every data qubit with probability p before round 0,
+                  perfect measurements and readout
+Phenomenological  independent X and Z flips with probability p before every round, every outcome
+                  flipped with probability p, and every readout bit flipped with probability p
+Circuit           ancilla reset flips, single-qubit depolarizing noise on the data before every
+                  round, two-qubit depolarizing noise after every CNOT, measurement and readout
+                  flips, all with probability p and with the CNOT orders of :doc:`decoder`
+================  ===============================================================================
+
+``set_erasure()`` flags each ancilla in each round with the given probability and replaces its outcome by a random bit. The zero weights of an erased detector cover its space edges too, which only pays off when the erasure also hits the data qubits of that ancilla. ``set_erasure_spread(true)`` therefore gives each data qubit of an erased ancilla a random Pauli before that round (code-capacity and phenomenological modes). With outcome-only erasures the flags make decoding worse than ignoring them: at d = 3, 5 and 7, phenomenological p = 0.5 % and 5 % erasure, the logical error rate is 3.0 %, 4.7 % and 6.0 % with the flags and 1.5 %, 0.8 % and 0.5 % without them.
+
+``shot_from_faults()`` builds a deterministic shot from a list of data, measurement and readout faults, and ``run_circuit()`` runs the circuit with any fault source.
+
+Weights
+-------
+
+``edge_probabilities()`` gives the flip probability of every weight table entry. The code-capacity and phenomenological tables follow directly from the noise. Diagonal edges are never excited there, and neither are the other type's FIRST space edges, because that type cannot see errors before its first round. The circuit table is built from every single fault of a four-round experiment, with FIRST, BULK and FINAL read from layers 0, 2 and 4. A fault that flips one detector is placed on the space-boundary edge of its data qubit. A fault that flips two detectors is placed on the edge between them, and we leave out the weight-two hook errors, which flip two detectors two rows apart in consecutive layers and are a chain of two edges.
+
+``integer_weights()`` turns each probability into ``ln((1 - p) / p)``. An entry that is never excited counts as twice the largest excited value, and one scale for the whole table maps that value to 15. The result is rounded and clamped to 0 to 15, so excited edges land between 0 and about 8 and impossible ones cost more. ``float_weights()`` gives the same values unscaled for the real-weight decoder.
+
+Self-tests
+----------
+
+==========================  =================================================================
+test                        check
+==========================  =================================================================
+model_growth_example        the growth example of :doc:`decoder` gives radii 7, 5 and 4 and the
+                            path to the boundary as correction
+model_random_windows        on 4,000 random windows the boundary of the correction is the
+                            defect set (integer and real weights), corrections use grown edges
+                            only, and the pass rule gives the unit-step result
+model_single_faults         every single data, measurement and readout fault at d = 3 and 5,
+                            both bases, unit and derived weights, leaves no logical error and
+                            no syndrome, with one FRAME record per round and type
+model_logical_rate          phenomenological p = 1 %, ten rounds: the logical error rate falls
+                            from d = 3 to d = 5, also with real weights
+model_ingress_errors        every error code, abort and SEQ case, and the watchdog hook
+model_sampler               quiet shots decode to the prepared value in every mode, the CNOT
+                            orders never meet on a qubit, circuit faults map onto the graph,
+                            circuit, erasure and code-capacity rates fall from d = 3 to d = 5,
+                            and erasure flags help
+==========================  =================================================================

@@ -1,0 +1,71 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "mq_tb.h"
+
+namespace {
+
+void usage() {
+  fprintf(stderr,
+          "usage: mq_tb --name NAME --test TEST [--seed N] [--d N] [--basis 0|1] [--noise cc|phen|circuit]\n"
+          "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
+          "             [--weights uniform|random] [--stall-limit CYCLES] [--verbose]\n"
+          "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
+          "       abort_stall truncated overlong malformed registers\n");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  mq::Options opt;
+#ifdef MQ_LSX
+  opt.lsx = true;
+#endif
+  std::string replay;
+  for (int k = 1; k < argc; k++) {
+    std::string key = argv[k];
+    if (key.rfind("+", 0) == 0) continue;
+    if (key == "--verbose") {
+      opt.verbose = true;
+      continue;
+    }
+    if (k + 1 >= argc) {
+      usage();
+      return 2;
+    }
+    std::string value = argv[++k];
+    if (key != "--name") replay += " " + key + " " + value;
+    if (key == "--name") opt.name = value;
+    else if (key == "--test") opt.test = value;
+    else if (key == "--seed") opt.seed = strtoull(value.c_str(), nullptr, 0);
+    else if (key == "--d") opt.d = atoi(value.c_str());
+    else if (key == "--basis") opt.basis = atoi(value.c_str());
+    else if (key == "--noise") opt.noise = value;
+    else if (key == "--p") opt.p = atof(value.c_str());
+    else if (key == "--shots") opt.shots = atoi(value.c_str());
+    else if (key == "--rounds") opt.rounds = value;
+    else if (key == "--bp") opt.backpressure = atoi(value.c_str());
+    else if (key == "--gap") opt.gap = atoi(value.c_str());
+    else if (key == "--weights") opt.weights = value;
+    else if (key == "--stall-limit") opt.stall_limit = strtoull(value.c_str(), nullptr, 0);
+    else {
+      usage();
+      return 2;
+    }
+  }
+  opt.argc = argc;
+  opt.argv = argv;
+
+  try {
+    mq::Testbench tb(opt);
+    mq::run_test(tb);
+    tb.print_statistics();
+    printf("PASS %s\n", opt.name.c_str());
+    return 0;
+  } catch (const mq::TestFailure &failure) {
+    printf("FAIL %s:%s: %s\n", opt.name.c_str(), replay.c_str(), failure.what());
+    return 1;
+  }
+}

@@ -1,0 +1,162 @@
+#include "mq_scoreboard.h"
+
+#include <cstdio>
+
+namespace mq {
+
+std::string describe_record(const Record &record) {
+  if (record.empty()) return "empty record";
+  static const char *const names[] = {"KIND0", "FRAME", "LOGICAL", "ABORT", "ERROR", "MERGED"};
+  uint64_t header = record[0];
+  int kind = record_kind(header);
+  char text[160];
+  snprintf(text, sizeof text, "%s type=%d round=%d code=%d seq=%d out=%d raw=%d corr=%d hdr=%016llx",
+           kind <= 5 ? names[kind] : "KIND?", record_type(header), record_round(header), record_code(header),
+           record_seq(header), record_outcome(header), int((header >> 49) & 1), int((header >> 50) & 1),
+           (unsigned long long)header);
+  std::string out = text;
+  if (record.size() > 1) {
+    out += " payload=";
+    for (size_t k = record.size() - 1; k >= 1; k--) {
+      snprintf(text, sizeof text, "%016llx", (unsigned long long)record[k]);
+      out += text;
+      if (k > 1) out += "_";
+    }
+  }
+  return out;
+}
+
+int Scoreboard::record_class(const Record &record) {
+  return record_kind(record[0]) == kRecordFrame ? record_type(record[0]) : 2;
+}
+
+std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, int basis) {
+  basis_of_epoch_[epoch] = basis;
+
+  // an abort drops every record the block has not started
+  bool aborts = false;
+  for (const Record &record : records)
+    if (!record.empty() && record_kind(record[0]) == kRecordAbort) aborts = true;
+  if (aborts) make_outstanding_optional();
+
+  for (const Record &record : records) {
+    if (record.empty()) return "model gave an empty record";
+    Expected entry;
+    entry.record = record;
+    entry.epoch = epoch;
+    int kind = record_kind(record[0]);
+    bool kept = kind == kRecordAbort || (kind == kRecordError && record_code(record[0]) != 6);
+    entry.optional = aborts && !kept;
+    if (kind == kRecordFrame) frames_expected_[record_type(record[0])][epoch]++;
+    if (kind == kRecordLogical) {
+      entry.basis_frames_before = frames_expected_[basis][epoch];
+      entry.other_frames_before = frames_expected_[1 - basis][epoch];
+    }
+    queue_[record_class(record)].push_back(entry);
+  }
+  return "";
+}
+
+std::string Scoreboard::observe(const Record &record) {
+  if (record.empty()) return "empty record";
+  std::deque<Expected> &queue = queue_[record_class(record)];
+
+  // skipped optional records never come later
+  if (!queue.empty() && queue.front().optional && queue.front().record != record) {
+    while (!queue.empty() && queue.front().optional) {
+      queue.pop_front();
+      dropped_++;
+    }
+  }
+  if (queue.empty()) return "unexpected record " + describe_record(record);
+
+  Expected entry = queue.front();
+  if (entry.record != record)
+    return "expected " + describe_record(entry.record) + ", observed " + describe_record(record);
+  queue.pop_front();
+  matched_++;
+
+  if (outstanding_before(entry.epoch))
+    return "record of a later experiment before " + first_outstanding() + ", observed " + describe_record(record);
+
+  int kind = record_kind(record[0]);
+  if (kind == kRecordFrame) frames_received_[record_type(record[0])][entry.epoch]++;
+  if (kind == kRecordLogical) {
+    int basis = basis_of_epoch_[entry.epoch];
+    int received = frames_received_[basis][entry.epoch];
+    if (received != entry.basis_frames_before) {
+      char text[160];
+      snprintf(text, sizeof text, "LOGICAL after %d basis-type FRAME records, expected after %d: ", received,
+               entry.basis_frames_before);
+      return text + describe_record(record);
+    }
+    if (frames_received_[1 - basis][entry.epoch] < entry.other_frames_before) preempted_++;
+  }
+  if (kind == kRecordAbort && !entry.optional) purge_optional();
+  return "";
+}
+
+void Scoreboard::make_outstanding_optional() {
+  for (auto &queue : queue_)
+    for (Expected &entry : queue) entry.optional = true;
+}
+
+void Scoreboard::purge_optional() {
+  for (auto &queue : queue_) {
+    std::deque<Expected> kept;
+    for (Expected &entry : queue) {
+      if (entry.optional)
+        dropped_++;
+      else
+        kept.push_back(entry);
+    }
+    queue.swap(kept);
+  }
+}
+
+void Scoreboard::clear() {
+  for (auto &queue : queue_) queue.clear();
+}
+
+int Scoreboard::mandatory_outstanding() const {
+  int count = 0;
+  for (const auto &queue : queue_)
+    for (const Expected &entry : queue)
+      if (!entry.optional) count++;
+  return count;
+}
+
+bool Scoreboard::outstanding_before(int epoch) const {
+  for (const auto &queue : queue_)
+    for (const Expected &entry : queue)
+      if (!entry.optional && entry.epoch < epoch) return true;
+  return false;
+}
+
+std::string Scoreboard::first_outstanding() const {
+  for (const auto &queue : queue_)
+    for (const Expected &entry : queue)
+      if (!entry.optional) return describe_record(entry.record);
+  return "nothing";
+}
+
+std::string Scoreboard::summary() const {
+  static const char *const names[] = {"X FRAME", "Z FRAME", "other"};
+  std::string text;
+  for (int k = 0; k < 3; k++) {
+    int count = 0;
+    const Expected *first = nullptr;
+    for (const Expected &entry : queue_[k])
+      if (!entry.optional && count++ == 0) first = &entry;
+    char part[96];
+    if (first)
+      snprintf(part, sizeof part, "%s%d %s from round %d seq %d", text.empty() ? "" : ", ", count, names[k],
+               record_round(first->record[0]), record_seq(first->record[0]));
+    else
+      snprintf(part, sizeof part, "%s0 %s", text.empty() ? "" : ", ", names[k]);
+    text += part;
+  }
+  return text;
+}
+
+}  // namespace mq

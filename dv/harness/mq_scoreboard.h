@@ -1,0 +1,60 @@
+// Record scoreboard: per-class comparison against the model
+#pragma once
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "mq_model.h"
+
+namespace mq {
+
+inline int record_kind(uint64_t header) { return int(header & 0xF); }
+inline int record_type(uint64_t header) { return int((header >> 4) & 1); }
+inline int record_round(uint64_t header) { return int((header >> 8) & 0xFFFF); }
+inline int record_code(uint64_t header) { return int((header >> 24) & 0xFF); }
+inline int record_seq(uint64_t header) { return int((header >> 32) & 0xFFFF); }
+inline int record_outcome(uint64_t header) { return int((header >> 48) & 1); }
+
+std::string describe_record(const Record &record);
+
+struct Expected {
+  Record record;
+  int epoch = 0;
+  bool optional = false;
+  int basis_frames_before = 0;  // LOGICAL only
+  int other_frames_before = 0;
+};
+
+class Scoreboard {
+ public:
+  // returns an error text, empty when the record is accepted
+  std::string expect(const std::vector<Record> &records, int epoch, int basis);
+  std::string observe(const Record &record);
+
+  void make_outstanding_optional();
+  void purge_optional();
+  void clear();
+
+  int mandatory_outstanding() const;
+  bool outstanding_before(int epoch) const;
+  std::string first_outstanding() const;
+  std::string summary() const;
+  long matched() const { return matched_; }
+  long dropped() const { return dropped_; }
+  long preempted() const { return preempted_; }
+
+ private:
+  static int record_class(const Record &record);
+
+  std::deque<Expected> queue_[3];
+  std::map<int, int> basis_of_epoch_;
+  std::map<int, int> frames_expected_[2];
+  std::map<int, int> frames_received_[2];
+  long matched_ = 0;
+  long dropped_ = 0;
+  long preempted_ = 0;
+};
+
+}  // namespace mq

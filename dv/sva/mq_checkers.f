@@ -1,0 +1,23 @@
+dv/sva/mq_axis_checker.sv
+dv/sva/mq_apb_checker.sv
+dv/sva/mq_ram_checker.sv
+dv/sva/mq_fifo_checker.sv
+dv/sva/mq_ingress_checker.sv
+dv/sva/mq_history_checker.sv
+dv/sva/mq_weight_table_checker.sv
+dv/sva/mq_growth_checker.sv
+dv/sva/mq_union_find_checker.sv
+dv/sva/mq_peeler_checker.sv
+dv/sva/mq_window_manager_checker.sv
+dv/sva/mq_frame_checker.sv
+dv/sva/mq_csr_checker.sv
+dv/sva/mq_ram_bind.sv
+dv/sva/mq_fifo_bind.sv
+dv/sva/mq_weight_table_bind.sv
+dv/sva/mq_growth_bind.sv
+dv/sva/mq_union_find_bind.sv
+dv/sva/mq_peeler_bind.sv
+dv/sva/mq_window_manager_bind.sv
+dv/sva/mq_frame_bind.sv
+dv/sva/mq_csr_bind.sv
+dv/sva/mq_decoder_bind.sv
