@@ -1,0 +1,660 @@
+// Random windows through mq_peeler, checked against the reference model's peeling
+#include <algorithm>
+#include <cstring>
+#include <deque>
+#include <numeric>
+#include <set>
+#include <vector>
+
+#include "Vpeeler_tb.h"
+#include "../../model/mq_graph.h"
+#include "tb_util.h"
+
+namespace {
+
+using Peeler = Bench<Vpeeler_tb>;
+
+// Window addressing at D_MAX = 17
+constexpr int kSlotStride = 8;
+constexpr int kLayerStride = 18 * kSlotStride;
+constexpr int kVertices = 34 * kLayerStride;
+
+constexpr int kNeighbourLatency = 3;
+constexpr int kWeightLatency = 2;
+constexpr int kRawLatency = 2;
+constexpr int kListLatency = 2;
+
+constexpr uint64_t kSeed = 0x5eed1;
+constexpr uint64_t kCycleLimit = 40000000;
+constexpr int kShortList = 16;
+
+// Windows of one distance
+struct Group {
+  int distance;
+  int windows;
+};
+
+constexpr Group kGroups[] = {{3, 400}, {5, 300}, {7, 200}};
+
+constexpr double kEventRates[] = {0.01, 0.03, 0.08, 0.15, 0.3};
+constexpr double kErasureRates[] = {0.0, 0.0, 0.03, 0.15};
+constexpr double kReadyRates[] = {1.0, 0.8, 0.5, 0.2};
+constexpr int kUniformWeights[] = {1, 1, 0, 3, 15};
+
+int hardware_address(int l, int u, int s) { return l * kLayerStride + u * kSlotStride + s; }
+
+std::string edge_name(const mq::Edge& edge) {
+  return "(" + std::to_string(edge.layer) + "," + std::to_string(edge.row) + "," +
+         std::to_string(edge.slot) + ")" + std::to_string(edge.dir) + (edge.boundary ? "b" : "");
+}
+
+std::string edge_list(const std::vector<mq::Edge>& edges) {
+  constexpr size_t kShown = 40;
+  std::string text = std::to_string(edges.size()) + " edges {";
+  for (size_t index = 0; index < edges.size() && index < kShown; ++index)
+    text += (index ? " " : "") + edge_name(edges[index]);
+  if (edges.size() > kShown) text += " ...";
+  return text + "}";
+}
+
+// One peel job with its oracle
+struct Job {
+  int number = 0;
+  mq::Window window;
+  mq::WeightTable weights;
+  mq::WindowResult expected;
+  std::string weight_mode;
+  double ready_rate = 1.0;
+  bool expect_fallback = false;
+
+  int detectors() const { return window.layers * mq::Geometry(window.d).per_layer; }
+
+  std::string describe() const {
+    const mq::Geometry geometry(window.d);
+    std::string text = "window " + std::to_string(number) + " d=" + std::to_string(window.d) +
+                       " type=" + std::to_string(window.type) +
+                       " layers=" + std::to_string(window.layers) +
+                       " top_open=" + std::to_string(window.top_open) +
+                       " first=" + std::to_string(window.first) +
+                       " final=" + std::to_string(window.final) + " weights=" + weight_mode +
+                       " ready=" + std::to_string(ready_rate).substr(0, 4) + " defects {";
+    bool any = false;
+    for (int x = 0; x < detectors(); ++x)
+      if (window.events[x]) {
+        text += (any ? " " : "") + std::to_string(x / geometry.per_layer) + "," +
+                std::to_string(x % geometry.per_layer / geometry.slots) + "," +
+                std::to_string(x % geometry.slots);
+        any = true;
+      }
+    text += "} erased {";
+    any = false;
+    for (int x = 0; x < detectors(); ++x)
+      if (window.erasures[x]) {
+        text += (any ? " " : "") + std::to_string(x);
+        any = true;
+      }
+    return text + "}";
+  }
+};
+
+// Stimulus
+
+void random_weights(std::mt19937_64& random, Job& job) {
+  std::uniform_int_distribution<int> any_weight(0, 15);
+  if (std::uniform_int_distribution<int>(0, 2)(random) != 0) {
+    job.weight_mode = "random";
+    for (auto& type : job.weights.w)
+      for (auto& cls : type)
+        for (auto& kind : cls)
+          for (auto& row : kind)
+            for (uint8_t& entry : row) entry = static_cast<uint8_t>(any_weight(random));
+    return;
+  }
+  const int uniform = kUniformWeights[random() % (sizeof kUniformWeights / sizeof(int))];
+  job.weight_mode = "uniform " + std::to_string(uniform);
+  std::memset(job.weights.w, uniform, sizeof job.weights.w);
+}
+
+Job random_job(std::mt19937_64& random, int number, int distance) {
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  Job job;
+  job.number = number;
+  mq::Window& window = job.window;
+  window.d = distance;
+  window.type = static_cast<int>(random() % 2);
+  window.layers = std::uniform_int_distribution<int>(1, 2 * distance)(random);
+  window.first = chance(random) < 0.3;
+  window.final = chance(random) < 0.25;
+  window.top_open = window.final ? false : chance(random) < 0.6;
+
+  const double event_rate = kEventRates[random() % (sizeof kEventRates / sizeof(double))];
+  const double erasure_rate = kErasureRates[random() % (sizeof kErasureRates / sizeof(double))];
+  const mq::Geometry geometry(distance);
+  window.events.assign(job.detectors(), 0);
+  window.erasures.assign(job.detectors(), 0);
+  for (int x = 0; x < job.detectors(); ++x) {
+    window.events[x] = chance(random) < event_rate;
+    const bool final_layer = window.final && x / geometry.per_layer == window.layers - 1;
+    window.erasures[x] = !final_layer && chance(random) < erasure_rate;
+  }
+
+  random_weights(random, job);
+  job.ready_rate = kReadyRates[random() % (sizeof kReadyRates / sizeof(double))];
+  job.expected = mq::decode_window(job.window, job.weights);
+  return job;
+}
+
+// Space-boundary edges at weight 15 and every other edge at 0, so one defect in
+// the middle layer spreads a hop per step and takes in the whole closed window
+// before any of its detectors reaches the boundary.
+Job fully_grown_job(int number) {
+  constexpr int kDistance = 7;
+  Job job;
+  job.number = number;
+  mq::Window& window = job.window;
+  window.d = kDistance;
+  window.type = 0;
+  window.layers = 2 * kDistance;
+  window.top_open = false;
+  window.events.assign(job.detectors(), 0);
+  window.erasures.assign(job.detectors(), 0);
+  const mq::Geometry geometry(kDistance);
+  window.events[geometry.address(kDistance, kDistance / 2, 1)] = 1;
+
+  std::memset(job.weights.w, 0, sizeof job.weights.w);
+  for (auto& type : job.weights.w)
+    for (auto& cls : type)
+      for (int a = 0; a < kDistance; ++a) {
+        cls[mq::kKindSpace][a][0] = 15;
+        cls[mq::kKindSpace][a][kDistance - 1] = 15;
+      }
+  job.weight_mode = "space boundary 15, others 0";
+  job.ready_rate = 0.5;
+  job.expected = mq::decode_window(job.window, job.weights);
+  return job;
+}
+
+// Edges between two detectors of the window, by canonical name
+int detector_edges(const mq::Window& window) {
+  const mq::Geometry geometry(window.d);
+  std::set<mq::Edge> edges;
+  for (int l = 0; l < window.layers; ++l)
+    for (int u = 0; u < geometry.rows; ++u)
+      for (int s = 0; s < geometry.slots; ++s)
+        for (int dir = 0; dir < mq::kDirections; ++dir) {
+          int fl, fu, fs;
+          bool boundary;
+          if (mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) && !boundary)
+            edges.insert(mq::canonical(window, mq::Edge{l, u, s, dir, false}));
+        }
+  return static_cast<int>(edges.size());
+}
+
+// Memory ports of the growth engine, the weight table and the union-find unit
+class Memories {
+ public:
+  explicit Memories(int list_depth) : vertex_words_(kVertices, 0), list_(list_depth, 0) {}
+
+  void load(std::mt19937_64& random, const Job& job) {
+    job_ = &job;
+    const mq::Window& window = job.window;
+    const mq::Geometry geometry(window.d);
+    const int count = job.detectors();
+
+    // Cluster members and their union-find words
+    std::vector<int> parent(count);
+    std::iota(parent.begin(), parent.end(), 0);
+    auto find = [&](int x) {
+      while (parent[x] != x) x = parent[x] = parent[parent[x]];
+      return x;
+    };
+    member_.assign(count, 0);
+    std::vector<uint8_t> boundary(count, 0);
+    for (int x = 0; x < count; ++x) member_[x] = window.events[x];
+    for (const mq::Edge& edge : job.expected.grown) {
+      const int x = geometry.address(edge.layer, edge.row, edge.slot);
+      member_[x] = 1;
+      if (edge.boundary) {
+        boundary[x] = 1;
+        continue;
+      }
+      int fl, fu, fs;
+      bool open;
+      mq::neighbour(window, edge.layer, edge.row, edge.slot, edge.dir, fl, fu, fs, open);
+      const int y = geometry.address(fl, fu, fs);
+      member_[y] = 1;
+      parent[find(y)] = find(x);
+    }
+
+    std::fill(vertex_words_.begin(), vertex_words_.end(), 0);
+    std::vector<std::vector<int>> clusters(count);
+    for (int x = 0; x < count; ++x)
+      if (member_[x]) clusters[find(x)].push_back(x);
+    for (std::vector<int>& cluster : clusters) {
+      if (cluster.empty()) continue;
+      std::shuffle(cluster.begin(), cluster.end(), random);
+      int parity = 0;
+      int touches = 0;
+      for (int x : cluster) {
+        parity ^= window.events[x];
+        touches |= boundary[x];
+      }
+      const int root = cluster[0];
+      vertex_words_[hardware(root)] = static_cast<uint16_t>(
+          (touches << 14) | (parity << 13) | static_cast<int>(cluster.size()));
+      for (size_t index = 1; index < cluster.size(); ++index) {
+        const bool direct = random() % 4 != 0;
+        const int above = direct ? root : cluster[random() % index];
+        vertex_words_[hardware(cluster[index])] = static_cast<uint16_t>(0x8000 | hardware(above));
+      }
+    }
+
+    for (uint32_t& word : list_) word = static_cast<uint32_t>(random()) & 0x3ffffff;
+  }
+
+  // Live detector of the job at a window address, as a dense model address
+  int dense(int address) const {
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    const int l = address / kLayerStride;
+    const int u = address % kLayerStride / kSlotStride;
+    const int s = address % kSlotStride;
+    if (l >= window.layers || u >= geometry.rows || s >= geometry.slots) return -1;
+    return geometry.address(l, u, s);
+  }
+
+  int hardware(int dense_address) const {
+    const mq::Geometry geometry(job_->window.d);
+    const int l = dense_address / geometry.per_layer;
+    const int rest = dense_address % geometry.per_layer;
+    return hardware_address(l, rest / geometry.slots, rest % geometry.slots);
+  }
+
+  // {cluster flag, defect, erased, radius}
+  int radius_word(int x) const {
+    const mq::Window& window = job_->window;
+    return (member_[x] << 6) | (window.events[x] << 5) | (window.erasures[x] << 4) |
+           job_->expected.radius[x];
+  }
+
+  struct Neighbourhood {
+    int self = 0;
+    uint64_t radius = 0;
+    int erased = 0;
+  };
+
+  Neighbourhood neighbourhood(int address) const {
+    Neighbourhood answer;
+    const int x = dense(address);
+    if (x < 0) return answer;
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    const int l = x / geometry.per_layer;
+    const int u = x % geometry.per_layer / geometry.slots;
+    const int s = x % geometry.slots;
+    answer.self = radius_word(x);
+    for (int dir = 0; dir < mq::kDirections; ++dir) {
+      int fl, fu, fs;
+      bool boundary;
+      if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) || boundary) continue;
+      const int y = geometry.address(fl, fu, fs);
+      answer.radius |= static_cast<uint64_t>(job_->expected.radius[y]) << (4 * dir);
+      answer.erased |= window.erasures[y] << dir;
+    }
+    return answer;
+  }
+
+  // Weights of directions 0 to 9 without erasure. Directions with no edge read 0,
+  // the value most likely to expose a peeler that follows them.
+  uint64_t weights(int type, int u, int s, int cls, int cls_up) const {
+    const int d = job_->window.d;
+    const mq::Geometry geometry(d);
+    if (u >= geometry.rows || s >= geometry.slots || cls > 2 || cls_up > 2) return 0;
+    const auto& table = job_->weights.w[type];
+    const int v = geometry.column(u, s);
+    uint64_t word = 0;
+    for (int dir = 0; dir < mq::kDirections; ++dir) {
+      int a = 0, b = 0;
+      int weight = 0;
+      const bool qubit = geometry.data_qubit(u, s, dir, a, b);
+      const bool west = dir == mq::kDirNW || dir == mq::kDirSW || dir == mq::kDirDNW ||
+                        dir == mq::kDirUSW;
+      const int far_column = west ? v - 1 : v + 1;
+      const bool inner = far_column >= 1 && far_column <= d - 1;
+      switch (dir) {
+        case mq::kDirNW: case mq::kDirNE: case mq::kDirSW: case mq::kDirSE:
+          if (qubit) weight = table[cls][mq::kKindSpace][a][b];
+          break;
+        case mq::kDirDN:
+          weight = table[cls][mq::kKindTime][u][s];
+          break;
+        case mq::kDirUP:
+          weight = table[cls_up][mq::kKindTime][u][s];
+          break;
+        case mq::kDirDNW: case mq::kDirDNE:
+          if (qubit && inner) weight = table[cls][mq::kKindDiag][a][b];
+          break;
+        default:
+          if (qubit && inner) weight = table[cls_up][mq::kKindDiag][a][b];
+          break;
+      }
+      word |= static_cast<uint64_t>(weight) << (4 * dir);
+    }
+    return word;
+  }
+
+  std::vector<uint16_t>& vertex_words() { return vertex_words_; }
+  std::vector<uint32_t>& list() { return list_; }
+
+ private:
+  const Job* job_ = nullptr;
+  std::vector<uint8_t> member_;
+  std::vector<uint16_t> vertex_words_;
+  std::vector<uint32_t> list_;
+};
+
+// A read answer due at a given clock edge
+struct Answer {
+  uint64_t edge;
+  uint64_t data;
+  uint64_t extra;
+  int self;
+};
+
+class Driver {
+ public:
+  Driver(Peeler& bench, int list_depth)
+      : bench_(bench), top_(bench.top()), list_depth_(list_depth), memories_(list_depth) {}
+
+  void reset() {
+    Vpeeler_tb& top = top_;
+    neighbour_answers_.clear();
+    weight_answers_.clear();
+    raw_answers_.clear();
+    list_answers_.clear();
+    top.rst_n = 0;
+    top.peel_start = 0;
+    top.nb_rvalid = 0;
+    top.wrd_rvalid = 0;
+    top.ra_rvalid = 0;
+    top.sl_rvalid = 0;
+    top.ce_ready = 0;
+    for (int cycle = 0; cycle < 4; ++cycle) bench_.step();
+    top.rst_n = 1;
+  }
+
+  enum Outcome { kDone, kInterrupted, kFailed };
+
+  // Runs one job to peel_done and gives the XOR of the emitted edges. With
+  // reset_after set, rst_n is pulled that many cycles into the peel instead.
+  Outcome run(std::mt19937_64& random, const Job& job, std::vector<mq::Edge>& observed,
+              bool& fallback, uint64_t reset_after = 0) {
+    Vpeeler_tb& top = top_;
+    const mq::Window& window = job.window;
+    const mq::Geometry geometry(window.d);
+    std::uniform_real_distribution<double> chance(0.0, 1.0);
+
+    memories_.load(random, job);
+    top.cfg_distance = window.d;
+    top.job_type = window.type;
+    top.job_layers = window.layers;
+    top.job_top_open = window.top_open;
+    top.job_first = window.first;
+    top.job_final = window.final;
+    for (int cycle = 0; cycle < 2; ++cycle) idle(random);
+
+    std::set<mq::Edge> correction;
+    const uint64_t limit = 4000 + 400 * static_cast<uint64_t>(job.detectors());
+    const uint64_t start = bench_.cycle();
+    bool done = false;
+    fallback = false;
+    top.peel_start = 1;
+    while (!done && !bench_.failed()) {
+      const uint64_t clock_edge = bench_.cycle() + 1;
+      drive_answers(random, clock_edge);
+      top.ce_ready = chance(random) < job.ready_rate;
+      top.clk = 0;
+      top.eval();
+
+      take_requests(clock_edge, window.type);
+      if (top.ce_valid && top.ce_ready) {
+        const mq::Edge named{top.ce_layer, top.ce_row, top.ce_slot, top.ce_dir, false};
+        int fl, fu, fs;
+        bool boundary;
+        if (named.layer >= window.layers || named.row >= geometry.rows ||
+            named.slot >= geometry.slots ||
+            !mq::neighbour(window, named.layer, named.row, named.slot, named.dir, fl, fu, fs,
+                           boundary)) {
+          bench_.fail(job.describe() + ": emitted edge " + edge_name(named) +
+                      ", which is not in the window");
+          break;
+        }
+        const mq::Edge canonical = mq::canonical(window, named);
+        if (!correction.erase(canonical)) correction.insert(canonical);
+      }
+      if (top.peel_done) {
+        done = true;
+        fallback = top.peel_fallback;
+      }
+
+      bench_.step();
+      top.peel_start = 0;
+      if (!done && reset_after && bench_.cycle() - start == reset_after) {
+        reset();
+        cycles_ += bench_.cycle() - start;
+        return kInterrupted;
+      }
+      if (bench_.cycle() - start > limit) {
+        bench_.fail(job.describe() + ": no peel_done within " + std::to_string(limit) +
+                    " cycles");
+        break;
+      }
+    }
+    observed.assign(correction.begin(), correction.end());
+    cycles_ += bench_.cycle() - start;
+    if (bench_.failed()) {
+      // Assertion and port failures name no window, so the stimulus goes ahead of the result line.
+      std::printf("stimulus of the failing peel: %s\n", job.describe().c_str());
+      return kFailed;
+    }
+    return done ? kDone : kFailed;
+  }
+
+  uint64_t cycles() const { return cycles_; }
+
+ private:
+  void idle(std::mt19937_64& random) {
+    drive_answers(random, bench_.cycle() + 1);
+    top_.ce_ready = 0;
+    top_.clk = 0;
+    top_.eval();
+    take_requests(bench_.cycle() + 1, top_.job_type);
+    bench_.step();
+  }
+
+  // Answers due at this edge, and junk on the data lines of every idle answer port
+  void drive_answers(std::mt19937_64& random, uint64_t edge) {
+    Vpeeler_tb& top = top_;
+    top.nb_rvalid = due(neighbour_answers_, edge);
+    top.nb_self = top.nb_rvalid ? neighbour_answers_.front().self : random() & 0x7f;
+    top.nb_radius = top.nb_rvalid ? neighbour_answers_.front().data : random() & 0xffffffffffULL;
+    top.nb_erased = top.nb_rvalid ? neighbour_answers_.front().extra : random() & 0x3ff;
+    if (top.nb_rvalid) neighbour_answers_.pop_front();
+
+    top.wrd_rvalid = due(weight_answers_, edge);
+    top.wrd_weights = top.wrd_rvalid ? weight_answers_.front().data : random() & 0xffffffffffULL;
+    if (top.wrd_rvalid) weight_answers_.pop_front();
+
+    top.ra_rvalid = due(raw_answers_, edge);
+    top.ra_rdata = top.ra_rvalid ? raw_answers_.front().data : random() & 0xffff;
+    if (top.ra_rvalid) raw_answers_.pop_front();
+
+    top.sl_rvalid = due(list_answers_, edge);
+    top.sl_rdata = top.sl_rvalid ? list_answers_.front().data : random() & 0x3ffffff;
+    if (top.sl_rvalid) list_answers_.pop_front();
+  }
+
+  static bool due(std::deque<Answer>& answers, uint64_t edge) {
+    return !answers.empty() && answers.front().edge == edge;
+  }
+
+  // Requests sampled at this edge. Reads see every earlier write.
+  void take_requests(uint64_t edge, int type) {
+    Vpeeler_tb& top = top_;
+    if (top.nb_valid) {
+      const Memories::Neighbourhood answer = memories_.neighbourhood(top.nb_addr);
+      neighbour_answers_.push_back(
+          {edge + kNeighbourLatency, answer.radius, static_cast<uint64_t>(answer.erased),
+           answer.self});
+    }
+    if (top.wrd_valid) {
+      if (top.wrd_type != type)
+        bench_.fail("weight read of type " + std::to_string(top.wrd_type) + " in a job of type " +
+                    std::to_string(type));
+      weight_answers_.push_back({edge + kWeightLatency,
+                                 memories_.weights(top.wrd_type, top.wrd_row, top.wrd_slot,
+                                                   top.wrd_class, top.wrd_class_up),
+                                 0, 0});
+    }
+    if (top.ra_valid) {
+      const int address = top.ra_addr;
+      if (address >= kVertices || (top.ra_write && memories_.dense(address) < 0)) {
+        bench_.fail("vertex word " + std::string(top.ra_write ? "write" : "read") +
+                    " at address " + std::to_string(address) +
+                    ", outside the window's detectors");
+      } else if (top.ra_write) {
+        memories_.vertex_words()[address] = top.ra_wdata;
+      } else {
+        raw_answers_.push_back({edge + kRawLatency, memories_.vertex_words()[address], 0, 0});
+      }
+    }
+    if (top.sl_valid) {
+      const int index = top.sl_index;
+      if (index >= list_depth_) {
+        bench_.fail("search list index " + std::to_string(index) + " beyond its " +
+                    std::to_string(list_depth_) + " words");
+      } else if (top.sl_write) {
+        memories_.list()[index] = top.sl_wdata;
+      } else {
+        list_answers_.push_back({edge + kListLatency, memories_.list()[index], 0, 0});
+      }
+    }
+  }
+
+  Peeler& bench_;
+  Vpeeler_tb& top_;
+  int list_depth_;
+  Memories memories_;
+  std::deque<Answer> neighbour_answers_;
+  std::deque<Answer> weight_answers_;
+  std::deque<Answer> raw_answers_;
+  std::deque<Answer> list_answers_;
+  uint64_t cycles_ = 0;
+};
+
+// Compares one job's result with the model
+void check(Peeler& bench, const Job& job, const std::vector<mq::Edge>& observed, bool fallback,
+           int list_depth) {
+  if (observed != job.expected.correction) {
+    bench.fail(job.describe() + ": expected " + edge_list(job.expected.correction) +
+               ", observed " + edge_list(observed));
+    return;
+  }
+  const std::vector<uint8_t> ends = mq::edge_boundary(job.window, observed);
+  for (int x = 0; x < job.detectors(); ++x)
+    if (ends[x] != (job.window.events[x] & 1)) {
+      bench.fail(job.describe() + ": boundary of the correction differs from the defects at " +
+                 std::to_string(x) + ", observed " + edge_list(observed));
+      return;
+    }
+  // The search list holds every detector of a d = 7 window at full depth.
+  if (fallback && list_depth >= job.detectors())
+    bench.fail(job.describe() + ": peel_fallback with a " + std::to_string(list_depth) +
+               "-word search list");
+  if (!fallback && job.expect_fallback)
+    bench.fail(job.describe() + ": no peel_fallback with a " + std::to_string(list_depth) +
+               "-word search list");
+}
+
+// The test is named after the search list depth, which only the build knows.
+int built_list_depth() {
+  VerilatedContext context;
+  Vpeeler_tb probe{&context};
+  probe.eval();
+  const int depth = probe.sl_depth;
+  probe.final();
+  return depth;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const int list_depth = built_list_depth();
+  const std::string name = "peeler_sl" + std::to_string(list_depth);
+  Peeler bench(name.c_str(), argc, argv, kCycleLimit);
+  Vpeeler_tb& top = bench.top();
+  top.clk = 0;
+  top.eval();
+
+  // Timing draws its own numbers, so both list depths see the same windows.
+  std::mt19937_64 stimulus(kSeed);
+  std::mt19937_64 timing(kSeed + 1);
+  Driver driver(bench, list_depth);
+  driver.reset();
+
+  int number = 0;
+  int fallbacks = 0;
+  int edges = 0;
+  int resets = 0;
+  for (const Group& group : kGroups) {
+    for (int window = 0; window < group.windows && !bench.failed(); ++window) {
+      const Job job = random_job(stimulus, number++, group.distance);
+      std::vector<mq::Edge> observed;
+      bool fallback = false;
+
+      // A few peels are cut by a reset and then run again from the start.
+      if (std::uniform_int_distribution<int>(0, 19)(timing) == 0) {
+        const uint64_t reset_after = std::uniform_int_distribution<uint64_t>(1, 300)(timing);
+        const Driver::Outcome outcome = driver.run(timing, job, observed, fallback, reset_after);
+        if (outcome == Driver::kFailed) break;
+        resets += outcome == Driver::kInterrupted;
+      }
+
+      if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
+      check(bench, job, observed, fallback, list_depth);
+      fallbacks += fallback;
+      edges += static_cast<int>(observed.size());
+    }
+  }
+
+  if (!bench.failed()) {
+    Job job = fully_grown_job(number++);
+    job.expect_fallback = list_depth < job.detectors();
+    const mq::Geometry geometry(job.window.d);
+    int inner_grown = 0;
+    for (const mq::Edge& edge : job.expected.grown) inner_grown += !edge.boundary;
+    if (inner_grown != detector_edges(job.window)) {
+      bench.fail(job.describe() + ": the model grew " + std::to_string(inner_grown) + " of " +
+                 std::to_string(detector_edges(job.window)) +
+                 " edges, so the window is not fully grown");
+    } else {
+      std::vector<mq::Edge> observed;
+      bool fallback = false;
+      if (driver.run(timing, job, observed, fallback) == Driver::kDone) {
+        check(bench, job, observed, fallback, list_depth);
+        fallbacks += fallback;
+        edges += static_cast<int>(observed.size());
+      }
+    }
+  }
+
+  // A short list must overflow on more than the fully grown window.
+  if (!bench.failed() && list_depth <= kShortList && fallbacks < 2)
+    bench.fail("only " + std::to_string(fallbacks) + " peel_fallback pulses with a " +
+               std::to_string(list_depth) + "-word search list");
+
+  if (!bench.failed())
+    std::printf("%d windows, %d correction edges, %d fallbacks, %d resets, %llu cycles\n", number,
+                edges, fallbacks, resets, static_cast<unsigned long long>(driver.cycles()));
+  return bench.finish();
+}

@@ -1,0 +1,111 @@
+// Peeler testbench top, driven from peeler_tb.cpp
+module peeler_tb #(
+    parameter int SL_DEPTH = 512
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic [15:0] sl_depth,
+    input  logic [ 5:0] cfg_distance,
+    input  logic        job_type,
+    input  logic [ 5:0] job_layers,
+    input  logic        job_top_open,
+    input  logic        job_first,
+    input  logic        job_final,
+    input  logic        peel_start,
+    output logic        peel_done,
+    output logic        peel_fallback,
+    output logic        nb_valid,
+    output logic [12:0] nb_addr,
+    input  logic        nb_rvalid,
+    input  logic [ 6:0] nb_self,
+    input  logic [39:0] nb_radius,
+    input  logic [ 9:0] nb_erased,
+    output logic        wrd_valid,
+    output logic        wrd_type,
+    output logic [ 4:0] wrd_row,
+    output logic [ 2:0] wrd_slot,
+    output logic [ 1:0] wrd_class,
+    output logic [ 1:0] wrd_class_up,
+    input  logic        wrd_rvalid,
+    input  logic [39:0] wrd_weights,
+    output logic        ra_valid,
+    output logic        ra_write,
+    output logic [12:0] ra_addr,
+    output logic [15:0] ra_wdata,
+    input  logic        ra_rvalid,
+    input  logic [15:0] ra_rdata,
+    output logic        sl_valid,
+    output logic        sl_write,
+    output logic [ 8:0] sl_index,
+    output logic [25:0] sl_wdata,
+    input  logic        sl_rvalid,
+    input  logic [25:0] sl_rdata,
+    output logic        ce_valid,
+    input  logic        ce_ready,
+    output logic [ 5:0] ce_layer,
+    output logic [ 4:0] ce_row,
+    output logic [ 2:0] ce_slot,
+    output logic [ 3:0] ce_dir
+);
+
+  localparam int SlIndexWidth = $clog2(SL_DEPTH);
+
+  logic [SlIndexWidth-1:0] sl_index_short;
+
+  assign sl_depth = 16'(SL_DEPTH);
+
+  always_comb begin
+    sl_index = '0;
+    sl_index[SlIndexWidth-1:0] = sl_index_short;
+  end
+
+  mq_peeler #(
+      .D_MAX   (17),
+      .SL_DEPTH(SL_DEPTH)
+  ) peeler (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_distance (cfg_distance),
+      .job_type     (job_type),
+      .job_layers   (job_layers),
+      .job_top_open (job_top_open),
+      .job_first    (job_first),
+      .job_final    (job_final),
+      .peel_start   (peel_start),
+      .peel_done    (peel_done),
+      .peel_fallback(peel_fallback),
+      .nb_valid     (nb_valid),
+      .nb_addr      (nb_addr),
+      .nb_rvalid    (nb_rvalid),
+      .nb_self      (nb_self),
+      .nb_radius    (nb_radius),
+      .nb_erased    (nb_erased),
+      .wrd_valid    (wrd_valid),
+      .wrd_type     (wrd_type),
+      .wrd_row      (wrd_row),
+      .wrd_slot     (wrd_slot),
+      .wrd_class    (wrd_class),
+      .wrd_class_up (wrd_class_up),
+      .wrd_rvalid   (wrd_rvalid),
+      .wrd_weights  (wrd_weights),
+      .ra_valid     (ra_valid),
+      .ra_write     (ra_write),
+      .ra_addr      (ra_addr),
+      .ra_wdata     (ra_wdata),
+      .ra_rvalid    (ra_rvalid),
+      .ra_rdata     (ra_rdata),
+      .sl_valid     (sl_valid),
+      .sl_write     (sl_write),
+      .sl_index     (sl_index_short),
+      .sl_wdata     (sl_wdata),
+      .sl_rvalid    (sl_rvalid),
+      .sl_rdata     (sl_rdata),
+      .ce_valid     (ce_valid),
+      .ce_ready     (ce_ready),
+      .ce_layer     (ce_layer),
+      .ce_row       (ce_row),
+      .ce_slot      (ce_slot),
+      .ce_dir       (ce_dir)
+  );
+
+endmodule
