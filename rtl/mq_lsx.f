@@ -10,11 +10,21 @@ rtl/mq_growth_lists.v
 rtl/mq_growth_locate.v
 rtl/mq_growth_lane.v
 rtl/mq_cluster_tracker.v
+rtl/mq_growth_stream.v
+rtl/mq_growth_frontier.v
+rtl/mq_growth_status.v
+rtl/mq_growth_issue.v
+rtl/mq_growth_load.v
+rtl/mq_growth_radius.v
 rtl/mq_growth.v
 rtl/mq_uf_lock_table.v
 rtl/mq_uf_lane.v
 rtl/mq_uf_status.v
 rtl/mq_union_find.v
+rtl/mq_peeler_scan.v
+rtl/mq_peeler_locate.v
+rtl/mq_peeler_node.v
+rtl/mq_peeler_walk.v
 rtl/mq_peeler.v
 rtl/mq_commit_filter.v
 rtl/mq_job_queue.v

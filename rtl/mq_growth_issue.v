@@ -1,0 +1,609 @@
+// Visit issue of the growth engine. Each cycle it takes one detector, a join
+// first, then a status answer or a streamed entry, and looks up its geometry
+// and layer classes in two stages. The radius memory and weight table reads go
+// out from the second stage, and the visit reaches its lane three cycles later
+// with the data. Clear visits stop after the first stage and write zero there.
+module mq_growth_issue (
+    clk,
+    rst_n,
+    cfg_distance,
+    job_type,
+    job_layers,
+    job_top_open,
+    job_first,
+    job_final,
+    step,
+    part_grow,
+    part_settle,
+    part_report,
+    part_clear,
+    part_scan_grow,
+    part_flush,
+    stream_valid,
+    stream_addr,
+    stream_pop,
+    find_take,
+    result_any,
+    result_grow,
+    result_addr,
+    result_take,
+    result_drop,
+    jn_valid,
+    jn_ready,
+    jn_addr,
+    wrd_valid,
+    wrd_type,
+    wrd_row,
+    wrd_slot,
+    wrd_class,
+    wrd_class_up,
+    wrd_rvalid,
+    wrd_weights,
+    rd_valid,
+    rd_layer_quotient,
+    rd_layer_remainder,
+    rd_row_quotient,
+    rd_row_remainder,
+    rd_row_odd,
+    rd_slot,
+    rd_exists,
+    mem_self,
+    mem_near,
+    mem_row_word,
+    mem_wr_valid,
+    mem_wr_layer_quotient,
+    mem_wr_layer_remainder,
+    mem_wr_row_quotient,
+    mem_wr_row_remainder,
+    mem_wr_data,
+    lane_wr_valid,
+    lane_wr_layer_quotient,
+    lane_wr_layer_remainder,
+    lane_wr_row_quotient,
+    lane_wr_row_remainder,
+    lane_wr_data,
+    clear_valid,
+    clear_layer_quotient,
+    clear_layer_remainder,
+    clear_row_quotient,
+    clear_row_remainder,
+    ra_valid,
+    ra_write,
+    ra_addr,
+    ra_wdata,
+    share_valid,
+    share_value,
+    un_valid,
+    un_ready,
+    un_a,
+    un_b,
+    un_boundary,
+    busy,
+    idle
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  localparam LANES = 2;
+  localparam ENTRY_W = 7;
+  localparam WORD_W = MQ_SLOTS * ENTRY_W;
+  localparam JOIN_DEPTH = 4;
+
+  // visit kinds, shared with mq_growth_lane
+  localparam KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_GROW = 3'd0;
+  localparam [KIND_W-1:0] KIND_MARK = 3'd1;
+  localparam [KIND_W-1:0] KIND_SETTLE = 3'd2;
+  localparam [KIND_W-1:0] KIND_SILENT = 3'd3;
+  localparam [KIND_W-1:0] KIND_REPORT = 3'd4;
+  localparam [KIND_W-1:0] KIND_CLEAR = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MQ_D_W-1:0] cfg_distance;
+  input wire job_type;
+  input wire [MQ_LAYER_W-1:0] job_layers;
+  input wire job_top_open;
+  input wire job_first;
+  input wire job_final;
+  input wire [MQ_RADIUS_W-1:0] step;
+
+  input wire part_grow;
+  input wire part_settle;
+  input wire part_report;
+  input wire part_clear;
+  input wire part_scan_grow;
+  input wire part_flush;
+
+  input wire stream_valid;
+  input wire [MQ_VADDR_W-1:0] stream_addr;
+  output reg stream_pop;
+  input wire find_take;
+  input wire result_any;
+  input wire result_grow;
+  input wire [MQ_VADDR_W-1:0] result_addr;
+  output reg result_take;
+  output reg result_drop;
+
+  input wire jn_valid;
+  output wire jn_ready;
+  input wire [MQ_VADDR_W-1:0] jn_addr;
+
+  output wire wrd_valid;
+  output wire wrd_type;
+  output wire [MQ_ROW_W-1:0] wrd_row;
+  output wire [MQ_SLOT_W-1:0] wrd_slot;
+  output wire [1:0] wrd_class;
+  output wire [1:0] wrd_class_up;
+  input wire wrd_rvalid;
+  input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights;
+
+  output wire rd_valid;
+  output wire [MQ_LAYER_W-1:0] rd_layer_quotient;
+  output wire [1:0] rd_layer_remainder;
+  output wire [MQ_ROW_W-1:0] rd_row_quotient;
+  output wire [1:0] rd_row_remainder;
+  output wire rd_row_odd;
+  output wire [MQ_SLOT_W-1:0] rd_slot;
+  output wire [MQ_DIRS-1:0] rd_exists;
+  input wire [ENTRY_W-1:0] mem_self;
+  input wire [MQ_DIRS*ENTRY_W-1:0] mem_near;
+  input wire [WORD_W-1:0] mem_row_word;
+
+  input wire mem_wr_valid;
+  input wire [MQ_LAYER_W-1:0] mem_wr_layer_quotient;
+  input wire [1:0] mem_wr_layer_remainder;
+  input wire [MQ_ROW_W-1:0] mem_wr_row_quotient;
+  input wire [1:0] mem_wr_row_remainder;
+  input wire [WORD_W-1:0] mem_wr_data;
+
+  output wire [LANES-1:0] lane_wr_valid;
+  output wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
+  output wire [LANES*2-1:0] lane_wr_layer_remainder;
+  output wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
+  output wire [LANES*2-1:0] lane_wr_row_remainder;
+  output wire [LANES*WORD_W-1:0] lane_wr_data;
+
+  output wire clear_valid;
+  output wire [MQ_LAYER_W-1:0] clear_layer_quotient;
+  output wire [1:0] clear_layer_remainder;
+  output wire [MQ_ROW_W-1:0] clear_row_quotient;
+  output wire [1:0] clear_row_remainder;
+
+  output reg ra_valid;
+  output reg ra_write;
+  output reg [MQ_VADDR_W-1:0] ra_addr;
+  output reg [MQ_UF_W-1:0] ra_wdata;
+
+  output wire [LANES-1:0] share_valid;
+  output wire [LANES*MQ_RADIUS_W-1:0] share_value;
+
+  output wire [LANES-1:0] un_valid;
+  input wire [LANES-1:0] un_ready;
+  output wire [LANES*MQ_VADDR_W-1:0] un_a;
+  output wire [LANES*MQ_VADDR_W-1:0] un_b;
+  output wire [LANES-1:0] un_boundary;
+
+  output wire busy;
+  output wire idle;
+
+  integer direction;
+
+  // Window address step to the far end. Slots shift by one between rows of
+  // opposite parity.
+  function [MQ_VADDR_W-1:0] far_offset;
+    input odd;
+    input [MQ_DIR_W-1:0] dir;
+    reg [MQ_VADDR_W-1:0] north_west;
+    reg [MQ_VADDR_W-1:0] north_east;
+    reg [MQ_VADDR_W-1:0] south_west;
+    reg [MQ_VADDR_W-1:0] south_east;
+    reg [MQ_VADDR_W-1:0] layer;
+    begin
+      layer = MQ_VPL[MQ_VADDR_W-1:0];
+      north_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
+      north_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
+      south_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
+      south_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
+      case (dir)
+        MQ_DIR_NW: far_offset = -north_west;
+        MQ_DIR_NE: far_offset = -north_east;
+        MQ_DIR_SW: far_offset = south_west;
+        MQ_DIR_SE: far_offset = south_east;
+        MQ_DIR_DN: far_offset = -layer;
+        MQ_DIR_UP: far_offset = layer;
+        MQ_DIR_DNW: far_offset = -layer - north_west;
+        MQ_DIR_DNE: far_offset = -layer - north_east;
+        MQ_DIR_USW: far_offset = layer + south_west;
+        default: far_offset = layer + south_east;
+      endcase
+    end
+  endfunction
+
+  wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
+
+  // Pipeline registers
+  wire [LANES-1:0] lane_can_issue;
+  wire [LANES-1:0] lane_idle;
+  wire join_valid;
+  wire [MQ_VADDR_W-1:0] join_data;
+  reg join_pop;
+
+  reg source_valid;
+  reg [KIND_W-1:0] source_kind;
+  reg [MQ_VADDR_W-1:0] source_addr;
+
+  reg p1_valid_reg;
+  reg [KIND_W-1:0] p1_kind_reg;
+  reg [MQ_VADDR_W-1:0] p1_addr_reg;
+  reg [MQ_LAYER_W-1:0] p1_layer_reg;
+  reg [MQ_LAYER_W-1:0] p1_layer_quotient_reg;
+  reg [1:0] p1_layer_remainder_reg;
+  reg [MQ_ROW_W-1:0] p1_row_reg;
+  reg [MQ_ROW_W-1:0] p1_row_quotient_reg;
+  reg [1:0] p1_row_remainder_reg;
+  reg [MQ_SLOT_W-1:0] p1_slot_reg;
+
+  reg p2_valid_reg;
+  reg [KIND_W-1:0] p2_kind_reg;
+  reg [MQ_VADDR_W-1:0] p2_addr_reg;
+  reg [MQ_LAYER_W-1:0] p2_layer_quotient_reg;
+  reg [1:0] p2_layer_remainder_reg;
+  reg [MQ_ROW_W-1:0] p2_row_reg;
+  reg [MQ_ROW_W-1:0] p2_row_quotient_reg;
+  reg [1:0] p2_row_remainder_reg;
+  reg [MQ_SLOT_W-1:0] p2_slot_reg;
+  reg [MQ_DIRS-1:0] p2_exists_reg;
+  reg [MQ_DIRS-1:0] p2_boundary_reg;
+  reg [1:0] p2_class_reg;
+  reg [1:0] p2_class_up_reg;
+
+  wire [MQ_LAYER_W-1:0] locate_layer;
+  wire [MQ_LAYER_W-1:0] locate_layer_quotient;
+  wire [1:0] locate_layer_remainder;
+  wire [MQ_ROW_W-1:0] locate_row;
+  wire [MQ_ROW_W-1:0] locate_row_quotient;
+  wire [1:0] locate_row_remainder;
+  wire [MQ_SLOT_W-1:0] locate_slot;
+
+  mq_growth_locate #(
+      .D_MAX(D_MAX)
+  ) issue_locate (
+      .addr(source_addr),
+      .layer(locate_layer),
+      .layer_quotient(locate_layer_quotient),
+      .layer_remainder(locate_layer_remainder),
+      .row(locate_row),
+      .row_quotient(locate_row_quotient),
+      .row_remainder(locate_row_remainder),
+      .slot(locate_slot)
+  );
+
+  // A visit takes its lane's union queue credit when it enters, so the issue
+  // pipeline itself never stalls. Marks report nothing and need no credit,
+  // which keeps joins flowing while both union queues are full.
+  reg  lane_select_reg;
+  reg  p1_lane_reg;
+  reg  p2_lane_reg;
+  wire lane_credit = lane_can_issue[lane_select_reg];
+  reg  source_credit;
+  wire source_admit = source_valid && (!source_credit || lane_credit);
+  wire source_is_lane = (source_kind != KIND_CLEAR);
+  wire lane_issue = p2_valid_reg;
+
+  // Next visit, joins first
+  always @(*) begin
+    source_valid = 1'b0;
+    source_kind = KIND_GROW;
+    source_addr = stream_addr;
+    join_pop = 1'b0;
+    stream_pop = 1'b0;
+    result_take = 1'b0;
+    result_drop = 1'b0;
+    source_credit = 1'b1;
+    if (join_valid) begin
+      source_valid = 1'b1;
+      source_credit = 1'b0;
+      source_kind = KIND_MARK;
+      source_addr = join_data;
+      join_pop = 1'b1;
+    end else if (part_scan_grow) begin
+      if (result_any && result_grow) begin
+        source_valid = 1'b1;
+        source_kind  = KIND_SILENT;
+        source_addr  = result_addr;
+        result_take  = lane_credit;
+      end else if (result_any) begin
+        result_drop = 1'b1;
+      end
+    end else if (stream_valid) begin
+      if (part_grow) begin
+        source_valid = 1'b1;
+        source_kind  = KIND_GROW;
+      end else if (part_settle) begin
+        source_valid = 1'b1;
+        source_kind  = KIND_SETTLE;
+      end else if (part_report) begin
+        source_valid = 1'b1;
+        source_kind  = KIND_REPORT;
+      end else if (part_clear) begin
+        source_valid  = 1'b1;
+        source_credit = 1'b0;
+        source_kind   = KIND_CLEAR;
+      end
+      stream_pop = source_valid && (!source_credit || lane_credit);
+    end
+    if (find_take) stream_pop = 1'b1;
+    if (part_flush && stream_valid) stream_pop = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+      lane_select_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= source_admit;
+      p2_valid_reg <= p1_valid_reg && (p1_kind_reg != KIND_CLEAR);
+      if (source_admit && source_is_lane) lane_select_reg <= !lane_select_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    begin
+      p1_lane_reg <= lane_select_reg;
+      p1_kind_reg <= source_kind;
+      p1_addr_reg <= source_addr;
+      p1_layer_reg <= locate_layer;
+      p1_layer_quotient_reg <= locate_layer_quotient;
+      p1_layer_remainder_reg <= locate_layer_remainder;
+      p1_row_reg <= locate_row;
+      p1_row_quotient_reg <= locate_row_quotient;
+      p1_row_remainder_reg <= locate_row_remainder;
+      p1_slot_reg <= locate_slot;
+    end
+  end
+
+  // Geometry and layer classes of the visit
+  reg [MQ_NBR_W-1:0] neighbour;
+  reg [MQ_DIRS-1:0] exists_next;
+  reg [MQ_DIRS-1:0] boundary_next;
+  reg [1:0] class_next;
+  reg [1:0] class_up_next;
+
+  always @(*) begin
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      neighbour = mq_neighbour(
+        cfg_distance,
+        job_layers,
+        job_top_open,
+        p1_layer_reg,
+        p1_row_reg,
+        p1_slot_reg,
+        direction[MQ_DIR_W-1:0]
+      );
+      exists_next[direction] = neighbour[MQ_NBR_W-1];
+      boundary_next[direction] = neighbour[MQ_NBR_W-2];
+    end
+    if (job_first && (p1_layer_reg == {MQ_LAYER_W{1'b0}})) class_next = MQ_CLASS_FIRST;
+    else if (job_final && (p1_layer_reg == top_layer)) class_next = MQ_CLASS_FINAL;
+    else class_next = MQ_CLASS_BULK;
+    if (job_final && (p1_layer_reg + 1'b1 == top_layer)) class_up_next = MQ_CLASS_FINAL;
+    else class_up_next = MQ_CLASS_BULK;
+  end
+
+  always @(posedge clk) begin
+    begin
+      p2_lane_reg <= p1_lane_reg;
+      p2_kind_reg <= p1_kind_reg;
+      p2_addr_reg <= p1_addr_reg;
+      p2_layer_quotient_reg <= p1_layer_quotient_reg;
+      p2_layer_remainder_reg <= p1_layer_remainder_reg;
+      p2_row_reg <= p1_row_reg;
+      p2_row_quotient_reg <= p1_row_quotient_reg;
+      p2_row_remainder_reg <= p1_row_remainder_reg;
+      p2_slot_reg <= p1_slot_reg;
+      p2_exists_reg <= exists_next;
+      p2_boundary_reg <= boundary_next;
+      p2_class_reg <= class_next;
+      p2_class_up_reg <= class_up_next;
+    end
+  end
+
+  // The visit issued one cycle earlier writes its radius after this visit has
+  // read the memory, so a grown far end there is added in by the lane.
+  reg previous_grow_reg;
+  reg [MQ_VADDR_W-1:0] previous_addr_reg;
+  reg [MQ_DIRS-1:0] adjust_next;
+  wire [MQ_VADDR_W-1:0] previous_offset = previous_addr_reg - p2_addr_reg;
+
+  always @(*) begin
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      adjust_next[direction] = previous_grow_reg && p2_exists_reg[direction] && !p2_boundary_reg[direction] &&
+                               (previous_offset == far_offset(p2_row_reg[0],
+                                                              direction[MQ_DIR_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      previous_grow_reg <= 1'b0;
+    end else begin
+      previous_grow_reg <= lane_issue && (p2_kind_reg == KIND_GROW);
+    end
+  end
+
+  always @(posedge clk) begin
+    previous_addr_reg <= p2_addr_reg;
+  end
+
+  // Memory and weight requests
+  assign wrd_valid = lane_issue;
+  assign wrd_type = job_type;
+  assign wrd_row = p2_row_reg;
+  assign wrd_slot = p2_slot_reg;
+  assign wrd_class = p2_class_reg;
+  assign wrd_class_up = p2_class_up_reg;
+
+  assign rd_valid = lane_issue;
+  assign rd_layer_quotient = p2_layer_quotient_reg;
+  assign rd_layer_remainder = p2_layer_remainder_reg;
+  assign rd_row_quotient = p2_row_quotient_reg;
+  assign rd_row_remainder = p2_row_remainder_reg;
+  assign rd_row_odd = p2_row_reg[0];
+  assign rd_slot = p2_slot_reg;
+  assign rd_exists = p2_exists_reg & ~p2_boundary_reg;
+
+  // Delay to the lane, matching the three-cycle memory read
+  localparam VISIT_W = 1 + KIND_W + MQ_VADDR_W + 1 + MQ_LAYER_W + 2 + MQ_ROW_W + 2 + MQ_SLOT_W + 3 * MQ_DIRS;
+  reg [2:0] visit_valid_reg;
+  reg [VISIT_W-1:0] visit_reg[0:2];
+  reg [MQ_DIRS*MQ_WEIGHT_W-1:0] weights_reg;
+  wire [VISIT_W-1:0] visit_next = {
+    p2_lane_reg,
+    p2_kind_reg,
+    p2_addr_reg,
+    p2_row_reg[0],
+    p2_layer_quotient_reg,
+    p2_layer_remainder_reg,
+    p2_row_quotient_reg,
+    p2_row_remainder_reg,
+    p2_slot_reg,
+    p2_exists_reg,
+    p2_boundary_reg,
+    adjust_next
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      visit_valid_reg <= 3'b000;
+    end else begin
+      visit_valid_reg <= {visit_valid_reg[1:0], lane_issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    visit_reg[0] <= visit_next;
+    visit_reg[1] <= visit_reg[0];
+    visit_reg[2] <= visit_reg[1];
+    weights_reg  <= wrd_weights;
+  end
+
+  wire unused_weight_valid = wrd_rvalid;
+  wire [VISIT_W-1:0] visit = visit_reg[2];
+  wire visit_lane = visit[VISIT_W-1];
+  wire [KIND_W-1:0] visit_kind = visit[VISIT_W-2-:KIND_W];
+  wire [MQ_VADDR_W-1:0] visit_addr = visit[VISIT_W-2-KIND_W-:MQ_VADDR_W];
+  wire visit_odd = visit[VISIT_W-2-KIND_W-MQ_VADDR_W];
+  localparam VISIT_LQ_MSB = VISIT_W - 3 - KIND_W - MQ_VADDR_W;
+  wire [MQ_LAYER_W-1:0] visit_layer_quotient = visit[VISIT_LQ_MSB-:MQ_LAYER_W];
+  wire [1:0] visit_layer_remainder = visit[VISIT_LQ_MSB-MQ_LAYER_W-:2];
+  wire [MQ_ROW_W-1:0] visit_row_quotient = visit[VISIT_LQ_MSB-MQ_LAYER_W-2-:MQ_ROW_W];
+  wire [1:0] visit_row_remainder = visit[VISIT_LQ_MSB-MQ_LAYER_W-2-MQ_ROW_W-:2];
+  wire [MQ_SLOT_W-1:0] visit_slot = visit[3*MQ_DIRS+:MQ_SLOT_W];
+  wire [MQ_DIRS-1:0] visit_exists = visit[2*MQ_DIRS+:MQ_DIRS];
+  wire [MQ_DIRS-1:0] visit_boundary = visit[MQ_DIRS+:MQ_DIRS];
+  wire [MQ_DIRS-1:0] visit_adjust = visit[0+:MQ_DIRS];
+
+  // Lanes
+  genvar lane_index;
+
+  generate
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
+      mq_growth_lane #(
+          .D_MAX(D_MAX)
+      ) lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .issue(source_admit && source_credit && (lane_select_reg == lane_index)),
+          .can_issue(lane_can_issue[lane_index]),
+          .idle(lane_idle[lane_index]),
+          .in_valid(visit_valid_reg[2] && (visit_lane == lane_index)),
+          .in_kind(visit_kind),
+          .in_addr(visit_addr),
+          .in_row_odd(visit_odd),
+          .in_layer_quotient(visit_layer_quotient),
+          .in_layer_remainder(visit_layer_remainder),
+          .in_row_quotient(visit_row_quotient),
+          .in_row_remainder(visit_row_remainder),
+          .in_slot(visit_slot),
+          .in_step(step),
+          .in_exists(visit_exists),
+          .in_boundary(visit_boundary),
+          .in_adjust(visit_adjust),
+          .in_self(mem_self),
+          .in_near(mem_near),
+          .in_row_word(mem_row_word),
+          .in_weights(weights_reg),
+          .snoop_valid(mem_wr_valid),
+          .snoop_layer_quotient(mem_wr_layer_quotient),
+          .snoop_layer_remainder(mem_wr_layer_remainder),
+          .snoop_row_quotient(mem_wr_row_quotient),
+          .snoop_row_remainder(mem_wr_row_remainder),
+          .snoop_data(mem_wr_data),
+          .wr_valid(lane_wr_valid[lane_index]),
+          .wr_layer_quotient(lane_wr_layer_quotient[lane_index*MQ_LAYER_W+:MQ_LAYER_W]),
+          .wr_layer_remainder(lane_wr_layer_remainder[lane_index*2+:2]),
+          .wr_row_quotient(lane_wr_row_quotient[lane_index*MQ_ROW_W+:MQ_ROW_W]),
+          .wr_row_remainder(lane_wr_row_remainder[lane_index*2+:2]),
+          .wr_data(lane_wr_data[lane_index*WORD_W+:WORD_W]),
+          .share_valid(share_valid[lane_index]),
+          .share_value(share_value[lane_index*MQ_RADIUS_W+:MQ_RADIUS_W]),
+          .un_valid(un_valid[lane_index]),
+          .un_ready(un_ready[lane_index]),
+          .un_a(un_a[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
+          .un_b(un_b[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
+          .un_boundary(un_boundary[lane_index])
+      );
+    end
+  endgenerate
+
+  wire lanes_idle = &lane_idle;
+  assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid;
+  assign busy = p1_valid_reg || p2_valid_reg;
+
+  // Joins
+  wire join_space;
+  wire [2:0] join_count;
+  assign jn_ready = join_space;
+
+  mq_fifo #(
+      .DEPTH(JOIN_DEPTH),
+      .WIDTH(MQ_VADDR_W)
+  ) join_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(jn_valid),
+      .s_ready(join_space),
+      .s_data(jn_addr),
+      .m_valid(join_valid),
+      .m_ready(join_pop),
+      .m_data(join_data),
+      .count(join_count)
+  );
+
+  wire unused_join_count = |join_count;
+
+  // Clear writes of each touched detector
+  assign clear_valid = p1_valid_reg && (p1_kind_reg == KIND_CLEAR);
+  assign clear_layer_quotient = p1_layer_quotient_reg;
+  assign clear_layer_remainder = p1_layer_remainder_reg;
+  assign clear_row_quotient = p1_row_quotient_reg;
+  assign clear_row_remainder = p1_row_remainder_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ra_valid <= 1'b0;
+    end else begin
+      ra_valid <= clear_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ra_write <= 1'b1;
+    ra_addr  <= p1_addr_reg;
+    ra_wdata <= {MQ_UF_W{1'b0}};
+  end
+
+endmodule

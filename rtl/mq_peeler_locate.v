@@ -1,0 +1,198 @@
+// Detector geometry of the peeler. A window address is turned into layer, row
+// and slot in three cycles by reciprocal multiplication, and the result is held
+// for a prefetched detector that waits for its turn. The neighbour table then
+// gives, two cycles after its start, the existence, boundary flag and far-end
+// coordinates and address of every direction of the current detector.
+module mq_peeler_locate (
+    clk,
+    rst_n,
+    cfg_distance,
+    job_layers,
+    job_top_open,
+    conv_start,
+    conv_addr,
+    conv_done,
+    conv_layer,
+    conv_row,
+    conv_slot,
+    nt_start,
+    nt_layer_next,
+    nt_row_next,
+    nt_slot_next,
+    nt_done,
+    nt_layer,
+    nt_row,
+    nt_slot,
+    nt_exists,
+    nt_boundary,
+    nt_far_layers,
+    nt_far_rows,
+    nt_far_slots,
+    nt_far_addrs
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  // Address to coordinates by reciprocal multiplication. The multipliers are
+  // rounded up with enough fraction bits to be exact for every address.
+  localparam REM_W = $clog2(MQ_VPL);
+  localparam LAYER_SHIFT = MQ_VADDR_W + REM_W;
+  localparam LAYER_MUL = ((1 << LAYER_SHIFT) + MQ_VPL - 1) / MQ_VPL;
+  localparam LAYER_MUL_W = $clog2(LAYER_MUL + 1);
+  localparam LAYER_PROD_W = MQ_VADDR_W + LAYER_MUL_W;
+  localparam ROW_SHIFT = REM_W + ((MQ_SLOTS > 1) ? $clog2(MQ_SLOTS) : 1);
+  localparam ROW_MUL = ((1 << ROW_SHIFT) + MQ_SLOTS - 1) / MQ_SLOTS;
+  localparam ROW_MUL_W = $clog2(ROW_MUL + 1);
+  localparam ROW_PROD_W = REM_W + ROW_MUL_W;
+  localparam [LAYER_MUL_W-1:0] LAYER_MUL_C = LAYER_MUL[LAYER_MUL_W-1:0];
+  localparam [ROW_MUL_W-1:0] ROW_MUL_C = ROW_MUL[ROW_MUL_W-1:0];
+  localparam [MQ_VADDR_W-1:0] VPL_C = MQ_VPL[MQ_VADDR_W-1:0];
+  localparam [REM_W-1:0] SLOTS_C = MQ_SLOTS[REM_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MQ_D_W-1:0] cfg_distance;
+  input wire [MQ_LAYER_W-1:0] job_layers;
+  input wire job_top_open;
+
+  input wire conv_start;
+  input wire [MQ_VADDR_W-1:0] conv_addr;
+  output wire conv_done;
+  output wire [MQ_LAYER_W-1:0] conv_layer;
+  output wire [MQ_ROW_W-1:0] conv_row;
+  output wire [MQ_SLOT_W-1:0] conv_slot;
+
+  input wire nt_start;
+  input wire [MQ_LAYER_W-1:0] nt_layer_next;
+  input wire [MQ_ROW_W-1:0] nt_row_next;
+  input wire [MQ_SLOT_W-1:0] nt_slot_next;
+  output wire nt_done;
+  output wire [MQ_LAYER_W-1:0] nt_layer;
+  output wire [MQ_ROW_W-1:0] nt_row;
+  output wire [MQ_SLOT_W-1:0] nt_slot;
+  output wire [MQ_DIRS-1:0] nt_exists;
+  output wire [MQ_DIRS-1:0] nt_boundary;
+  output wire [MQ_DIRS*MQ_LAYER_W-1:0] nt_far_layers;
+  output wire [MQ_DIRS*MQ_ROW_W-1:0] nt_far_rows;
+  output wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
+  output wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
+
+  genvar direction;
+
+  // Address to coordinates
+  reg [2:0] conv_valid_reg;
+  reg [MQ_VADDR_W-1:0] conv_addr_reg;
+  reg [MQ_LAYER_W-1:0] conv_layer_reg[0:1];
+  reg [REM_W-1:0] conv_rem_reg;
+  reg [MQ_ROW_W-1:0] conv_row_reg;
+  reg [MQ_SLOT_W-1:0] conv_slot_reg;
+  // Only the integer part of each reciprocal product and the low bits of each
+  // remainder are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LAYER_PROD_W-1:0] conv_layer_prod_reg;
+  wire [LAYER_PROD_W-1:0] layer_prod = {{LAYER_MUL_W{1'b0}}, conv_addr} * {{MQ_VADDR_W{1'b0}}, LAYER_MUL_C};
+  wire [MQ_LAYER_W-1:0] layer_quotient = conv_layer_prod_reg[LAYER_SHIFT+:MQ_LAYER_W];
+  wire [MQ_VADDR_W-1:0] layer_start = {{(MQ_VADDR_W - MQ_LAYER_W) {1'b0}}, layer_quotient} * VPL_C;
+  wire [MQ_VADDR_W-1:0] layer_rem = conv_addr_reg - layer_start;
+  wire [ROW_PROD_W-1:0] row_prod = {{ROW_MUL_W{1'b0}}, conv_rem_reg} * {{REM_W{1'b0}}, ROW_MUL_C};
+  wire [MQ_ROW_W-1:0] row_quotient = row_prod[ROW_SHIFT+:MQ_ROW_W];
+  wire [REM_W-1:0] row_start = {{(REM_W - MQ_ROW_W) {1'b0}}, row_quotient} * SLOTS_C;
+  wire [REM_W-1:0] slot_rem = conv_rem_reg - row_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) conv_valid_reg <= 3'b000;
+    else conv_valid_reg <= {conv_valid_reg[1:0], conv_start};
+  end
+
+  always @(posedge clk) begin
+    if (conv_start) begin
+      conv_layer_prod_reg <= layer_prod;
+      conv_addr_reg <= conv_addr;
+    end
+    if (conv_valid_reg[0]) begin
+      conv_layer_reg[0] <= layer_quotient;
+      conv_rem_reg <= layer_rem[REM_W-1:0];
+    end
+    if (conv_valid_reg[1]) begin
+      conv_layer_reg[1] <= conv_layer_reg[0];
+      conv_row_reg <= row_quotient;
+      conv_slot_reg <= slot_rem[MQ_SLOT_W-1:0];
+    end
+  end
+
+  assign conv_done = conv_valid_reg[2];
+  assign conv_layer = conv_layer_reg[1];
+  assign conv_row = conv_row_reg;
+  assign conv_slot = conv_slot_reg;
+
+  // Neighbour table of the current detector
+  reg [MQ_LAYER_W-1:0] nt_layer_reg;
+  reg [MQ_ROW_W-1:0] nt_row_reg;
+  reg [MQ_SLOT_W-1:0] nt_slot_reg;
+  reg [1:0] nt_stage_reg;
+  reg [MQ_DIRS-1:0] nt_exists_reg;
+  reg [MQ_DIRS-1:0] nt_boundary_reg;
+  reg [MQ_LAYER_W-1:0] nt_far_layer_reg[0:MQ_DIRS-1];
+  reg [MQ_ROW_W-1:0] nt_far_row_reg[0:MQ_DIRS-1];
+  reg [MQ_SLOT_W-1:0] nt_far_slot_reg[0:MQ_DIRS-1];
+  reg [MQ_VADDR_W-1:0] nt_far_addr_reg[0:MQ_DIRS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nt_stage_reg <= 2'd0;
+    end else if (nt_start) begin
+      nt_stage_reg <= 2'd2;
+    end else if (nt_stage_reg != 2'd0) begin
+      nt_stage_reg <= nt_stage_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (nt_start) begin
+      nt_layer_reg <= nt_layer_next;
+      nt_row_reg <= nt_row_next;
+      nt_slot_reg <= nt_slot_next;
+    end
+  end
+
+  generate
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_nt
+      localparam [MQ_DIR_W-1:0] DIR = direction;
+      wire [MQ_NBR_W-1:0] info = mq_neighbour(cfg_distance, job_layers, job_top_open, nt_layer_reg, nt_row_reg,
+                                              nt_slot_reg, DIR);
+      wire [1:0] step = info[MQ_ROW_W+MQ_SLOT_W+:2];
+      wire [MQ_LAYER_W-1:0] far_layer = (step == MQ_STEP_DOWN) ? nt_layer_reg - 1'b1 :
+          (step == MQ_STEP_UP) ? nt_layer_reg + 1'b1 : nt_layer_reg;
+      wire [MQ_VADDR_W-1:0] far_addr = mq_vaddr(nt_far_layer_reg[direction], nt_far_row_reg[direction],
+                                                nt_far_slot_reg[direction]);
+
+      always @(posedge clk) begin
+        if (nt_stage_reg == 2'd2) begin
+          nt_exists_reg[direction] <= info[MQ_NBR_W-1];
+          nt_boundary_reg[direction] <= info[MQ_NBR_W-2];
+          nt_far_layer_reg[direction] <= far_layer;
+          nt_far_row_reg[direction] <= info[MQ_SLOT_W+:MQ_ROW_W];
+          nt_far_slot_reg[direction] <= info[0+:MQ_SLOT_W];
+        end
+        if (nt_stage_reg == 2'd1) begin
+          nt_far_addr_reg[direction] <= far_addr;
+        end
+      end
+
+      assign nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W] = nt_far_layer_reg[direction];
+      assign nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W] = nt_far_row_reg[direction];
+      assign nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W] = nt_far_slot_reg[direction];
+      assign nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W] = nt_far_addr_reg[direction];
+    end
+  endgenerate
+
+  assign nt_done = (nt_stage_reg == 2'd1);
+  assign nt_layer = nt_layer_reg;
+  assign nt_row = nt_row_reg;
+  assign nt_slot = nt_slot_reg;
+  assign nt_exists = nt_exists_reg;
+  assign nt_boundary = nt_boundary_reg;
+
+endmodule

@@ -1,0 +1,174 @@
+// Detector under search in the peeler. It captures the detector's own radius
+// and erasure flag, its neighbours' radii and its edge weights, and finds the
+// grown edges and the grown boundary edges. The probe step then checks the far
+// end of every grown edge for a mark, lowest direction first, and the claim
+// step takes the unmarked far ends as children in the same order.
+module mq_peeler_node (
+    clk,
+    state,
+    probe_idle,
+    nb_back_engine,
+    nb_self,
+    nb_radius,
+    nb_erased,
+    wrd_back,
+    wrd_weights,
+    ra_back_self,
+    ra_back_probe,
+    ra_back_mark,
+    ra_dir,
+    ra_tag_dir,
+    nt_exists,
+    nt_boundary,
+    x_dir,
+    probe_any,
+    probe_dir,
+    claim_any,
+    claim_dir,
+    child_mask,
+    bound_any,
+    bound_dir
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  // neighbourhood entry
+  localparam SELF_W = 7;
+  localparam SELF_ERASED_BIT = 4;
+
+  // peeler states, shared with mq_peeler
+  localparam STATE_W = 5;
+  localparam [STATE_W-1:0] ST_NODE_WAIT = 5'd6;
+  localparam [STATE_W-1:0] ST_EVAL = 5'd7;
+  localparam [STATE_W-1:0] ST_PROBE = 5'd8;
+  localparam [STATE_W-1:0] ST_CLAIM = 5'd9;
+
+  input wire clk;
+  input wire [STATE_W-1:0] state;
+  input wire probe_idle;
+
+  input wire nb_back_engine;
+  input wire [SELF_W-1:0] nb_self;
+  input wire [MQ_DIRS*MQ_RADIUS_W-1:0] nb_radius;
+  input wire [MQ_DIRS-1:0] nb_erased;
+  input wire wrd_back;
+  input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights;
+  input wire ra_back_self;
+  input wire ra_back_probe;
+  input wire ra_back_mark;
+  input wire [MQ_DIR_W-1:0] ra_dir;
+  input wire [MQ_DIR_W-1:0] ra_tag_dir;
+  input wire [MQ_DIRS-1:0] nt_exists;
+  input wire [MQ_DIRS-1:0] nt_boundary;
+
+  output wire [MQ_DIR_W-1:0] x_dir;
+  output wire probe_any;
+  output wire [MQ_DIR_W-1:0] probe_dir;
+  output wire claim_any;
+  output wire [MQ_DIR_W-1:0] claim_dir;
+  output wire [MQ_DIRS-1:0] child_mask;
+  output wire bound_any;
+  output wire [MQ_DIR_W-1:0] bound_dir;
+
+  integer dir;
+
+  // lowest set direction of a mask, MQ_DIR_NONE when empty
+  function [MQ_DIR_W-1:0] first_dir;
+    input [MQ_DIRS-1:0] f_mask;
+    integer f_index;
+    begin
+      first_dir = MQ_DIR_NONE;
+      for (f_index = MQ_DIRS - 1; f_index >= 0; f_index = f_index - 1) begin
+        if (f_mask[f_index]) first_dir = f_index[MQ_DIR_W-1:0];
+      end
+    end
+  endfunction
+
+  function [MQ_DIRS-1:0] dir_bit;
+    input [MQ_DIR_W-1:0] f_dir;
+    integer f_index;
+    begin
+      dir_bit = {MQ_DIRS{1'b0}};
+      for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
+        dir_bit[f_index] = f_index[MQ_DIR_W-1:0] == f_dir;
+      end
+    end
+  endfunction
+
+  // Detector being searched
+  reg [MQ_DIR_W-1:0] x_dir_reg;
+  reg [SELF_W-1:0] x_self_reg;
+  reg [MQ_DIRS*MQ_RADIUS_W-1:0] x_radius_reg;
+  reg [MQ_DIRS-1:0] x_erased_reg;
+  reg [MQ_DIRS*MQ_WEIGHT_W-1:0] x_weights_reg;
+  reg [MQ_DIRS-1:0] grown_mask_reg;
+  reg [MQ_DIRS-1:0] bound_mask_reg;
+  reg [MQ_DIRS-1:0] probe_mask_reg;
+  reg [MQ_DIRS-1:0] seen_mask_reg;
+  reg [MQ_DIRS-1:0] claim_mask_reg;
+  reg [MQ_DIRS-1:0] child_mask_reg;
+  wire [MQ_DIRS-1:0] probe_dir_mask = dir_bit(probe_dir);
+  wire [MQ_DIRS-1:0] claim_dir_mask = dir_bit(claim_dir);
+  wire [MQ_DIRS-1:0] x_dir_mask = dir_bit(x_dir_reg);
+  wire [MQ_DIRS-1:0] seen_dir_mask = dir_bit(ra_tag_dir);
+
+  assign probe_dir = first_dir(probe_mask_reg);
+  assign claim_dir = first_dir(claim_mask_reg);
+  assign bound_dir = first_dir(bound_mask_reg);
+
+  // Grown edges of the detector
+  reg [MQ_DIRS-1:0] grown_next;
+  reg [MQ_DIRS-1:0] bound_next;
+  reg [MQ_WEIGHT_W-1:0] weight;
+  reg [MQ_RADIUS_W:0] growth;
+  wire [MQ_RADIUS_W-1:0] x_radius = x_self_reg[MQ_RADIUS_W-1:0];
+  wire x_erased = x_self_reg[SELF_ERASED_BIT];
+  wire unused_self = |x_self_reg[SELF_W-1:SELF_ERASED_BIT+1];
+
+  always @(*) begin
+    for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin
+      weight = (x_erased || x_erased_reg[dir]) ? {MQ_WEIGHT_W{1'b0}} : x_weights_reg[dir*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      growth = {1'b0, x_radius} + {1'b0, x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W]};
+      grown_next[dir] = nt_exists[dir] && !nt_boundary[dir] && mq_edge_grown(growth, weight);
+      bound_next[dir] = nt_exists[dir] && nt_boundary[dir] && mq_edge_grown({1'b0, x_radius}, weight);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (nb_back_engine) begin
+      x_self_reg <= nb_self;
+      x_radius_reg <= nb_radius;
+      x_erased_reg <= nb_erased;
+    end
+
+    if (wrd_back) x_weights_reg <= wrd_weights;
+
+    if ((state == ST_NODE_WAIT) && ra_back_self) x_dir_reg <= ra_dir;
+
+    // the parent is known to be visited, so it is not probed
+    if (state == ST_EVAL) begin
+      grown_mask_reg <= grown_next & ~x_dir_mask;
+      bound_mask_reg <= bound_next;
+      probe_mask_reg <= grown_next & ~x_dir_mask;
+      seen_mask_reg <= {MQ_DIRS{1'b0}};
+    end
+
+    if ((state == ST_PROBE) && (probe_mask_reg != 0)) probe_mask_reg <= probe_mask_reg & ~probe_dir_mask;
+    if (ra_back_probe && ra_back_mark) seen_mask_reg <= seen_mask_reg | seen_dir_mask;
+
+    if ((state == ST_PROBE) && (probe_mask_reg == 0) && probe_idle) begin
+      claim_mask_reg <= grown_mask_reg & ~seen_mask_reg;
+      child_mask_reg <= grown_mask_reg & ~seen_mask_reg;
+    end
+
+    if ((state == ST_CLAIM) && (claim_mask_reg != 0)) claim_mask_reg <= claim_mask_reg & ~claim_dir_mask;
+  end
+
+  assign x_dir = x_dir_reg;
+  assign probe_any = probe_mask_reg != 0;
+  assign claim_any = claim_mask_reg != 0;
+  assign child_mask = child_mask_reg;
+  assign bound_any = bound_mask_reg != 0;
+
+endmodule

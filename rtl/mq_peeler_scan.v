@@ -1,0 +1,147 @@
+// Defect scan of the peeler. It reads the window's detectors in address order
+// on the neighbourhood port, in the cycles the search engine leaves free, and
+// queues the defects it finds as candidate roots with their coordinates. A read
+// is only issued while the candidate FIFO has room for every scan read still
+// in flight.
+module mq_peeler_scan (
+    clk,
+    rst_n,
+    last_slot,
+    last_row,
+    top_layer,
+    start,
+    engine_nb,
+    scan_issue,
+    scan_addr,
+    scan_idle,
+    nb_rvalid,
+    nb_defect,
+    nb_back_engine,
+    cand_valid,
+    cand_ready,
+    cand_data
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  localparam CAND_DEPTH = 4;
+  localparam CAND_COUNT_W = 3;
+  localparam CAND_W = MQ_VADDR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MQ_SLOT_W-1:0] last_slot;
+  input wire [MQ_ROW_W-1:0] last_row;
+  input wire [MQ_LAYER_W-1:0] top_layer;
+  input wire start;
+  input wire engine_nb;
+  output wire scan_issue;
+  output wire [MQ_VADDR_W-1:0] scan_addr;
+  output wire scan_idle;
+  input wire nb_rvalid;
+  input wire nb_defect;
+  output wire nb_back_engine;
+  output wire cand_valid;
+  input wire cand_ready;
+  output wire [CAND_W-1:0] cand_data;
+
+  // Read tags, one stage per cycle of latency
+  reg [2:0] nb_tag_valid_reg;
+  reg [2:0] nb_tag_scan_reg;
+  reg [CAND_W-1:0] nb_tag_cand_reg[0:2];
+
+  wire nb_back = nb_tag_valid_reg[2] && nb_rvalid;
+  wire nb_back_scan = nb_back && nb_tag_scan_reg[2];
+
+  assign nb_back_engine = nb_back && !nb_tag_scan_reg[2];
+
+  // Scan position
+  reg scan_active_reg;
+  reg [MQ_LAYER_W-1:0] scan_layer_reg;
+  reg [MQ_ROW_W-1:0] scan_row_reg;
+  reg [MQ_SLOT_W-1:0] scan_slot_reg;
+  reg [MQ_VADDR_W-1:0] scan_addr_reg;
+  reg [MQ_VADDR_W-1:0] scan_row_base_reg;
+  wire [MQ_VADDR_W-1:0] scan_next_layer_addr = mq_vaddr(scan_layer_reg + 1'b1, {MQ_ROW_W{1'b0}}, {MQ_SLOT_W{1'b0}});
+
+  // Defect candidates
+  wire cand_in_ready;
+  wire [CAND_COUNT_W-1:0] cand_count;
+  wire [CAND_COUNT_W-1:0] scan_in_flight = {2'b00, nb_tag_valid_reg[0] && nb_tag_scan_reg[0]} +
+      {2'b00, nb_tag_valid_reg[1] && nb_tag_scan_reg[1]} + {2'b00, nb_tag_valid_reg[2] && nb_tag_scan_reg[2]};
+  wire scan_room = (cand_count + scan_in_flight) < CAND_DEPTH;
+
+  assign scan_issue = scan_active_reg && !engine_nb && scan_room && cand_in_ready;
+  assign scan_idle = !scan_active_reg && (scan_in_flight == 0);
+  assign scan_addr = scan_addr_reg;
+
+  mq_fifo #(
+      .DEPTH(CAND_DEPTH),
+      .WIDTH(CAND_W)
+  ) cand_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(nb_back_scan && nb_defect),
+      .s_ready(cand_in_ready),
+      .s_data (nb_tag_cand_reg[2]),
+      .m_valid(cand_valid),
+      .m_ready(cand_ready),
+      .m_data (cand_data),
+      .count  (cand_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_active_reg <= 1'b0;
+    end else if (start) begin
+      scan_active_reg <= 1'b1;
+    end else if (scan_issue && (scan_slot_reg == last_slot) && (scan_row_reg == last_row) &&
+                 (scan_layer_reg == top_layer)) begin
+      scan_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      scan_layer_reg <= {MQ_LAYER_W{1'b0}};
+      scan_row_reg <= {MQ_ROW_W{1'b0}};
+      scan_slot_reg <= {MQ_SLOT_W{1'b0}};
+      scan_addr_reg <= {MQ_VADDR_W{1'b0}};
+      scan_row_base_reg <= {MQ_VADDR_W{1'b0}};
+    end else if (scan_issue) begin
+      if (scan_slot_reg != last_slot) begin
+        scan_slot_reg <= scan_slot_reg + 1'b1;
+        scan_addr_reg <= scan_addr_reg + 1'b1;
+      end else if (scan_row_reg != last_row) begin
+        scan_slot_reg <= {MQ_SLOT_W{1'b0}};
+        scan_row_reg <= scan_row_reg + 1'b1;
+        scan_addr_reg <= scan_row_base_reg + MQ_SLOTS[MQ_VADDR_W-1:0];
+        scan_row_base_reg <= scan_row_base_reg + MQ_SLOTS[MQ_VADDR_W-1:0];
+      end else begin
+        scan_slot_reg <= {MQ_SLOT_W{1'b0}};
+        scan_row_reg <= {MQ_ROW_W{1'b0}};
+        scan_layer_reg <= scan_layer_reg + 1'b1;
+        scan_addr_reg <= scan_next_layer_addr;
+        scan_row_base_reg <= scan_next_layer_addr;
+      end
+    end
+  end
+
+  // Tag pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nb_tag_valid_reg <= 3'b000;
+    end else begin
+      nb_tag_valid_reg <= {nb_tag_valid_reg[1:0], engine_nb || scan_issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    nb_tag_scan_reg <= {nb_tag_scan_reg[1:0], !engine_nb};
+    nb_tag_cand_reg[0] <= {scan_addr_reg, scan_layer_reg, scan_row_reg, scan_slot_reg};
+    nb_tag_cand_reg[1] <= nb_tag_cand_reg[0];
+    nb_tag_cand_reg[2] <= nb_tag_cand_reg[1];
+  end
+
+endmodule

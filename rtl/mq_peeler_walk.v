@@ -1,0 +1,357 @@
+// Tree walk of the peeler. It holds the detector the walk stands on and moves
+// it from the root down the child masks and back up the parent directions,
+// keeping the running defect parity, or along the path from the boundary
+// detector to the root. The walk also counts the depth for the level walks of
+// the fallback search, and it registers every correction edge it emits.
+module mq_peeler_walk (
+    clk,
+    rst_n,
+    state,
+    emit_return,
+    walk_start,
+    walk_search,
+    pending_idle,
+    root_addr,
+    root_layer,
+    root_row,
+    root_slot,
+    bound_addr,
+    bound_layer,
+    bound_row,
+    bound_slot,
+    bound_dir,
+    ra_back_self,
+    ra_dir,
+    ra_mask,
+    nb_back_engine,
+    nb_defect,
+    nt_far_layers,
+    nt_far_rows,
+    nt_far_slots,
+    nt_far_addrs,
+    cur_addr,
+    cur_layer,
+    cur_row,
+    cur_slot,
+    cur_dir,
+    cur_children,
+    cur_is_root,
+    cur_searched,
+    children_any,
+    at_level,
+    level_seen,
+    parity,
+    emit_now,
+    ce_valid,
+    ce_ready,
+    ce_layer,
+    ce_row,
+    ce_slot,
+    ce_dir
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  // peeler states, shared with mq_peeler
+  localparam STATE_W = 5;
+  localparam [STATE_W-1:0] ST_ENTER_WAIT = 5'd12;
+  localparam [STATE_W-1:0] ST_NEXT = 5'd13;
+  localparam [STATE_W-1:0] ST_LEAVE = 5'd14;
+  localparam [STATE_W-1:0] ST_UP_WAIT = 5'd16;
+  localparam [STATE_W-1:0] ST_PATH = 5'd17;
+  localparam [STATE_W-1:0] ST_PATH_WAIT = 5'd18;
+  localparam [STATE_W-1:0] ST_BOUND = 5'd19;
+  localparam [STATE_W-1:0] ST_EMIT = 5'd20;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [STATE_W-1:0] state;
+  input wire [STATE_W-1:0] emit_return;
+  input wire walk_start;
+  input wire walk_search;
+  input wire pending_idle;
+
+  input wire [MQ_VADDR_W-1:0] root_addr;
+  input wire [MQ_LAYER_W-1:0] root_layer;
+  input wire [MQ_ROW_W-1:0] root_row;
+  input wire [MQ_SLOT_W-1:0] root_slot;
+  input wire [MQ_VADDR_W-1:0] bound_addr;
+  input wire [MQ_LAYER_W-1:0] bound_layer;
+  input wire [MQ_ROW_W-1:0] bound_row;
+  input wire [MQ_SLOT_W-1:0] bound_slot;
+  input wire [MQ_DIR_W-1:0] bound_dir;
+
+  input wire ra_back_self;
+  input wire [MQ_DIR_W-1:0] ra_dir;
+  input wire [MQ_DIRS-1:0] ra_mask;
+  input wire nb_back_engine;
+  input wire nb_defect;
+
+  input wire [MQ_DIRS*MQ_LAYER_W-1:0] nt_far_layers;
+  input wire [MQ_DIRS*MQ_ROW_W-1:0] nt_far_rows;
+  input wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
+  input wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
+
+  output wire [MQ_VADDR_W-1:0] cur_addr;
+  output wire [MQ_LAYER_W-1:0] cur_layer;
+  output wire [MQ_ROW_W-1:0] cur_row;
+  output wire [MQ_SLOT_W-1:0] cur_slot;
+  output wire [MQ_DIR_W-1:0] cur_dir;
+  output wire [MQ_DIRS-1:0] cur_children;
+  output wire cur_is_root;
+  output wire cur_searched;
+  output wire children_any;
+  output wire at_level;
+  output wire level_seen;
+  output wire parity;
+  output reg emit_now;
+
+  output wire ce_valid;
+  input wire ce_ready;
+  output wire [MQ_LAYER_W-1:0] ce_layer;
+  output wire [MQ_ROW_W-1:0] ce_row;
+  output wire [MQ_SLOT_W-1:0] ce_slot;
+  output wire [MQ_DIR_W-1:0] ce_dir;
+
+  genvar direction;
+
+  // direction back to the detector we came from
+  function [MQ_DIR_W-1:0] reverse_dir;
+    input [MQ_DIR_W-1:0] f_dir;
+    begin
+      case (f_dir)
+        MQ_DIR_NW: reverse_dir = MQ_DIR_SE;
+        MQ_DIR_NE: reverse_dir = MQ_DIR_SW;
+        MQ_DIR_SW: reverse_dir = MQ_DIR_NE;
+        MQ_DIR_SE: reverse_dir = MQ_DIR_NW;
+        MQ_DIR_DN: reverse_dir = MQ_DIR_UP;
+        MQ_DIR_UP: reverse_dir = MQ_DIR_DN;
+        MQ_DIR_DNW: reverse_dir = MQ_DIR_USE;
+        MQ_DIR_DNE: reverse_dir = MQ_DIR_USW;
+        MQ_DIR_USW: reverse_dir = MQ_DIR_DNE;
+        MQ_DIR_USE: reverse_dir = MQ_DIR_DNW;
+        default: reverse_dir = MQ_DIR_NONE;
+      endcase
+    end
+  endfunction
+
+  // lowest set direction of a mask, MQ_DIR_NONE when empty
+  function [MQ_DIR_W-1:0] first_dir;
+    input [MQ_DIRS-1:0] f_mask;
+    integer f_index;
+    begin
+      first_dir = MQ_DIR_NONE;
+      for (f_index = MQ_DIRS - 1; f_index >= 0; f_index = f_index - 1) begin
+        if (f_mask[f_index]) first_dir = f_index[MQ_DIR_W-1:0];
+      end
+    end
+  endfunction
+
+  // directions at or above f_dir
+  function [MQ_DIRS-1:0] dirs_from;
+    input [MQ_DIR_W:0] f_dir;
+    integer f_index;
+    begin
+      dirs_from = {MQ_DIRS{1'b0}};
+      for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
+        dirs_from[f_index] = f_index[MQ_DIR_W:0] >= f_dir;
+      end
+    end
+  endfunction
+
+  function [MQ_DIRS-1:0] dir_bit;
+    input [MQ_DIR_W-1:0] f_dir;
+    integer f_index;
+    begin
+      dir_bit = {MQ_DIRS{1'b0}};
+      for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
+        dir_bit[f_index] = f_index[MQ_DIR_W-1:0] == f_dir;
+      end
+    end
+  endfunction
+
+  // Far ends of the current detector
+  wire [MQ_LAYER_W-1:0] nt_far_layer[0:MQ_DIRS-1];
+  wire [MQ_ROW_W-1:0] nt_far_row[0:MQ_DIRS-1];
+  wire [MQ_SLOT_W-1:0] nt_far_slot[0:MQ_DIRS-1];
+  wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
+
+  generate
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
+      assign nt_far_layer[direction] = nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W];
+      assign nt_far_row[direction] = nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W];
+      assign nt_far_slot[direction] = nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W];
+      assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
+    end
+  endgenerate
+
+  // Level walk of the fallback search
+  reg [MQ_VADDR_W-1:0] depth_reg;
+  reg [MQ_VADDR_W-1:0] level_reg;
+  reg level_seen_reg;
+  reg cur_searched_reg;
+
+  assign at_level = depth_reg == level_reg;
+
+  // Walk registers
+  reg [MQ_VADDR_W-1:0] cur_addr_reg;
+  reg [MQ_LAYER_W-1:0] cur_layer_reg;
+  reg [MQ_ROW_W-1:0] cur_row_reg;
+  reg [MQ_SLOT_W-1:0] cur_slot_reg;
+  reg [MQ_DIR_W-1:0] cur_dir_reg;
+  reg [MQ_DIRS-1:0] cur_children_reg;
+  reg [MQ_DIR_W:0] cur_position_reg;
+  reg cur_saved_reg;
+  reg cur_defect_reg;
+  reg parity_reg;
+  wire [MQ_DIR_W-1:0] cur_back_dir = reverse_dir(cur_dir_reg);
+  wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(cur_position_reg);
+  wire [MQ_DIR_W-1:0] child_dir = first_dir(children_left);
+  wire [MQ_DIRS-1:0] ra_children = ra_mask & ~dir_bit(ra_dir);
+  wire ra_saved = |(ra_mask & dir_bit(ra_dir));
+
+  assign cur_is_root = cur_dir_reg == MQ_DIR_NONE;
+  assign children_any = children_left != 0;
+
+  // Correction output
+  reg ce_valid_reg;
+  reg [MQ_LAYER_W-1:0] ce_layer_reg;
+  reg [MQ_ROW_W-1:0] ce_row_reg;
+  reg [MQ_SLOT_W-1:0] ce_slot_reg;
+  reg [MQ_DIR_W-1:0] ce_dir_reg;
+  reg [MQ_LAYER_W-1:0] emit_layer;
+  reg [MQ_ROW_W-1:0] emit_row;
+  reg [MQ_SLOT_W-1:0] emit_slot;
+  reg [MQ_DIR_W-1:0] emit_dir;
+
+  always @(*) begin
+    emit_now = 1'b0;
+    emit_layer = cur_layer_reg;
+    emit_row = cur_row_reg;
+    emit_slot = cur_slot_reg;
+    emit_dir = cur_dir_reg;
+    case (state)
+      ST_LEAVE: emit_now = !walk_search && !cur_is_root && (parity_reg != cur_saved_reg);
+      ST_PATH_WAIT: begin
+        emit_now = pending_idle && (cur_dir_reg != MQ_DIR_NONE);
+      end
+      ST_BOUND: begin
+        emit_now = 1'b1;
+        emit_layer = bound_layer;
+        emit_row = bound_row;
+        emit_slot = bound_slot;
+        emit_dir = bound_dir;
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ce_valid_reg <= 1'b0;
+    end else begin
+      if (ce_valid_reg && ce_ready) ce_valid_reg <= 1'b0;
+      if (emit_now) ce_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    // walk from the root down the child masks
+    if (walk_start) begin
+      cur_addr_reg <= root_addr;
+      cur_layer_reg <= root_layer;
+      cur_row_reg <= root_row;
+      cur_slot_reg <= root_slot;
+      parity_reg <= 1'b0;
+      depth_reg <= {MQ_VADDR_W{1'b0}};
+      level_reg <= {{(MQ_VADDR_W - 1) {1'b0}}, 1'b1};
+      level_seen_reg <= 1'b0;
+    end
+
+    // Every level walk restarts at the root. A level with no detector ends
+    // the search, and the peel walk follows.
+    if ((state == ST_LEAVE) && cur_is_root && walk_search) begin
+      depth_reg <= {MQ_VADDR_W{1'b0}};
+      level_reg <= level_reg + 1'b1;
+      level_seen_reg <= 1'b0;
+    end
+
+    if ((state == ST_ENTER_WAIT) && pending_idle && walk_search && at_level) level_seen_reg <= 1'b1;
+
+    if ((state == ST_NEXT) && (children_left != 0) && !(walk_search && at_level)) depth_reg <= depth_reg + 1'b1;
+    if ((state == ST_LEAVE) && !cur_is_root) depth_reg <= depth_reg - 1'b1;
+
+    if ((state == ST_ENTER_WAIT) || (state == ST_UP_WAIT) || (state == ST_PATH_WAIT)) begin
+      if (ra_back_self) begin
+        cur_dir_reg <= ra_dir;
+        cur_children_reg <= ra_children;
+        cur_searched_reg <= (ra_dir == MQ_DIR_NONE) || ra_saved;
+        if (state == ST_UP_WAIT) cur_saved_reg <= ra_saved;
+      end
+      if (nb_back_engine) cur_defect_reg <= nb_defect;
+    end
+
+    if ((state == ST_ENTER_WAIT) && pending_idle) begin
+      cur_position_reg <= {(MQ_DIR_W + 1) {1'b0}};
+      if (!walk_search) begin
+        cur_saved_reg <= parity_reg;
+        parity_reg <= parity_reg ^ cur_defect_reg;
+      end
+    end
+
+    if ((state == ST_NEXT) && (children_left != 0)) begin
+      cur_addr_reg <= nt_far_addr[child_dir];
+      cur_layer_reg <= nt_far_layer[child_dir];
+      cur_row_reg <= nt_far_row[child_dir];
+      cur_slot_reg <= nt_far_slot[child_dir];
+    end
+
+    if ((state == ST_LEAVE) && !cur_is_root) begin
+      cur_addr_reg <= nt_far_addr[cur_dir_reg];
+      cur_layer_reg <= nt_far_layer[cur_dir_reg];
+      cur_row_reg <= nt_far_row[cur_dir_reg];
+      cur_slot_reg <= nt_far_slot[cur_dir_reg];
+      cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
+    end
+
+    // path from the boundary detector to the root
+    if ((state == ST_LEAVE) && cur_is_root && !walk_search) begin
+      cur_addr_reg <= bound_addr;
+      cur_layer_reg <= bound_layer;
+      cur_row_reg <= bound_row;
+      cur_slot_reg <= bound_slot;
+    end
+
+    if ((state == ST_EMIT) && ce_valid_reg && ce_ready && (emit_return == ST_PATH)) begin
+      cur_addr_reg <= nt_far_addr[cur_dir_reg];
+      cur_layer_reg <= nt_far_layer[cur_dir_reg];
+      cur_row_reg <= nt_far_row[cur_dir_reg];
+      cur_slot_reg <= nt_far_slot[cur_dir_reg];
+    end
+
+    if (emit_now) begin
+      ce_layer_reg <= emit_layer;
+      ce_row_reg <= emit_row;
+      ce_slot_reg <= emit_slot;
+      ce_dir_reg <= emit_dir;
+    end
+  end
+
+  assign cur_addr = cur_addr_reg;
+  assign cur_layer = cur_layer_reg;
+  assign cur_row = cur_row_reg;
+  assign cur_slot = cur_slot_reg;
+  assign cur_dir = cur_dir_reg;
+  assign cur_children = cur_children_reg;
+  assign cur_searched = cur_searched_reg;
+  assign level_seen = level_seen_reg;
+  assign parity = parity_reg;
+
+  assign ce_valid = ce_valid_reg;
+  assign ce_layer = ce_layer_reg;
+  assign ce_row = ce_row_reg;
+  assign ce_slot = ce_slot_reg;
+  assign ce_dir = ce_dir_reg;
+
+endmodule
