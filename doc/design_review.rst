@@ -29,17 +29,17 @@ First review
      - A burst grows one odd cluster past the touched list. Its outer detectors are on no list, so it stays odd with nothing to grow and passes repeat forever.
      - serious
      - After a touched-list overflow, the status part and the clear sweep the radius memory's flag bits. A job watchdog ends any job past its limit with an error record.
-     - planned: top_burst_overflow, top_watchdog
+     - growth_dense (unit test of the slow path, fails, see :doc:`known_issues`). Planned: top_burst_overflow, top_watchdog
    * - 4
      - A window completed by the final layer was decoded as an ordinary window plus a d-layer job (about 2,460 cycles), and a final readout just after an other-type job started waited a whole job.
      - serious
      - The window holding the final layer is the last window. An other-type job that has not begun its peel is preempted and requeued. The logical record goes out before the last job's FRAME records.
-     - planned: reaction-time run over all final phases at d = 17, top_preempt
+     - top_preempt, top_final_phase. Planned: the reaction-time run over all final phases at d = 17 (make perf)
    * - 5
      - One union-find read port for both lanes had to serve 1,100 to 2,600 reads per job inside an 800-cycle grow budget.
      - serious
      - Two banks by address parity, a last-root hint per frontier entry, grow budget of 1,100 cycles.
-     - planned: per-phase cycle counts from the performance run at d = 17
+     - uf_d17 and uf_d11 (both lanes and status finds colliding). Planned: per-phase cycle counts from make perf
    * - 6
      - A soft reset during a stalled five-beat record dropped TVALID without TLAST, and one during an incoming round made the ingress read a data beat as a header.
      - serious
@@ -59,12 +59,12 @@ First review
      - Shares halved for boundary edges and edges to free detectors made passes of 4, 2, 1, 1 where one pass of 8 would do.
      - minor
      - Full remaining weight where the far side cannot grow.
-     - planned: pass counts in the performance run
+     - model_random_windows (the pass rule against unit steps). Planned: pass counts from make perf
    * - 10
      - 300 touched entries through one port take at least 300 cycles, not 200.
      - minor
      - Clear budget of 300 cycles.
-     - planned: per-phase cycle counts
+     - growth_clear (clear leaves nothing behind). Planned: per-phase cycle counts from make perf
    * - 11
      - An erased detector that no cluster reaches kept its flag into the next job at the same address.
      - minor
@@ -124,7 +124,7 @@ A second reading of the plan found six more cases. Each held for the plan as it 
      - At d = 17 a burst joins 2,000 detectors into one cluster, and the peeler had no memory for its search order within the SRAM budget.
      - serious
      - The peeler borrows the frontier RAM as its search list (1,024 detectors). A cluster that overflows it is searched again with links kept in the vertex words.
-     - planned: top_burst_overflow at d = 17
+     - peeler_sl4 (search list cut to four words, so every cluster overflows it). Planned: top_burst_overflow at d = 17
    * - 20
      - A FIRST header 533 cycles after a final readout, while the last jobs still run. Clearing the one frame and accumulator at the header corrupts the old outcome, and clearing later mixes a short new experiment into the old accumulators.
      - serious
@@ -133,5 +133,5 @@ A second reading of the plan found six more cases. Each held for the plan as it 
    * - 21
      - At d = 17 a final readout one round after a window became ready meets a running observable job with about 1,400 cycles left, and with defect-count spread more than 1% of shots miss the 2,665-cycle reaction target.
      - serious
-     - Planned fix: the peel clears each detector's work-memory entries as it retires it, which removes most of the clear before the last job. This case joins the reaction-time budget.
-     - planned: reaction-time run at d = 17 with this phase forced
+     - Not built yet: the peel should clear each detector's work-memory entries as it retires it, which removes most of the clear before the last job. The case is in the reaction-time budget.
+     - not fixed. Planned: reaction-time run at d = 17 with this phase forced (make perf)

@@ -138,7 +138,7 @@ Backlog. The backlog is the number of received layers of the basis type above th
 Reset and soft reset
 --------------------
 
-While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0, so no port accepts a transfer. In the first cycle after rst_n rises every register holds its reset value and APB accesses complete, except WEIGHT_DATA accesses, which wait while STATUS.INIT_BUSY is 1. The block then initializes its work memories and the weight table in a sweep of a few thousand cycles, and s_axis_tready stays 0 until the sweep is done.
+While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0, so no port accepts a transfer. As AXI4-Stream requires, the source may raise s_axis_tvalid only after the first clock edge with rst_n high. In the first cycle after rst_n rises every register holds its reset value and APB accesses complete, except WEIGHT_DATA accesses, which wait while STATUS.INIT_BUSY is 1. The block then initializes its work memories and the weight table in a sweep of a few thousand cycles, and s_axis_tready stays 0 until the sweep is done.
 
 Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress (a header accepted in the same cycle as the write starts a packet that is discarded), and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters, SEQ and IRQ_ENABLE are kept, and IRQ_STATUS bits BACKLOG, DONE and ERROR are cleared. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header. STATUS.BUSY reads 1 while a soft reset runs.
 

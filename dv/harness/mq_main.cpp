@@ -11,7 +11,7 @@ void usage() {
   fprintf(stderr,
           "usage: mq_tb --name NAME --test TEST [--seed N] [--d N] [--basis 0|1] [--noise cc|phen|circuit]\n"
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
-          "             [--weights uniform|random] [--stall-limit CYCLES] [--verbose]\n"
+          "             [--weights uniform|random] [--stall-limit CYCLES] [--watchdog CYCLES] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
           "       abort_stall truncated overlong malformed registers\n");
 }
@@ -50,6 +50,7 @@ int main(int argc, char **argv) {
     else if (key == "--gap") opt.gap = atoi(value.c_str());
     else if (key == "--weights") opt.weights = value;
     else if (key == "--stall-limit") opt.stall_limit = strtoull(value.c_str(), nullptr, 0);
+    else if (key == "--watchdog") opt.watchdog = uint32_t(strtoul(value.c_str(), nullptr, 0));
     else {
       usage();
       return 2;

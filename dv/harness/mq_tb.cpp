@@ -82,13 +82,18 @@ void Testbench::reset(int cycles) {
 void Testbench::drive() {
   dut_->rst_n = in_reset_ ? 0 : 1;
 
-  if (in_reset_) {
+  // AXI4-Stream lets TVALID rise only after a clock edge with reset high, so
+  // the first cycle out of reset keeps it low and a forced beat comes next.
+  if (in_reset_ || reset_released_) {
     source_valid_ = false;
   } else if (!source_valid_ && !source_queue_.empty() && !source_paused_) {
     bool gap = opt_.gap > 0 && int(rng_() % 100) < opt_.gap;
     if (!gap || source_force_) source_valid_ = true;
+    source_force_ = false;
+  } else {
+    source_force_ = false;
   }
-  source_force_ = false;
+  reset_released_ = in_reset_;
   if (source_valid_) {
     const Beat &beat = source_queue_.front().beats[source_beat_];
     dut_->s_axis_tdata = beat.data;

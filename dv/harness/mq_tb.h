@@ -64,6 +64,7 @@ struct Options {
   int gap = 0;           // percent of cycles with a TVALID gap
   std::string weights = "uniform";
   uint64_t stall_limit = 100000;
+  uint32_t watchdog = 0x10000;
   bool lsx = false;
   bool verbose = false;
   int argc = 0;
@@ -208,6 +209,7 @@ class Testbench {
   bool source_pause_after_header_ = false;
   bool source_paused_ = false;
   bool source_force_ = false;
+  bool reset_released_ = false;
   bool first_waiting_ = false;
 
   // sink

@@ -45,8 +45,8 @@ void start(Testbench &tb, int d, int rounds, int basis) {
   tb.reset(8);
   tb.wait_init_done();
   tb.configure(d, rounds, basis);
-  tb.write_ok(kRegWatchdog, 0x10000, "WATCHDOG");
-  tb.config().watchdog = 0x10000;
+  tb.write_ok(kRegWatchdog, tb.options().watchdog, "WATCHDOG");
+  tb.config().watchdog = tb.options().watchdog;
   tb.update_model_config();
 }
 
