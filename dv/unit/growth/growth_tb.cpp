@@ -1,0 +1,684 @@
+// Growth engine and union-find against the unit-step model
+#include <algorithm>
+#include <cstring>
+#include <deque>
+#include <set>
+#include <vector>
+
+#include "../../model/mq_graph.h"
+#include "Vgrowth_tb.h"
+#include "tb_util.h"
+
+namespace {
+
+// Strides of the window address at D_MAX = 17
+constexpr int kRowStride = 8;
+constexpr int kLayerStride = 144;
+constexpr int kHistoryLatency = 2;
+constexpr int kWeightLatency = 2;
+constexpr int kNeighbourLatency = 3;
+constexpr int kListLatency = 2;
+constexpr uint32_t kWatchdog = 0x40000;
+constexpr uint64_t kPhaseLimit = 300000;
+constexpr uint64_t kCycleLimit = 40000000;
+
+using Growth = Bench<Vgrowth_tb>;
+
+struct Job {
+  mq::Window window;
+  mq::WeightTable weights;
+  std::string weights_label = "uniform 1";
+};
+
+struct Scenario {
+  int d;
+  int jobs;
+  double event_rate;
+  double erasure_rate;
+  int weight_max;     // random weights from 0 to weight_max, or uniform below 0
+  bool full_height;   // every window 2d layers high
+};
+
+int hardware_address(int l, int u, int s) { return l * kLayerStride + u * kRowStride + s; }
+
+std::string position(int l, int u, int s) {
+  return "(" + std::to_string(l) + "," + std::to_string(u) + "," + std::to_string(s) + ")";
+}
+
+// Stimulus summary for a failure line, listing the first defects and erasures
+std::string describe(const Job& job, const std::string& label) {
+  const mq::Window& window = job.window;
+  const mq::Geometry geometry(window.d);
+  std::string text = label + " d=" + std::to_string(window.d) + " type=" + std::to_string(window.type) +
+                     " layers=" + std::to_string(window.layers) + (window.top_open ? " open" : " closed") +
+                     (window.first ? " first" : "") + (window.final ? " final" : "") + " weights " +
+                     job.weights_label;
+  std::string defects;
+  std::string erased;
+  int defect_count = 0;
+  int erased_count = 0;
+  for (int l = 0; l < window.layers; ++l)
+    for (int u = 0; u < geometry.rows; ++u)
+      for (int s = 0; s < geometry.slots; ++s) {
+        const int x = geometry.address(l, u, s);
+        if (window.events[x] && ++defect_count <= 8) defects += " " + position(l, u, s);
+        if (window.erasures[x] && ++erased_count <= 8) erased += " " + position(l, u, s);
+      }
+  text += ", " + std::to_string(defect_count) + " defects" + defects;
+  if (defect_count > 8) text += " ...";
+  text += ", " + std::to_string(erased_count) + " erased" + erased;
+  if (erased_count > 8) text += " ...";
+  return text;
+}
+
+class Driver {
+ public:
+  Driver(Growth& bench, bool trace) : bench_(bench), top_(bench.top()), filler_(77), trace_(trace) {}
+
+  void reset() {
+    top_.rst_n = 0;
+    top_.cfg_distance = 3;
+    top_.cfg_watchdog = kWatchdog;
+    top_.job_type = 0;
+    top_.job_layers = 1;
+    top_.job_top_open = 1;
+    top_.job_first = 0;
+    top_.job_final = 0;
+    top_.init_start = 0;
+    top_.load_start = 0;
+    top_.grow_start = 0;
+    top_.grow_abandon = 0;
+    top_.peel_start = 0;
+    top_.peel_done = 0;
+    top_.clear_start = 0;
+    top_.nb_valid = 0;
+    top_.nb_addr = 0;
+    top_.sl_valid = 0;
+    top_.sl_write = 0;
+    top_.sl_index = 0;
+    top_.sl_wdata = 0;
+    for (int index = 0; index < 4; ++index) tick();
+    top_.rst_n = 1;
+    tick();
+  }
+
+  bool init() {
+    top_.init_start = 1;
+    tick();
+    top_.init_start = 0;
+    uint64_t waited = 0;
+    while (!(init_done_ && uf_init_done_)) {
+      if (++waited > kPhaseLimit) {
+        bench_.fail("init sweep never finished: expected init_done and uf_init_done, observed init_done=" +
+                    std::to_string(init_done_) + " uf_init_done=" + std::to_string(uf_init_done_));
+        return false;
+      }
+      tick();
+    }
+    return true;
+  }
+
+  // One job through load, grow, peel-window readback and clear. False after a failure.
+  bool run(const Job& job, const std::string& label) {
+    current_ = job;
+    job_ = &current_;
+    label_ = label;
+    const mq::Window& window = job.window;
+    const mq::WindowResult expected = mq::decode_window(window, job.weights);
+
+    top_.cfg_distance = window.d;
+    top_.job_type = window.type;
+    top_.job_layers = window.layers;
+    top_.job_top_open = window.top_open;
+    top_.job_first = window.first;
+    top_.job_final = window.final;
+
+    if (!phase(top_.load_start, load_done_, "load")) return false;
+    grow_error_ = false;
+    if (!phase(top_.grow_start, grow_done_, "grow")) return false;
+    if (grow_error_) {
+      bench_.fail(describe(job, label) + ": expected grow_done without grow_error, observed grow_error");
+      return false;
+    }
+
+    top_.peel_start = 1;
+    peel_window_ = true;
+    tick();
+    top_.peel_start = 0;
+    std::vector<Readback> observed;
+    if (!read_back(observed)) return false;
+    if (!check_search_list()) return false;
+    top_.peel_done = 1;
+    tick();
+    top_.peel_done = 0;
+    peel_window_ = false;
+
+    if (!phase(top_.clear_start, clear_done_, "clear")) return false;
+    if (!compare(expected, observed)) return false;
+    if (bench_.failed()) return false;
+    return true;
+  }
+
+  uint64_t fallback_cycles() const { return fallback_cycles_; }
+  uint64_t cycles() const { return now_; }
+  uint64_t union_pairs() const { return union_pairs_; }
+
+ private:
+  struct Request {
+    uint64_t due;
+    int first;
+    int second;
+    int third;
+    int fourth;
+  };
+
+  struct Readback {
+    int self;
+    uint64_t radius;
+    int erased;
+  };
+
+  // Drive the responses due now, sample the requests of this cycle, then clock
+  void tick() {
+    serve_history();
+    serve_weights();
+    top_.eval();
+    if (top_.rst_n) sample();
+    clock();
+  }
+
+  // Bench::step with the job named in the failure, so that an assertion or
+  // watchdog failure still says which stimulus caused it
+  void clock() {
+    VerilatedContext& context = bench_.context();
+    top_.clk = 0;
+    top_.eval();
+    context.timeInc(1);
+    top_.clk = 1;
+    top_.eval();
+    context.timeInc(1);
+    ++now_;
+    if (context.gotError()) fail_now("assertion failed, message above");
+    if (now_ > kCycleLimit) fail_now("cycle watchdog expired");
+  }
+
+  // Outputs as the consumers see them before the edge. Nothing is sampled in
+  // reset, where the registers still hold their random start values.
+  void sample() {
+    if (top_.hrd_valid) {
+      if (job_ && top_.hrd_type != job_->window.type)
+        fail_now("history read of type " + std::to_string(top_.hrd_type) + " during a job of type " +
+                 std::to_string(job_->window.type));
+      history_.push_back({now_ + kHistoryLatency, top_.hrd_layer, top_.hrd_row, 0, 0});
+    }
+    if (top_.wrd_valid) {
+      if (top_.wrd_class > mq::kClassFinal || top_.wrd_class_up > mq::kClassFinal)
+        fail_now("weight read with class " + std::to_string(top_.wrd_class) + " and class above " +
+                 std::to_string(top_.wrd_class_up));
+      weights_.push_back({now_ + kWeightLatency, top_.wrd_row, top_.wrd_slot, top_.wrd_class, top_.wrd_class_up});
+    }
+    if (top_.init_done) init_done_ = true;
+    if (top_.uf_init_done) uf_init_done_ = true;
+    if (top_.load_done) load_done_ = true;
+    if (top_.grow_done) {
+      grow_done_ = true;
+      grow_error_ = top_.grow_error;
+    }
+    if (top_.clear_done) clear_done_ = true;
+    if (top_.fallback) ++fallback_cycles_;
+    if (top_.union_pair) ++union_pairs_;
+    if (trace_)
+      std::fprintf(stderr, "%llu:%s%s%s%s%s%s%s%s%s%s%s\n", static_cast<unsigned long long>(now_),
+                   top_.load_start ? " load_start" : "", top_.load_done ? " load_done" : "",
+                   top_.grow_start ? " grow_start" : "", top_.grow_done ? " grow_done" : "",
+                   top_.peel_start ? " peel_start" : "", top_.peel_done ? " peel_done" : "",
+                   top_.clear_start ? " clear_start" : "", top_.clear_done ? " clear_done" : "",
+                   top_.nb_valid ? " nb_valid" : "", top_.nb_rvalid ? " nb_rvalid" : "",
+                   top_.sl_rvalid ? " sl_rvalid" : "");
+
+    // Peel-window reads. The engine uses the same RAMs while it grows, so the
+    // response valids are only checked inside the window.
+    if (!peel_window_) return;
+    if (top_.nb_rvalid) {
+      if (neighbour_requests_.empty() || neighbour_requests_.front().due != now_) {
+        fail_now("nb_rvalid without a request three cycles earlier");
+      } else {
+        const int address = neighbour_requests_.front().first;
+        neighbour_requests_.pop_front();
+        (*neighbour_out_)[static_cast<size_t>(address)] = {top_.nb_self, top_.nb_radius, top_.nb_erased};
+        neighbour_seen_[static_cast<size_t>(address)] = 1;
+      }
+    } else if (!neighbour_requests_.empty() && neighbour_requests_.front().due == now_) {
+      fail_now("nb_rvalid missing three cycles after the read of address " +
+               std::to_string(neighbour_requests_.front().first));
+      neighbour_requests_.pop_front();
+    }
+
+    if (top_.sl_rvalid) {
+      if (list_requests_.empty() || list_requests_.front().due != now_) {
+        fail_now("sl_rvalid without a read two cycles earlier (" + std::to_string(list_requests_.size()) +
+                 " reads pending, last write at cycle " + std::to_string(last_list_write_) + ")");
+      } else {
+        const Request request = list_requests_.front();
+        list_requests_.pop_front();
+        if (static_cast<int>(top_.sl_rdata) != request.second)
+          fail_now("search list entry " + std::to_string(request.first) + ": expected " +
+                   std::to_string(request.second) + ", observed " + std::to_string(top_.sl_rdata));
+      }
+    } else if (!list_requests_.empty() && list_requests_.front().due == now_) {
+      fail_now("sl_rvalid missing two cycles after the read of entry " + std::to_string(list_requests_.front().first));
+      list_requests_.pop_front();
+    }
+  }
+
+  void serve_history() {
+    top_.hrd_rvalid = 0;
+    top_.hrd_events = 0;
+    top_.hrd_erasures = 0;
+    if (history_.empty() || history_.front().due != now_) return;
+    const Request request = history_.front();
+    history_.pop_front();
+    top_.hrd_rvalid = 1;
+    if (!job_) return;
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    if (request.first >= window.layers || request.second >= geometry.rows) return;
+    int events = 0;
+    int erasures = 0;
+    for (int s = 0; s < geometry.slots; ++s) {
+      const int x = geometry.address(request.first, request.second, s);
+      events |= window.events[x] << s;
+      erasures |= window.erasures[x] << s;
+    }
+    top_.hrd_events = events;
+    top_.hrd_erasures = erasures;
+  }
+
+  // The weight word as the table would return it. Directions without an edge
+  // get a random value, so the engine must not depend on them.
+  void serve_weights() {
+    top_.wrd_rvalid = 0;
+    top_.wrd_weights = 0;
+    if (weights_.empty() || weights_.front().due != now_) return;
+    const Request request = weights_.front();
+    weights_.pop_front();
+    top_.wrd_rvalid = 1;
+    if (!job_) return;
+    const int u = request.first;
+    const int s = request.second;
+    const int cls = std::min(request.third, 2);
+    const int cls_up = std::min(request.fourth, 2);
+    const mq::Geometry geometry(job_->window.d);
+    const auto& table = job_->weights.w[job_->window.type];
+    uint64_t word = 0;
+    for (int dir = 0; dir < mq::kDirections; ++dir) {
+      int value = static_cast<int>(filler_() & 0xf);
+      int a = 0;
+      int b = 0;
+      const bool qubit = u < geometry.rows && s < geometry.slots && geometry.data_qubit(u, s, dir, a, b);
+      if (u < geometry.rows && s < geometry.slots) {
+        if (dir <= mq::kDirSE && qubit) value = table[cls][mq::kKindSpace][a][b];
+        if (dir == mq::kDirDN) value = table[cls][mq::kKindTime][u][s];
+        if (dir == mq::kDirUP) value = table[cls_up][mq::kKindTime][u][s];
+        if ((dir == mq::kDirDNW || dir == mq::kDirDNE) && qubit) value = table[cls][mq::kKindDiag][a][b];
+        if ((dir == mq::kDirUSW || dir == mq::kDirUSE) && qubit) value = table[cls_up][mq::kKindDiag][a][b];
+      }
+      word |= static_cast<uint64_t>(value & 0xf) << (4 * dir);
+    }
+    top_.wrd_weights = word;
+  }
+
+  bool phase(CData& start, bool& done, const char* name) {
+    done = false;
+    start = 1;
+    tick();
+    start = 0;
+    uint64_t waited = 0;
+    while (!done) {
+      if (bench_.failed()) return false;
+      if (++waited > kPhaseLimit) {
+        bench_.fail(describe(*job_, label_) + ": expected " + name + " to finish, observed no done pulse after " +
+                    std::to_string(kPhaseLimit) + " cycles");
+        return false;
+      }
+      tick();
+    }
+    return !bench_.failed();
+  }
+
+  // Every detector of the window through nb_*, one read per cycle
+  bool read_back(std::vector<Readback>& observed) {
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    const int count = window.layers * geometry.per_layer;
+    observed.assign(static_cast<size_t>(count), {0, 0, 0});
+    neighbour_seen_.assign(static_cast<size_t>(count), 0);
+    neighbour_out_ = &observed;
+    for (int l = 0; l < window.layers; ++l)
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s) {
+          top_.nb_valid = 1;
+          top_.nb_addr = hardware_address(l, u, s);
+          neighbour_requests_.push_back({now_ + kNeighbourLatency, geometry.address(l, u, s), 0, 0, 0});
+          tick();
+        }
+    top_.nb_valid = 0;
+    for (int index = 0; index < kNeighbourLatency + 2; ++index) tick();
+    neighbour_out_ = nullptr;
+    if (bench_.failed()) return false;
+    for (int x = 0; x < count; ++x)
+      if (!neighbour_seen_[static_cast<size_t>(x)]) {
+        fail_now("no neighbourhood read came back for model address " + std::to_string(x));
+        return false;
+      }
+    return true;
+  }
+
+  // A few distinct entries written and read back through sl_*
+  bool check_search_list() {
+    constexpr int kEntries = 12;
+    std::vector<int> index(kEntries);
+    std::vector<int> data(kEntries);
+    for (int entry = 0; entry < kEntries; ++entry) {
+      index[entry] = static_cast<int>((now_ * 37 + static_cast<uint64_t>(entry) * 41) % 512);
+      data[entry] = static_cast<int>(filler_() & 0x3ffffff);
+    }
+    std::sort(index.begin(), index.end());
+    index.erase(std::unique(index.begin(), index.end()), index.end());
+    for (size_t entry = 0; entry < index.size(); ++entry) {
+      top_.sl_valid = 1;
+      top_.sl_write = 1;
+      top_.sl_index = index[entry];
+      top_.sl_wdata = data[entry];
+      last_list_write_ = now_;
+      tick();
+    }
+    top_.sl_write = 0;
+    for (size_t entry = 0; entry < index.size(); ++entry) {
+      top_.sl_valid = 1;
+      top_.sl_index = index[entry];
+      list_requests_.push_back({now_ + kListLatency, index[entry], data[entry], 0, 0});
+      tick();
+    }
+    top_.sl_valid = 0;
+    for (int wait = 0; wait < kListLatency + 2; ++wait) tick();
+    return !bench_.failed();
+  }
+
+  bool compare(const mq::WindowResult& expected, const std::vector<Readback>& observed) {
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    const int count = window.layers * geometry.per_layer;
+    // The first radius mismatch says most, then a neighbour field, then an edge
+    int mismatches = 0;
+    std::string first[3];
+    int rank = 0;
+    auto report = [&](const std::string& text) {
+      ++mismatches;
+      if (first[rank].empty()) first[rank] = text;
+    };
+
+    for (int l = 0; l < window.layers; ++l)
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s) {
+          const int x = geometry.address(l, u, s);
+          const Readback& seen = observed[static_cast<size_t>(x)];
+          const int radius = seen.self & 0xf;
+          const int erased = (seen.self >> 4) & 1;
+          rank = 0;
+          const int defect = (seen.self >> 5) & 1;
+          if (radius != expected.radius[x] || erased != window.erasures[x] || defect != window.events[x])
+            report("detector " + position(l, u, s) + " expected radius " + std::to_string(expected.radius[x]) +
+                   " defect " + std::to_string(window.events[x]) + " erased " + std::to_string(window.erasures[x]) +
+                   ", observed radius " + std::to_string(radius) + " defect " + std::to_string(defect) + " erased " +
+                   std::to_string(erased));
+          for (int dir = 0; dir < mq::kDirections; ++dir) {
+            int fl = 0, fu = 0, fs = 0;
+            bool boundary = false;
+            int far_radius = 0;
+            int far_erased = 0;
+            rank = 1;
+            if (mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) && !boundary) {
+              far_radius = expected.radius[geometry.address(fl, fu, fs)];
+              far_erased = window.erasures[geometry.address(fl, fu, fs)];
+            }
+            const int seen_radius = static_cast<int>((seen.radius >> (4 * dir)) & 0xf);
+            const int seen_erased = (seen.erased >> dir) & 1;
+            if (seen_radius != far_radius || seen_erased != far_erased)
+              report("detector " + position(l, u, s) + " direction " + std::to_string(dir) +
+                     " expected far radius " + std::to_string(far_radius) + " erased " + std::to_string(far_erased) +
+                     ", observed " + std::to_string(seen_radius) + " erased " + std::to_string(seen_erased));
+          }
+        }
+
+    // Grown edges implied by the observed radii
+    std::vector<int> radius(static_cast<size_t>(count));
+    for (int x = 0; x < count; ++x) radius[static_cast<size_t>(x)] = observed[static_cast<size_t>(x)].self & 0xf;
+    std::set<mq::Edge> grown;
+    for (int l = 0; l < window.layers; ++l)
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s)
+          for (int dir = 0; dir < mq::kDirections; ++dir) {
+            int fl = 0, fu = 0, fs = 0;
+            bool boundary = false;
+            if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) continue;
+            const int threshold = std::max(mq::edge_weight(window, job_->weights, l, u, s, dir), 1);
+            int sum = radius[static_cast<size_t>(geometry.address(l, u, s))];
+            if (!boundary) sum += radius[static_cast<size_t>(geometry.address(fl, fu, fs))];
+            if (sum >= threshold) grown.insert(mq::canonical(window, mq::Edge{l, u, s, dir, boundary}));
+          }
+    const std::set<mq::Edge> model_grown(expected.grown.begin(), expected.grown.end());
+    rank = 2;
+    for (const mq::Edge& edge : model_grown)
+      if (!grown.count(edge))
+        report("edge " + position(edge.layer, edge.row, edge.slot) + " direction " + std::to_string(edge.dir) +
+               " expected grown, observed not grown");
+    for (const mq::Edge& edge : grown)
+      if (!model_grown.count(edge))
+        report("edge " + position(edge.layer, edge.row, edge.slot) + " direction " + std::to_string(edge.dir) +
+               " expected not grown, observed grown");
+
+    if (mismatches == 0) return true;
+    const std::string& shown = !first[0].empty() ? first[0] : !first[1].empty() ? first[1] : first[2];
+    bench_.fail(describe(*job_, label_) + ": " + shown + " (" + std::to_string(mismatches) + " mismatches)");
+    return false;
+  }
+
+  void fail_now(const std::string& text) {
+    bench_.fail((job_ ? describe(*job_, label_) + ": " : std::string()) + text + " at cycle " +
+                std::to_string(now_));
+  }
+
+  Growth& bench_;
+  Vgrowth_tb& top_;
+  std::mt19937_64 filler_;
+  bool trace_;
+  bool peel_window_ = false;
+  Job current_;
+  const Job* job_ = nullptr;
+  std::string label_;
+  uint64_t now_ = 0;
+  std::deque<Request> history_;
+  std::deque<Request> weights_;
+  std::deque<Request> neighbour_requests_;
+  std::deque<Request> list_requests_;
+  std::vector<Readback>* neighbour_out_ = nullptr;
+  std::vector<uint8_t> neighbour_seen_;
+  bool init_done_ = false;
+  bool uf_init_done_ = false;
+  bool load_done_ = false;
+  bool grow_done_ = false;
+  bool grow_error_ = false;
+  bool clear_done_ = false;
+  uint64_t fallback_cycles_ = 0;
+  uint64_t last_list_write_ = 0;
+  uint64_t union_pairs_ = 0;
+};
+
+// Stimulus
+
+Job empty_job(int d, int type, int layers) {
+  Job job;
+  const mq::Geometry geometry(d);
+  job.window.d = d;
+  job.window.type = type;
+  job.window.layers = layers;
+  job.window.events.assign(static_cast<size_t>(layers * geometry.per_layer), 0);
+  job.window.erasures.assign(static_cast<size_t>(layers * geometry.per_layer), 0);
+  return job;
+}
+
+void random_weights(Job& job, std::mt19937_64& random, int weight_max) {
+  const mq::Geometry geometry(job.window.d);
+  for (int type = 0; type < 2; ++type)
+    for (int cls = 0; cls < 3; ++cls)
+      for (int kind = 0; kind < 3; ++kind)
+        for (int a = 0; a < geometry.rows; ++a)
+          for (int b = 0; b < geometry.d; ++b)
+            job.weights.w[type][cls][kind][a][b] = static_cast<uint8_t>(random() % (weight_max + 1));
+  job.weights_label = "random 0 to " + std::to_string(weight_max);
+}
+
+Job random_job(std::mt19937_64& random, const Scenario& scenario) {
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  const int d = scenario.d;
+  const int layers = scenario.full_height ? 2 * d : 1 + static_cast<int>(random() % (2 * d));
+  Job job = empty_job(d, static_cast<int>(random() % 2), layers);
+  mq::Window& window = job.window;
+  window.first = random() % 3 == 0;
+  // An ordinary or other-type window is open, the basis type's last window is closed and final.
+  window.final = random() % 3 == 0;
+  window.top_open = !window.final;
+  const mq::Geometry geometry(d);
+  for (int l = 0; l < layers; ++l)
+    for (int u = 0; u < geometry.rows; ++u)
+      for (int s = 0; s < geometry.slots; ++s) {
+        const int x = geometry.address(l, u, s);
+        window.events[x] = chance(random) < scenario.event_rate;
+        const bool final_layer = window.final && l == layers - 1;
+        window.erasures[x] = !final_layer && chance(random) < scenario.erasure_rate;
+      }
+  const int pick = static_cast<int>(random() % 8);
+  if (scenario.weight_max >= 0 && pick >= 2) {
+    random_weights(job, random, scenario.weight_max);
+  } else if (pick == 1) {
+    const uint8_t uniform = static_cast<uint8_t>(2 + random() % 3);
+    std::memset(job.weights.w, uniform, sizeof job.weights.w);
+    job.weights_label = "uniform " + std::to_string(uniform);
+  }
+  return job;
+}
+
+// The growth example of the decoder document at d = 5: a = (l, 0, 0), b = (l, 1, 1), c = (l, 2, 1),
+// joined by the SE space edges, with c's SE edge on the east boundary.
+Job example_job(int type, int layers, int l) {
+  Job job = empty_job(5, type, layers);
+  job.window.top_open = true;
+  auto& table = job.weights.w[type];
+  for (auto& cls : table)
+    for (auto& kind : cls)
+      for (auto& row : kind)
+        for (uint8_t& entry : row) entry = 10;
+  for (auto& cls : table) {
+    cls[mq::kKindSpace][0][2] = 2;
+    cls[mq::kKindSpace][1][3] = 1;
+    cls[mq::kKindSpace][2][4] = 4;
+  }
+  const mq::Geometry geometry(5);
+  job.window.events[geometry.address(l, 0, 0)] = 1;
+  job.weights_label = "document example";
+  return job;
+}
+
+// Set by +job=N to rerun one job of each random scenario after a fresh reset
+int only_job = -1;
+
+bool run_random(Driver& driver, Growth& bench, uint64_t seed, const Scenario& scenario, const std::string& name) {
+  std::mt19937_64 random(seed);
+  for (int index = 0; index < scenario.jobs; ++index) {
+    const Job job = random_job(random, scenario);
+    if (only_job >= 0 && index != only_job) continue;
+    if (!driver.run(job, name + " job " + std::to_string(index) + " seed " + std::to_string(seed))) return false;
+  }
+  return !bench.failed();
+}
+
+bool run_example(Driver& driver, Growth& bench) {
+  std::mt19937_64 random(5);
+  const Scenario noise{5, 1, 0.2, 0.05, 7, false};
+  for (int type = 0; type < 2; ++type)
+    for (int l : {0, 2}) {
+      const Job job = example_job(type, 4, l);
+      const mq::Geometry geometry(5);
+      const mq::WindowResult model = mq::decode_window(job.window, job.weights);
+      const int a = model.radius[geometry.address(l, 0, 0)];
+      const int b = model.radius[geometry.address(l, 1, 1)];
+      const int c = model.radius[geometry.address(l, 2, 1)];
+      if (a != 7 || b != 5 || c != 4) {
+        bench.fail("growth example: expected model radii 7 5 4, observed " + std::to_string(a) + " " +
+                   std::to_string(b) + " " + std::to_string(c));
+        return false;
+      }
+      if (!driver.run(job, "example type " + std::to_string(type) + " layer " + std::to_string(l))) return false;
+      // A noisy job between the examples checks that clear left nothing behind
+      if (!driver.run(random_job(random, noise), "example filler")) return false;
+    }
+  return !bench.failed();
+}
+
+// Busy jobs alternate with empty and single-defect jobs, which must come back clean
+bool run_clear(Driver& driver, Growth& bench) {
+  std::mt19937_64 random(31);
+  for (int round = 0; round < 20; ++round) {
+    const int d = round % 2 ? 7 : 5;
+    const Scenario busy{d, 1, d == 5 ? 0.3 : 0.15, 0.1, 3, true};
+    if (!driver.run(random_job(random, busy), "clear busy " + std::to_string(round))) return false;
+    Job empty = empty_job(d, static_cast<int>(random() % 2), 2 * d);
+    empty.window.top_open = round % 3 != 0;
+    if (!driver.run(empty, "clear empty " + std::to_string(round))) return false;
+    Job single = empty_job(d, empty.window.type, 2 * d);
+    single.window.events[static_cast<size_t>(random() % single.window.events.size())] = 1;
+    if (!driver.run(single, "clear single " + std::to_string(round))) return false;
+  }
+  return !bench.failed();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string name = "growth";
+  bool trace = false;
+  for (int index = 1; index < argc; ++index) {
+    const std::string argument = argv[index];
+    if (argument.rfind("+test=", 0) == 0) name = argument.substr(6);
+    if (argument == "+trace") trace = true;
+    if (argument.rfind("+job=", 0) == 0) only_job = std::stoi(argument.substr(5));
+  }
+
+  Growth bench(name.c_str(), argc, argv, kCycleLimit);
+  Driver driver(bench, trace);
+  driver.reset();
+  bool ok = driver.init();
+
+  const bool all = name == "growth";
+  if (ok && (all || name == "growth_random_d3")) ok = run_random(driver, bench, 301, {3, 400, 0.15, 0.1, 7, false}, name);
+  if (ok && (all || name == "growth_random_d5")) ok = run_random(driver, bench, 501, {5, 300, 0.08, 0.08, 9, false}, name);
+  if (ok && (all || name == "growth_random_d7")) ok = run_random(driver, bench, 701, {7, 200, 0.05, 0.05, 15, false}, name);
+  if (ok && (all || name == "growth_example")) ok = run_example(driver, bench);
+  if (ok && (all || name == "growth_dense")) {
+    ok = run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
+         run_random(driver, bench, 902, {7, 60, 0.35, 0.1, 3, true}, name);
+    if (ok && driver.union_pairs() < 100)
+      bench.fail("dense windows: expected at least 100 cycles with unions on both lanes, observed " +
+                 std::to_string(driver.union_pairs()));
+  }
+  if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
+
+  const std::vector<std::string> known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
+                                          "growth_example", "growth_dense",     "growth_clear"};
+  if (std::find(known.begin(), known.end(), name) == known.end()) bench.fail("unknown test " + name);
+  std::printf("%llu cycles, fallback high for %llu, unions on both lanes in %llu\n",
+              static_cast<unsigned long long>(driver.cycles()), static_cast<unsigned long long>(driver.fallback_cycles()),
+              static_cast<unsigned long long>(driver.union_pairs()));
+  return bench.finish();
+}

@@ -1,0 +1,209 @@
+// Growth engine and union-find testbench top, driven from growth_tb.cpp
+// The C++ driver uses the window address strides of D_MAX = 17.
+module growth_tb #(
+    parameter integer D_MAX = 17
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic [ 5:0] cfg_distance,
+    input  logic [23:0] cfg_watchdog,
+    input  logic        job_type,
+    input  logic [ 5:0] job_layers,
+    input  logic        job_top_open,
+    input  logic        job_first,
+    input  logic        job_final,
+    input  logic        init_start,
+    output logic        init_done,
+    output logic        uf_init_done,
+    input  logic        load_start,
+    output logic        load_done,
+    input  logic        grow_start,
+    input  logic        grow_abandon,
+    output logic        grow_done,
+    output logic        grow_error,
+    input  logic        peel_start,
+    input  logic        peel_done,
+    input  logic        clear_start,
+    output logic        clear_done,
+    output logic        fallback,
+    output logic        hrd_valid,
+    output logic        hrd_type,
+    output logic [ 5:0] hrd_layer,
+    output logic [ 4:0] hrd_row,
+    input  logic        hrd_rvalid,
+    input  logic [ 7:0] hrd_events,
+    input  logic [ 7:0] hrd_erasures,
+    output logic        wrd_valid,
+    output logic        wrd_type,
+    output logic [ 4:0] wrd_row,
+    output logic [ 2:0] wrd_slot,
+    output logic [ 1:0] wrd_class,
+    output logic [ 1:0] wrd_class_up,
+    input  logic        wrd_rvalid,
+    input  logic [39:0] wrd_weights,
+    output logic        uf_idle,
+    input  logic        nb_valid,
+    input  logic [12:0] nb_addr,
+    output logic        nb_rvalid,
+    output logic [ 6:0] nb_self,
+    output logic [39:0] nb_radius,
+    output logic [ 9:0] nb_erased,
+    input  logic        sl_valid,
+    input  logic        sl_write,
+    input  logic [ 8:0] sl_index,
+    input  logic [25:0] sl_wdata,
+    output logic        sl_rvalid,
+    output logic [25:0] sl_rdata,
+    output logic        ra_rvalid,
+    output logic [15:0] ra_rdata,
+    output logic        union_pair
+);
+
+  // growth to union-find
+  logic        ld_valid;
+  logic [12:0] ld_addr;
+  logic [ 1:0] sf_valid;
+  logic [ 1:0] sf_ready;
+  logic [25:0] sf_addr;
+  logic [19:0] sf_tag;
+  logic [ 1:0] sfr_valid;
+  logic [19:0] sfr_tag;
+  logic [25:0] sfr_root;
+  logic [ 1:0] sfr_grow;
+  logic [ 1:0] un_valid;
+  logic [ 1:0] un_ready;
+  logic [25:0] un_a;
+  logic [25:0] un_b;
+  logic [ 1:0] un_boundary;
+  logic        jn_valid;
+  logic        jn_ready;
+  logic [12:0] jn_addr;
+  logic        cd_valid;
+  logic [ 1:0] cd_delta;
+  logic        cd_wake;
+  logic        ra_valid;
+  logic        ra_write;
+  logic [12:0] ra_addr;
+  logic [15:0] ra_wdata;
+
+  // coverage of both lanes offering a union in one cycle
+  assign union_pair = &un_valid;
+
+  mq_growth #(
+      .D_MAX(D_MAX)
+  ) growth (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_distance(cfg_distance),
+      .cfg_watchdog(cfg_watchdog),
+      .job_type    (job_type),
+      .job_layers  (job_layers),
+      .job_top_open(job_top_open),
+      .job_first   (job_first),
+      .job_final   (job_final),
+      .init_start  (init_start),
+      .init_done   (init_done),
+      .load_start  (load_start),
+      .load_done   (load_done),
+      .grow_start  (grow_start),
+      .grow_abandon(grow_abandon),
+      .grow_done   (grow_done),
+      .grow_error  (grow_error),
+      .peel_start  (peel_start),
+      .peel_done   (peel_done),
+      .clear_start (clear_start),
+      .clear_done  (clear_done),
+      .fallback    (fallback),
+      .hrd_valid   (hrd_valid),
+      .hrd_type    (hrd_type),
+      .hrd_layer   (hrd_layer),
+      .hrd_row     (hrd_row),
+      .hrd_rvalid  (hrd_rvalid),
+      .hrd_events  (hrd_events),
+      .hrd_erasures(hrd_erasures),
+      .wrd_valid   (wrd_valid),
+      .wrd_type    (wrd_type),
+      .wrd_row     (wrd_row),
+      .wrd_slot    (wrd_slot),
+      .wrd_class   (wrd_class),
+      .wrd_class_up(wrd_class_up),
+      .wrd_rvalid  (wrd_rvalid),
+      .wrd_weights (wrd_weights),
+      .ld_valid    (ld_valid),
+      .ld_addr     (ld_addr),
+      .sf_valid    (sf_valid),
+      .sf_ready    (sf_ready),
+      .sf_addr     (sf_addr),
+      .sf_tag      (sf_tag),
+      .sfr_valid   (sfr_valid),
+      .sfr_tag     (sfr_tag),
+      .sfr_root    (sfr_root),
+      .sfr_grow    (sfr_grow),
+      .un_valid    (un_valid),
+      .un_ready    (un_ready),
+      .un_a        (un_a),
+      .un_b        (un_b),
+      .un_boundary (un_boundary),
+      .jn_valid    (jn_valid),
+      .jn_ready    (jn_ready),
+      .jn_addr     (jn_addr),
+      .cd_valid    (cd_valid),
+      .cd_delta    (cd_delta),
+      .cd_wake     (cd_wake),
+      .uf_idle     (uf_idle),
+      .ra_valid    (ra_valid),
+      .ra_write    (ra_write),
+      .ra_addr     (ra_addr),
+      .ra_wdata    (ra_wdata),
+      .nb_valid    (nb_valid),
+      .nb_addr     (nb_addr),
+      .nb_rvalid   (nb_rvalid),
+      .nb_self     (nb_self),
+      .nb_radius   (nb_radius),
+      .nb_erased   (nb_erased),
+      .sl_valid    (sl_valid),
+      .sl_write    (sl_write),
+      .sl_index    (sl_index),
+      .sl_wdata    (sl_wdata),
+      .sl_rvalid   (sl_rvalid),
+      .sl_rdata    (sl_rdata)
+  );
+
+  mq_union_find #(
+      .D_MAX(D_MAX)
+  ) union_find (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ld_valid     (ld_valid),
+      .ld_addr      (ld_addr),
+      .sf_valid     (sf_valid),
+      .sf_ready     (sf_ready),
+      .sf_addr      (sf_addr),
+      .sf_tag       (sf_tag),
+      .sfr_valid    (sfr_valid),
+      .sfr_tag      (sfr_tag),
+      .sfr_root     (sfr_root),
+      .sfr_grow     (sfr_grow),
+      .un_valid     (un_valid),
+      .un_ready     (un_ready),
+      .un_a         (un_a),
+      .un_b         (un_b),
+      .un_boundary  (un_boundary),
+      .jn_valid     (jn_valid),
+      .jn_ready     (jn_ready),
+      .jn_addr      (jn_addr),
+      .cd_valid     (cd_valid),
+      .cd_delta     (cd_delta),
+      .cd_wake      (cd_wake),
+      .uf_idle      (uf_idle),
+      .ra_valid     (ra_valid),
+      .ra_write     (ra_write),
+      .ra_addr      (ra_addr),
+      .ra_wdata     (ra_wdata),
+      .ra_rvalid    (ra_rvalid),
+      .ra_rdata     (ra_rdata),
+      .uf_init_start(init_start),
+      .uf_init_done (uf_init_done)
+  );
+
+endmodule
