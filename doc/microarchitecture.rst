@@ -34,21 +34,20 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        19 k
+detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        8.2 k
                                         and 8 erasures, one 1R1W RAM per type
-weight table           mq_weight_table  six row-word RAMs, see below                       20.7 k        9 k
-radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        19 k
-                                        cluster flag), banked by layer and row
-union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        47 k
-frontier and dormant   mq_growth        512 x 26 bits (address and last root); the peeler  13.3 k        13 k
-                                        borrows it as its search list
-touched list           mq_growth        768 x 13 bits                                      10.0 k        10 k
-commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        6 k
-queues and small FIFOs several                                                             2.0 k         2 k
-total                                                                                      199.5 k       125 k
+weight table           mq_weight_table  six row-word RAMs of 18 x 192, see below           20.7 k        8.6 k
+radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
+                                        cluster flag), nine banks by layer and row mod 3
+union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
+frontier and dormant   mq_growth        512 x 26 bits (address and last root), lent to     13.3 k        11.3 k
+                                        the peeler as its search list
+touched list           mq_growth        768 x 13 bits                                      10.0 k        8.4 k
+commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
+total                                                                                      197.5 k       69.7 k
 =====================  ===============  =================================================  ============  ============
 
-Two figures differ from the architecture's first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Two figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history.
 
 Weight table layout. The weight of every edge is stored once, in a field of one detector's word. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, when it has one, its south space-boundary edge (SB). A word holds these six 4-bit fields for every slot of a row. The six RAMs are the three classes times the row parity, each with a word per type and row. A lane visit of detector (l, u, s) reads rows u and u + 1 in the class of its layer and in the class of the layer above. The far detectors' fields give the SW, SE, UP, USW and USE weights, so at most four RAMs are read, one word each. For the top layer of an open window the class above is BULK, and the UP field then gives the time-boundary weight.
 
@@ -155,6 +154,33 @@ Initialization
 --------------
 
 After rst_n and after a soft reset, the window manager runs ``init_start`` on the growth engine and the union-find unit, and the weight table runs its own sweep after rst_n only. The ingress holds TREADY low until every sweep is done.
+
+As built
+--------
+
+The units are split into sub-modules, each in its own file:
+
+=====================  ==========================================================================
+unit                   files
+=====================  ==========================================================================
+growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_growth_status,
+                       mq_growth_issue (the two mq_growth_lane instances), mq_growth_frontier
+                       (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
+                       mq_growth_locate, mq_cluster_tracker
+union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
+peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
+window manager         mq_window_manager, mq_job_queue, mq_commit_filter
+=====================  ==========================================================================
+
+A few choices made while building differ from the text above.
+
+* The cluster tracker sits inside mq_growth, so the cluster deltas and uf_idle go to mq_growth.
+* The frontier holds every detector of a growing cluster, not only the ones with an edge left to grow, so the final radii equal those of unit steps without a separate check. Dormant entries are detectors of clusters that do not grow.
+* The radius word is {cluster flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
+* The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
+* Each union lane handles one union at a time, and status finds read without halving the path.
+* The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
+* A change of DISTANCE resets the history rings, which are empty between experiments.
 
 Cycle budgets
 -------------

@@ -176,7 +176,31 @@ top_lsx_random_d9              d = 9, X basis, phenomenological p = 0.002, R = 1
 top_lsx_last_window_open_d9    top_last_window_open at d = 9
 =============================  ===============================================================================
 
+Unit testbenches
+----------------
+
+The union-find unit, the growth engine and the peeler have testbenches of their own, in ``dv/unit``. Each compares against a software union-find or the reference model's window decoder, with the unit's bound checkers on.
+
+=============================  ===============================================================================
+test                           stimulus and check
+=============================  ===============================================================================
+uf_d17, uf_d11                 random colliding unions on both lanes (same free detector, shared roots),
+                               status finds during unions, join backpressure; partition, sizes, parity and
+                               boundary flags against a software union-find, delta sums, init sweeps
+growth_random_d3, _d5, _d7     random windows with erasures, uniform and random weights, open and closed
+                               tops; every radius and the grown-edge set against the model's unit steps
+growth_example                 the growth example of :doc:`decoder` in the lattice
+growth_dense                   full-height windows with high event rates, which overflow the lists and take
+                               the slow path
+growth_clear                   busy jobs followed by empty and single-defect jobs, nothing left behind
+peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7 and a fully grown window; the XOR of the
+                               emitted edges against the model's correction; the second with a search list
+                               of four words, so every cluster overflows it
+=============================  ===============================================================================
+
 Not covered yet
 ---------------
 
-The watchdog error, the touched-list and search-list overflows (top_burst_overflow, top_watchdog), the lsx build's merge and split, and the performance runs at d = 17 need stimulus that these tests do not generate. The harness can already run d = 17 shots for the reaction-time and throughput figures.
+The watchdog error and the list overflows at the top level (top_burst_overflow, top_watchdog) need stimulus that these tests do not generate. ``make perf`` runs d = 17 shots for the reaction-time and throughput figures, outside ``make test``.
+
+The lsx build's merge and split are not built. Their tests are planned with the merge controller: a ZZ merge after a single data error on a seam column that was corrected before the merge, which must not invert the merged parity, and a split whose strip readout is random, which must give no false defects on the seam plaquettes. The sampler must then draw random values for every outcome that is random in the real experiment.

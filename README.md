@@ -1,0 +1,68 @@
+# Moulins-QEC
+
+Moulins-QEC is a streaming weighted union-find decoder for the rotated surface code, in hand-written Verilog-2005. It takes one round of stabilizer outcomes at a time on an AXI4-Stream slave, forms detection events, decodes the X and Z graphs one after the other on one engine in windows of 2d layers that slide by d, and sends per-round Pauli-frame updates and the logical outcome on an AXI4-Stream master. An APB4 slave holds the configuration, the 4-bit edge weights and the counters.
+
+```
+            +-------------+    +-------------+          +------------------------------+
+ s_axis --->| mq_ingress  |--->| mq_history  |--------->| mq_growth                    |
+ (rounds)   | reorder,XOR |    | 3d+1 layers |   load   |  radius memory, two lanes,   |
+            +-------------+    +-------------+          |  frontier and touched lists  |
+                   |               ^  toggles           |  mq_cluster_tracker          |
+                   v               |                    +------------------------------+
+            +-------------------------------+             |  ^           |  ^
+            | mq_window_manager             |  phases     |  | unions    v  | weights
+            |  jobs, preemption, commit     |<----------->| mq_union_find  mq_weight_table
+            |  filter, carry, records       |             |
+            +-------------------------------+             v
+                   |            ^ correction edges   +-----------+
+                   v            '--------------------| mq_peeler |
+            +-------------+                          +-----------+
+ m_axis <---| mq_frame    |   APB ---> mq_csr (registers, counters, irq)
+ (records)  +-------------+
+```
+
+## Features
+
+- Rotated surface code of odd distance d set at run time: 3 to 17 in the mem build (`mq_decoder_mem`), 3 to 11 in the lsx build (`mq_decoder_lsx`).
+- Ingress of FIRST, BULK, FINAL and ABORT round packets in the controller's ancilla order, with per-stabilizer erasure flags and the final layer recomputed from the data readout. Malformed packets are discarded through TLAST and reported.
+- Weighted union-find with 4-bit weights per edge for space, time and diagonal edges, per type and for first, bulk and final layers, written over APB.
+- Growth by passes that give exactly the results of unit steps, union by size with path halving on two union lanes with a root lock table, and peeling in the fixed order of the specification.
+- Sliding windows of 2d layers committing d, carry across the commit line, an open top for the last window of the non-basis type, preemption of the other type's job by a final readout.
+- Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries.
+- A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise) and a Verilator testbench that compares every record bit for bit.
+
+The patch merge controller of the lsx build is not built yet. See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
+
+## Running
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` and ends with a `N passed, N failed` line, and `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint test elab`.
+
+## Measured results
+
+| figure | value | target | measured by |
+|---|---|---|---|
+| SRAM, mem build at d = 17 | 197.5 kbit logical in 22 RAM wrappers | under 200 kbit | `make sram` |
+| SRAM macro capacity placed by the flow, mem build | 675 kbit in 107 fakeregfile macros (77 of 128x64, 30 of 32x46) | | `make synth` |
+| SRAM, lsx build at d = 11 | 69.7 kbit logical | | `make sram` |
+| logic, mem build at d = 17 | 66,170 standard cells after synthesis (8,600 flip-flops) | under 45,000 cells | `make synth` |
+| setup slack at 533 MHz, slow corner, before placement | +235 ps (fmax 609 MHz, ideal clock and no wires) | no negative slack after routing | `make floorplan` |
+| worst window at d = 17, circuit noise p = 0.1 %, 6 shots of 68 rounds | 164,271 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
+| reaction time at d = 17, same run | 13,134 to 16,573 cycles, mean 14,236 | 2,665 cycles at the 99th percentile | `make perf` |
+| logical error rate per shot, phenomenological p = 1 %, 10 rounds | 4.2 % at d = 3, 1.6 % at d = 5, the same with real weights | falls with distance, within 1.25 times of real weights | `model_logical_rate` in `make test` |
+| top-level tests against the model | bit-exact on every record at d = 3 to 7 in both builds | bit-exact | `make test` |
+
+The throughput, reaction-time and area targets are missed, and no layout has been run. [doc/known_issues.rst](doc/known_issues.rst) gives the causes. The accuracy comparison at d = 5, 7 and 9 over many shots has not been run yet.
+
+## Layout
+
+```
+rtl/        RTL, one module per file, mq_mem.f and mq_lsx.f file lists, mq_defs.vh
+include/    mq_regs.h register header
+dv/         reference model, sampler, testbench, bound checkers, unit testbenches
+doc/        specification (reStructuredText)
+syn/        OpenROAD flow configuration for ASAP7 and the RAM macro mapping
+```
