@@ -270,6 +270,8 @@ module mq_growth (
   wire [LANES*MQ_RADIUS_W-1:0] lane_share_value;
   wire issue_busy;
   wire issue_idle;
+  wire join_touch_valid;
+  wire [MQ_VADDR_W-1:0] join_touch_addr;
 
   wire init_last;
   wire load_finished;
@@ -317,6 +319,8 @@ module mq_growth (
       .result_pop(result_pop),
       .join_take(join_take),
       .jn_addr(jn_addr),
+      .join_touch_valid(join_touch_valid),
+      .join_touch_addr(join_touch_addr),
       .sl_valid(sl_valid),
       .sl_write(sl_write),
       .sl_index(sl_index),
@@ -392,6 +396,8 @@ module mq_growth (
       .jn_valid(jn_valid),
       .jn_ready(jn_ready),
       .jn_addr(jn_addr),
+      .join_touch_valid(join_touch_valid),
+      .join_touch_addr(join_touch_addr),
       .wrd_valid(wrd_valid),
       .wrd_type(wrd_type),
       .wrd_row(wrd_row),
@@ -568,6 +574,10 @@ module mq_growth (
   // Phase and part sequencing
   wire drained = issue_idle && stream_idle && finds_idle && uf_idle && !jn_valid && !cd_valid;
 
+  // Go to the flush only in a cycle where no status find waits for sf_ready.
+  // The flush drops the stream, and a find must stay up until it is taken.
+  wire find_waiting = |(sf_valid & ~sf_ready);
+
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
@@ -580,16 +590,22 @@ module mq_growth (
       S_INIT: if (init_last) state_next = S_IDLE;
       S_LOAD: if (load_finished) state_next = S_IDLE;
       S_STATUS: begin
-        if (overflow) state_next = S_FLUSH;
-        else if (stream_idle && finds_idle) state_next = S_GROW;
+        if (overflow) begin
+          if (!find_waiting) state_next = S_FLUSH;
+        end else if (stream_idle && finds_idle) begin
+          state_next = S_GROW;
+        end
       end
       S_GROW: if (stream_idle && issue_idle) state_next = S_DRAIN;
       S_DRAIN:
       if (drained && drain_seen_reg)
         state_next = (overflow || scan_mode_reg) ? S_SCAN_SETTLE : (wake_seen_reg ? S_REWAKE : S_SETTLE);
       S_REWAKE: begin
-        if (overflow) state_next = S_FLUSH;
-        else if (stream_idle && finds_idle) state_next = S_SETTLE;
+        if (overflow) begin
+          if (!find_waiting) state_next = S_FLUSH;
+        end else if (stream_idle && finds_idle) begin
+          state_next = S_SETTLE;
+        end
       end
       S_SETTLE: if (stream_idle && issue_idle) state_next = S_PASS_END;
       S_FLUSH: if (stream_idle && finds_idle && issue_idle) state_next = flush_target_reg;

@@ -28,6 +28,8 @@ module mq_growth_frontier (
     result_pop,
     join_take,
     jn_addr,
+    join_touch_valid,
+    join_touch_addr,
     sl_valid,
     sl_write,
     sl_index,
@@ -103,6 +105,8 @@ module mq_growth_frontier (
 
   input wire join_take;
   input wire [MQ_VADDR_W-1:0] jn_addr;
+  input wire join_touch_valid;
+  input wire [MQ_VADDR_W-1:0] join_touch_addr;
 
   input wire sl_valid;
   input wire sl_write;
@@ -254,9 +258,9 @@ module mq_growth_frontier (
       list_wr_valid = join_append && frontier_room;
       list_wr_data  = {jn_addr, jn_addr};
     end
-    if (join_take && (state != S_LOAD)) begin
+    if (join_touch_valid && (state != S_LOAD)) begin
       touched_valid = 1'b1;
-      touched_addr  = jn_addr;
+      touched_addr  = join_touch_addr;
     end
     if (result_take || result_drop || (state == S_FLUSH)) begin
       result_pop[result_bank] = result_any;

@@ -31,6 +31,8 @@ module mq_growth_issue (
     jn_valid,
     jn_ready,
     jn_addr,
+    join_touch_valid,
+    join_touch_addr,
     wrd_valid,
     wrd_type,
     wrd_row,
@@ -89,6 +91,7 @@ module mq_growth_issue (
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam JOIN_DEPTH = 4;
+  localparam ERASED_BIT = 4;
 
   // visit kinds, shared with mq_growth_lane
   localparam KIND_W = 3;
@@ -129,6 +132,8 @@ module mq_growth_issue (
   input wire jn_valid;
   output wire jn_ready;
   input wire [MQ_VADDR_W-1:0] jn_addr;
+  output reg join_touch_valid;
+  output reg [MQ_VADDR_W-1:0] join_touch_addr;
 
   output wire wrd_valid;
   output wire wrd_type;
@@ -559,8 +564,25 @@ module mq_growth_issue (
     end
   endgenerate
 
+  // Touched list entries of joins. We list a joined detector at its mark
+  // visit, where its entry is read, and skip it when it is erased. The load has
+  // listed every erased detector already, and a second entry would grow it
+  // twice in each scan pass.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      join_touch_valid <= 1'b0;
+    end else begin
+      join_touch_valid <= visit_valid_reg[2] && (visit_kind == KIND_MARK) && !mem_self[ERASED_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    join_touch_addr <= visit_addr;
+  end
+
   wire lanes_idle = &lane_idle;
-  assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid;
+  assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
+                !join_touch_valid;
   assign busy = p1_valid_reg || p2_valid_reg;
 
   // Joins
