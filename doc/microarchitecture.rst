@@ -177,6 +177,7 @@ A few choices made while building differ from the text above.
 * The cluster tracker sits inside mq_growth, so the cluster deltas and uf_idle go to mq_growth.
 * The frontier holds every detector of a growing cluster, not only the ones with an edge left to grow, so the final radii equal those of unit steps without a separate check. Dormant entries are detectors of clusters that do not grow.
 * The radius word is {cluster flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
+* The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
 * Each union lane handles one union at a time, and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
