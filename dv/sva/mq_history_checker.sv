@@ -1,14 +1,18 @@
 // Bound checker for mq_history
 module mq_history_checker #(
+    parameter int D_W      = 6,
     parameter int LAYER_W  = 6,
     parameter int HLAYER_W = 6
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic [     D_W-1:0] distance,
     input logic [HLAYER_W-1:0] ring_layers,
+    input logic                ring_restart,
     input logic                row_valid,
     input logic                row_ready,
     input logic                row_type,
+    input logic                row_last,
     input logic                hrd_valid,
     input logic                hrd_type,
     input logic [ LAYER_W-1:0] hrd_layer,
@@ -48,6 +52,38 @@ module mq_history_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || hist_flush)
     row_valid && row_ready |-> held[row_type] < ring_layers);
 
+  // The ring length is 0 only in the cycle after reset.
+  a_ring_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    distance == 0 || int'(ring_layers) == 3 * int'(distance) + 1);
+
+  // Complete layers in minus committed layers, with no wrap either way
+  logic signed [HLAYER_W+1:0] occupancy[2];
+  logic        [HLAYER_W+1:0] commit_wide;
+
+  assign commit_wide = (HLAYER_W + 2)'(hcm_layers);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_restart) begin
+      occupancy[0] <= '0;
+      occupancy[1] <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        occupancy[index] <= occupancy[index]
+            + ((row_valid && row_ready && row_last && row_type == index[0]) ? 1 : 0)
+            - ((hcm_valid && hcm_type == index[0]) ? $signed(commit_wide) : 0);
+      end
+    end
+  end
+
+  a_x_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occupancy[0] >= 0 && $signed({2'b00, hist_layers_x}) == occupancy[0]);
+
+  a_z_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occupancy[1] >= 0 && $signed({2'b00, hist_layers_z}) == occupancy[1]);
+
   a_space_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
     hist_space == (hist_layers_x < ring_layers && hist_layers_z < ring_layers));
@@ -79,15 +115,19 @@ module mq_history_checker #(
 endmodule
 
 bind mq_history mq_history_checker #(
+    .D_W     (MQ_D_W),
     .LAYER_W (MQ_LAYER_W),
     .HLAYER_W(MQ_HLAYER_W)
 ) history_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .distance     (distance_reg),
     .ring_layers  (ring_layers_reg),
+    .ring_restart (ring_restart),
     .row_valid    (row_valid),
     .row_ready    (row_ready),
     .row_type     (row_type),
+    .row_last     (row_last),
     .hrd_valid    (hrd_valid),
     .hrd_type     (hrd_type),
     .hrd_layer    (hrd_layer),
