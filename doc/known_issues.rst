@@ -14,8 +14,10 @@ Features not built
      - state
    * - patch merge controller (lsx)
      - Not built. The lsx build decodes one patch of d up to 11 and rejects MERGE and SPLIT headers with BAD_KIND. The merged-parity and split rules of :doc:`decoder` are specified but not implemented.
-   * - coverage, formal and mutation runs
-     - Not set up as make targets in CI yet, although every unit now runs at the top level. No SymbiYosys proof has been run. The bound checkers run in the unit testbenches, not yet in the top-level tests.
+   * - proofs of the three invariants
+     - make formal proves the FIFO, the root lock table, the job queue's order and the history occupancy. The three invariants of the block (the boundary of the committed correction equals the committed defects, each round committed once and in order, an acyclic forest with correct root sizes and parities) are checked in simulation by the bound checkers and the testbenches, but not yet proved on a d = 3 lattice with 4-round windows.
+   * - mutation survivors
+     - make mutants kills 20 of 29 rows and waives 2 proved equivalent. Seven survive (m01, m07, m17, m23, m26, m27, m29, see :doc:`mutation`), so the target fails and is not in CI yet. The job watchdog's error path has no test at all.
    * - circuit-level weights
      - The sampler's weight derivation leaves out weight-two hook errors and has no idle noise.
 
@@ -32,6 +34,8 @@ Targets not yet met or measured
      - Missed. make perf measured a worst window of 164,271 cycles against 9,061. The growth lanes complete 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handles one union at a time (about ten cycles a union) and each pass has about 60 cycles of sequencing.
    * - reaction time at d = 17
      - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
+   * - accuracy at d = 9
+     - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The ratio grows with distance, from about 1.1 at d = 5, and the cause is not known yet. The coarse weight steps (excited edges use only 0 to about 8) and the radius limit of 15 are the first suspects.
    * - 533 MHz in ASAP7
      - No layout has been run. make floorplan gives +235 ps of setup slack at the slow corner before placement, with an ideal clock and no wires, which is not a sign-off. s_axis_tready depends on apb_write_active and the header kind through logic, not from a register.
    * - area (45,000 cells)

@@ -52,10 +52,10 @@ make lint test elab
 | setup slack at 533 MHz, slow corner, before placement | +235 ps (fmax 609 MHz, ideal clock and no wires) | no negative slack after routing | `make floorplan` |
 | worst window at d = 17, circuit noise p = 0.1 %, 6 shots of 68 rounds | 164,271 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
 | reaction time at d = 17, same run | 13,134 to 16,573 cycles, mean 14,236 | 2,665 cycles at the 99th percentile | `make perf` |
-| logical error rate per shot, phenomenological p = 1 %, 10 rounds | 4.2 % at d = 3, 1.6 % at d = 5, the same with real weights | falls with distance, within 1.25 times of real weights | `model_logical_rate` in `make test` |
+| logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 7 in both builds | bit-exact | `make test` |
 
-The throughput, reaction-time and area targets are missed, and no layout has been run. [doc/known_issues.rst](doc/known_issues.rst) gives the causes. The accuracy comparison at d = 5, 7 and 9 over many shots has not been run yet.
+The throughput, reaction-time and area targets are missed, and no layout has been run. [doc/known_issues.rst](doc/known_issues.rst) gives the causes. The accuracy target is met except at d = 9 in the Z basis.
 
 ## Layout
 
