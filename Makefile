@@ -13,13 +13,13 @@ DEFINES_lsx ?=
 WAIVERS := lint/waivers.vlt
 
 VERILATOR_TEST_FLAGS := --cc --exe --build -j 0 --assert -Wall -O2 -CFLAGS -O2 \
-	-CFLAGS -I$(CURDIR)/dv/unit --x-assign unique --x-initial unique
+	-CFLAGS -I$(CURDIR)/dv/unit --x-assign unique --x-initial unique $(MQ_VERILATOR_FLAGS)
 TEST_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 FLOW_DIR := $(BUILD)/flow
 FLOW_ARGS ?=
 
-.PHONY: lint test elab sram synth pnr clean
+.PHONY: lint test coverage mutants formal elab sram synth floorplan pnr perf accuracy clean
 
 # A build whose top module is not in its file list cannot be checked, so it fails.
 define require_top
@@ -57,6 +57,32 @@ $(BUILD)/unit/%/tb: dv/unit/%/files.f $$(shell cat dv/unit/$$*/files.f) dv/unit/
 unit-%: $(BUILD)/unit/%/tb
 	$< $(TEST_RUN_FLAGS)
 
+# The union-find bench takes the whole RTL list and is built once per D_MAX.
+UF_SOURCES = dv/unit/uf/files.f $(filter-out -f,$(shell cat dv/unit/uf/files.f)) \
+	$(shell grep -v '^+' rtl/mq_mem.f) rtl/mq_defs.vh dv/unit/tb_util.h $(WAIVERS)
+
+$(BUILD)/unit/uf_d%/tb: $$(UF_SOURCES)
+	@mkdir -p $(@D)
+	verilator $(VERILATOR_TEST_FLAGS) --Mdir $(@D) --top-module uf_tb -GD_MAX=$* -o tb $(WAIVERS) \
+		-f dv/unit/uf/files.f
+
+.PRECIOUS: $(BUILD)/unit/uf_d%/tb
+
+unit-uf-d%: $(BUILD)/unit/uf_d%/tb
+	$< $(TEST_RUN_FLAGS)
+
+# Mutation runs of dv/mutants/mutants.tsv, each on its own copy of rtl/
+mutants:
+	@BUILD=$(BUILD) dv/mutants/run.sh
+
+# Proofs of dv/formal/*.sby, each with its cover task
+formal:
+	@BUILD=$(BUILD) dv/formal/run.sh
+
+# Line and branch coverage of rtl/ over dv/tests.list, built apart from the test builds
+coverage:
+	@dv/coverage/run.sh $(BUILD)/coverage
+
 # Elaboration
 elab:
 	@$(call each_build,elab)
@@ -92,8 +118,25 @@ endef
 synth:
 	$(call run_flow,synth)
 
+# Floorplan with timing before placement
+floorplan:
+	$(call run_flow,floorplan)
+
 pnr:
 	$(call run_flow,finish)
 
 clean:
 	rm -rf $(BUILD)
+
+# Performance run at d = 17 with circuit-level noise at p = 0.1 % (not in CI)
+perf:
+	dv/harness/run_top.sh mem --name perf_d17 --test random --seed 7 --d 17 --basis 0 --noise circuit \
+		--p 0.001 --shots 6 --rounds 68 --bp 0 --gap 0 --weights noise --stall-limit 20000000 --watchdog 0xFFFFFF
+
+# Logical error per round with 4-bit and real weights on the reference model, under 15 minutes
+# on eight cores (not in CI). ACCURACY_ARGS="--scale 0.1" gives a quick run.
+accuracy:
+	@mkdir -p $(BUILD)/accuracy
+	g++ -std=c++17 -O2 -Wall -Wextra -Werror -pthread -o $(BUILD)/accuracy/accuracy \
+		dv/model/tests/accuracy.cpp dv/model/*.cpp dv/sampler/*.cpp
+	$(BUILD)/accuracy/accuracy $(ACCURACY_ARGS)

@@ -36,10 +36,10 @@ The patch merge controller of the lsx build is not built yet. See [doc/known_iss
 ## Running
 
 ```
-make lint test elab
+make lint elab formal test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` and ends with a `N passed, N failed` line, and `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint test elab`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, and `make formal` runs the SymbiYosys proofs of `dv/formal`. `make coverage`, `make mutants`, `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal test`.
 
 ## Measured results
 
