@@ -8,6 +8,10 @@ Moulins-QEC
    interface
    microarchitecture
    verification
+   formal
    test_plan
+   coverage
+   accuracy
+   mutation
    design_review
    known_issues

@@ -22,6 +22,9 @@ done
 defines=""
 [ "$top" = mq_decoder_lsx ] && defines="-CFLAGS -DMQ_LSX"
 
+# extra Verilator options from the environment, for example the coverage build's
+extra_flags=${MQ_VERILATOR_FLAGS:-}
+
 mkdir -p "$outdir"
 outdir=$(cd "$outdir" && pwd)
 filelist=$(cd "$(dirname "$filelist")" && pwd)/$(basename "$filelist")
@@ -30,6 +33,6 @@ verilator --cc --exe --build -j 0 -O2 --x-assign unique --x-initial unique \
   -Wno-fatal --top-module "$top" --prefix Vmq_top -Mdir "$outdir" \
   -I"$root/rtl" -f "$filelist" --assert -f "$root/dv/sva/mq_checkers.f" \
   -CFLAGS "-std=c++17 -O1 -Wall -Wextra -I$harness -I$model_dir -I$sampler_dir" $defines \
-  "$@" \
+  $extra_flags "$@" \
   "$harness/mq_main.cpp" "$harness/mq_tb.cpp" "$harness/mq_scoreboard.cpp" "$harness/mq_tests.cpp" \
   $extra_sources -o mq_tb

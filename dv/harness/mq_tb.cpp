@@ -3,6 +3,14 @@
 #include <algorithm>
 #include <cstdio>
 
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+
+#include "verilated_cov.h"
+#endif
+
 namespace mq {
 
 Testbench::Testbench(const Options &options) : opt_(options), rng_(options.seed) {
@@ -20,7 +28,18 @@ Testbench::Testbench(const Options &options) : opt_(options), rng_(options.seed)
   new_model();
 }
 
-Testbench::~Testbench() { dut_->final(); }
+Testbench::~Testbench() {
+  dut_->final();
+#if VM_COVERAGE
+  // Coverage builds write one data file per run, named by test and process
+  // under MQ_COVERAGE_DIR, or Verilator's own coverage.dat without it.
+  const char *folder = std::getenv("MQ_COVERAGE_DIR");
+  if (folder == nullptr || *folder == 0)
+    context_->coveragep()->write(context_->coverageFilename());
+  else
+    context_->coveragep()->write(std::string(folder) + "/" + opt_.name + "_" + std::to_string(getpid()) + ".dat");
+#endif
+}
 
 void Testbench::fail(const std::string &text) {
   char where[64];

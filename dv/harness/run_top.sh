@@ -6,7 +6,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 top=mq_decoder_$variant
 list=${FILE_LIST:-rtl/mq_$variant.f}
-out=build/harness/obj_$variant
+# MQ_HARNESS_DIR moves the builds, for example to the coverage build folder
+harness_dir=${MQ_HARNESS_DIR:-build/harness}
+out=$harness_dir/obj_$variant
 
 name=unnamed
 previous=""
@@ -16,9 +18,9 @@ for arg in "$@"; do
 done
 
 # one build at a time, because several tests may start together
-mkdir -p build/harness
+mkdir -p "$harness_dir"
 if [ ! -x "$out/mq_tb" ] || [ -n "$(find rtl dv/harness dv/model dv/sampler -type f -newer "$out/mq_tb" | head -n 1)" ]; then
-  if ! flock build/harness/.lock_$variant dv/harness/build.sh "$top" "$out" "$list" > "$out.log" 2>&1; then
+  if ! flock "$harness_dir/.lock_$variant" dv/harness/build.sh "$top" "$out" "$list" > "$out.log" 2>&1; then
     tail -n 20 "$out.log"
     echo "FAIL $name: testbench build of $top failed, log in $out.log"
     exit 1

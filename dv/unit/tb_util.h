@@ -6,9 +6,26 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 #include <random>
 #include <string>
+
+#if VM_COVERAGE
+#include <unistd.h>
+#include <verilated_cov.h>
+
+// Coverage builds write one data file per run. Tests that share a binary run
+// in parallel, so the file under MQ_COVERAGE_DIR takes the process id as well.
+inline void write_coverage(VerilatedContext& context, const std::string& name) {
+  const char* folder = std::getenv("MQ_COVERAGE_DIR");
+  if (folder == nullptr || *folder == 0) {
+    context.coveragep()->write(context.coverageFilename());
+    return;
+  }
+  context.coveragep()->write(std::string(folder) + "/" + name + "_" + std::to_string(getpid()) + ".dat");
+}
+#endif
 
 // A port value of up to 128 bits, least significant word first
 struct Word {
@@ -110,7 +127,12 @@ class Bench {
     top_.reset(new Top{context_.get()});
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    write_coverage(*context_, name_);
+#endif
+  }
 
   Top& top() { return *top_; }
   VerilatedContext& context() { return *context_; }

@@ -11,7 +11,7 @@ mkdir -p "$out"
 # nested -f of files.f as a prerequisite, so we build here.
 verilator --cc --exe --build -j 0 --assert -Wall -O2 -CFLAGS -O2 \
   -CFLAGS "-I$root/dv/unit" --x-assign unique --x-initial unique \
-  --Mdir "$out" --top-module growth_tb -o tb \
+  --Mdir "$out" --top-module growth_tb -o tb ${MQ_VERILATOR_FLAGS:-} \
   lint/waivers.vlt -f dv/unit/growth/files.f > "$out/build.log" 2>&1 ||
   { cat "$out/build.log"; echo "FAIL $name: build failed, log in $out/build.log"; exit 1; }
 

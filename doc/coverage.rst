@@ -1,0 +1,94 @@
+Code coverage
+=============
+
+We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 98.4 %, branches 97.8 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
+
+A line is a source line inside a procedural block that Verilator instruments, and it counts as covered when any test executes it. A branch is one arm of an ``if``, ``else`` or ``case`` item that shares its line with another arm, or one side of a ``?:`` operator, as ``verilator_coverage --write-info`` exports them in lcov form. Continuous assignments carry no line point, only the branches of their ``?:`` operators.
+
+The target fails when either total is below 90 %, which is the figure the customer asks for, or when any step fails. A step fails when a build fails, when a test fails and is not listed in ``dv/known_failures.txt``, when a test writes no data file, or when an exclusion no longer matches a coverage point. The model self-tests are left out because they run no RTL.
+
+Running it
+----------
+
+A clean run took just over two minutes on eight cores, most of it in the builds, and a second run reuses the builds. The outputs are placed in ``build/coverage``:
+
+=====================  ==========================================================================
+output                 contents
+=====================  ==========================================================================
+``tests/NAME.log``     log of each test, with its ``STAT`` and ``COVER`` lines
+``data/NAME/``         the test's own Verilator data file
+``merged.dat``         all data files merged, for ``verilator_coverage --annotate``
+``merged.info``        the same in lcov form, for ``genhtml``
+``annotated/``         every source with its counts, uncovered lines marked with ``%``
+=====================  ==========================================================================
+
+The build scripts take three environment variables, which ``dv/coverage/run.sh`` sets and which change nothing when they are unset:
+
+======================  ================================================================================
+variable                effect
+======================  ================================================================================
+``MQ_VERILATOR_FLAGS``  extra Verilator options for the unit builds (Makefile, growth and peeler
+                        ``run.sh``) and the top-level build (``dv/harness/build.sh``)
+``MQ_HARNESS_DIR``      folder of the top-level builds instead of ``build/harness``
+``MQ_COVERAGE_DIR``     folder for the data file of a coverage build, named after the test and the
+                        process, instead of Verilator's ``coverage.dat`` in the working folder
+======================  ================================================================================
+
+``--output-split-cfuncs 1000`` is added to the coverage builds. Without it, the coverage set-up of the mem build is one function of about 17,000 calls and gcc takes over ten minutes on it.
+
+Measured figures
+----------------
+
+``make coverage`` was last run on 2026-12-20 and passed, with 48 tests passing and none failing. The totals after the exclusions below were:
+
+==========  ===============  =========
+measure     covered / total  coverage
+==========  ===============  =========
+lines       2987 / 3035      98.4 %
+branches    3620 / 3702      97.8 %
+==========  ===============  =========
+
+Without the exclusions the totals are 96.2 % of lines and 95.7 % of branches, so the target would pass either way. The ten least covered files, ranked by the lower of their two figures, were:
+
+============================  ======  ========  ==========================================================
+file                          lines   branches  what is missed
+============================  ======  ========  ==========================================================
+``mq_growth_stream.v``        80.0 %  77.9 %    the scan-mode sweep, which never advances (lines 163 to 175)
+``mq_window_manager.v``       93.2 %  91.5 %    the watchdog end of a job, soft reset in some states
+``mq_growth.v``               96.0 %  93.2 %    a defect that misses the frontier at load, overflow flush
+``mq_growth_lists.v``         96.8 %  95.0 %    the touched-list overflow
+``mq_frame.v``                96.7 %  96.2 %    distances 13 and 15, a drop during a record
+``mq_growth_frontier.v``      98.3 %  96.3 %    the frontier overflow
+``mq_cluster_tracker.v``      100 %   96.9 %    two branches
+``mq_ingress.v``              98.2 %  97.4 %    one EARLY_TLAST case of the payload
+``mq_weight_table.v``         98.1 %  97.5 %    a refused WEIGHT_DATA access
+``mq_commit_filter.v``        100 %   97.9 %    one branch
+============================  ======  ========  ==========================================================
+
+The list overflows and the watchdog end match the gaps that :doc:`test_plan` already names. Note that growth_dense does raise fallback (for 26 cycles), but through a full touched list. No test sends a job to scan mode at load, so the scan-mode sweep of the growth stream is not exercised at all. No top-level test runs at d = 13 or 15, which leaves two entries of the frame unit's word table unread.
+
+Exclusions
+----------
+
+``dv/coverage_exclusions.txt`` holds one range of lines per entry, each with its reason. Only code that no build can reach by design may be listed, never code that the tests miss. Two kinds are listed today:
+
+* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, and five functions of the ingress), which run at elaboration and never in simulation,
+* the ``default`` arm of the state machines of the frame unit and the window manager, whose state registers are reset and only loaded with named states.
+
+The lsx and mem builds share their sources, and both are measured, so no register path of either build needs an exclusion.
+
+Cover points
+------------
+
+The target also prints the cover counts that the tests write to their logs. Of the cover points in :doc:`test_plan`, the harness prints four:
+
+==================================  ===================================================  =====================
+cover point                         where it is counted                                  last run
+==================================  ===================================================  =====================
+FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 92, in 12 of 35 tests
+logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              43, in 16 of 35 tests
+LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  26
+abort taken while the sink stalls   ``COVER abort_taken_during_stall``                   1
+==================================  ===================================================  =====================
+
+A LOGICAL record for every R from 1 to 3d and last windows of every height from 2 to 2d layers are not printed by the harness, so they are not collected. The sweeps of ``top_final_phase`` and ``top_final_phase_d5`` are built to reach them. No peel fallback was seen at the top level (``fallback`` is 0 in all 17 tests that read it), and the peeler unit test with the four-word search list is where it is exercised. The checkers contain no ``cover property``, so the coverage data holds no user points.
