@@ -36,10 +36,10 @@ The patch merge controller of the lsx build is not built yet. See [doc/known_iss
 ## Running
 
 ```
-make lint elab formal test
+make lint elab formal coverage test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, and `make formal` runs the SymbiYosys proofs of `dv/formal`. `make coverage`, `make mutants`, `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal test`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants`, `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage test`.
 
 ## Measured results
 
@@ -53,6 +53,7 @@ make lint elab formal test
 | worst window at d = 17, circuit noise p = 0.1 %, 6 shots of 68 rounds | 164,271 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
 | reaction time at d = 17, same run | 13,134 to 16,573 cycles, mean 14,236 | 2,665 cycles at the 99th percentile | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
+| line and branch coverage of rtl/ | 98.4 % lines, 97.8 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 7 in both builds | bit-exact | `make test` |
 
 The throughput, reaction-time and area targets are missed, and no layout has been run. [doc/known_issues.rst](doc/known_issues.rst) gives the causes. The accuracy target is met except at d = 9 in the Z basis.
