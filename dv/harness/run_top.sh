@@ -19,7 +19,7 @@ done
 
 # one build at a time, because several tests may start together
 mkdir -p "$harness_dir"
-if [ ! -x "$out/mq_tb" ] || [ -n "$(find rtl dv/harness dv/model dv/sampler -type f -newer "$out/mq_tb" | head -n 1)" ]; then
+if [ ! -x "$out/mq_tb" ] || [ -n "$(find rtl dv/harness dv/model dv/sampler dv/sva -type f -newer "$out/mq_tb" | head -n 1)" ]; then
   if ! flock "$harness_dir/.lock_$variant" dv/harness/build.sh "$top" "$out" "$list" > "$out.log" 2>&1; then
     tail -n 20 "$out.log"
     echo "FAIL $name: testbench build of $top failed, log in $out.log"
