@@ -169,6 +169,7 @@ class Testbench {
   long first_waits() const { return first_waits_; }
   long packets_sent() const { return packets_sent_; }
   const Counters &model_counters() const { return model_->counters(); }
+  Model &model() { return *model_; }
   void print_statistics();
 
  private:

@@ -732,6 +732,50 @@ int test_preempt(Testbench &tb) {
   return 0;
 }
 
+// dense first window that runs past the minimum WATCHDOG
+int test_watchdog(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = 3 * d + 1;
+  int dense_rounds = d - 1;
+  Lattice lattice(d);
+  start(tb, d, rounds, opt.basis);
+  tb.write_ok(kRegWatchdog, 1024, "WATCHDOG at its minimum");
+  tb.config().watchdog = 1024;
+  tb.fill_weights(15);
+  tb.update_model_config();
+
+  Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
+  Shot shot = sampler.sample(rounds);
+  for (int layer = 0; layer < dense_rounds; layer++)
+    for (int n = 0; n < lattice.ancillas(); n++) shot.outcome[layer][n] = uint8_t(tb.rng()() & 1);
+
+  // Both jobs of window 0 take more than 2048 cycles at this seed, so we tell
+  // the model before it decodes them. Windows 1 and 2 stay sparse and finish.
+  for (int type = 0; type < 2; type++) tb.model().mark_watchdog(0, type, 0);
+  tb.send_shot(shot.outcome, shot.erasure, shot.readout, -1);
+  tb.drain("records of the dense experiment");
+  uint32_t errors = read(tb, kRegCntErrors);
+  if (errors != 2) {
+    char text[96];
+    snprintf(text, sizeof text, "CNT_ERRORS after the dense experiment: expected 2, observed %u", errors);
+    tb.fail(text);
+  }
+
+  // A sparse window at d = 7 can itself take close to 1024 cycles, so the
+  // second experiment runs at the usual limit.
+  tb.wait_idle();
+  tb.write_ok(kRegWatchdog, opt.watchdog, "WATCHDOG back to the test limit");
+  tb.config().watchdog = opt.watchdog;
+  tb.update_model_config();
+  send_quiet_shot(tb, sampler);
+  tb.drain("records of the quiet experiment");
+  tb.check(tb.logical_records() == 2, "LOGICAL record count differs from the shot count");
+  check_counters(tb);
+  report_window_cycles(tb);
+  return 0;
+}
+
 }  // namespace
 
 int run_test(Testbench &tb) {
@@ -753,6 +797,7 @@ int run_test(Testbench &tb) {
   if (test == "overlong") return test_malformed_rounds(tb, true);
   if (test == "malformed") return test_malformed_kinds(tb);
   if (test == "registers") return test_registers(tb);
+  if (test == "watchdog") return test_watchdog(tb);
   throw TestFailure("unknown test " + test);
 }
 

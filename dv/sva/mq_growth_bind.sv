@@ -33,5 +33,7 @@ bind mq_growth mq_growth_checker #(
     .mem_wr_row_quotient   (mem_wr_row_quotient),
     .mem_wr_row_remainder  (mem_wr_row_remainder),
     .mem_wr_data           (mem_wr_data),
-    .scan_mode             (scan_mode_reg)
+    .scan_mode             (scan_mode_reg),
+    .pass_end              (pass_finish),
+    .verdict_valid         (tracker_verdict_valid)
 );

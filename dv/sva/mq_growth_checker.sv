@@ -31,7 +31,9 @@ module mq_growth_checker (
     mem_wr_row_quotient,
     mem_wr_row_remainder,
     mem_wr_data,
-    scan_mode
+    scan_mode,
+    pass_end,
+    verdict_valid
 );
 
   parameter D_MAX = 17;
@@ -87,6 +89,8 @@ module mq_growth_checker (
   input logic [1:0] mem_wr_row_remainder;
   input logic [WORD_W-1:0] mem_wr_data;
   input logic scan_mode;
+  input logic pass_end;
+  input logic verdict_valid;
 
   // Phase order
   logic [PHASE_W-1:0] phase;
@@ -139,6 +143,22 @@ module mq_growth_checker (
 
   a_defects_in_load :
   assert property (@(posedge clk) disable iff (!rst_n) ld_valid |-> phase == PHASE_LOAD);
+
+  // Pass verdicts
+  logic verdict_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_owed <= 1'b0;
+    end else if (pass_end) begin
+      verdict_owed <= 1'b1;
+    end else if (verdict_valid) begin
+      verdict_owed <= 1'b0;
+    end
+  end
+
+  a_verdict_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> verdict_owed && phase == PHASE_GROW);
 
   // Handshakes
   logic [1:0] un_wait;
