@@ -29,7 +29,7 @@ First review
      - A burst grows one odd cluster past the touched list. Its outer detectors are on no list, so it stays odd with nothing to grow and passes repeat forever.
      - serious
      - After a touched-list overflow, the status part and the clear sweep the radius memory's flag bits. A job watchdog ends any job past its limit with an error record.
-     - growth_dense (unit test of the slow path). Planned: top_burst_overflow, top_watchdog
+     - growth_dense (unit test of the slow path), top_watchdog (both jobs of a window end by the watchdog, with empty FRAME records and ERROR records). Planned: top_burst_overflow
    * - 4
      - A window completed by the final layer was decoded as an ordinary window plus a d-layer job (about 2,460 cycles), and a final readout just after an other-type job started waited a whole job.
      - serious

@@ -80,7 +80,7 @@ bits     field        meaning
 63:51    reserved     0
 =======  ===========  ===============================================================
 
-SEQ of the first experiment after rst_n is 0, and soft reset keeps the count. An experiment takes its number when its FIRST header is accepted, so a FIRST packet that then fails its length check uses one up. ERROR and ABORT records with no experiment running carry the number the next experiment will take, and their TYPE bit is 0.
+SEQ of the first experiment after rst_n is 0, and soft reset keeps the count. An experiment takes its number when its FIRST header is accepted, so a FIRST packet that then fails its length check uses one up. ERROR and ABORT records with no experiment running carry the number the next experiment will take. The TYPE bit of ERROR and ABORT records is always 0, also for a watchdog end of a Z job.
 
 A FRAME record has ceil(d * d / 64) payload beats. Bit q of the payload is 1 when data qubit q was flipped in that round by that type's corrections (a Z flip for the X graph, an X flip for the Z graph). LOGICAL, ABORT and ERROR records are a header beat only.
 

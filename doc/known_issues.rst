@@ -17,7 +17,9 @@ Features not built
    * - proofs of the three invariants
      - make formal proves the FIFO, the root lock table, the job queue's order and the history occupancy. The three invariants of the block (the boundary of the committed correction equals the committed defects, each round committed once and in order, an acyclic forest with correct root sizes and parities) are checked in simulation by the bound checkers and the testbenches, but not yet proved on a d = 3 lattice with 4-round windows.
    * - mutation survivors
-     - make mutants kills 20 of 29 rows and waives 2 proved equivalent. Seven survive (m01, m07, m17, m23, m26, m27, m29, see :doc:`mutation`), so the target fails and is not in CI yet. The job watchdog's error path has no test at all.
+     - make mutants kills 22 of 29 rows and waives 2 proved equivalent. Five survive (m17, m23, m26, m27, m29, see :doc:`mutation`), so the target fails and is not in CI yet.
+   * - top_watchdog input
+     - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the growth engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
      - The sampler's weight derivation leaves out weight-two hook errors and has no idle noise.
 

@@ -10,13 +10,13 @@ Results of the last ``make mutants`` (about eight minutes on eight cores):
 ==========  =====  ======================================================================================
 outcome     rows   rows
 ==========  =====  ======================================================================================
-killed      20     m02, m04, m05, m06, m08, m10, m11, m12, m13, m14, m15, m16, m18, m19, m20, m21, m22,
-                   m24, m25, m28
+killed      22     m01, m02, m04, m05, m06, m07, m08, m10, m11, m12, m13, m14, m15, m16, m18, m19, m20,
+                   m21, m22, m24, m25, m28
 waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh``
-survived    7      m01, m07, m17, m23, m26, m27, m29
+survived    5      m17, m23, m26, m27, m29
 removed     1      m30, whose index is out of range, so the file no longer passes slang in ``make lint``
 ==========  =====  ======================================================================================
 
-Row m24 first named peeler_sl512, whose search list never overflows, and now names peeler_sl4, which kills it. Five rows follow lines that moved when the growth engine was fixed after the draw, with their text unchanged.
+Row m24 first named peeler_sl512, whose search list never overflows, and now names peeler_sl4, which kills it. Rows m01 and m07 survived the first run and got new tests: top_watchdog, which drives both jobs of a window past the minimum watchdog limit, kills m01, and the growth checker's a_verdict_after_pass, which allows a tracker verdict only after a pass has ended, kills m07 under growth_random_d3. These two rows were each rerun on their own, not in a full run of the table. Five rows follow lines that moved when the growth engine was fixed after the draw, with their text unchanged.
 
-The survivors need tests that do not exist yet. m01 sits in the watchdog's error record, which no test reaches. m07 makes the cluster tracker give a verdict right after reset, which needs a check that no verdict comes outside a pass. m26 and m27 are probably invisible at the ports (a register reloaded before use and an extra RAM read), but neither is proved. m17, m23 and m29 are not analysed. Until they are killed or proved equivalent, ``make mutants`` fails and is not part of CI.
+The survivors need tests that do not exist yet. m26 and m27 are probably invisible at the ports (a register reloaded before use and an extra RAM read), but neither is proved. m17, m23 and m29 are not analysed. Until they are killed or proved equivalent, ``make mutants`` fails and is not part of CI.

@@ -201,6 +201,6 @@ peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7 and a fully grow
 Not covered yet
 ---------------
 
-The watchdog error and the list overflows at the top level (top_burst_overflow, top_watchdog) need stimulus that these tests do not generate. ``make perf`` runs d = 17 shots for the reaction-time and throughput figures, outside ``make test``.
+top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. The list overflows at the top level (top_burst_overflow) need stimulus that these tests do not generate. ``make perf`` runs d = 17 shots for the reaction-time and throughput figures, outside ``make test``.
 
 The lsx build's merge and split are not built. Their tests are planned with the merge controller: a ZZ merge after a single data error on a seam column that was corrected before the merge, which must not invert the merged parity, and a split whose strip readout is random, which must give no false defects on the seam plaquettes. The sampler must then draw random values for every outcome that is random in the real experiment.
