@@ -232,4 +232,48 @@ function automatic mq_edge_grown;
   end
 endfunction
 
+// Direction of the same edge seen from its far end
+function automatic [MQ_DIR_W-1:0] mq_reverse_dir;
+  input [MQ_DIR_W-1:0] f_dir;
+  begin
+    case (f_dir)
+      MQ_DIR_NW: mq_reverse_dir = MQ_DIR_SE;
+      MQ_DIR_NE: mq_reverse_dir = MQ_DIR_SW;
+      MQ_DIR_SW: mq_reverse_dir = MQ_DIR_NE;
+      MQ_DIR_SE: mq_reverse_dir = MQ_DIR_NW;
+      MQ_DIR_DN: mq_reverse_dir = MQ_DIR_UP;
+      MQ_DIR_UP: mq_reverse_dir = MQ_DIR_DN;
+      MQ_DIR_DNW: mq_reverse_dir = MQ_DIR_USE;
+      MQ_DIR_DNE: mq_reverse_dir = MQ_DIR_USW;
+      MQ_DIR_USW: mq_reverse_dir = MQ_DIR_DNE;
+      MQ_DIR_USE: mq_reverse_dir = MQ_DIR_DNW;
+      default: mq_reverse_dir = MQ_DIR_NONE;
+    endcase
+  end
+endfunction
+
+// One-hot mask of a direction, empty for MQ_DIR_NONE
+function automatic [MQ_DIRS-1:0] mq_dir_bit;
+  input [MQ_DIR_W-1:0] f_dir;
+  integer f_index;
+  begin
+    mq_dir_bit = {MQ_DIRS{1'b0}};
+    for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
+      mq_dir_bit[f_index] = f_index[MQ_DIR_W-1:0] == f_dir;
+    end
+  end
+endfunction
+
+// Lowest direction set in a mask, MQ_DIR_NONE when empty
+function automatic [MQ_DIR_W-1:0] mq_first_dir;
+  input [MQ_DIRS-1:0] f_mask;
+  integer f_index;
+  begin
+    mq_first_dir = MQ_DIR_NONE;
+    for (f_index = MQ_DIRS - 1; f_index >= 0; f_index = f_index - 1) begin
+      if (f_mask[f_index]) mq_first_dir = f_index[MQ_DIR_W-1:0];
+    end
+  end
+endfunction
+
 /* verilator lint_on UNUSEDPARAM */

@@ -167,37 +167,6 @@ module mq_peeler (
 
   genvar direction;
 
-  // direction back to the detector we came from
-  function [MQ_DIR_W-1:0] reverse_dir;
-    input [MQ_DIR_W-1:0] f_dir;
-    begin
-      case (f_dir)
-        MQ_DIR_NW: reverse_dir = MQ_DIR_SE;
-        MQ_DIR_NE: reverse_dir = MQ_DIR_SW;
-        MQ_DIR_SW: reverse_dir = MQ_DIR_NE;
-        MQ_DIR_SE: reverse_dir = MQ_DIR_NW;
-        MQ_DIR_DN: reverse_dir = MQ_DIR_UP;
-        MQ_DIR_UP: reverse_dir = MQ_DIR_DN;
-        MQ_DIR_DNW: reverse_dir = MQ_DIR_USE;
-        MQ_DIR_DNE: reverse_dir = MQ_DIR_USW;
-        MQ_DIR_USW: reverse_dir = MQ_DIR_DNE;
-        MQ_DIR_USE: reverse_dir = MQ_DIR_DNW;
-        default: reverse_dir = MQ_DIR_NONE;
-      endcase
-    end
-  endfunction
-
-  function [MQ_DIRS-1:0] dir_bit;
-    input [MQ_DIR_W-1:0] f_dir;
-    integer f_index;
-    begin
-      dir_bit = {MQ_DIRS{1'b0}};
-      for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
-        dir_bit[f_index] = f_index[MQ_DIR_W-1:0] == f_dir;
-      end
-    end
-  endfunction
-
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   function [1:0] layer_class;
@@ -529,7 +498,7 @@ module mq_peeler (
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
           ra_addr_next = nt_far_addr[claim_dir];
-          ra_wdata_next = {WORD_MARK, reverse_dir(claim_dir), {MQ_DIRS{1'b0}}};
+          ra_wdata_next = {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}};
           sl_valid_next = queue_open;
           sl_write_next = 1'b1;
           sl_index_next = tail_reg[QUEUE_W-1:1];
@@ -540,7 +509,7 @@ module mq_peeler (
         ra_valid_next = 1'b1;
         ra_write_next = 1'b1;
         ra_addr_next = x_addr_reg;
-        ra_wdata_next = {WORD_MARK, x_dir, child_mask | dir_bit(x_dir)};
+        ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
       end
       ST_ENTER: begin
         ra_valid_next = 1'b1;
@@ -552,7 +521,7 @@ module mq_peeler (
         if ((pending_reg == 5'd0) && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (dir_bit(cur_dir) & {MQ_DIRS{parity}})};
+          ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
         end
       end
       ST_UP, ST_PATH: begin

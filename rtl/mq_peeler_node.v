@@ -73,29 +73,6 @@ module mq_peeler_node (
 
   integer dir;
 
-  // lowest set direction of a mask, MQ_DIR_NONE when empty
-  function [MQ_DIR_W-1:0] first_dir;
-    input [MQ_DIRS-1:0] f_mask;
-    integer f_index;
-    begin
-      first_dir = MQ_DIR_NONE;
-      for (f_index = MQ_DIRS - 1; f_index >= 0; f_index = f_index - 1) begin
-        if (f_mask[f_index]) first_dir = f_index[MQ_DIR_W-1:0];
-      end
-    end
-  endfunction
-
-  function [MQ_DIRS-1:0] dir_bit;
-    input [MQ_DIR_W-1:0] f_dir;
-    integer f_index;
-    begin
-      dir_bit = {MQ_DIRS{1'b0}};
-      for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
-        dir_bit[f_index] = f_index[MQ_DIR_W-1:0] == f_dir;
-      end
-    end
-  endfunction
-
   // Detector being searched
   reg [MQ_DIR_W-1:0] x_dir_reg;
   reg [SELF_W-1:0] x_self_reg;
@@ -108,14 +85,14 @@ module mq_peeler_node (
   reg [MQ_DIRS-1:0] seen_mask_reg;
   reg [MQ_DIRS-1:0] claim_mask_reg;
   reg [MQ_DIRS-1:0] child_mask_reg;
-  wire [MQ_DIRS-1:0] probe_dir_mask = dir_bit(probe_dir);
-  wire [MQ_DIRS-1:0] claim_dir_mask = dir_bit(claim_dir);
-  wire [MQ_DIRS-1:0] x_dir_mask = dir_bit(x_dir_reg);
-  wire [MQ_DIRS-1:0] seen_dir_mask = dir_bit(ra_tag_dir);
+  wire [MQ_DIRS-1:0] probe_dir_mask = mq_dir_bit(probe_dir);
+  wire [MQ_DIRS-1:0] claim_dir_mask = mq_dir_bit(claim_dir);
+  wire [MQ_DIRS-1:0] x_dir_mask = mq_dir_bit(x_dir_reg);
+  wire [MQ_DIRS-1:0] seen_dir_mask = mq_dir_bit(ra_tag_dir);
 
-  assign probe_dir = first_dir(probe_mask_reg);
-  assign claim_dir = first_dir(claim_mask_reg);
-  assign bound_dir = first_dir(bound_mask_reg);
+  assign probe_dir = mq_first_dir(probe_mask_reg);
+  assign claim_dir = mq_first_dir(claim_mask_reg);
+  assign bound_dir = mq_first_dir(bound_mask_reg);
 
   // Grown edges of the detector
   reg [MQ_DIRS-1:0] grown_next;

@@ -116,38 +116,6 @@ module mq_peeler_walk (
 
   genvar direction;
 
-  // direction back to the detector we came from
-  function [MQ_DIR_W-1:0] reverse_dir;
-    input [MQ_DIR_W-1:0] f_dir;
-    begin
-      case (f_dir)
-        MQ_DIR_NW: reverse_dir = MQ_DIR_SE;
-        MQ_DIR_NE: reverse_dir = MQ_DIR_SW;
-        MQ_DIR_SW: reverse_dir = MQ_DIR_NE;
-        MQ_DIR_SE: reverse_dir = MQ_DIR_NW;
-        MQ_DIR_DN: reverse_dir = MQ_DIR_UP;
-        MQ_DIR_UP: reverse_dir = MQ_DIR_DN;
-        MQ_DIR_DNW: reverse_dir = MQ_DIR_USE;
-        MQ_DIR_DNE: reverse_dir = MQ_DIR_USW;
-        MQ_DIR_USW: reverse_dir = MQ_DIR_DNE;
-        MQ_DIR_USE: reverse_dir = MQ_DIR_DNW;
-        default: reverse_dir = MQ_DIR_NONE;
-      endcase
-    end
-  endfunction
-
-  // lowest set direction of a mask, MQ_DIR_NONE when empty
-  function [MQ_DIR_W-1:0] first_dir;
-    input [MQ_DIRS-1:0] f_mask;
-    integer f_index;
-    begin
-      first_dir = MQ_DIR_NONE;
-      for (f_index = MQ_DIRS - 1; f_index >= 0; f_index = f_index - 1) begin
-        if (f_mask[f_index]) first_dir = f_index[MQ_DIR_W-1:0];
-      end
-    end
-  endfunction
-
   // directions at or above f_dir
   function [MQ_DIRS-1:0] dirs_from;
     input [MQ_DIR_W:0] f_dir;
@@ -156,17 +124,6 @@ module mq_peeler_walk (
       dirs_from = {MQ_DIRS{1'b0}};
       for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
         dirs_from[f_index] = f_index[MQ_DIR_W:0] >= f_dir;
-      end
-    end
-  endfunction
-
-  function [MQ_DIRS-1:0] dir_bit;
-    input [MQ_DIR_W-1:0] f_dir;
-    integer f_index;
-    begin
-      dir_bit = {MQ_DIRS{1'b0}};
-      for (f_index = 0; f_index < MQ_DIRS; f_index = f_index + 1) begin
-        dir_bit[f_index] = f_index[MQ_DIR_W-1:0] == f_dir;
       end
     end
   endfunction
@@ -205,11 +162,11 @@ module mq_peeler_walk (
   reg cur_saved_reg;
   reg cur_defect_reg;
   reg parity_reg;
-  wire [MQ_DIR_W-1:0] cur_back_dir = reverse_dir(cur_dir_reg);
+  wire [MQ_DIR_W-1:0] cur_back_dir = mq_reverse_dir(cur_dir_reg);
   wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(cur_position_reg);
-  wire [MQ_DIR_W-1:0] child_dir = first_dir(children_left);
-  wire [MQ_DIRS-1:0] ra_children = ra_mask & ~dir_bit(ra_dir);
-  wire ra_saved = |(ra_mask & dir_bit(ra_dir));
+  wire [MQ_DIR_W-1:0] child_dir = mq_first_dir(children_left);
+  wire [MQ_DIRS-1:0] ra_children = ra_mask & ~mq_dir_bit(ra_dir);
+  wire ra_saved = |(ra_mask & mq_dir_bit(ra_dir));
 
   assign cur_is_root = cur_dir_reg == MQ_DIR_NONE;
   assign children_any = children_left != 0;
