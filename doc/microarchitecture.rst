@@ -59,7 +59,7 @@ All handshakes are valid/ready with the transfer in a cycle where both are high,
 Configuration (mq_csr to all)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cfg_distance [MQ_D_W]``, ``cfg_rounds [MQ_ROUND_W]``, ``cfg_basis``, ``cfg_backlog_limit [MQ_D_W]``, ``cfg_watchdog [MQ_CYCLE_W]``, ``cfg_merge_xx``. They change only while no experiment runs. ``soft_reset_req`` is a level from CTRL.SOFT_RESET, and ``soft_reset_done`` a pulse back from the window manager. ``apb_write_active`` (PSEL and PENABLE and PWRITE) goes to the ingress for the FIRST-header rule.
+``cfg_distance [MQ_D_W]``, ``cfg_rounds [MQ_ROUND_W]``, ``cfg_basis``, ``cfg_backlog_limit [MQ_D_W]``, ``cfg_watchdog [MQ_CYCLE_W]``, ``cfg_merge_xx``. They change only while no experiment runs. ``soft_reset_req`` is a level from CTRL.SOFT_RESET, and ``soft_reset_done`` a pulse back from the window manager. ``apb_write_active`` (PSEL and PWRITE, setup or access phase) goes to the ingress for the FIRST-header rule.
 
 Ingress to history (rows)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -182,6 +182,47 @@ A few choices made while building differ from the text above.
 * Each union lane handles one union at a time, and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
+
+Revised units
+-------------
+
+Ingress
+~~~~~~~
+
+The ingress no longer holds a table of positions for every odd distance. It walks the controller's ancilla order with counters and places up to two plaquettes per cycle into row words in the local frame of each type. The walk always covers MQ_ROWS global rows i of MQ_ROWS / 2 steps t each, whatever d is, so a round takes 162 steps in the mem build. Rows and steps beyond the live d place nothing.
+
+Step t of global row i covers the plaquettes at j = 2t and j = 2t + 1. Each step holds at most one X and one Z plaquette, which come from the stream in order of j. The rules of :doc:`decoder` give the following for global row i:
+
+======  ==============================================  ===========  ==============================
+type    present at (i, j) when                          local row u  slot s
+======  ==============================================  ===========  ==============================
+X       i + j even, i <= d, 1 <= j <= d - 1             i            (j - 1) / 2, rounded down
+Z       i + j odd, 1 <= i <= d - 1, j <= d              j            (d - i - 1) / 2, rounded down
+======  ==============================================  ===========  ==============================
+
+For example, at d = 3 global row 1 takes the Z plaquette (1, 0) and the X plaquette (1, 1) in step 0 and the Z plaquette (1, 2) in step 1, which are ancillas 1, 2 and 3.
+
+A payload beat is held in a 64-bit shift register with a count of the elements left in it (32 outcome and erasure pairs, or 64 readout bits). A step takes its elements from the bottom of the register and shifts it by what it used. When a step needs two elements and the beat has one left, the first one is parked in a held register and the step completes with the next beat.
+
+Every type has a ring of MQ_ROWS row words, and each word has three fields of SLOTS bits:
+
+=========  =============================================================
+field      content
+=========  =============================================================
+cur        outcomes of the round being walked (the parity of the corners in the final round)
+erasure    erasure flags of the round being walked
+prev       raw outcomes of the previous round
+=========  =============================================================
+
+Only ring positions 0 and 1 (the heads) are written, and a ring moves by rotating two rows from the heads to the tail. The X ring keeps global row i at head i mod 2 for the whole row and rotates after every odd global row. The Z ring rotates in every step, so step t passes local rows 2t and 2t + 1 through the heads, and the Z plaquette of the step is written into its row as the row moves to the tail. Since the walk has MQ_ROWS global rows for every d, both rings are back at their starting position when it ends.
+
+After a clean packet the rows go to the history, first X rows 0 to d and then Z rows 0 to d, one per cycle. A row is read at its head, with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 for the type that is not the basis) and erasures masked to the live slots. As the pair of rows rotates to the tail its ``prev`` takes ``cur``, so the previous raw round never needs a copy. Rows above d are rotated out at two rows a cycle and not sent. A malformed packet or a soft reset can leave the rings turned by any amount, but the next experiment starts with a FIRST round, which ignores ``prev``, so no realignment is needed.
+
+Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners is written to ``cur`` of its type. The rows of the basis type go out with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
+
+At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 36 rows, and the FINAL packet the 162 steps and 18 rows. Both fit in the 533 cycles of a syndrome round.
+
+TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header is taken during an APB write access phase or in the cycle after it, of any kind. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
 
 Cycle budgets
 -------------
