@@ -115,8 +115,10 @@ define run_flow
 $(MAKE) -C $(FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk $(FLOW_ARGS) $(1)
 endef
 
+# Synthesis, then standard cells per unit with the hierarchy kept
 synth:
 	$(call run_flow,synth)
+	$(call run_flow,run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/units.tcl")
 
 # Floorplan with timing before placement
 floorplan:

@@ -458,7 +458,7 @@ module mq_csr #(
   assign s_apb_pready      = rst_n && (!weight_access || (weight_state_reg == WEIGHT_DONE));
   assign s_apb_pslverr     = access_phase && access_refused;
   assign s_apb_prdata      = prdata_reg;
-  assign apb_write_active  = s_apb_psel && s_apb_penable && s_apb_pwrite;
+  assign apb_write_active  = s_apb_psel && s_apb_pwrite;
 
   // configuration outputs
   assign cfg_distance      = distance_reg;

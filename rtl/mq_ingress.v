@@ -1,8 +1,9 @@
 // Syndrome ingress. We frame the stream by TLAST alone and check each beat in
-// the cycle after its handshake. Payload bits go straight into per-type cells in
-// the local frame through constant tables built for every odd distance, and each
-// cell forms its detection event as it is written. After a clean packet we send
-// the rows to the history one per cycle and take no new header until all are in.
+// the cycle after its handshake. The payload is walked in the controller's
+// ancilla order by a global row and step counter, up to two plaquettes a cycle,
+// into the row-word rings of the two types, and a FINAL packet runs the same
+// walk over the readout to write the corner parity of each plaquette. After a
+// clean packet we send the rows to the history one per cycle.
 module mq_ingress #(
     parameter D_MAX = 17
 ) (
@@ -43,19 +44,23 @@ module mq_ingress #(
 
   localparam DISTANCES = (D_MAX - 1) / 2;
   localparam BEAT_W = $clog2(MQ_STAB_BEATS + 1);
-  localparam CELLS = 2 * MQ_ROWS * MQ_SLOTS;
-  localparam WORDS = 2 * MQ_ROWS;
-  localparam WORD_W = $clog2(WORDS);
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
-  localparam CUT_TERMS = DISTANCES * 2 * MQ_DATA_BEATS;
+  localparam HEADS_W = 2 * MQ_SLOTS;
+  localparam STEPS = MQ_ROWS / 2;
+  localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
+  localparam integer LAST_STEP = STEPS - 1;
+  localparam COUNT_W = 7;
+  localparam [COUNT_W-1:0] STAB_ELEMENTS = 7'd32;
+  localparam [COUNT_W-1:0] DATA_ELEMENTS = 7'd64;
 
   localparam STATE_W = 3;
   localparam S_IDLE = 3'd0;
   localparam S_PAYLOAD = 3'd1;
   localparam S_DISCARD = 3'd2;
-  localparam S_EMIT = 3'd3;
-  localparam S_SETTLE = 3'd4;
+  localparam S_FINISH = 3'd3;
+  localparam S_EMIT = 3'd4;
+  localparam S_SETTLE = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -89,84 +94,6 @@ module mq_ingress #(
   output wire ev_defects;
   output wire [DEFECT_COUNT_W-1:0] ev_defects_count;
 
-  // Geometry tables, evaluated at elaboration only
-
-  // Ancilla number of local plaquette (row, slot) of a type, or -1 when the
-  // plaquette does not exist at this distance
-  function integer ancilla_index;
-    input integer distance;
-    input integer plaquette_type;
-    input integer row;
-    input integer slot;
-    integer column;
-    integer i;
-    integer j;
-    begin
-      column = (row % 2 == 0) ? 2 * slot + 2 : 2 * slot + 1;
-      if (plaquette_type == 0) begin
-        i = row;
-        j = column;
-      end else begin
-        i = distance - column;
-        j = row;
-      end
-      if ((row > distance) || (2 * slot + 3 > distance)) ancilla_index = -1;
-      else if (i == 0) ancilla_index = (j - 2) / 2;
-      else if (i == distance) ancilla_index = (distance - 1) / 2 + (i - 1) * distance + (j - 1) / 2;
-      else ancilla_index = (distance - 1) / 2 + (i - 1) * distance + j - 1 + i % 2;
-    end
-  endfunction
-
-  // Raster index of corner 0 to 3 (NW, NE, SW, SE in global terms) of a
-  // plaquette, or -1
-  function integer corner_qubit;
-    input integer distance;
-    input integer plaquette_type;
-    input integer row;
-    input integer slot;
-    input integer corner;
-    integer column;
-    integer i;
-    integer j;
-    integer qubit_row;
-    integer qubit_column;
-    begin
-      column = (row % 2 == 0) ? 2 * slot + 2 : 2 * slot + 1;
-      if (plaquette_type == 0) begin
-        i = row;
-        j = column;
-      end else begin
-        i = distance - column;
-        j = row;
-      end
-      qubit_row = i - 1 + corner / 2;
-      qubit_column = j - 1 + corner % 2;
-      if ((row > distance) || (2 * slot + 3 > distance)) corner_qubit = -1;
-      else if ((qubit_row < 0) || (qubit_row >= distance)) corner_qubit = -1;
-      else if ((qubit_column < 0) || (qubit_column >= distance)) corner_qubit = -1;
-      else corner_qubit = qubit_row * distance + qubit_column;
-    end
-  endfunction
-
-  // Lanes of one readout beat that lie on the logical cut
-  function [63:0] cut_mask;
-    input integer distance;
-    input integer basis;
-    input integer beat;
-    integer lane;
-    integer qubit;
-    begin
-      cut_mask = 64'd0;
-      for (lane = 0; lane < 64; lane = lane + 1) begin
-        qubit = beat * 64 + lane;
-        if (qubit < distance * distance) begin
-          if ((basis == 0) && (qubit % distance == 0)) cut_mask[lane] = 1'b1;
-          if ((basis == 1) && (qubit / distance == distance - 1)) cut_mask[lane] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
   function integer stab_beats;
     input integer distance;
     begin
@@ -182,12 +109,16 @@ module mq_ingress #(
   endfunction
 
   // Registers
+  reg tready_reg;
   reg in_packet_reg;
   reg in_packet_next;
   reg beat_valid_reg;
   reg beat_header_reg;
   reg beat_last_reg;
   reg [63:0] beat_data_reg;
+  reg [63:0] beat_data_next;
+  reg [COUNT_W-1:0] beat_count_reg;
+  reg [COUNT_W-1:0] beat_count_next;
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg running_reg;
@@ -215,14 +146,22 @@ module mq_ingress #(
   reg raw_parity_reg;
   reg raw_parity_next;
 
+  reg walk_start;
+  reg [MQ_ROW_W-1:0] walk_row_reg;
+  reg [STEP_W-1:0] walk_step_reg;
+  reg walk_done_reg;
+  reg held_valid_reg;
+  reg [1:0] held_reg;
+  reg [MQ_ROWS-1:0] data_row_reg;
+  reg carry_new_reg;
+  reg carry_old_reg;
+
   reg emit_more_reg;
   reg emit_more_next;
   reg emit_type_reg;
   reg emit_type_next;
   reg [MQ_ROW_W-1:0] emit_row_reg;
   reg [MQ_ROW_W-1:0] emit_row_next;
-  reg [WORD_W-1:0] emit_word_reg;
-  reg [WORD_W-1:0] emit_word_next;
   reg row_valid_reg;
   reg row_valid_next;
   reg row_type_reg;
@@ -241,20 +180,11 @@ module mq_ingress #(
   reg [DEFECT_COUNT_W-1:0] defects_count_reg;
   reg [DEFECT_COUNT_W-1:0] defects_count_next;
 
-  reg [DISTANCES-1:0] distance_hot_reg;
   reg [MQ_SLOTS-1:0] slot_mask_reg;
   reg [BEAT_W-1:0] stab_last_reg;
   reg [BEAT_W-1:0] data_last_reg;
 
-  reg [CELLS-1:0] event_reg;
-  reg [CELLS-1:0] raw_reg;
-  reg [CELLS-1:0] erasure_reg;
-  wire [CELLS-1:0] event_next;
-  wire [CELLS-1:0] raw_next;
-  wire [CELLS-1:0] erasure_next;
-
   // Distance decode
-  wire [DISTANCES-1:0] distance_hot_next;
   wire [MQ_SLOTS-1:0] slot_mask_next;
   wire [BEAT_W*DISTANCES-1:0] stab_last_terms;
   wire [BEAT_W*DISTANCES-1:0] data_last_terms;
@@ -267,10 +197,10 @@ module mq_ingress #(
       localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
       localparam integer STAB_LAST = stab_beats(2 * gd + 3) - 1;
       localparam integer DATA_LAST = data_beats(2 * gd + 3) - 1;
-      assign distance_hot_next[gd] = (cfg_distance == DISTANCE);
+      wire selected = (cfg_distance == DISTANCE);
       assign slot_mask_next[gd] = (cfg_distance >= DISTANCE);
-      assign stab_last_terms[gd*BEAT_W+:BEAT_W] = distance_hot_next[gd] ? STAB_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
-      assign data_last_terms[gd*BEAT_W+:BEAT_W] = distance_hot_next[gd] ? DATA_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
+      assign stab_last_terms[gd*BEAT_W+:BEAT_W] = selected ? STAB_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
+      assign data_last_terms[gd*BEAT_W+:BEAT_W] = selected ? DATA_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
     end
   endgenerate
 
@@ -288,14 +218,11 @@ module mq_ingress #(
   // Input stage
   wire header_first = (s_axis_tdata[3:0] == MQ_KIND_FIRST);
   wire [MQ_ROUND_W-1:0] header_round = s_axis_tdata[23:8];
-  wire stage_idle = (state_reg == S_IDLE) && !beat_valid_reg;
-  wire header_open = stage_idle && hist_space && !ing_hold && !soft_reset_req && !(header_first && apb_write_active);
+  wire beat_fire = s_axis_tvalid && s_axis_tready;
 
   // The reset term keeps TREADY low in reset before the first clock edge has
-  // cleared the packet state.
-  assign s_axis_tready = rst_n && (in_packet_reg || header_open);
-
-  wire beat_fire = s_axis_tvalid && s_axis_tready;
+  // cleared the register.
+  assign s_axis_tready = rst_n && tready_reg;
 
   // BUSY must already read 1 in the cycle after the handshake, so this pulse
   // comes straight from the handshake instead of from the checking stage.
@@ -328,26 +255,107 @@ module mq_ingress #(
   end
 
   wire header_good = !kind_abort && (header_code == {CODE_W{1'b0}});
-  wire header_step = (state_reg == S_IDLE) && beat_valid_reg && beat_header_reg && !soft_reset_req;
+  wire header_step = (state_reg == S_IDLE) && beat_valid_reg && beat_header_reg;
   wire payload_step = (state_reg == S_PAYLOAD) && beat_valid_reg;
   wire [BEAT_W-1:0] payload_last = packet_final_reg ? data_last_reg : stab_last_reg;
   wire payload_end = (payload_index_reg == payload_last);
 
+  // Walk position
+  wire [MQ_D_W-1:0] walk_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, walk_row_reg};
+  wire [MQ_D_W-1:0] walk_step = {{(MQ_D_W - STEP_W) {1'b0}}, walk_step_reg};
+  wire [MQ_D_W-1:0] half_distance = {1'b0, cfg_distance[MQ_D_W-1:1]};
+  wire row_even = !walk_row_reg[0];
+  wire row_in_code = (walk_row <= cfg_distance);
+  wire row_inner = (walk_row != {MQ_D_W{1'b0}}) && (walk_row < cfg_distance);
+  wire row_readout = (walk_row < cfg_distance);
+  wire row_readout_last = (walk_row == cfg_distance - 1'b1);
+  wire step_first = (walk_step_reg == {STEP_W{1'b0}});
+  wire step_last = (walk_step_reg == LAST_STEP[STEP_W-1:0]);
+  wire step_to_half = (walk_step <= half_distance);
+  wire step_below_half = (walk_step < half_distance);
+
+  // Plaquettes of this step, at j = 2t and 2t + 1
+  wire x_present = row_in_code && (row_even ? (!step_first && step_to_half) : step_below_half);
+  wire z_present = row_inner && step_to_half;
+  wire first_needed = packet_final_reg ? (row_readout && step_to_half) : (x_present || z_present);
+  wire second_needed = packet_final_reg ? (row_readout && step_below_half) : (x_present && z_present);
+
+  // Element supply
+  wire walk_enable = ((state_reg == S_PAYLOAD) || (state_reg == S_FINISH)) && !walk_done_reg;
+  wire beat_has_one = (beat_count_reg != {COUNT_W{1'b0}});
+  wire beat_has_two = (beat_count_reg > 7'd1);
+  wire step_fed = !first_needed || (second_needed && !held_valid_reg ? beat_has_two : beat_has_one);
+  wire step_go = walk_enable && step_fed;
+  wire park = walk_enable && second_needed && !held_valid_reg && (beat_count_reg == 7'd1);
+  wire [1:0] step_taken = {1'b0, first_needed} + {1'b0, second_needed} - {1'b0, held_valid_reg};
+  wire [1:0] taken = step_go ? step_taken : {1'b0, park};
+
+  wire [1:0] beat_first = packet_final_reg ? {1'b0, beat_data_reg[0]} : beat_data_reg[1:0];
+  wire [1:0] beat_second = packet_final_reg ? {1'b0, beat_data_reg[1]} : beat_data_reg[3:2];
+  wire [1:0] element_first = held_valid_reg ? held_reg : beat_first;
+  wire [1:0] element_second = held_valid_reg ? beat_first : beat_second;
+
+  // Stabilizer outcomes, lower j first
+  wire [1:0] x_element = (!row_even && z_present) ? element_second : element_first;
+  wire [1:0] z_element = (row_even && x_present) ? element_second : element_first;
+
+  // Corner parity from data rows i - 1 (old) and i (new)
+  wire new_low = first_needed && element_first[0];
+  wire new_high = second_needed && element_second[0];
+  wire old_low = data_row_reg[0];
+  wire old_high = data_row_reg[1];
+  wire parity_low = carry_new_reg ^ carry_old_reg ^ new_low ^ old_low;
+  wire parity_high = new_low ^ new_high ^ old_low ^ old_high;
+
+  wire x_outcome = packet_final_reg ? (row_even ? parity_low : parity_high) : x_element[0];
+  wire z_outcome = packet_final_reg ? (row_even ? parity_high : parity_low) : z_element[0];
+  wire x_erasure = !packet_final_reg && x_element[1];
+  wire z_erasure = !packet_final_reg && z_element[1];
+
+  wire [MQ_D_W-1:0] x_slot = row_even ? walk_step - 1'b1 : walk_step;
+  wire [MQ_D_W-1:0] z_slot = (cfg_distance - 1'b1 - walk_row) >> 1;
+  wire unused_slot_bits = ^{x_slot[MQ_D_W-1:MQ_SLOT_W], z_slot[MQ_D_W-1:MQ_SLOT_W]};
+
+  // Beat register
+  wire [2:0] shift_bits = packet_final_reg ? {1'b0, taken} : {taken, 1'b0};
+
+  always @* begin
+    case (shift_bits)
+      3'd1: beat_data_next = {1'b0, beat_data_reg[63:1]};
+      3'd2: beat_data_next = {2'b00, beat_data_reg[63:2]};
+      3'd4: beat_data_next = {4'b0000, beat_data_reg[63:4]};
+      default: beat_data_next = beat_data_reg;
+    endcase
+    if (beat_fire) beat_data_next = s_axis_tdata;
+  end
+
   // Row output
   wire row_advance = !row_valid_reg || row_ready;
   wire row_fire = row_valid_reg && row_ready;
-  wire emit_row_end = (emit_row_reg == cfg_distance[MQ_ROW_W-1:0]);
+  wire [MQ_D_W-1:0] emit_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, emit_row_reg};
+  wire emit_pad = (emit_row > cfg_distance);
+  wire emit_issue = emit_more_reg && (emit_pad || row_advance);
+  wire emit_rotate = (state_reg == S_EMIT) && emit_issue && (emit_pad || emit_row_reg[0]);
+  wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
+  wire emit_type_end = (emit_row_step == MQ_ROWS);
 
-  wire [MQ_SLOTS-1:0] event_word[0:WORDS-1];
-  wire [MQ_SLOTS-1:0] erasure_word[0:WORDS-1];
+  wire [HEADS_W-1:0] x_head_outcomes;
+  wire [HEADS_W-1:0] x_head_erasures;
+  wire [HEADS_W-1:0] x_head_previous;
+  wire [HEADS_W-1:0] z_head_outcomes;
+  wire [HEADS_W-1:0] z_head_erasures;
+  wire [HEADS_W-1:0] z_head_previous;
 
-  genvar gw;
-  generate
-    for (gw = 0; gw < WORDS; gw = gw + 1) begin : g_word
-      assign event_word[gw]   = event_reg[gw*MQ_SLOTS+:MQ_SLOTS];
-      assign erasure_word[gw] = erasure_reg[gw*MQ_SLOTS+:MQ_SLOTS];
-    end
-  endgenerate
+  wire [HEADS_W-1:0] head_outcomes = emit_type_reg ? z_head_outcomes : x_head_outcomes;
+  wire [HEADS_W-1:0] head_erasures = emit_type_reg ? z_head_erasures : x_head_erasures;
+  wire [HEADS_W-1:0] head_previous = emit_type_reg ? z_head_previous : x_head_previous;
+  wire [MQ_SLOTS-1:0] emit_outcomes = emit_row_reg[0] ? head_outcomes[HEADS_W-1:MQ_SLOTS] : head_outcomes[MQ_SLOTS-1:0];
+  wire [MQ_SLOTS-1:0] emit_erasures = emit_row_reg[0] ? head_erasures[HEADS_W-1:MQ_SLOTS] : head_erasures[MQ_SLOTS-1:0];
+  wire [MQ_SLOTS-1:0] emit_previous = emit_row_reg[0] ? head_previous[HEADS_W-1:MQ_SLOTS] : head_previous[MQ_SLOTS-1:0];
+
+  // The other type's first outcomes are random, so its layer 0 is empty
+  wire emit_silent = packet_first_reg && (emit_type_reg != cfg_basis);
+  wire [MQ_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : emit_previous)) & slot_mask_reg;
 
   // Packet control
   always @* begin
@@ -363,10 +371,10 @@ module mq_ingress #(
     abort_pulse_next = 1'b0;
     round_done_next = 1'b0;
     final_done_next = 1'b0;
+    walk_start = 1'b0;
     emit_more_next = emit_more_reg;
     emit_type_next = emit_type_reg;
     emit_row_next = emit_row_reg;
-    emit_word_next = emit_word_reg;
     row_valid_next = row_valid_reg;
     row_type_next = row_type_reg;
     row_index_next = row_index_reg;
@@ -377,11 +385,7 @@ module mq_ingress #(
 
     case (state_reg)
       S_IDLE: begin
-        if (beat_valid_reg && soft_reset_req) begin
-          // A header taken as the soft reset arrived: drop the packet
-          abort_pending_next = 1'b0;
-          if (!beat_last_reg) state_next = S_DISCARD;
-        end else if (header_step) begin
+        if (header_step) begin
           error_round_next = beat_round;
           if (!header_good) begin
             error_code_next = header_code;
@@ -399,9 +403,10 @@ module mq_ingress #(
             running_next = 1'b0;
             state_next = S_SETTLE;
           end else begin
-            packet_first_next  = kind_first;
-            packet_final_next  = kind_final;
+            packet_first_next = kind_first;
+            packet_final_next = kind_final;
             payload_index_next = {BEAT_W{1'b0}};
+            walk_start = 1'b1;
             if (kind_first) begin
               running_next = 1'b1;
               next_round_next = {{(MQ_ROUND_W - 1) {1'b0}}, 1'b1};
@@ -419,11 +424,7 @@ module mq_ingress #(
           if (soft_reset_req) begin
             state_next = beat_last_reg ? S_IDLE : S_DISCARD;
           end else if (payload_end && beat_last_reg) begin
-            emit_more_next = 1'b1;
-            emit_type_next = packet_final_reg ? cfg_basis : MQ_TYPE_X;
-            emit_row_next = {MQ_ROW_W{1'b0}};
-            emit_word_next = (packet_final_reg && cfg_basis) ? MQ_ROWS[WORD_W-1:0] : {WORD_W{1'b0}};
-            state_next = S_EMIT;
+            state_next = S_FINISH;
           end else if (payload_end) begin
             error_code_next = MQ_ERR_LATE_TLAST;
             abort_pending_next = 1'b1;
@@ -434,6 +435,17 @@ module mq_ingress #(
             running_next = 1'b0;
             state_next = S_SETTLE;
           end
+        end
+      end
+
+      S_FINISH: begin
+        if (soft_reset_req) begin
+          state_next = S_IDLE;
+        end else if (walk_done_reg) begin
+          emit_more_next = 1'b1;
+          emit_type_next = packet_final_reg ? cfg_basis : MQ_TYPE_X;
+          emit_row_next = {MQ_ROW_W{1'b0}};
+          state_next = S_EMIT;
         end
       end
 
@@ -456,27 +468,27 @@ module mq_ingress #(
           row_valid_next = 1'b0;
           emit_more_next = 1'b0;
           state_next = S_IDLE;
-        end else if (row_advance) begin
-          row_valid_next = emit_more_reg;
-          if (emit_more_reg) begin
+        end else begin
+          if (row_advance) begin
+            row_valid_next = emit_issue && !emit_pad;
             row_type_next = emit_type_reg;
             row_index_next = emit_row_reg;
-            row_events_next = event_word[emit_word_reg] & slot_mask_reg;
-            row_erasures_next = erasure_word[emit_word_reg] & slot_mask_reg;
-            row_last_next = emit_row_end;
+            row_events_next = emit_silent ? {MQ_SLOTS{1'b0}} : emit_events;
+            row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg);
+            row_last_next = (emit_row == cfg_distance);
             row_final_next = packet_final_reg;
-            if (!emit_row_end) begin
-              emit_row_next  = emit_row_reg + 1'b1;
-              emit_word_next = emit_word_reg + 1'b1;
+          end
+          if (emit_issue) begin
+            if (!emit_type_end) begin
+              emit_row_next = emit_row_step[MQ_ROW_W-1:0];
             end else if (!packet_final_reg && (emit_type_reg == MQ_TYPE_X)) begin
               emit_type_next = MQ_TYPE_Z;
               emit_row_next  = {MQ_ROW_W{1'b0}};
-              emit_word_next = MQ_ROWS[WORD_W-1:0];
             end else begin
               emit_more_next = 1'b0;
             end
           end
-          if (row_fire && row_last_reg && !emit_more_reg) begin
+          if (!emit_more_reg && !row_valid_reg) begin
             round_done_next = !packet_final_reg;
             final_done_next = packet_final_reg;
             if (packet_final_reg) running_next = 1'b0;
@@ -493,100 +505,69 @@ module mq_ingress #(
     if (soft_reset_req) running_next = 1'b0;
   end
 
-  // Event cells
-  wire stab_step = payload_step && !packet_final_reg;
-  wire readout_step = payload_step && packet_final_reg;
-  wire final_load = header_step && header_good && kind_final;
-  wire [MQ_STAB_BEATS-1:0] beat_hot;
-
-  genvar gb;
-  generate
-    for (gb = 0; gb < MQ_STAB_BEATS; gb = gb + 1) begin : g_beat_hot
-      assign beat_hot[gb] = (payload_index_reg == gb);
+  // Beat occupancy and TREADY
+  always @* begin
+    if (beat_fire && in_packet_reg && (state_next == S_PAYLOAD)) begin
+      beat_count_next = packet_final_next ? DATA_ELEMENTS : STAB_ELEMENTS;
+    end else if (walk_enable) begin
+      beat_count_next = beat_count_reg - {{(COUNT_W - 2) {1'b0}}, taken};
+    end else begin
+      beat_count_next = {COUNT_W{1'b0}};
     end
-  endgenerate
+  end
 
-  genvar gt;
-  genvar gu;
-  genvar gs;
-  genvar gk;
-  genvar gc;
-  generate
-    for (gt = 0; gt < 2; gt = gt + 1) begin : g_type
-      wire basis_cell = (gt == 1) ? cfg_basis : !cfg_basis;
-      for (gu = 0; gu < MQ_ROWS; gu = gu + 1) begin : g_row
-        for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_slot
-          localparam integer CELL = (gt * MQ_ROWS + gu) * MQ_SLOTS + gs;
-          wire [DISTANCES-1:0] select;
-          wire [DISTANCES-1:0] outcome;
-          wire [DISTANCES-1:0] erased;
-          wire [DISTANCES-1:0] corners;
+  // A header waits for two idle cycles so that ing_hold and hist_space show the
+  // ingress's own pulses, and for no APB write in its setup or access phase.
+  wire header_open_next = (state_reg == S_IDLE) && (state_next == S_IDLE) && !beat_fire && hist_space &&
+      !ing_hold && !soft_reset_req && !apb_write_active;
+  wire payload_open_next = (state_next == S_DISCARD) || (beat_count_next == {COUNT_W{1'b0}});
+  wire tready_next = in_packet_next ? payload_open_next : header_open_next;
 
-          for (gk = 0; gk < DISTANCES; gk = gk + 1) begin : g_distance
-            localparam integer ANCILLA = ancilla_index(2 * gk + 3, gt, gu, gs);
-            if (ANCILLA >= 0) begin : g_present
-              localparam integer BEAT = ANCILLA / 32;
-              localparam integer LANE = 2 * (ANCILLA % 32);
-              wire [3:0] corner_bits;
-              assign select[gk]  = distance_hot_reg[gk] && beat_hot[BEAT];
-              assign outcome[gk] = select[gk] && beat_data_reg[LANE];
-              assign erased[gk]  = select[gk] && beat_data_reg[LANE+1];
-              for (gc = 0; gc < 4; gc = gc + 1) begin : g_corner
-                localparam integer QUBIT = corner_qubit(2 * gk + 3, gt, gu, gs, gc);
-                if (QUBIT >= 0) begin : g_qubit
-                  assign corner_bits[gc] = beat_hot[QUBIT/64] && beat_data_reg[QUBIT%64];
-                end else begin : g_none
-                  assign corner_bits[gc] = 1'b0;
-                end
-              end
-              assign corners[gk] = distance_hot_reg[gk] && (^corner_bits);
-            end else begin : g_absent
-              assign select[gk]  = 1'b0;
-              assign outcome[gk] = 1'b0;
-              assign erased[gk]  = 1'b0;
-              assign corners[gk] = 1'b0;
-            end
-          end
+  // Rings
+  mq_ingress_ring #(
+      .ROWS  (MQ_ROWS),
+      .SLOTS (MQ_SLOTS),
+      .SLOT_W(MQ_SLOT_W)
+  ) x_ring (
+      .clk          (clk),
+      .write_valid  (step_go && x_present),
+      .write_head   (walk_row_reg[0]),
+      .write_slot   (x_slot[MQ_SLOT_W-1:0]),
+      .write_outcome(x_outcome),
+      .write_erasure(x_erasure),
+      .rotate       ((step_go && !row_even && step_last) || (emit_rotate && (emit_type_reg == MQ_TYPE_X))),
+      .retire       (state_reg == S_EMIT),
+      .head_outcomes(x_head_outcomes),
+      .head_erasures(x_head_erasures),
+      .head_previous(x_head_previous)
+  );
 
-          wire stab_write = stab_step && (|select);
-          wire measured = |outcome;
-          wire flagged = |erased;
-          wire parity = |corners;
-          // The other type's first outcomes are random, so its layer 0 is empty
-          wire stab_event = (packet_first_reg && !basis_cell) ? 1'b0 : (measured ^ (!packet_first_reg && raw_reg[CELL]));
-
-          assign event_next[CELL] = stab_write ? stab_event :
-                                    (final_load && basis_cell) ? raw_reg[CELL] :
-                                    (readout_step && basis_cell) ? (event_reg[CELL] ^ parity) :
-                                    event_reg[CELL];
-          assign raw_next[CELL] = stab_write ? measured : raw_reg[CELL];
-          assign erasure_next[CELL] = stab_write ? flagged : (final_load && basis_cell) ? 1'b0 : erasure_reg[CELL];
-        end
-      end
-    end
-  endgenerate
+  mq_ingress_ring #(
+      .ROWS  (MQ_ROWS),
+      .SLOTS (MQ_SLOTS),
+      .SLOT_W(MQ_SLOT_W)
+  ) z_ring (
+      .clk          (clk),
+      .write_valid  (step_go && z_present),
+      .write_head   (row_even),
+      .write_slot   (z_slot[MQ_SLOT_W-1:0]),
+      .write_outcome(z_outcome),
+      .write_erasure(z_erasure),
+      .rotate       (step_go || (emit_rotate && (emit_type_reg == MQ_TYPE_Z))),
+      .retire       (state_reg == S_EMIT),
+      .head_outcomes(z_head_outcomes),
+      .head_erasures(z_head_erasures),
+      .head_previous(z_head_previous)
+  );
 
   // Raw parity on the cut
-  wire [CUT_TERMS-1:0] cut_terms;
-
-  genvar gp;
-  genvar gx;
-  generate
-    for (gk = 0; gk < DISTANCES; gk = gk + 1) begin : g_cut_distance
-      for (gx = 0; gx < 2; gx = gx + 1) begin : g_cut_basis
-        for (gp = 0; gp < MQ_DATA_BEATS; gp = gp + 1) begin : g_cut_beat
-          localparam [63:0] MASK = cut_mask(2 * gk + 3, gx, gp);
-          wire basis_match = (gx == 1) ? cfg_basis : !cfg_basis;
-          assign cut_terms[(gk*2+gx)*MQ_DATA_BEATS+gp] = distance_hot_reg[gk] && basis_match && beat_hot[gp] && (^(beat_data_reg & MASK));
-        end
-      end
-    end
-  endgenerate
+  wire cut_bit = (cfg_basis == MQ_TYPE_X) ? (step_first && new_low) : (row_readout_last && (new_low ^ new_high));
+  wire final_load = header_step && header_good && !beat_last_reg && kind_final;
 
   always @* begin
     raw_parity_next = raw_parity_reg;
     if (final_load) raw_parity_next = 1'b0;
-    else if (readout_step) raw_parity_next = raw_parity_reg ^ (|cut_terms);
+    else if (step_go && packet_final_reg) raw_parity_next = raw_parity_reg ^ cut_bit;
   end
 
   // Defect count
@@ -602,8 +583,10 @@ module mq_ingress #(
   // State
   always @(posedge clk) begin
     if (!rst_n) begin
+      tready_reg <= 1'b0;
       in_packet_reg <= 1'b0;
       beat_valid_reg <= 1'b0;
+      beat_count_reg <= {COUNT_W{1'b0}};
       state_reg <= S_IDLE;
       running_reg <= 1'b0;
       next_round_reg <= {MQ_ROUND_W{1'b0}};
@@ -617,21 +600,25 @@ module mq_ingress #(
       round_done_reg <= 1'b0;
       final_done_reg <= 1'b0;
       raw_parity_reg <= 1'b0;
+      walk_row_reg <= {MQ_ROW_W{1'b0}};
+      walk_step_reg <= {STEP_W{1'b0}};
+      walk_done_reg <= 1'b0;
+      held_valid_reg <= 1'b0;
       emit_more_reg <= 1'b0;
       emit_type_reg <= MQ_TYPE_X;
       emit_row_reg <= {MQ_ROW_W{1'b0}};
-      emit_word_reg <= {WORD_W{1'b0}};
       row_valid_reg <= 1'b0;
       row_last_reg <= 1'b0;
       row_final_reg <= 1'b0;
       defects_valid_reg <= 1'b0;
-      distance_hot_reg <= {DISTANCES{1'b0}};
       slot_mask_reg <= {MQ_SLOTS{1'b0}};
       stab_last_reg <= {BEAT_W{1'b0}};
       data_last_reg <= {BEAT_W{1'b0}};
     end else begin
+      tready_reg <= tready_next;
       in_packet_reg <= in_packet_next;
       beat_valid_reg <= beat_fire;
+      beat_count_reg <= beat_count_next;
       state_reg <= state_next;
       running_reg <= running_next;
       next_round_reg <= next_round_next;
@@ -645,15 +632,26 @@ module mq_ingress #(
       round_done_reg <= round_done_next;
       final_done_reg <= final_done_next;
       raw_parity_reg <= raw_parity_next;
+      if (walk_start) begin
+        walk_row_reg   <= {MQ_ROW_W{1'b0}};
+        walk_step_reg  <= {STEP_W{1'b0}};
+        walk_done_reg  <= 1'b0;
+        held_valid_reg <= 1'b0;
+      end else if (step_go) begin
+        walk_step_reg <= step_last ? {STEP_W{1'b0}} : walk_step_reg + 1'b1;
+        if (step_last) walk_row_reg <= walk_row_reg + 1'b1;
+        if (step_last && (walk_row_reg == MQ_ROWS - 1)) walk_done_reg <= 1'b1;
+        held_valid_reg <= 1'b0;
+      end else if (park) begin
+        held_valid_reg <= 1'b1;
+      end
       emit_more_reg <= emit_more_next;
       emit_type_reg <= emit_type_next;
       emit_row_reg <= emit_row_next;
-      emit_word_reg <= emit_word_next;
       row_valid_reg <= row_valid_next;
       row_last_reg <= row_last_next;
       row_final_reg <= row_final_next;
       defects_valid_reg <= row_fire;
-      distance_hot_reg <= distance_hot_next;
       slot_mask_reg <= slot_mask_next;
       stab_last_reg <= stab_last_next;
       data_last_reg <= data_last_next;
@@ -665,16 +663,23 @@ module mq_ingress #(
     if (beat_fire) begin
       beat_header_reg <= !in_packet_reg;
       beat_last_reg   <= s_axis_tlast;
-      beat_data_reg   <= s_axis_tdata;
+    end
+    beat_data_reg <= beat_data_next;
+    if (park) held_reg <= beat_first;
+    if (walk_start) begin
+      data_row_reg  <= {MQ_ROWS{1'b0}};
+      carry_new_reg <= 1'b0;
+      carry_old_reg <= 1'b0;
+    end else if (step_go) begin
+      data_row_reg  <= {new_high, new_low, data_row_reg[MQ_ROWS-1:2]};
+      carry_new_reg <= !step_last && new_high;
+      carry_old_reg <= !step_last && old_high;
     end
     row_type_reg <= row_type_next;
     row_index_reg <= row_index_next;
     row_events_reg <= row_events_next;
     row_erasures_reg <= row_erasures_next;
     defects_count_reg <= defects_count_next;
-    event_reg <= event_next;
-    raw_reg <= raw_next;
-    erasure_reg <= erasure_next;
   end
 
   // Outputs

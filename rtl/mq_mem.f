@@ -2,6 +2,7 @@
 rtl/mq_ram_1r1w.v
 rtl/mq_ram_sp.v
 rtl/mq_fifo.v
+rtl/mq_ingress_ring.v
 rtl/mq_ingress.v
 rtl/mq_history.v
 rtl/mq_weight_table.v

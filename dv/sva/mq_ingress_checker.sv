@@ -15,6 +15,8 @@ module mq_ingress_checker #(
     input logic                      s_axis_tvalid,
     input logic                      s_axis_tready,
     input logic                      in_packet,
+    input logic                      state_idle,
+    input logic                      beat_empty,
     input logic                      row_valid,
     input logic                      row_ready,
     input logic                      row_type,
@@ -50,9 +52,23 @@ module mq_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axis_tready && !in_packet |-> hist_space && !ing_hold && !soft_reset_req);
 
-  a_first_after_apb_write :
+  // apb_write_active covers the setup phase, so a write in its access phase
+  // was already visible in the cycle before.
+  a_header_outside_apb_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready && !in_packet |-> !$past(apb_write_active));
+
+  a_header_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready && !in_packet |-> state_idle && $past(state_idle));
+
+  a_header_checked_without_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) header_taken |=> !soft_reset_req);
+
+  a_payload_into_empty_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready && in_packet |-> beat_empty);
+
+  a_ready_low_after_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tready && !in_packet && header_kind == 4'd0 |-> !apb_write_active);
+    ing_round_done || ing_final_done || ing_abort |-> !s_axis_tready ##1 !s_axis_tready);
 
   a_header_with_rows_idle :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready && !in_packet |-> !row_valid);
@@ -120,6 +136,8 @@ bind mq_ingress mq_ingress_checker #(
     .s_axis_tvalid   (s_axis_tvalid),
     .s_axis_tready   (s_axis_tready),
     .in_packet       (in_packet_reg),
+    .state_idle      (state_reg == S_IDLE),
+    .beat_empty      (beat_count_reg == '0 || state_reg == S_DISCARD),
     .row_valid       (row_valid),
     .row_ready       (row_ready),
     .row_type        (row_type),

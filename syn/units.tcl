@@ -1,0 +1,52 @@
+# Standard cells per unit of the flow's design, run by make synth after the flow's synthesis
+yosys -import
+
+read_rtlil $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil
+read_liberty -overwrite -setattr liberty_cell -lib {*}$::env(LIB_FILES)
+hierarchy -check -top $::env(DESIGN_NAME)
+
+# Keep every instance of mq_decoder as one module and flatten the rest into it
+set units [lsearch -all -inline -regexp [split [tee -q -s result.string select -list-mod *] "\n"] \
+  {\$[^.]+\.decoder(\.[^.]+)?$}]
+foreach unit $units {
+  setattr -mod -set keep_hierarchy 1 $unit
+}
+flatten
+
+# Mapping as in the flow
+set lib_args {}
+foreach lib $::env(LIB_FILES) {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $::env(DONT_USE_CELLS) {
+  lappend dont_use_args -dont_use $cell
+}
+set constr $::env(OBJECTS_DIR)/units_abc.constr
+set file [open $constr w]
+puts $file "set_driving_cell $::env(ABC_DRIVER_CELL)\nset_load $::env(ABC_LOAD_IN_FF)"
+close $file
+
+synth -top $::env(DESIGN_NAME) {*}$::env(SYNTH_ARGS) -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+techmap -map $::env(LATCH_MAP_FILE)
+dfflibmap {*}$lib_args {*}$dont_use_args
+opt
+setundef -zero
+abc -script $::env(SCRIPTS_DIR)/abc_speed.script {*}$lib_args {*}$dont_use_args -constr $constr \
+  -D [string trim [exec cat $::env(SDC_FILE_CLOCK_PERIOD)]]
+opt_clean -purge
+tee -q -o $::env(REPORTS_DIR)/synth_units.txt stat {*}$lib_args
+
+# Table
+proc count {selection} {
+  return [llength [split [string trim [tee -q -s result.string select -list {*}$selection]] "\n"]]
+}
+puts [format "%-16s %8s %8s" unit cells flops]
+set total 0
+foreach unit [lsort $units] {
+  set cells [count "=$unit/t:*_ASAP7_*"]
+  set flops [count "=$unit/t:DFF*_ASAP7_*"]
+  set total [expr {$total + $cells}]
+  puts [format "%-16s %8d %8d" [lindex [split $unit .] end] $cells $flops]
+}
+puts [format "%-16s %8d" total $total]
