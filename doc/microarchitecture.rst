@@ -36,7 +36,7 @@ memory                 owner            organization                            
 =====================  ===============  =================================================  ============  ============
 detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        8.2 k
                                         and 8 erasures, one 1R1W RAM per type
-weight table           mq_weight_table  six row-word RAMs of 18 x 192, see below           20.7 k        8.6 k
+weight table           mq_weight_table  twelve slot-word RAMs of 72 x 24, see below        20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         cluster flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
@@ -49,7 +49,7 @@ total                                                                           
 
 The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Two figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history.
 
-Weight table layout. The weight of every edge is stored once, in a field of one detector's word. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, when it has one, its south space-boundary edge (SB). A word holds these six 4-bit fields for every slot of a row. The six RAMs are the three classes times the row parity, each with a word per type and row. A lane visit of detector (l, u, s) reads rows u and u + 1 in the class of its layer and in the class of the layer above. The far detectors' fields give the SW, SE, UP, USW and USE weights, so at most four RAMs are read, one word each. For the top layer of an open window the class above is BULK, and the UP field then gives the time-boundary weight.
+The weight table layout is given in `Weight table`_ below.
 
 Inter-unit signals
 ------------------
@@ -180,8 +180,59 @@ A few choices made while building differ from the text above.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
 * Each union lane handles one union at a time, and status finds read without halving the path.
-* The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
+
+Revised units
+-------------
+
+Weight table
+~~~~~~~~~~~~
+
+Every edge weight is stored once, in a field of the detector that owns the edge. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, where it has one, its south space-boundary edge (SB). These six 4-bit fields make one 24-bit word per type, class, row and slot:
+
+=====  ======  ==============================================
+field  bits    edge
+=====  ======  ==============================================
+NW     3:0     space edge to (u - 1, west slot)
+NE     7:4     space edge to (u - 1, east slot)
+DN     11:8    time edge to the layer below
+DNW    15:12   diagonal edge to (u - 1, west slot), layer below
+DNE    19:16   diagonal edge to (u - 1, east slot), layer below
+SB     23:20   space edge to the boundary on the south side
+=====  ======  ==============================================
+
+The words are spread over twelve 1R1W RAMs, one per class, row parity and slot parity. Within a bank the word of type t, row u and slot s is at ``((s >> 1) * HALF_ROWS + (u >> 1)) * 2 + t``, where HALF_ROWS is MQ_ROWS / 2. At d = 17 each bank is 72 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the banks of odd slots are shallower (24 words against 36), so the table stays at 8.6 kbit.
+
+A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Because w and w + 1 differ in parity and row u + 1 differs in parity from u, the three words always sit in three different banks of a class, so one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
+
+=========  =================================  ===========================================
+direction  word                               field
+=========  =================================  ===========================================
+NW, NE     c, (u, s)                          NW, NE
+DN         c, (u, s)                          DN
+DNW, DNE   c, (u, s)                          DNW, DNE
+SW         c, (u + 1, w)                      NE, or SB of (u, s) in an odd row at slot 0
+SE         c, (u + 1, w + 1)                  NW, or SB of (u, s) in an even row at the
+                                              last slot
+UP         c', (u, s)                         DN
+USW        c', (u + 1, w)                     DNE
+USE        c', (u + 1, w + 1)                 DNW
+=========  =================================  ===========================================
+
+The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the two parities and the boundary flags are registered, and every weight is an AND-OR of one field over the twelve RAM outputs. Cycle 2 registers the ten weights.
+
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity} and the word address. It reads the 24-bit word in a cycle where the lanes do not read that bank, replaces the field and writes the word back. A lane read in the cycle of the write-back still gets the old word, and the next one gets the new word. The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
+
+After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for one cycle per word of the deepest bank (72 cycles at d = 17).
+
+Frame unit
+~~~~~~~~~~
+
+Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path at all. The full Pauli-frame vectors (two registers of d squared bits, each bit with its own toggle decode of the flipped qubit) fed two ports that nothing in the block reads, so we removed them with their ports. Only the logical accumulator stays, because the LOGICAL record needs it.
+
+The flip read-modify-write now writes back in the cycle the commit buffer returns the word, which leaves only one earlier write that the read can have missed. One forwarding register replaces the two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in exactly the cycles it did before.
+
+On the record side the commit buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The beat FIFO carries the 64 data bits and TLAST. The LOGICAL and ERROR counter pulses are taken from the header kind of the beat being sent, with one flag that marks the next beat as a header. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
 
 Cycle budgets
 -------------
