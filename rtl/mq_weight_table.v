@@ -1,9 +1,9 @@
-// Edge weight table. Six 1R1W RAMs (class times row parity) hold one word per
-// type and row, with six 4-bit fields per slot: NW, NE, DN, DNW, DNE and SB.
-// A lane read gets rows u and u + 1 in the class of its layer and the class
-// above and assembles the ten direction weights from the owning fields. APB
-// accesses map each table entry onto its one owning field and write it back
-// with a read-modify-write that waits for a cycle where its RAM is free.
+// Edge weight table. Each detector has one word per class with the six weights
+// it owns (NW, NE, DN, DNW, DNE, SB) for both types, and the words sit in twelve
+// banks by class, row parity and slot parity. A lane read fetches its own word
+// and its two south neighbours in the class of its layer and the class above,
+// which always fall in different banks, and picks each of the ten weights from
+// one field. APB accesses read-modify-write the owning word.
 module mq_weight_table (
     clk,
     rst_n,
@@ -38,17 +38,23 @@ module mq_weight_table (
   localparam [2:0] FIELD_SB = 3'd5;
   localparam FIELDS = 6;
   localparam FIELD_W = 3;
-  localparam SLOT_BITS = FIELDS * MQ_WEIGHT_W;
-  localparam WORD_W = MQ_SLOTS * SLOT_BITS;
+  localparam [FIELD_W:0] FIELDS_WIDE = FIELDS;
+  localparam HALF_W = FIELDS * MQ_WEIGHT_W;
+  localparam WORD_W = 2 * HALF_W;
 
-  // RAM organization
-  localparam RAMS = 6;
-  localparam RAM_SEL_W = 3;
+  // Banks are {class, row parity, slot parity}. Indices 12 to 15 are padding.
+  localparam BANKS = 12;
+  localparam BANK_W = 4;
+  localparam BANK_SPAN = 16;
   localparam HALF_ROWS = (MQ_ROWS + 1) / 2;
-  localparam RAM_DEPTH = 2 * HALF_ROWS;
-  localparam RAM_ADDR_W = (RAM_DEPTH > 2) ? $clog2(RAM_DEPTH) : 1;
-  localparam [RAM_ADDR_W-1:0] LAST_WORD = RAM_DEPTH[RAM_ADDR_W-1:0] - 1'b1;
+  localparam EVEN_SLOTS = (MQ_SLOTS + 1) / 2;
+  localparam ODD_SLOTS = MQ_SLOTS / 2;
+  localparam DEPTH_MAX = HALF_ROWS * EVEN_SLOTS;
+  localparam ADDR_W = $clog2(DEPTH_MAX);
+  localparam [ADDR_W-1:0] HALF_ROWS_WIDE = HALF_ROWS[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] LAST_WORD = DEPTH_MAX[ADDR_W-1:0] - 1'b1;
   localparam [MQ_ROW_W:0] ROWS = MQ_ROWS[MQ_ROW_W:0];
+  localparam [MQ_SLOT_W:0] SLOTS = MQ_SLOTS[MQ_SLOT_W:0];
 
   // WEIGHT_ADDR fields
   localparam WT_ADDR_W = 15;
@@ -69,9 +75,8 @@ module mq_weight_table (
   localparam [ACCESS_W-1:0] ACCESS_READ = 3'd3;
   localparam [ACCESS_W-1:0] ACCESS_MODIFY = 3'd4;
 
-  // every field at weight 1
   localparam [MQ_WEIGHT_W-1:0] WEIGHT_ONE = 1;
-  localparam [WORD_W-1:0] WORD_ONES = {(WORD_W / MQ_WEIGHT_W) {WEIGHT_ONE}};
+  localparam [WORD_W-1:0] WORD_ONES = {(2 * FIELDS) {WEIGHT_ONE}};
 
   input wire clk;
   input wire rst_n;
@@ -95,64 +100,53 @@ module mq_weight_table (
   output wire [MQ_WEIGHT_W-1:0] wt_rsp_data;
   output wire wt_init_busy;
 
-  integer index;
   integer field;
-  genvar ram_index;
+  genvar bank;
+  genvar lane_field;
+  genvar position;
 
-  // Field f of slot `slot` in `word`, as an AND-OR select. A slot outside the
-  // word reads 0.
-  function [MQ_WEIGHT_W-1:0] slot_field;
-    input [WORD_W-1:0] word;
-    input [MQ_SLOT_W:0] slot;
-    input [FIELD_W-1:0] f;
-    integer position;
-    integer kind;
+  // Word address of (row, slot) inside its bank
+  function [ADDR_W-1:0] word_address;
+    input [MQ_ROW_W-1:0] row_half;
+    input [MQ_SLOT_W-1:0] slot_half;
     begin
-      slot_field = {MQ_WEIGHT_W{1'b0}};
-      for (position = 0; position < MQ_SLOTS; position = position + 1) begin
-        for (kind = 0; kind < FIELDS; kind = kind + 1) begin
-          slot_field = slot_field | (word[position*SLOT_BITS+kind*MQ_WEIGHT_W+:MQ_WEIGHT_W] &
-              {MQ_WEIGHT_W{(slot == position[MQ_SLOT_W:0]) && (f == kind[FIELD_W-1:0])}});
-        end
-      end
-    end
-  endfunction
-
-  // word address of a type and row
-  function [RAM_ADDR_W-1:0] word_address;
-    input word_type;
-    input [MQ_ROW_W-1:0] half;
-    begin
-      word_address = word_type ? half + HALF_ROWS[RAM_ADDR_W-1:0] : half;
+      word_address = {{(ADDR_W - MQ_SLOT_W) {1'b0}}, slot_half} * HALF_ROWS_WIDE + {{(ADDR_W - MQ_ROW_W) {1'b0}}, row_half};
     end
   endfunction
 
   // RAM ports
-  reg [RAMS-1:0] ram_rd_en;
-  reg [RAM_ADDR_W-1:0] ram_rd_addr[0:RAMS-1];
-  wire [WORD_W-1:0] ram_rd_data[0:RAMS-1];
-  reg [RAMS-1:0] ram_wr_en;
-  reg [RAM_ADDR_W-1:0] ram_wr_addr;
+  wire [BANKS*WORD_W-1:0] bank_data;
+  reg [BANKS-1:0] ram_rd_en;
+  reg [ADDR_W-1:0] ram_rd_addr[0:BANKS-1];
+  reg [BANKS-1:0] ram_wr_en;
+  reg [ADDR_W-1:0] ram_wr_addr;
   reg [WORD_W-1:0] ram_wr_data;
+  wire [BANKS-1:0] lane_rd_en;
+  reg [BANK_W-1:0] access_bank_reg;
 
-  // Lane read, cycle 0: address both row parities of both classes
-  wire [MQ_ROW_W:0] lane_row_next = {1'b0, wrd_row} + 1'b1;
-  wire [MQ_ROW_W:0] lane_row_even = wrd_row[0] ? lane_row_next : {1'b0, wrd_row};
-  wire [MQ_ROW_W:0] lane_row_odd = wrd_row[0] ? {1'b0, wrd_row} : lane_row_next;
-  wire lane_even_in_range = lane_row_even < ROWS;
-  wire lane_odd_in_range = lane_row_odd < ROWS;
-  wire [RAM_ADDR_W-1:0] lane_addr_even = word_address(wrd_type, lane_row_even[MQ_ROW_W:1]);
-  wire [RAM_ADDR_W-1:0] lane_addr_odd = word_address(wrd_type, lane_row_odd[MQ_ROW_W:1]);
-  wire [RAMS-1:0] lane_rd_en;
+  // Lane read, cycle 0: own word and the two south words
+  wire lane_odd = wrd_row[0];
+  wire [MQ_ROW_W:0] south_row = {1'b0, wrd_row} + 1'b1;
+  wire [MQ_SLOT_W:0] east_slot = {1'b0, wrd_slot} + {{MQ_SLOT_W{1'b0}}, !lane_odd};
+  wire east_odd = east_slot[0];
+  wire south_in_range = south_row < ROWS;
+  wire east_in_range = east_slot < SLOTS;
+  wire west_in_range = east_slot != {(MQ_SLOT_W + 1) {1'b0}};
+  wire [MQ_SLOT_W-1:0] east_half = east_slot[MQ_SLOT_W:1];
+  wire [MQ_SLOT_W-1:0] odd_south_half = east_half - {{(MQ_SLOT_W - 1) {1'b0}}, !east_odd};
 
-  // Lane read, cycle 1: selects for the field assembly
+  wire [ADDR_W-1:0] own_addr = word_address(wrd_row >> 1, wrd_slot >> 1);
+  wire [ADDR_W-1:0] south_even_addr = word_address(south_row[MQ_ROW_W:1], east_half);
+  wire [ADDR_W-1:0] south_odd_addr = word_address(south_row[MQ_ROW_W:1], odd_south_half);
+
+  // Lane read, cycle 1: bank selects
   reg lane_valid_reg;
+  reg lane_type_reg;
   reg [1:0] lane_class_reg;
   reg [1:0] lane_class_up_reg;
   reg lane_odd_reg;
-  reg [MQ_SLOT_W:0] lane_slot_reg;
-  reg [MQ_SLOT_W:0] lane_west_reg;
-  reg [MQ_SLOT_W:0] lane_east_reg;
+  reg lane_slot_odd_reg;
+  reg lane_east_odd_reg;
   reg lane_west_bound_reg;
   reg lane_east_bound_reg;
   wire [MQ_SLOT_W:0] last_slot = cfg_distance[MQ_SLOT_W+1:1] - 1'b1;
@@ -164,62 +158,77 @@ module mq_weight_table (
 
   always @(posedge clk) begin
     if (wrd_valid) begin
+      lane_type_reg <= wrd_type;
       lane_class_reg <= wrd_class;
       lane_class_up_reg <= wrd_class_up;
-      lane_odd_reg <= wrd_row[0];
-      lane_slot_reg <= {1'b0, wrd_slot};
-      lane_west_reg <= wrd_row[0] ? {1'b0, wrd_slot} - 1'b1 : {1'b0, wrd_slot};
-      lane_east_reg <= wrd_row[0] ? {1'b0, wrd_slot} : {1'b0, wrd_slot} + 1'b1;
-      lane_west_bound_reg <= wrd_row[0] && (wrd_slot == 0);
-      lane_east_bound_reg <= !wrd_row[0] && ({1'b0, wrd_slot} == last_slot);
+      lane_odd_reg <= lane_odd;
+      lane_slot_odd_reg <= wrd_slot[0];
+      lane_east_odd_reg <= east_odd;
+      lane_west_bound_reg <= lane_odd && (wrd_slot == {MQ_SLOT_W{1'b0}});
+      lane_east_bound_reg <= !lane_odd && ({1'b0, wrd_slot} == last_slot);
     end
   end
 
-  // Row words seen by the lane
-  reg [WORD_W-1:0] word_here;
-  reg [WORD_W-1:0] word_south;
-  reg [WORD_W-1:0] word_up_here;
-  reg [WORD_W-1:0] word_up_south;
+  wire [BANK_W-1:0] own_bank = {lane_class_reg, lane_odd_reg, lane_slot_odd_reg};
 
-  always @(*) begin
-    case ({lane_class_reg, lane_odd_reg})
-      3'd0: {word_here, word_south} = {ram_rd_data[0], ram_rd_data[1]};
-      3'd1: {word_here, word_south} = {ram_rd_data[1], ram_rd_data[0]};
-      3'd2: {word_here, word_south} = {ram_rd_data[2], ram_rd_data[3]};
-      3'd3: {word_here, word_south} = {ram_rd_data[3], ram_rd_data[2]};
-      3'd4: {word_here, word_south} = {ram_rd_data[4], ram_rd_data[5]};
-      3'd5: {word_here, word_south} = {ram_rd_data[5], ram_rd_data[4]};
-      default: {word_here, word_south} = {2 * WORD_W{1'b0}};
-    endcase
-    case ({lane_class_up_reg, lane_odd_reg})
-      3'd0: {word_up_here, word_up_south} = {ram_rd_data[0], ram_rd_data[1]};
-      3'd1: {word_up_here, word_up_south} = {ram_rd_data[1], ram_rd_data[0]};
-      3'd2: {word_up_here, word_up_south} = {ram_rd_data[2], ram_rd_data[3]};
-      3'd3: {word_up_here, word_up_south} = {ram_rd_data[3], ram_rd_data[2]};
-      3'd4: {word_up_here, word_up_south} = {ram_rd_data[4], ram_rd_data[5]};
-      3'd5: {word_up_here, word_up_south} = {ram_rd_data[5], ram_rd_data[4]};
-      default: {word_up_here, word_up_south} = {2 * WORD_W{1'b0}};
-    endcase
-  end
+  // An APB access reads only when no lane read follows it, so it borrows the
+  // own-word select to pick up its word.
+  wire [BANK_W-1:0] own_select = lane_valid_reg ? own_bank : access_bank_reg;
+  wire [WORD_W-1:0] own_word = bank_data[own_select*WORD_W+:WORD_W];
+  wire [BANK_W-1:0] west_bank = {lane_class_reg, !lane_odd_reg, !lane_east_odd_reg};
+  wire [BANK_W-1:0] east_bank = {lane_class_reg, !lane_odd_reg, lane_east_odd_reg};
+  wire [BANK_W-1:0] up_bank = {lane_class_up_reg, lane_odd_reg, lane_slot_odd_reg};
+  wire [BANK_W-1:0] up_west_bank = {lane_class_up_reg, !lane_odd_reg, !lane_east_odd_reg};
+  wire [BANK_W-1:0] up_east_bank = {lane_class_up_reg, !lane_odd_reg, lane_east_odd_reg};
+
+  // Each field of every bank side by side in the lane's type, so that a bank
+  // select for a south or upper word is a plain mux
+  localparam FIELD_SPAN = BANK_SPAN * MQ_WEIGHT_W;
+  wire [FIELDS*FIELD_SPAN-1:0] field_bus;
+
+  generate
+    for (lane_field = 0; lane_field < FIELDS; lane_field = lane_field + 1) begin : g_field
+      for (position = 0; position < BANK_SPAN; position = position + 1) begin : g_position
+        if (position < BANKS) begin : g_used
+          assign field_bus[lane_field*FIELD_SPAN+position*MQ_WEIGHT_W+:MQ_WEIGHT_W] =
+              lane_type_reg ? bank_data[position*WORD_W+HALF_W+lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W]
+              : bank_data[position*WORD_W+lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+        end else begin : g_pad
+          assign field_bus[lane_field*FIELD_SPAN+position*MQ_WEIGHT_W+:MQ_WEIGHT_W] = {MQ_WEIGHT_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
 
   // Lane read, cycle 2: ten weights
+  wire [HALF_W-1:0] own_half = lane_type_reg ? own_word[HALF_W+:HALF_W] : own_word[0+:HALF_W];
+  wire [MQ_WEIGHT_W-1:0] own_nw = own_half[FIELD_NW*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] own_ne = own_half[FIELD_NE*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] own_dn = own_half[FIELD_DN*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] own_dnw = own_half[FIELD_DNW*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] own_dne = own_half[FIELD_DNE*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] own_sb = own_half[FIELD_SB*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] west_ne = field_bus[FIELD_NE*FIELD_SPAN+west_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] east_nw = field_bus[FIELD_NW*FIELD_SPAN+east_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] up_dn = field_bus[FIELD_DN*FIELD_SPAN+up_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] up_west_dne = field_bus[FIELD_DNE*FIELD_SPAN+up_west_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] up_east_dnw = field_bus[FIELD_DNW*FIELD_SPAN+up_east_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+
   reg wrd_rvalid_reg;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights_reg;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] weights_next;
 
   always @(*) begin
-    weights_next[MQ_DIR_NW*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_here, lane_slot_reg, FIELD_NW);
-    weights_next[MQ_DIR_NE*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_here, lane_slot_reg, FIELD_NE);
-    weights_next[MQ_DIR_SW*MQ_WEIGHT_W+:MQ_WEIGHT_W] = lane_west_bound_reg ?
-        slot_field(word_here, lane_slot_reg, FIELD_SB) : slot_field(word_south, lane_west_reg, FIELD_NE);
-    weights_next[MQ_DIR_SE*MQ_WEIGHT_W+:MQ_WEIGHT_W] = lane_east_bound_reg ?
-        slot_field(word_here, lane_slot_reg, FIELD_SB) : slot_field(word_south, lane_east_reg, FIELD_NW);
-    weights_next[MQ_DIR_DN*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_here, lane_slot_reg, FIELD_DN);
-    weights_next[MQ_DIR_UP*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_up_here, lane_slot_reg, FIELD_DN);
-    weights_next[MQ_DIR_DNW*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_here, lane_slot_reg, FIELD_DNW);
-    weights_next[MQ_DIR_DNE*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_here, lane_slot_reg, FIELD_DNE);
-    weights_next[MQ_DIR_USW*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_up_south, lane_west_reg, FIELD_DNE);
-    weights_next[MQ_DIR_USE*MQ_WEIGHT_W+:MQ_WEIGHT_W] = slot_field(word_up_south, lane_east_reg, FIELD_DNW);
+    weights_next[MQ_DIR_NW*MQ_WEIGHT_W+:MQ_WEIGHT_W]  = own_nw;
+    weights_next[MQ_DIR_NE*MQ_WEIGHT_W+:MQ_WEIGHT_W]  = own_ne;
+    weights_next[MQ_DIR_SW*MQ_WEIGHT_W+:MQ_WEIGHT_W]  = lane_west_bound_reg ? own_sb : west_ne;
+    weights_next[MQ_DIR_SE*MQ_WEIGHT_W+:MQ_WEIGHT_W]  = lane_east_bound_reg ? own_sb : east_nw;
+    weights_next[MQ_DIR_DN*MQ_WEIGHT_W+:MQ_WEIGHT_W]  = own_dn;
+    weights_next[MQ_DIR_UP*MQ_WEIGHT_W+:MQ_WEIGHT_W]  = up_dn;
+    weights_next[MQ_DIR_DNW*MQ_WEIGHT_W+:MQ_WEIGHT_W] = own_dnw;
+    weights_next[MQ_DIR_DNE*MQ_WEIGHT_W+:MQ_WEIGHT_W] = own_dne;
+    weights_next[MQ_DIR_USW*MQ_WEIGHT_W+:MQ_WEIGHT_W] = up_west_dne;
+    weights_next[MQ_DIR_USE*MQ_WEIGHT_W+:MQ_WEIGHT_W] = up_east_dnw;
   end
 
   always @(posedge clk) begin
@@ -233,12 +242,12 @@ module mq_weight_table (
 
   // Initialization sweep
   reg init_busy_reg;
-  reg [RAM_ADDR_W-1:0] init_addr_reg;
+  reg [ADDR_W-1:0] init_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       init_busy_reg <= 1'b1;
-      init_addr_reg <= {RAM_ADDR_W{1'b0}};
+      init_addr_reg <= {ADDR_W{1'b0}};
     end else if (init_busy_reg) begin
       init_addr_reg <= init_addr_reg + 1'b1;
       if (init_addr_reg == LAST_WORD) init_busy_reg <= 1'b0;
@@ -301,7 +310,7 @@ module mq_weight_table (
         // Diagonal entries of boundary qubits with no row a + 1 detector are
         // never read. They are kept in the unused north fields of row 0 so that
         // every entry still reads back what was written.
-        decode_row = {(WT_INDEX_W + 1) {1'b0}};
+        decode_row  = {(WT_INDEX_W + 1) {1'b0}};
         decode_slot = {1'b0, access_high[MQ_SLOT_W+1:2]};
         case (access_high[1:0])
           2'd0: decode_field = FIELD_NW;
@@ -315,17 +324,14 @@ module mq_weight_table (
 
   // APB access: registered target
   reg access_ok_reg;
-  reg [RAM_SEL_W-1:0] access_ram_reg;
-  reg [RAM_ADDR_W-1:0] access_word_reg;
-  reg [MQ_SLOT_W:0] access_slot_reg;
-  reg [FIELD_W-1:0] access_field_reg;
+  reg [ADDR_W-1:0] access_word_reg;
+  reg [FIELD_W:0] access_field_reg;
   reg [WORD_W-1:0] access_hold_reg;
   reg wt_rsp_valid_reg;
   reg [MQ_WEIGHT_W-1:0] wt_rsp_data_reg;
-  wire [RAM_ADDR_W-1:0] decode_word = word_address(access_type, decode_row[MQ_ROW_W:1]);
-  wire [MQ_WEIGHT_W-1:0] access_field_value = slot_field(access_hold_reg, access_slot_reg, access_field_reg);
-  wire access_conflict = lane_rd_en[access_ram_reg];
-  wire access_issue = (access_state_reg == ACCESS_ISSUE) && access_ok_reg && !access_conflict;
+  wire [ADDR_W-1:0] decode_word = word_address(decode_row[MQ_ROW_W:1], decode_slot[MQ_SLOT_W:1]);
+  wire [MQ_WEIGHT_W-1:0] access_field_value = access_hold_reg[access_field_reg*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire access_issue = (access_state_reg == ACCESS_ISSUE) && access_ok_reg && !wrd_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -334,17 +340,17 @@ module mq_weight_table (
     end else begin
       wt_rsp_valid_reg <= 1'b0;
       case (access_state_reg)
-        ACCESS_IDLE: if (wt_req_valid && !init_busy_reg) access_state_reg <= ACCESS_DECODE;
+        ACCESS_IDLE:   if (wt_req_valid && !init_busy_reg) access_state_reg <= ACCESS_DECODE;
         ACCESS_DECODE: access_state_reg <= ACCESS_ISSUE;
         ACCESS_ISSUE: begin
           if (!access_ok_reg) begin
             wt_rsp_valid_reg <= 1'b1;
             access_state_reg <= ACCESS_IDLE;
-          end else if (!access_conflict) begin
+          end else if (!wrd_valid) begin
             access_state_reg <= ACCESS_READ;
           end
         end
-        ACCESS_READ: access_state_reg <= ACCESS_MODIFY;
+        ACCESS_READ:   access_state_reg <= ACCESS_MODIFY;
         default: begin
           wt_rsp_valid_reg <= 1'b1;
           access_state_reg <= ACCESS_IDLE;
@@ -356,17 +362,16 @@ module mq_weight_table (
   always @(posedge clk) begin
     if (wt_req_valid && wt_req_ready) begin
       access_write_reg <= wt_req_write;
-      access_addr_reg <= wt_req_addr;
-      access_data_reg <= wt_req_data;
+      access_addr_reg  <= wt_req_addr;
+      access_data_reg  <= wt_req_data;
     end
     if (access_state_reg == ACCESS_DECODE) begin
       access_ok_reg <= decode_ok;
-      access_ram_reg <= {access_class, decode_row[0]};
+      access_bank_reg <= {access_class, decode_row[0], decode_slot[0]};
       access_word_reg <= decode_word;
-      access_slot_reg <= decode_slot;
-      access_field_reg <= decode_field;
+      access_field_reg <= decode_field + (access_type ? FIELDS_WIDE : {(FIELD_W + 1) {1'b0}});
     end
-    if (access_state_reg == ACCESS_READ) access_hold_reg <= ram_rd_data[access_ram_reg];
+    if (access_state_reg == ACCESS_READ) access_hold_reg <= own_word;
     if (access_state_reg == ACCESS_ISSUE && !access_ok_reg) wt_rsp_data_reg <= {MQ_WEIGHT_W{1'b0}};
     if (access_state_reg == ACCESS_MODIFY) begin
       if (access_write_reg) wt_rsp_data_reg <= access_data_reg;
@@ -379,64 +384,75 @@ module mq_weight_table (
 
   always @(*) begin
     access_merged = access_hold_reg;
-    for (index = 0; index < MQ_SLOTS; index = index + 1) begin
-      for (field = 0; field < FIELDS; field = field + 1) begin
-        if ((access_slot_reg == index[MQ_SLOT_W:0]) && (access_field_reg == field[FIELD_W-1:0]))
-          access_merged[index*SLOT_BITS+field*MQ_WEIGHT_W+:MQ_WEIGHT_W] = access_data_reg;
-      end
+    for (field = 0; field < 2 * FIELDS; field = field + 1) begin
+      if (access_field_reg == field[FIELD_W:0]) access_merged[field*MQ_WEIGHT_W+:MQ_WEIGHT_W] = access_data_reg;
     end
   end
 
-  // Row RAMs
+  // Banks
   generate
-    for (ram_index = 0; ram_index < RAMS; ram_index = ram_index + 1) begin : g_ram
-      localparam [RAM_SEL_W-1:0] RAM_SEL = ram_index;
-      localparam [1:0] RAM_CLASS = RAM_SEL[2:1];
-      localparam RAM_ODD = RAM_SEL[0];
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_SEL = bank;
+      localparam [1:0] BANK_CLASS = BANK_SEL[3:2];
+      localparam BANK_ROW_ODD = BANK_SEL[1];
+      localparam BANK_SLOT_ODD = BANK_SEL[0];
+      localparam BANK_DEPTH = HALF_ROWS * (BANK_SLOT_ODD ? ODD_SLOTS : EVEN_SLOTS);
+      localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
+      localparam [ADDR_W:0] BANK_END = BANK_DEPTH[ADDR_W:0];
 
-      assign lane_rd_en[ram_index] = wrd_valid && ((wrd_class == RAM_CLASS) || (wrd_class_up == RAM_CLASS)) &&
-          (RAM_ODD ? lane_odd_in_range : lane_even_in_range);
+      wire class_read = (wrd_class == BANK_CLASS) || (wrd_class_up == BANK_CLASS);
+      wire own_row = BANK_ROW_ODD == lane_odd;
+      wire own_read = own_row && (BANK_SLOT_ODD == wrd_slot[0]);
+      wire south_read = !own_row && south_in_range && ((BANK_SLOT_ODD == east_odd) ? east_in_range : west_in_range);
+      wire [ADDR_W-1:0] lane_addr = own_row ? own_addr : (BANK_SLOT_ODD ? south_odd_addr : south_even_addr);
+
+      assign lane_rd_en[bank] = wrd_valid && class_read && (own_read || south_read);
 
       always @(*) begin
-        ram_rd_en[ram_index] = lane_rd_en[ram_index] || (access_issue && (access_ram_reg == RAM_SEL));
-        if (lane_rd_en[ram_index]) ram_rd_addr[ram_index] = RAM_ODD ? lane_addr_odd : lane_addr_even;
-        else ram_rd_addr[ram_index] = access_word_reg;
+        ram_rd_en[bank]   = lane_rd_en[bank] || (access_issue && (access_bank_reg == BANK_SEL));
+        ram_rd_addr[bank] = lane_rd_en[bank] ? lane_addr : access_word_reg;
+        // the sweep runs to the depth of the even-slot banks
+        if (init_busy_reg) ram_wr_en[bank] = {1'b0, init_addr_reg} < BANK_END;
+        else ram_wr_en[bank] = (access_state_reg == ACCESS_MODIFY) && access_write_reg && (access_bank_reg == BANK_SEL);
       end
 
+      // Addresses above BANK_ADDR_W bits are zero for every word this bank holds.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ADDR_W-1:0] bank_rd_addr = ram_rd_addr[bank];
+      wire [ADDR_W-1:0] bank_wr_addr = ram_wr_addr;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       mq_ram_1r1w #(
-          .DEPTH(RAM_DEPTH),
+          .DEPTH(BANK_DEPTH),
           .WIDTH(WORD_W)
-      ) row_ram (
+      ) word_ram (
           .clk    (clk),
-          .wr_en  (ram_wr_en[ram_index]),
-          .wr_addr(ram_wr_addr),
+          .wr_en  (ram_wr_en[bank]),
+          .wr_addr(bank_wr_addr[BANK_ADDR_W-1:0]),
           .wr_data(ram_wr_data),
-          .rd_en  (ram_rd_en[ram_index]),
-          .rd_addr(ram_rd_addr[ram_index]),
-          .rd_data(ram_rd_data[ram_index])
+          .rd_en  (ram_rd_en[bank]),
+          .rd_addr(bank_rd_addr[BANK_ADDR_W-1:0]),
+          .rd_data(bank_data[bank*WORD_W+:WORD_W])
       );
     end
   endgenerate
 
-  // RAM port muxing
+  // Write port
   always @(*) begin
     if (init_busy_reg) begin
-      ram_wr_en = {RAMS{1'b1}};
       ram_wr_addr = init_addr_reg;
       ram_wr_data = WORD_ONES;
     end else begin
-      ram_wr_en = {RAMS{1'b0}};
-      if ((access_state_reg == ACCESS_MODIFY) && access_write_reg) ram_wr_en[access_ram_reg] = 1'b1;
       ram_wr_addr = access_word_reg;
       ram_wr_data = access_merged;
     end
   end
 
-  assign wrd_rvalid = wrd_rvalid_reg;
-  assign wrd_weights = wrd_weights_reg;
+  assign wrd_rvalid   = wrd_rvalid_reg;
+  assign wrd_weights  = wrd_weights_reg;
   assign wt_req_ready = (access_state_reg == ACCESS_IDLE) && !init_busy_reg;
   assign wt_rsp_valid = wt_rsp_valid_reg;
-  assign wt_rsp_data = wt_rsp_data_reg;
+  assign wt_rsp_data  = wt_rsp_data_reg;
   assign wt_init_busy = init_busy_reg;
 
 endmodule

@@ -23,7 +23,8 @@ module mq_weight_table_checker #(
   `include "mq_defs.vh"
 
   localparam int WT_ADDR_W = 15;
-  localparam int INIT_CYCLES_MAX = 64;
+  // one sweep cycle per word of the deepest bank
+  localparam int INIT_CYCLES = ((MQ_ROWS + 1) / 2) * ((MQ_SLOTS + 1) / 2);
 
   input logic clk;
   input logic rst_n;
@@ -64,7 +65,10 @@ module mq_weight_table_checker #(
   assert property (@(posedge clk) $past(!rst_n) && rst_n |-> wt_init_busy);
 
   a_sweep_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) init_cycles <= INIT_CYCLES_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) init_cycles <= INIT_CYCLES);
+
+  a_sweep_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(wt_init_busy) |-> init_cycles == INIT_CYCLES);
 
   a_sweep_once :
   assert property (@(posedge clk) disable iff (!rst_n) !wt_init_busy |=> !wt_init_busy);
