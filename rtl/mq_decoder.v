@@ -247,8 +247,6 @@ module mq_decoder #(
   wire fr_start;
   wire fr_drop;
   wire fr_idle;
-  wire [MQ_QUBITS-1:0] frame_x;
-  wire [MQ_QUBITS-1:0] frame_z;
 
   // status and counter events
   wire st_busy;
@@ -707,8 +705,6 @@ module mq_decoder #(
       .rq_seq         (rq_seq),
       .fr_drop        (fr_drop),
       .fr_idle        (fr_idle),
-      .frame_x        (frame_x),
-      .frame_z        (frame_z),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
@@ -717,9 +713,9 @@ module mq_decoder #(
       .ev_error_sent  (ev_error_sent)
   );
 
-  // The merge controller will read the frame, the seam and the history
+  // The merge controller will read the seam and the history
   // occupancy. Until it exists these signals end here.
-  wire unused_merge = ^{cfg_merge_xx, frame_x, frame_z, hist_layers_x, hist_layers_z, job_commit_layers};
+  wire unused_merge = ^{cfg_merge_xx, hist_layers_x, hist_layers_z, job_commit_layers};
   wire unused_widths = ^{grow_hrd_layer};
 
 endmodule

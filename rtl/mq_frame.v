@@ -1,7 +1,8 @@
 // Commit buffer, Pauli frame and record master. Flips of the running job are
-// merged into the commit buffer by read-modify-write, and record requests
-// from the window manager are turned into records on m_axis. A FRAME run
-// reads its rounds out of the buffer and writes them back to zero as it goes.
+// merged into the commit buffer by read-modify-write, and record requests from
+// the window manager are turned into records on m_axis. A FRAME run reads its
+// rounds out of the buffer, writes them back to zero and folds each word into
+// the Pauli frame as it goes.
 module mq_frame #(
     parameter D_MAX = 17
 ) (
@@ -26,8 +27,6 @@ module mq_frame #(
     rq_seq,
     fr_drop,
     fr_idle,
-    frame_x,
-    frame_z,
     m_axis_tdata,
     m_axis_tvalid,
     m_axis_tready,
@@ -59,8 +58,6 @@ module mq_frame #(
   input wire [MQ_SEQ_W-1:0] rq_seq;
   input wire fr_drop;
   output wire fr_idle;
-  output wire [MQ_QUBITS-1:0] frame_x;
-  output wire [MQ_QUBITS-1:0] frame_z;
   output wire [63:0] m_axis_tdata;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
@@ -132,39 +129,24 @@ module mq_frame #(
   reg                      raw_parity_reg;
   reg  [     MQ_SEQ_W-1:0] seq_reg;
   reg                      logical_reg;
-  reg  [    MQ_QUBITS-1:0] frame_x_reg;
-  reg  [    MQ_QUBITS-1:0] frame_z_reg;
   reg  [ BEAT_COUNT_W-1:0] credits_used_reg;
 
   // flip pipeline
   reg                      flip1_valid_reg;
   reg  [BUFFER_ADDR_W-1:0] flip1_addr_reg;
   reg  [              5:0] flip1_bit_reg;
-  reg                      flip1_type_reg;
-  reg  [   MQ_QADDR_W-1:0] flip1_qubit_reg;
   reg                      flip1_cut_reg;
   reg                      flip2_valid_reg;
-  reg  [BUFFER_ADDR_W-1:0] flip2_addr_reg;
-  reg  [              5:0] flip2_bit_reg;
-  reg                      flip2_type_reg;
-  reg  [   MQ_QADDR_W-1:0] flip2_qubit_reg;
   reg                      flip2_cut_reg;
-  reg  [             63:0] flip2_word_reg;
-  reg                      write1_valid_reg;
-  reg  [BUFFER_ADDR_W-1:0] write1_addr_reg;
-  reg  [             63:0] write1_data_reg;
-  reg                      write2_valid_reg;
-  reg  [BUFFER_ADDR_W-1:0] write2_addr_reg;
-  reg  [             63:0] write2_data_reg;
+  reg  [BUFFER_ADDR_W-1:0] write_addr_reg;
+  reg  [             63:0] write_data_reg;
 
   // beat pipeline
   reg                      beat1_valid_reg;
   reg                      beat1_from_ram_reg;
   reg  [       BEAT_W-1:0] beat1_reg;
   reg                      beat2_valid_reg;
-  reg                      beat2_from_ram_reg;
   reg  [       BEAT_W-1:0] beat2_reg;
-  reg  [             63:0] beat2_ram_reg;
 
   // output register
   reg                      out_valid_reg;
@@ -211,47 +193,33 @@ module mq_frame #(
   end
 
   always @(posedge clk) begin
-    flip1_addr_reg  <= flip_addr;
-    flip1_bit_reg   <= fl_qubit[5:0];
-    flip1_type_reg  <= fl_type;
-    flip1_qubit_reg <= fl_qubit;
-    flip1_cut_reg   <= fl_cut;
-    flip2_addr_reg  <= flip1_addr_reg;
-    flip2_bit_reg   <= flip1_bit_reg;
-    flip2_type_reg  <= flip1_type_reg;
-    flip2_qubit_reg <= flip1_qubit_reg;
-    flip2_cut_reg   <= flip1_cut_reg;
-    flip2_word_reg  <= ram_rd_data;
+    flip1_addr_reg <= flip_addr;
+    flip1_bit_reg  <= fl_qubit[5:0];
+    flip1_cut_reg  <= fl_cut;
+    flip2_cut_reg  <= flip1_cut_reg;
   end
 
-  // The two writes issued after this flip's read are not in the word read
-  // back, so they are forwarded, the newer one first.
-  reg [63:0] flip_old_word;
-
-  always @(*) begin
-    if (write1_valid_reg && (write1_addr_reg == flip2_addr_reg)) flip_old_word = write1_data_reg;
-    else if (write2_valid_reg && (write2_addr_reg == flip2_addr_reg)) flip_old_word = write2_data_reg;
-    else flip_old_word = flip2_word_reg;
-  end
-
-  wire [             63:0] flip_mask = 64'd1 << flip2_bit_reg;
-  wire [             63:0] flip_new_word = flip_old_word ^ flip_mask;
+  // We write a flip back in the cycle its word is read out, so only the
+  // write of the flip just before it can be missing from that word.
+  wire [63:0] flip_old_word = (flip2_valid_reg && (write_addr_reg == flip1_addr_reg)) ? write_data_reg : ram_rd_data;
+  wire [63:0] flip_mask = 64'd1 << flip1_bit_reg;
+  wire [63:0] flip_new_word = flip_old_word ^ flip_mask;
 
   // Commit buffer ports
-  reg                      ram_wr_en;
-  reg  [BUFFER_ADDR_W-1:0] ram_wr_addr;
-  reg  [             63:0] ram_wr_data;
-  reg                      ram_rd_en;
-  reg  [BUFFER_ADDR_W-1:0] ram_rd_addr;
+  reg ram_wr_en;
+  reg [BUFFER_ADDR_W-1:0] ram_wr_addr;
+  reg [63:0] ram_wr_data;
+  reg ram_rd_en;
+  reg [BUFFER_ADDR_W-1:0] ram_rd_addr;
   wire [BUFFER_ADDR_W-1:0] payload_addr = round_base_reg + {{(BUFFER_ADDR_W - WORD_W) {1'b0}}, word_reg};
 
   always @(*) begin
     ram_wr_en   = 1'b0;
-    ram_wr_addr = flip2_addr_reg;
+    ram_wr_addr = flip1_addr_reg;
     ram_wr_data = flip_new_word;
     ram_rd_en   = flip_take;
     ram_rd_addr = flip_addr;
-    if (flip2_valid_reg) begin
+    if (flip1_valid_reg) begin
       ram_wr_en = 1'b1;
     end else if (state_reg == STATE_SWEEP) begin
       ram_wr_en   = 1'b1;
@@ -268,20 +236,8 @@ module mq_frame #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      write1_valid_reg <= 1'b0;
-      write2_valid_reg <= 1'b0;
-    end else begin
-      write1_valid_reg <= flip2_valid_reg;
-      write2_valid_reg <= write1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    write1_addr_reg <= flip2_addr_reg;
-    write1_data_reg <= flip_new_word;
-    write2_addr_reg <= write1_addr_reg;
-    write2_data_reg <= write1_data_reg;
+    write_addr_reg <= flip1_addr_reg;
+    write_data_reg <= flip_new_word;
   end
 
   mq_ram_1r1w #(
@@ -297,26 +253,54 @@ module mq_frame #(
       .rd_data(ram_rd_data)
   );
 
-  // Pauli frame and logical accumulator
+  // Logical accumulator and Pauli frame
   always @(posedge clk) begin
-    if (!rst_n) begin
-      frame_x_reg <= {MQ_QUBITS{1'b0}};
-      frame_z_reg <= {MQ_QUBITS{1'b0}};
-      logical_reg <= 1'b0;
-    end else if (fr_start || fr_drop) begin
-      frame_x_reg <= {MQ_QUBITS{1'b0}};
-      frame_z_reg <= {MQ_QUBITS{1'b0}};
-      logical_reg <= 1'b0;
-    end else if (flip2_valid_reg) begin
-      // the X graph corrects with Z flips and the Z graph with X flips
-      if (flip2_type_reg == MQ_TYPE_X) frame_z_reg[flip2_qubit_reg] <= !frame_z_reg[flip2_qubit_reg];
-      else frame_x_reg[flip2_qubit_reg] <= !frame_x_reg[flip2_qubit_reg];
-      if (flip2_cut_reg) logical_reg <= !logical_reg;
-    end
+    if (!rst_n) logical_reg <= 1'b0;
+    else if (fr_start || fr_drop) logical_reg <= 1'b0;
+    else if (flip2_valid_reg && flip2_cut_reg) logical_reg <= !logical_reg;
   end
 
-  assign frame_x = frame_x_reg;
-  assign frame_z = frame_z_reg;
+  // The frame RAM holds the Z frame (corrections of the X graph) in its first
+  // MQ_DATA_BEATS words and the X frame after them. A word whose valid bit is
+  // clear reads as zero, so a new experiment or an abort clears the frame at once.
+  localparam FRAME_DEPTH = 2 * MQ_DATA_BEATS;
+  localparam FRAME_ADDR_W = $clog2(FRAME_DEPTH);
+  localparam [FRAME_ADDR_W-1:0] FRAME_X_BASE = MQ_DATA_BEATS[FRAME_ADDR_W-1:0];
+
+  reg [FRAME_DEPTH-1:0] frame_valid_reg;
+  reg frame_update_reg;
+  reg [FRAME_ADDR_W-1:0] frame_addr_reg;
+  wire [63:0] frame_rd_data;
+  wire [FRAME_ADDR_W-1:0] frame_addr = {{(FRAME_ADDR_W - WORD_W) {1'b0}}, word_reg} +
+      ((type_reg == MQ_TYPE_X) ? {FRAME_ADDR_W{1'b0}} : FRAME_X_BASE);
+  wire [63:0] frame_old_word = frame_rd_data & {64{frame_valid_reg[frame_addr_reg]}};
+
+  always @(posedge clk) begin
+    if (!rst_n) frame_update_reg <= 1'b0;
+    else frame_update_reg <= payload_issue && !dropping;
+  end
+
+  always @(posedge clk) begin
+    frame_addr_reg <= frame_addr;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || fr_start || fr_drop) frame_valid_reg <= {FRAME_DEPTH{1'b0}};
+    else if (frame_update_reg) frame_valid_reg[frame_addr_reg] <= 1'b1;
+  end
+
+  mq_ram_1r1w #(
+      .DEPTH(FRAME_DEPTH),
+      .WIDTH(64)
+  ) frame_ram (
+      .clk    (clk),
+      .wr_en  (frame_update_reg),
+      .wr_addr(frame_addr_reg),
+      .wr_data(frame_old_word ^ ram_rd_data),
+      .rd_en  (payload_issue),
+      .rd_addr(frame_addr),
+      .rd_data(frame_rd_data)
+  );
 
   // Record engine
   always @(posedge clk) begin
@@ -449,12 +433,9 @@ module mq_frame #(
     beat1_reg[BEAT_LAST_BIT]    <= record_end;
     beat1_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
     beat1_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
-    beat2_from_ram_reg          <= beat1_from_ram_reg;
-    beat2_reg                   <= beat1_reg;
-    beat2_ram_reg               <= ram_rd_data;
+    beat2_reg[BEAT_W-1:64]      <= beat1_reg[BEAT_W-1:64];
+    beat2_reg[63:0]             <= beat1_from_ram_reg ? ram_rd_data : beat1_reg[63:0];
   end
-
-  wire [BEAT_W-1:0] beat2_data = {beat2_reg[BEAT_W-1:64], beat2_from_ram_reg ? beat2_ram_reg : beat2_reg[63:0]};
 
   mq_fifo #(
       .DEPTH(BEAT_FIFO_DEPTH),
@@ -464,7 +445,7 @@ module mq_frame #(
       .rst_n  (rst_n),
       .s_valid(beat2_valid_reg),
       .s_ready(fifo_s_ready),
-      .s_data (beat2_data),
+      .s_data (beat2_reg),
       .m_valid(fifo_m_valid),
       .m_ready(fifo_pop),
       .m_data (fifo_m_data),
@@ -505,6 +486,6 @@ module mq_frame #(
   assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty &&
       (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
 
-  wire unused_signals = ^{fifo_s_ready, fifo_count, last_word_clipped};
+  wire unused_signals = ^{fl_type, fifo_s_ready, fifo_count, last_word_clipped};
 
 endmodule
