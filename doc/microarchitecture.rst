@@ -36,7 +36,7 @@ memory                 owner            organization                            
 =====================  ===============  =================================================  ============  ============
 detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        8.2 k
                                         and 8 erasures, one 1R1W RAM per type
-weight table           mq_weight_table  twelve slot-word RAMs of 72 x 24, see below        20.7 k        8.6 k
+weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         cluster flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
@@ -188,51 +188,53 @@ Revised units
 Weight table
 ~~~~~~~~~~~~
 
-Every edge weight is stored once, in a field of the detector that owns the edge. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, where it has one, its south space-boundary edge (SB). These six 4-bit fields make one 24-bit word per type, class, row and slot:
+Every edge weight is stored once, in a field of the detector that owns the edge. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, where it has one, its south space-boundary edge (SB). A word holds these six 4-bit fields for both types of one detector and class, type X in bits 23:0 and type Z in bits 47:24:
 
-=====  ======  ==============================================
-field  bits    edge
-=====  ======  ==============================================
-NW     3:0     space edge to (u - 1, west slot)
-NE     7:4     space edge to (u - 1, east slot)
-DN     11:8    time edge to the layer below
-DNW    15:12   diagonal edge to (u - 1, west slot), layer below
-DNE    19:16   diagonal edge to (u - 1, east slot), layer below
-SB     23:20   space edge to the boundary on the south side
-=====  ======  ==============================================
+=====  ============  ==============================================
+field  bits (X / Z)  edge
+=====  ============  ==============================================
+NW     3:0 / 27:24   space edge to (u - 1, west slot)
+NE     7:4 / 31:28   space edge to (u - 1, east slot)
+DN     11:8 / 35:32  time edge to the layer below
+DNW    15:12 / 39:36 diagonal edge to (u - 1, west slot), layer below
+DNE    19:16 / 43:40 diagonal edge to (u - 1, east slot), layer below
+SB     23:20 / 47:44 space edge to the boundary on the south side
+=====  ============  ==============================================
 
-The words are spread over twelve 1R1W RAMs, one per class, row parity and slot parity. Within a bank the word of type t, row u and slot s is at ``((s >> 1) * HALF_ROWS + (u >> 1)) * 2 + t``, where HALF_ROWS is MQ_ROWS / 2. At d = 17 each bank is 72 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the banks of odd slots are shallower (24 words against 36), so the table stays at 8.6 kbit.
+The words are spread over twelve 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
-A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Because w and w + 1 differ in parity and row u + 1 differs in parity from u, the three words always sit in three different banks of a class, so one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
+A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
 
-=========  =================================  ===========================================
-direction  word                               field
-=========  =================================  ===========================================
-NW, NE     c, (u, s)                          NW, NE
-DN         c, (u, s)                          DN
-DNW, DNE   c, (u, s)                          DNW, DNE
-SW         c, (u + 1, w)                      NE, or SB of (u, s) in an odd row at slot 0
-SE         c, (u + 1, w + 1)                  NW, or SB of (u, s) in an even row at the
-                                              last slot
-UP         c', (u, s)                         DN
-USW        c', (u + 1, w)                     DNE
-USE        c', (u + 1, w + 1)                 DNW
-=========  =================================  ===========================================
+=========  ==================  ===========================================
+direction  word                field
+=========  ==================  ===========================================
+NW, NE     c, (u, s)           NW, NE
+DN         c, (u, s)           DN
+DNW, DNE   c, (u, s)           DNW, DNE
+SW         c, (u + 1, w)       NE, or SB of (u, s) in an odd row at slot 0
+SE         c, (u + 1, w + 1)   NW, or SB of (u, s) in an even row at the
+                               last slot
+UP         c', (u, s)          DN
+USW        c', (u + 1, w)      DNE
+USE        c', (u + 1, w + 1)  DNW
+=========  ==================  ===========================================
 
-The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the two parities and the boundary flags are registered, and every weight is an AND-OR of one field over the twelve RAM outputs. Cycle 2 registers the ten weights.
+The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. The own word is selected whole from the twelve RAM outputs and cut to the half of the lane's type, and each of the five south and upper fields is selected from the twelve RAM outputs after the type cut. Cycle 2 registers the ten weights.
 
-An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity} and the word address. It reads the 24-bit word in a cycle where the lanes do not read that bank, replaces the field and writes the word back. A lane read in the cycle of the write-back still gets the old word, and the next one gets the new word. The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the own-word select is free in the next cycle and picks up the word for it. The access then replaces the field and writes the word back. A lane read in the cycle of the write-back still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
 
-After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for one cycle per word of the deepest bank (72 cycles at d = 17).
+The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
+
+After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles (36 at d = 17, 18 at d = 11).
 
 Frame unit
 ~~~~~~~~~~
 
-Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path at all. The full Pauli-frame vectors (two registers of d squared bits, each bit with its own toggle decode of the flipped qubit) fed two ports that nothing in the block reads, so we removed them with their ports. Only the logical accumulator stays, because the LOGICAL record needs it.
+Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing reads the frame until the merge controller is built, and that controller will need a read port of its own.
 
-The flip read-modify-write now writes back in the cycle the commit buffer returns the word, which leaves only one earlier write that the read can have missed. One forwarding register replaces the two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in exactly the cycles it did before.
+The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
 
-On the record side the commit buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The beat FIFO carries the 64 data bits and TLAST. The LOGICAL and ERROR counter pulses are taken from the header kind of the beat being sent, with one flag that marks the next beat as a header. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
 
 Cycle budgets
 -------------
