@@ -44,12 +44,11 @@ frontier and dormant   mq_growth        512 x 26 bits (address and last root), l
                                         the peeler as its search list
 touched list           mq_growth        768 x 13 bits                                      10.0 k        8.4 k
 commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
-total                                                                                      197.5 k       69.7 k
+Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
+total                                                                                      198.1 k       69.9 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Two figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history.
-
-The weight table layout is given in `Weight table`_ below.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------

@@ -45,9 +45,9 @@ make lint elab formal coverage test
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| SRAM, mem build at d = 17 | 197.5 kbit logical in 22 RAM wrappers | under 200 kbit | `make sram` |
+| SRAM, mem build at d = 17 | 198.1 kbit logical in 29 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macro capacity placed by the flow, mem build | 675 kbit in 107 fakeregfile macros (77 of 128x64, 30 of 32x46) | | `make synth` |
-| SRAM, lsx build at d = 11 | 69.7 kbit logical | | `make sram` |
+| SRAM, lsx build at d = 11 | 69.9 kbit logical | | `make sram` |
 | logic, mem build at d = 17 | 66,170 standard cells after synthesis (8,600 flip-flops) | under 45,000 cells | `make synth` |
 | setup slack at 533 MHz, slow corner, before placement | +235 ps (fmax 609 MHz, ideal clock and no wires) | no negative slack after routing | `make floorplan` |
 | worst window at d = 17, circuit noise p = 0.1 %, 6 shots of 68 rounds, measured before the growth slow-path fix | 164,271 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
