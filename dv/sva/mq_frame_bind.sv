@@ -12,6 +12,8 @@ bind mq_frame mq_frame_checker #(
     .rq_valid     (rq_valid),
     .rq_ready     (rq_ready),
     .fr_idle      (fr_idle),
+    .flip_write   (flip1_valid_reg),
+    .payload_read (payload_issue),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

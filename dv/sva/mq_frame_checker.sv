@@ -12,6 +12,8 @@ module mq_frame_checker #(
     rq_valid,
     rq_ready,
     fr_idle,
+    flip_write,
+    payload_read,
     m_axis_tdata,
     m_axis_tvalid,
     m_axis_tready,
@@ -30,6 +32,8 @@ module mq_frame_checker #(
   input logic rq_valid;
   input logic rq_ready;
   input logic fr_idle;
+  input logic flip_write;
+  input logic payload_read;
   input logic [63:0] m_axis_tdata;
   input logic m_axis_tvalid;
   input logic m_axis_tready;
@@ -117,6 +121,12 @@ module mq_frame_checker #(
   a_flip_qubit_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fl_valid && fl_ready) || (int'(fl_qubit) < int'(cfg_distance) * int'(cfg_distance)));
+
+  // A flip is written back in the cycle its word comes out of the commit buffer
+  // and forwarded only from the flip before it, which needs the record engine
+  // to stay off the buffer meanwhile.
+  a_flip_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flip_write && payload_read));
 
   wire unused_ports = ^{rq_valid, rq_ready, record_kind};
 

@@ -17,5 +17,6 @@ bind mq_weight_table mq_weight_table_checker #(
     .wt_req_data (wt_req_data),
     .wt_rsp_valid(wt_rsp_valid),
     .wt_rsp_data (wt_rsp_data),
-    .wt_init_busy(wt_init_busy)
+    .wt_init_busy(wt_init_busy),
+    .access_read (access_issue)
 );

@@ -17,7 +17,8 @@ module mq_weight_table_checker #(
     wt_req_data,
     wt_rsp_valid,
     wt_rsp_data,
-    wt_init_busy
+    wt_init_busy,
+    access_read
 );
 
   `include "mq_defs.vh"
@@ -42,6 +43,7 @@ module mq_weight_table_checker #(
   input logic wt_rsp_valid;
   input logic [MQ_WEIGHT_W-1:0] wt_rsp_data;
   input logic wt_init_busy;
+  input logic access_read;
 
   logic [1:0] since_reset;
   logic outstanding;
@@ -100,6 +102,10 @@ module mq_weight_table_checker #(
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wt_rsp_valid |-> outstanding);
+
+  // An APB read borrows the lane's own-word select in the next cycle.
+  a_access_read_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access_read && wrd_valid));
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) wt_rsp_valid |-> !$isunknown(wt_rsp_data));
