@@ -189,16 +189,16 @@ Weight table
 
 Every edge weight is stored once, in a field of the detector that owns the edge. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, where it has one, its south space-boundary edge (SB). A word holds these six 4-bit fields for both types of one detector and class, type X in bits 23:0 and type Z in bits 47:24:
 
-=====  ============  ==============================================
-field  bits (X / Z)  edge
-=====  ============  ==============================================
-NW     3:0 / 27:24   space edge to (u - 1, west slot)
-NE     7:4 / 31:28   space edge to (u - 1, east slot)
-DN     11:8 / 35:32  time edge to the layer below
-DNW    15:12 / 39:36 diagonal edge to (u - 1, west slot), layer below
-DNE    19:16 / 43:40 diagonal edge to (u - 1, east slot), layer below
-SB     23:20 / 47:44 space edge to the boundary on the south side
-=====  ============  ==============================================
+=====  =============  ================================================
+field  bits (X / Z)   edge
+=====  =============  ================================================
+NW     3:0 / 27:24    space edge to (u - 1, west slot)
+NE     7:4 / 31:28    space edge to (u - 1, east slot)
+DN     11:8 / 35:32   time edge to the layer below
+DNW    15:12 / 39:36  diagonal edge to (u - 1, west slot), layer below
+DNE    19:16 / 43:40  diagonal edge to (u - 1, east slot), layer below
+SB     23:20 / 47:44  space edge to the boundary on the south side
+=====  =============  ================================================
 
 The words are spread over twelve 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
