@@ -36,7 +36,7 @@ memory                 owner            organization                            
 =====================  ===============  =================================================  ============  ============
 detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        8.2 k
                                         and 8 erasures, one 1R1W RAM per type
-weight table           mq_weight_table  six row-word RAMs of 18 x 192, see below           20.7 k        8.6 k
+weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         cluster flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
@@ -44,12 +44,11 @@ frontier and dormant   mq_growth        512 x 26 bits (address and last root), l
                                         the peeler as its search list
 touched list           mq_growth        768 x 13 bits                                      10.0 k        8.4 k
 commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
-total                                                                                      197.5 k       69.7 k
+Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
+total                                                                                      198.1 k       69.9 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Two figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history.
-
-Weight table layout. The weight of every edge is stored once, in a field of one detector's word. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, when it has one, its south space-boundary edge (SB). A word holds these six 4-bit fields for every slot of a row. The six RAMs are the three classes times the row parity, each with a word per type and row. A lane visit of detector (l, u, s) reads rows u and u + 1 in the class of its layer and in the class of the layer above. The far detectors' fields give the SW, SE, UP, USW and USE weights, so at most four RAMs are read, one word each. For the top layer of an open window the class above is BULK, and the UP field then gives the time-boundary weight.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -180,7 +179,6 @@ A few choices made while building differ from the text above.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
 * Each union lane handles one union at a time, and status finds read without halving the path.
-* The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
 
 Revised units
@@ -223,6 +221,56 @@ Final round. The FINAL packet runs the same walk, with the data readout as eleme
 At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 36 rows, and the FINAL packet the 162 steps and 18 rows. Both fit in the 533 cycles of a syndrome round.
 
 TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header is taken during an APB write access phase or in the cycle after it, of any kind. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
+Weight table
+~~~~~~~~~~~~
+
+Every edge weight is stored once, in a field of the detector that owns the edge. Detector (u, s) owns its NW and NE space edges, its DN time edge, its DNW and DNE diagonal edges and, where it has one, its south space-boundary edge (SB). A word holds these six 4-bit fields for both types of one detector and class, type X in bits 23:0 and type Z in bits 47:24:
+
+=====  =============  ================================================
+field  bits (X / Z)   edge
+=====  =============  ================================================
+NW     3:0 / 27:24    space edge to (u - 1, west slot)
+NE     7:4 / 31:28    space edge to (u - 1, east slot)
+DN     11:8 / 35:32   time edge to the layer below
+DNW    15:12 / 39:36  diagonal edge to (u - 1, west slot), layer below
+DNE    19:16 / 43:40  diagonal edge to (u - 1, east slot), layer below
+SB     23:20 / 47:44  space edge to the boundary on the south side
+=====  =============  ================================================
+
+The words are spread over twelve 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
+
+A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
+
+=========  ==================  ===========================================
+direction  word                field
+=========  ==================  ===========================================
+NW, NE     c, (u, s)           NW, NE
+DN         c, (u, s)           DN
+DNW, DNE   c, (u, s)           DNW, DNE
+SW         c, (u + 1, w)       NE, or SB of (u, s) in an odd row at slot 0
+SE         c, (u + 1, w + 1)   NW, or SB of (u, s) in an even row at the
+                               last slot
+UP         c', (u, s)          DN
+USW        c', (u + 1, w)      DNE
+USE        c', (u + 1, w + 1)  DNW
+=========  ==================  ===========================================
+
+The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. The own word is selected whole from the twelve RAM outputs and cut to the half of the lane's type, and each of the five south and upper fields is selected from the twelve RAM outputs after the type cut. Cycle 2 registers the ten weights.
+
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the own-word select is free in the next cycle and picks up the word for it. The access then replaces the field and writes the word back. A lane read in the cycle of the write-back still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
+
+The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
+
+After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles (36 at d = 17, 18 at d = 11).
+
+Frame unit
+~~~~~~~~~~
+
+Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing reads the frame until the merge controller is built, and that controller will need a read port of its own.
+
+The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
+
+On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
 
 Cycle budgets
 -------------

@@ -17,13 +17,15 @@ module mq_weight_table_checker #(
     wt_req_data,
     wt_rsp_valid,
     wt_rsp_data,
-    wt_init_busy
+    wt_init_busy,
+    access_read
 );
 
   `include "mq_defs.vh"
 
   localparam int WT_ADDR_W = 15;
-  localparam int INIT_CYCLES_MAX = 64;
+  // one sweep cycle per word of the deepest bank
+  localparam int INIT_CYCLES = ((MQ_ROWS + 1) / 2) * ((MQ_SLOTS + 1) / 2);
 
   input logic clk;
   input logic rst_n;
@@ -41,6 +43,7 @@ module mq_weight_table_checker #(
   input logic wt_rsp_valid;
   input logic [MQ_WEIGHT_W-1:0] wt_rsp_data;
   input logic wt_init_busy;
+  input logic access_read;
 
   logic [1:0] since_reset;
   logic outstanding;
@@ -64,7 +67,10 @@ module mq_weight_table_checker #(
   assert property (@(posedge clk) $past(!rst_n) && rst_n |-> wt_init_busy);
 
   a_sweep_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) init_cycles <= INIT_CYCLES_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) init_cycles <= INIT_CYCLES);
+
+  a_sweep_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(wt_init_busy) |-> init_cycles == INIT_CYCLES);
 
   a_sweep_once :
   assert property (@(posedge clk) disable iff (!rst_n) !wt_init_busy |=> !wt_init_busy);
@@ -96,6 +102,10 @@ module mq_weight_table_checker #(
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) wt_rsp_valid |-> outstanding);
+
+  // An APB read borrows the lane's own-word select in the next cycle.
+  a_access_read_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access_read && wrd_valid));
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) wt_rsp_valid |-> !$isunknown(wt_rsp_data));
