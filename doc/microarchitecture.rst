@@ -34,8 +34,8 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        8.2 k
-                                        and 8 erasures, one 1R1W RAM per type
+detection history      mq_history       per type 52 words of one layer each, 144 events    30.0 k        8.2 k
+                                        and 144 erasures, one 1R1W RAM per type
 weight table           mq_weight_table  six row-word RAMs of 18 x 192, see below           20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         cluster flag), nine banks by layer and row mod 3
@@ -87,7 +87,7 @@ Pulses: ``ing_first`` (a FIRST header was accepted), ``ing_round_done`` (a round
 History ports
 ~~~~~~~~~~~~~
 
-Read port, fixed latency of two cycles, one request per cycle: ``hrd_valid``, ``hrd_type``, ``hrd_layer`` (offset from the type's commit line), ``hrd_row`` in, then ``hrd_rvalid``, ``hrd_events``, ``hrd_erasures`` out. Toggle port (valid/ready): ``htg_type``, ``htg_layer`` (offset from the commit line), ``htg_row``, ``htg_slot``. Commit (pulse): ``hcm_valid``, ``hcm_type``, ``hcm_layers``, which frees that many layers at the bottom. ``hist_flush`` (pulse) empties both histories. Status out: ``hist_layers_x`` and ``hist_layers_z`` (layers held above the commit line), ``hist_full``.
+Read port, fixed latency of two cycles, one request per cycle: ``hrd_valid``, ``hrd_type``, ``hrd_layer`` (offset from the type's commit line) in, then ``hrd_rvalid``, ``hrd_events [MQ_VPL]``, ``hrd_erasures [MQ_VPL]`` out, a whole layer as laid out in `History and load`_. Toggle port (valid/ready): ``htg_type``, ``htg_layer`` (offset from the commit line), ``htg_row``, ``htg_slot``. Commit (pulse): ``hcm_valid``, ``hcm_type``, ``hcm_layers``, which frees that many layers at the bottom. ``hist_flush`` (pulse) empties both histories. Status out: ``hist_layers_x`` and ``hist_layers_z`` (layers held above the commit line), ``hist_full``.
 
 Weight table read port
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -183,6 +183,37 @@ A few choices made while building differ from the text above.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
 
+Revised units
+-------------
+
+History and load
+~~~~~~~~~~~~~~~~
+
+Each type's history RAM holds one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. At d = 17 a word is 288 bits, and the ring of 52 words per type keeps the total at 29,952 bits as before. The 52 x 288 wrapper maps onto five 64x64 macros per type, ten in all, where the row-word wrappers of 936 x 16 took eight 128x64 macros each (sixteen in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes.
+
+The ASAP7 regfile macros have one write enable for the whole word and no bit mask, so a row cannot be written on its own. We collect a layer's rows in a staging register and write the word when the row with ``row_last`` arrives, merging that last row in on the way. A read-modify-write per row would have cost a read on the port that the load and the toggles share and a forwarding path for the next row of the same word, while staging costs one register of 2 x MQ_VPL bits. One register serves both types because the ingress sends every row of one type's layer before the other type's. Rows and slots outside the live distance may hold stale bits in the staging register, and the load masks them.
+
+A toggle is a read-modify-write on the shared port. The toggle reads the layer word, the RAM output is XORed with the one-hot event bit and written back in the cycle the data come out, and ``htg_ready`` stays low until the write-back is done. The layer write from the staging register and a toggle write-back share the write port, so ``row_ready`` is low in the cycle of a write-back, as before. Reads and toggles never overlap in time, because the window manager toggles only while no load runs.
+
+The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. Registering the address instead of the data saves a 288-bit register.
+
+==================  =========  ======================================================
+signal              width      meaning
+==================  =========  ======================================================
+hrd_valid           1          read one layer word
+hrd_type            1          0 X, 1 Z
+hrd_layer           LAYER_W    layer offset from the type's commit line
+hrd_rvalid          1          two cycles after ``hrd_valid``
+hrd_events          MQ_VPL     detection events of the layer, bit ``u * MQ_SLOTS + s``
+hrd_erasures        MQ_VPL     erasure flags of the layer, same order
+==================  =========  ======================================================
+
+The load requests layers 0 to ``layers - 1`` in order into a queue of two layer words, and issues a read only while the reads in flight and the words queued number fewer than two. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the queued word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The word leaves the queue with its last flagged detector.
+
+Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. The load of a window with L layers and F flagged detectors therefore takes about F cycles plus one cycle per layer that has at most one flag, plus a few cycles to start and drain.
+
+The signals between the load and the rest of the growth engine (``load_touch``, ``load_defect``, ``pending_addr``, ``load_finished``, ``ld_*`` and ``fill_*``) keep their meaning. Only ``hrd_row`` is gone and the widths of ``hrd_events`` and ``hrd_erasures`` change.
+
 Cycle budgets
 -------------
 
@@ -191,7 +222,7 @@ The customer's targets at d = 17 and p = 0.1% are a window's two jobs within 9,0
 =======  =====================  ============================================================
 phase    cycles per job         basis
 =======  =====================  ============================================================
-load     150                    one history row per cycle, defects written as they come
+load     150                    one layer word per read, one flagged detector per cycle
 grow     1,100                  one lane visit per cycle for both lanes, status on two banks,
                                 about 30 cycles of drain and settle per pass
 peel     400                    search and peel about one detector per cycle each
