@@ -100,10 +100,9 @@ module mq_decoder #(
   wire hrd_valid;
   wire hrd_type;
   wire [MQ_HLAYER_W-1:0] grow_hrd_layer;
-  wire [MQ_ROW_W-1:0] hrd_row;
   wire hrd_rvalid;
-  wire [MQ_SLOTS-1:0] hrd_events;
-  wire [MQ_SLOTS-1:0] hrd_erasures;
+  wire [MQ_VPL-1:0] hrd_events;
+  wire [MQ_VPL-1:0] hrd_erasures;
   wire htg_valid;
   wire htg_ready;
   wire htg_type;
@@ -388,7 +387,6 @@ module mq_decoder #(
       .hrd_valid    (hrd_valid),
       .hrd_type     (hrd_type),
       .hrd_layer    (grow_hrd_layer[MQ_LAYER_W-1:0]),
-      .hrd_row      (hrd_row),
       .hrd_rvalid   (hrd_rvalid),
       .hrd_events   (hrd_events),
       .hrd_erasures (hrd_erasures),
@@ -459,7 +457,6 @@ module mq_decoder #(
       .hrd_valid   (hrd_valid),
       .hrd_type    (hrd_type),
       .hrd_layer   (grow_hrd_layer),
-      .hrd_row     (hrd_row),
       .hrd_rvalid  (hrd_rvalid),
       .hrd_events  (hrd_events),
       .hrd_erasures(hrd_erasures),

@@ -30,7 +30,6 @@ module mq_growth (
     hrd_valid,
     hrd_type,
     hrd_layer,
-    hrd_row,
     hrd_rvalid,
     hrd_events,
     hrd_erasures,
@@ -140,10 +139,9 @@ module mq_growth (
   output wire hrd_valid;
   output wire hrd_type;
   output wire [MQ_HLAYER_W-1:0] hrd_layer;
-  output wire [MQ_ROW_W-1:0] hrd_row;
   input wire hrd_rvalid;
-  input wire [MQ_SLOTS-1:0] hrd_events;
-  input wire [MQ_SLOTS-1:0] hrd_erasures;
+  input wire [MQ_VPL-1:0] hrd_events;
+  input wire [MQ_VPL-1:0] hrd_erasures;
 
   output wire wrd_valid;
   output wire wrd_type;
@@ -471,7 +469,6 @@ module mq_growth (
       .hrd_valid(hrd_valid),
       .hrd_type(hrd_type),
       .hrd_layer(hrd_layer),
-      .hrd_row(hrd_row),
       .hrd_rvalid(hrd_rvalid),
       .hrd_events(hrd_events),
       .hrd_erasures(hrd_erasures),

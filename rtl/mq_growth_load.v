@@ -1,8 +1,8 @@
 // Init and load of the growth engine. Init zeroes every row word of the radius
-// memory, one per cycle. Load reads the window from the history buffer a row
-// at a time, writes each row word with its defect and erasure flags, and then
-// walks the row's flagged detectors, lowest slot first, to touch them and to
-// seed the union-find unit with the defects.
+// memory, one per cycle. Load reads the window from the history a layer word at
+// a time into a two-word queue and gives up one flagged detector per cycle in
+// address order, to touch it, to seed the union-find unit with it if it is a
+// defect and, for the first one of a row, to write that row's radius word.
 module mq_growth_load (
     clk,
     rst_n,
@@ -22,7 +22,6 @@ module mq_growth_load (
     hrd_valid,
     hrd_type,
     hrd_layer,
-    hrd_row,
     hrd_rvalid,
     hrd_events,
     hrd_erasures,
@@ -44,7 +43,6 @@ module mq_growth_load (
   localparam ERASED_BIT = 4;
   localparam DEFECT_BIT = 5;
   localparam FLAG_BIT = 6;
-  localparam STREAM_DEPTH = 4;
 
   input wire clk;
   input wire rst_n;
@@ -66,10 +64,9 @@ module mq_growth_load (
   output wire hrd_valid;
   output wire hrd_type;
   output wire [MQ_HLAYER_W-1:0] hrd_layer;
-  output wire [MQ_ROW_W-1:0] hrd_row;
   input wire hrd_rvalid;
-  input wire [MQ_SLOTS-1:0] hrd_events;
-  input wire [MQ_SLOTS-1:0] hrd_erasures;
+  input wire [MQ_VPL-1:0] hrd_events;
+  input wire [MQ_VPL-1:0] hrd_erasures;
 
   output reg ld_valid;
   output reg [MQ_VADDR_W-1:0] ld_addr;
@@ -81,183 +78,277 @@ module mq_growth_load (
   output reg [1:0] fill_row_remainder;
   output reg [WORD_W-1:0] fill_data;
 
+  localparam QUEUE_DEPTH = 2;
+
+  integer row;
   integer slot;
 
-  // Live slots of the job
-  reg [MQ_SLOTS-1:0] live_slots;
+  // Live rows and slots of the job
+  reg [MQ_VPL-1:0] live_mask;
 
   always @(*) begin
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      live_slots[slot] = (slot[MQ_SLOT_W:0] <= {1'b0, last_slot});
-    end
-  end
-
-  // Load
-  reg load_request_active_reg;
-  reg [MQ_LAYER_W-1:0] request_layer_reg;
-  reg [MQ_ROW_W-1:0] request_row_reg;
-  reg [1:0] load_flight_reg;
-  reg load_rows_active_reg;
-  reg [MQ_LAYER_W-1:0] row_layer_reg;
-  reg [MQ_LAYER_W-1:0] row_layer_quotient_reg;
-  reg [1:0] row_layer_remainder_reg;
-  reg [MQ_ROW_W-1:0] row_row_reg;
-  reg [MQ_ROW_W-1:0] row_row_quotient_reg;
-  reg [1:0] row_row_remainder_reg;
-  reg [MQ_VADDR_W-1:0] row_base_reg;
-  reg [MQ_VADDR_W-1:0] row_layer_base_reg;
-  reg [MQ_SLOTS-1:0] row_pending_reg;
-  reg [MQ_SLOTS-1:0] row_events_reg;
-  reg row_busy_reg;
-
-  wire row_fifo_valid;
-  wire row_fifo_ready;
-  wire [2*MQ_SLOTS-1:0] row_fifo_data;
-  wire [2:0] row_fifo_count;
-  wire row_fifo_pop;
-
-  wire load_room = ({1'b0, row_fifo_count} + {2'b00, load_flight_reg[0]} + {2'b00, load_flight_reg[1]}) < STREAM_DEPTH;
-  wire load_request = load_request_active_reg && load_room;
-
-  assign hrd_valid = load_request;
-  assign hrd_type  = job_type;
-  assign hrd_layer = {{(MQ_HLAYER_W - MQ_LAYER_W) {1'b0}}, request_layer_reg};
-  assign hrd_row   = request_row_reg;
-
-  mq_fifo #(
-      .DEPTH(STREAM_DEPTH),
-      .WIDTH(2 * MQ_SLOTS)
-  ) row_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(hrd_rvalid),
-      .s_ready(row_fifo_ready),
-      .s_data({hrd_events, hrd_erasures}),
-      .m_valid(row_fifo_valid),
-      .m_ready(row_fifo_pop),
-      .m_data(row_fifo_data),
-      .count(row_fifo_count)
-  );
-
-  wire unused_row_fifo_ready = row_fifo_ready;
-  assign row_fifo_pop = row_fifo_valid && !row_busy_reg && load_rows_active_reg;
-
-  wire [MQ_SLOTS-1:0] fifo_events = row_fifo_data[2*MQ_SLOTS-1:MQ_SLOTS] & live_slots;
-  wire [MQ_SLOTS-1:0] fifo_erasures = row_fifo_data[MQ_SLOTS-1:0] & live_slots;
-  reg  [  WORD_W-1:0] load_word;
-
-  always @(*) begin
-    load_word = {WORD_W{1'b0}};
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      load_word[slot*ENTRY_W+ERASED_BIT] = fifo_erasures[slot];
-      load_word[slot*ENTRY_W+DEFECT_BIT] = fifo_events[slot];
-      load_word[slot*ENTRY_W+FLAG_BIT]   = fifo_events[slot];
-    end
-  end
-
-  // one pending detector per cycle, lowest slot first
-  wire [ MQ_SLOTS-1:0] pending_lowest = row_pending_reg & (~row_pending_reg + 1'b1);
-  reg  [MQ_SLOT_W-1:0] pending_slot;
-
-  always @(*) begin
-    pending_slot = {MQ_SLOT_W{1'b0}};
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      if (pending_lowest[slot]) pending_slot = pending_slot | slot[MQ_SLOT_W-1:0];
-    end
-  end
-
-  wire pending_any = (row_pending_reg != {MQ_SLOTS{1'b0}});
-  wire pending_defect = |(pending_lowest & row_events_reg);
-  wire row_last = (row_row_reg == last_row) && (row_layer_reg == top_layer);
-
-  assign pending_addr = row_base_reg + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, pending_slot};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_request_active_reg <= 1'b0;
-      load_rows_active_reg <= 1'b0;
-      load_flight_reg <= 2'b00;
-      row_busy_reg <= 1'b0;
-      row_pending_reg <= {MQ_SLOTS{1'b0}};
-      row_events_reg <= {MQ_SLOTS{1'b0}};
-      request_layer_reg <= {MQ_LAYER_W{1'b0}};
-      request_row_reg <= {MQ_ROW_W{1'b0}};
-      row_layer_reg <= {MQ_LAYER_W{1'b0}};
-      row_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
-      row_layer_remainder_reg <= 2'd0;
-      row_row_reg <= {MQ_ROW_W{1'b0}};
-      row_row_quotient_reg <= {MQ_ROW_W{1'b0}};
-      row_row_remainder_reg <= 2'd0;
-      row_base_reg <= {MQ_VADDR_W{1'b0}};
-      row_layer_base_reg <= {MQ_VADDR_W{1'b0}};
-    end else begin
-      load_flight_reg <= {load_flight_reg[0], load_request};
-      if (load_start) begin
-        load_request_active_reg <= 1'b1;
-        load_rows_active_reg <= 1'b1;
-        request_layer_reg <= {MQ_LAYER_W{1'b0}};
-        request_row_reg <= {MQ_ROW_W{1'b0}};
-        row_layer_reg <= {MQ_LAYER_W{1'b0}};
-        row_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
-        row_layer_remainder_reg <= 2'd0;
-        row_row_reg <= {MQ_ROW_W{1'b0}};
-        row_row_quotient_reg <= {MQ_ROW_W{1'b0}};
-        row_row_remainder_reg <= 2'd0;
-        row_base_reg <= {MQ_VADDR_W{1'b0}};
-        row_layer_base_reg <= {MQ_VADDR_W{1'b0}};
-      end else begin
-        if (load_request) begin
-          if (request_row_reg != last_row) begin
-            request_row_reg <= request_row_reg + 1'b1;
-          end else begin
-            request_row_reg   <= {MQ_ROW_W{1'b0}};
-            request_layer_reg <= request_layer_reg + 1'b1;
-            if (request_layer_reg == top_layer) load_request_active_reg <= 1'b0;
-          end
-        end
-
-        if (row_fifo_pop) begin
-          row_busy_reg <= 1'b1;
-          row_pending_reg <= fifo_events | fifo_erasures;
-          row_events_reg <= fifo_events;
-        end else if (row_busy_reg) begin
-          row_pending_reg <= row_pending_reg & ~pending_lowest;
-          if (!pending_any || (row_pending_reg == pending_lowest)) begin
-            row_busy_reg <= 1'b0;
-            // next row, with mod-3 counters for the bank split
-            if (row_last) load_rows_active_reg <= 1'b0;
-            if (row_row_reg != last_row) begin
-              row_row_reg  <= row_row_reg + 1'b1;
-              row_base_reg <= row_base_reg + MQ_SLOTS[MQ_VADDR_W-1:0];
-              if (row_row_remainder_reg == 2'd2) begin
-                row_row_remainder_reg <= 2'd0;
-                row_row_quotient_reg  <= row_row_quotient_reg + 1'b1;
-              end else begin
-                row_row_remainder_reg <= row_row_remainder_reg + 1'b1;
-              end
-            end else begin
-              row_row_reg <= {MQ_ROW_W{1'b0}};
-              row_row_quotient_reg <= {MQ_ROW_W{1'b0}};
-              row_row_remainder_reg <= 2'd0;
-              row_layer_reg <= row_layer_reg + 1'b1;
-              row_layer_base_reg <= row_layer_base_reg + MQ_VPL[MQ_VADDR_W-1:0];
-              row_base_reg <= row_layer_base_reg + MQ_VPL[MQ_VADDR_W-1:0];
-              if (row_layer_remainder_reg == 2'd2) begin
-                row_layer_remainder_reg <= 2'd0;
-                row_layer_quotient_reg  <= row_layer_quotient_reg + 1'b1;
-              end else begin
-                row_layer_remainder_reg <= row_layer_remainder_reg + 1'b1;
-              end
-            end
-          end
-        end
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+        live_mask[row*MQ_SLOTS+slot] = (row[MQ_ROW_W:0] <= {1'b0, last_row}) &&
+            (slot[MQ_SLOT_W:0] <= {1'b0, last_slot});
       end
     end
   end
 
-  assign load_finished = load_active && !load_rows_active_reg && !row_busy_reg;
-  assign load_defect = row_busy_reg && pending_any && pending_defect;
-  assign load_touch = row_busy_reg && pending_any;
+  // Layer requests
+  reg request_active_reg;
+  reg [MQ_LAYER_W-1:0] request_layer_reg;
+  reg [1:0] flight_reg;
+  reg head_valid_reg;
+  reg spare_valid_reg;
+
+  wire [2:0] words_held = {2'b00, flight_reg[0]} + {2'b00, flight_reg[1]} + {2'b00, head_valid_reg} +
+      {2'b00, spare_valid_reg};
+  wire request_fire = request_active_reg && (words_held < QUEUE_DEPTH);
+
+  assign hrd_valid = request_fire;
+  assign hrd_type  = job_type;
+  assign hrd_layer = {{(MQ_HLAYER_W - MQ_LAYER_W) {1'b0}}, request_layer_reg};
+
+  // Arrivals, empty layers dropped
+  reg [MQ_VADDR_W-1:0] arrival_base_reg;
+  reg [MQ_LAYER_W-1:0] arrival_layer_quotient_reg;
+  reg [1:0] arrival_layer_remainder_reg;
+
+  wire [MQ_VPL-1:0] arrival_events = hrd_events & live_mask;
+  wire [MQ_VPL-1:0] arrival_erasures = hrd_erasures & live_mask;
+  wire arrival_take = hrd_rvalid && |(arrival_events | arrival_erasures);
+
+  // Word queue, head and spare
+  reg [MQ_VPL-1:0] head_events_reg;
+  reg [MQ_VPL-1:0] head_erasures_reg;
+  reg [MQ_VADDR_W-1:0] head_base_reg;
+  reg [MQ_LAYER_W-1:0] head_layer_quotient_reg;
+  reg [1:0] head_layer_remainder_reg;
+  reg [MQ_VPL-1:0] spare_events_reg;
+  reg [MQ_VPL-1:0] spare_erasures_reg;
+  reg [MQ_VADDR_W-1:0] spare_base_reg;
+  reg [MQ_LAYER_W-1:0] spare_layer_quotient_reg;
+  reg [1:0] spare_layer_remainder_reg;
+
+  // Position of the last detector given up from the head
+  reg position_valid_reg;
+  reg [MQ_ROW_W-1:0] position_row_reg;
+  reg [MQ_SLOT_W-1:0] position_slot_reg;
+
+  // Lowest pending detector of the head, row first
+  reg [MQ_VPL-1:0] head_pending;
+  reg [MQ_ROWS-1:0] row_any;
+  reg [MQ_SLOTS-1:0] row_events;
+  reg [MQ_SLOTS-1:0] row_erasures;
+  reg [MQ_SLOTS-1:0] row_pending;
+  reg [MQ_ROW_W-1:0] pick_row;
+  reg [MQ_ROW_W-1:0] pick_row_quotient;
+  reg [1:0] pick_row_remainder;
+  reg [MQ_SLOT_W-1:0] pick_slot;
+  reg [MQ_VADDR_W-1:0] pick_offset;
+
+  always @(*) begin
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+        head_pending[row*MQ_SLOTS+slot] = (head_events_reg[row*MQ_SLOTS+slot] ||
+            head_erasures_reg[row*MQ_SLOTS+slot]) && (!position_valid_reg ||
+            (row[MQ_ROW_W:0] > {1'b0, position_row_reg}) ||
+            ((row[MQ_ROW_W-1:0] == position_row_reg) && (slot[MQ_SLOT_W:0] > {1'b0, position_slot_reg})));
+      end
+      row_any[row] = |head_pending[row*MQ_SLOTS+:MQ_SLOTS];
+    end
+  end
+
+  wire [MQ_ROWS-1:0] row_lowest = row_any & (~row_any + 1'b1);
+
+  // Bank split and offset of each row
+  wire [MQ_ROWS*MQ_ROW_W-1:0] row_quotient_terms;
+  wire [MQ_ROWS*2-1:0] row_remainder_terms;
+  wire [MQ_ROWS*MQ_VADDR_W-1:0] row_offset_terms;
+
+  genvar gu;
+  generate
+    for (gu = 0; gu < MQ_ROWS; gu = gu + 1) begin : g_row_constants
+      localparam [MQ_ROW_W-1:0] QUOTIENT = gu / 3;
+      localparam integer REMAINDER_I = gu % 3;
+      localparam [1:0] REMAINDER = REMAINDER_I[1:0];
+      localparam [MQ_VADDR_W-1:0] OFFSET = gu * MQ_SLOTS;
+      assign row_quotient_terms[gu*MQ_ROW_W+:MQ_ROW_W] = QUOTIENT;
+      assign row_remainder_terms[gu*2+:2] = REMAINDER;
+      assign row_offset_terms[gu*MQ_VADDR_W+:MQ_VADDR_W] = OFFSET;
+    end
+  endgenerate
+
+  always @(*) begin
+    row_events = {MQ_SLOTS{1'b0}};
+    row_erasures = {MQ_SLOTS{1'b0}};
+    row_pending = {MQ_SLOTS{1'b0}};
+    pick_row = {MQ_ROW_W{1'b0}};
+    pick_row_quotient = {MQ_ROW_W{1'b0}};
+    pick_row_remainder = 2'd0;
+    pick_offset = {MQ_VADDR_W{1'b0}};
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      if (row_lowest[row]) begin
+        row_events = row_events | head_events_reg[row*MQ_SLOTS+:MQ_SLOTS];
+        row_erasures = row_erasures | head_erasures_reg[row*MQ_SLOTS+:MQ_SLOTS];
+        row_pending = row_pending | head_pending[row*MQ_SLOTS+:MQ_SLOTS];
+        pick_row = pick_row | row[MQ_ROW_W-1:0];
+        pick_row_quotient = pick_row_quotient | row_quotient_terms[row*MQ_ROW_W+:MQ_ROW_W];
+        pick_row_remainder = pick_row_remainder | row_remainder_terms[row*2+:2];
+        pick_offset = pick_offset | row_offset_terms[row*MQ_VADDR_W+:MQ_VADDR_W];
+      end
+    end
+  end
+
+  wire [MQ_SLOTS-1:0] slot_lowest = row_pending & (~row_pending + 1'b1);
+
+  always @(*) begin
+    pick_slot = {MQ_SLOT_W{1'b0}};
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+      if (slot_lowest[slot]) pick_slot = pick_slot | slot[MQ_SLOT_W-1:0];
+    end
+  end
+
+  wire pick_valid = head_valid_reg && |row_any;
+  wire pick_more = |(row_any & ~row_lowest) || |(row_pending & ~slot_lowest);
+  wire pick_defect = |(slot_lowest & row_events);
+  wire pick_row_first = !position_valid_reg || (pick_row != position_row_reg);
+  wire head_pop = head_valid_reg && !pick_more;
+  wire [MQ_VADDR_W-1:0] pick_addr = head_base_reg + pick_offset + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, pick_slot};
+
+  // Radius word of the picked row
+  reg [WORD_W-1:0] pick_word;
+
+  always @(*) begin
+    pick_word = {WORD_W{1'b0}};
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+      pick_word[slot*ENTRY_W+ERASED_BIT] = row_erasures[slot];
+      pick_word[slot*ENTRY_W+DEFECT_BIT] = row_events[slot];
+      pick_word[slot*ENTRY_W+FLAG_BIT]   = row_events[slot];
+    end
+  end
+
+  // Queue and position
+  wire head_load = arrival_take && (!head_valid_reg || (head_pop && !spare_valid_reg));
+  wire spare_load = arrival_take && !head_load;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_active_reg <= 1'b0;
+      request_layer_reg <= {MQ_LAYER_W{1'b0}};
+      flight_reg <= 2'b00;
+      head_valid_reg <= 1'b0;
+      spare_valid_reg <= 1'b0;
+      position_valid_reg <= 1'b0;
+      arrival_base_reg <= {MQ_VADDR_W{1'b0}};
+      arrival_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
+      arrival_layer_remainder_reg <= 2'd0;
+    end else begin
+      flight_reg <= {flight_reg[0], request_fire};
+
+      if (load_start) begin
+        request_active_reg <= 1'b1;
+        request_layer_reg <= {MQ_LAYER_W{1'b0}};
+        arrival_base_reg <= {MQ_VADDR_W{1'b0}};
+        arrival_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
+        arrival_layer_remainder_reg <= 2'd0;
+      end else begin
+        if (request_fire) begin
+          request_layer_reg <= request_layer_reg + 1'b1;
+          if (request_layer_reg == top_layer) request_active_reg <= 1'b0;
+        end
+
+        // next layer, with a mod-3 counter for the bank split
+        if (hrd_rvalid) begin
+          arrival_base_reg <= arrival_base_reg + MQ_VPL[MQ_VADDR_W-1:0];
+          if (arrival_layer_remainder_reg == 2'd2) begin
+            arrival_layer_remainder_reg <= 2'd0;
+            arrival_layer_quotient_reg  <= arrival_layer_quotient_reg + 1'b1;
+          end else begin
+            arrival_layer_remainder_reg <= arrival_layer_remainder_reg + 1'b1;
+          end
+        end
+      end
+
+      if (head_pop) begin
+        head_valid_reg <= spare_valid_reg || head_load;
+        spare_valid_reg <= spare_load;
+        position_valid_reg <= 1'b0;
+      end else begin
+        head_valid_reg  <= head_valid_reg || head_load;
+        spare_valid_reg <= spare_valid_reg || spare_load;
+        if (pick_valid) position_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_valid) begin
+      position_row_reg  <= pick_row;
+      position_slot_reg <= pick_slot;
+    end
+
+    if (head_load) begin
+      head_events_reg <= arrival_events;
+      head_erasures_reg <= arrival_erasures;
+      head_base_reg <= arrival_base_reg;
+      head_layer_quotient_reg <= arrival_layer_quotient_reg;
+      head_layer_remainder_reg <= arrival_layer_remainder_reg;
+    end else if (head_pop) begin
+      head_events_reg <= spare_events_reg;
+      head_erasures_reg <= spare_erasures_reg;
+      head_base_reg <= spare_base_reg;
+      head_layer_quotient_reg <= spare_layer_quotient_reg;
+      head_layer_remainder_reg <= spare_layer_remainder_reg;
+    end
+
+    if (spare_load) begin
+      spare_events_reg <= arrival_events;
+      spare_erasures_reg <= arrival_erasures;
+      spare_base_reg <= arrival_base_reg;
+      spare_layer_quotient_reg <= arrival_layer_quotient_reg;
+      spare_layer_remainder_reg <= arrival_layer_remainder_reg;
+    end
+  end
+
+  // Picked detector, registered for the lists and the radius memory
+  reg pick_valid_reg;
+  reg pick_defect_reg;
+  reg pick_fill_reg;
+  reg [MQ_VADDR_W-1:0] pick_addr_reg;
+  reg [MQ_LAYER_W-1:0] pick_layer_quotient_reg;
+  reg [1:0] pick_layer_remainder_reg;
+  reg [MQ_ROW_W-1:0] pick_row_quotient_reg;
+  reg [1:0] pick_row_remainder_reg;
+  reg [WORD_W-1:0] pick_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg  <= 1'b0;
+      pick_defect_reg <= 1'b0;
+      pick_fill_reg   <= 1'b0;
+    end else begin
+      pick_valid_reg  <= pick_valid;
+      pick_defect_reg <= pick_valid && pick_defect;
+      pick_fill_reg   <= pick_valid && pick_row_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    pick_addr_reg <= pick_addr;
+    pick_layer_quotient_reg <= head_layer_quotient_reg;
+    pick_layer_remainder_reg <= head_layer_remainder_reg;
+    pick_row_quotient_reg <= pick_row_quotient;
+    pick_row_remainder_reg <= pick_row_remainder;
+    pick_word_reg <= pick_word;
+  end
+
+  assign pending_addr = pick_addr_reg;
+  assign load_touch = pick_valid_reg;
+  assign load_defect = pick_defect_reg;
+  assign load_finished = load_active && !request_active_reg && (flight_reg == 2'b00) && !head_valid_reg &&
+      !spare_valid_reg && !pick_valid_reg;
 
   // Loads into the union-find unit
   always @(posedge clk) begin
@@ -329,12 +420,12 @@ module mq_growth_load (
       fill_row_remainder = init_row_remainder_reg;
       fill_data = {WORD_W{1'b0}};
     end else begin
-      fill_valid = row_fifo_pop;
-      fill_layer_quotient = row_layer_quotient_reg;
-      fill_layer_remainder = row_layer_remainder_reg;
-      fill_row_quotient = row_row_quotient_reg;
-      fill_row_remainder = row_row_remainder_reg;
-      fill_data = load_word;
+      fill_valid = pick_fill_reg;
+      fill_layer_quotient = pick_layer_quotient_reg;
+      fill_layer_remainder = pick_layer_remainder_reg;
+      fill_row_quotient = pick_row_quotient_reg;
+      fill_row_remainder = pick_row_remainder_reg;
+      fill_data = pick_word_reg;
     end
   end
 

@@ -1,8 +1,8 @@
-// Detection history. Each type keeps a ring of 3d + 1 layers of row words in its
-// own 1R1W RAM, tracked by a commit base, a count of complete layers and a write
-// base. Reads and toggles are addressed by layer offset from the commit line and
-// share the read port. A toggle writes back two cycles after its read, and rows
-// wait for that cycle.
+// Detection history. Each type keeps a ring of 3d + 1 layer words in its own
+// 1R1W RAM, with events in the low half and erasures in the high half of a word.
+// Rows are collected in a staging register and the word is written with the
+// last row, because the RAM has no write mask. Reads and toggles share the read
+// port, and a toggle writes the RAM output back with one event bit flipped.
 module mq_history #(
     parameter D_MAX = 17
 ) (
@@ -21,7 +21,6 @@ module mq_history #(
     hrd_valid,
     hrd_type,
     hrd_layer,
-    hrd_row,
     hrd_rvalid,
     hrd_events,
     hrd_erasures,
@@ -42,14 +41,12 @@ module mq_history #(
 
   `include "mq_defs.vh"
 
-  localparam WORD_W = 2 * MQ_SLOTS;
-  localparam DEPTH = MQ_HIST_LAYERS * MQ_ROWS;
+  localparam WORD_W = 2 * MQ_VPL;
+  localparam DEPTH = MQ_HIST_LAYERS;
   localparam ADDR_W = $clog2(DEPTH);
   localparam PTR_W = MQ_HLAYER_W;
   localparam DISTANCES = (D_MAX - 1) / 2;
-  localparam integer ROWS = MQ_ROWS;
-  localparam [ADDR_W-1:0] ROW_STRIDE = ROWS[ADDR_W-1:0];
-  localparam SPAN_W = ADDR_W + 2;
+  localparam SPAN_W = ((ADDR_W > MQ_LAYER_W) ? ADDR_W : MQ_LAYER_W) + 2;
 
   input wire clk;
   input wire rst_n;
@@ -69,10 +66,9 @@ module mq_history #(
   input wire hrd_valid;
   input wire hrd_type;
   input wire [MQ_LAYER_W-1:0] hrd_layer;
-  input wire [MQ_ROW_W-1:0] hrd_row;
   output wire hrd_rvalid;
-  output wire [MQ_SLOTS-1:0] hrd_events;
-  output wire [MQ_SLOTS-1:0] hrd_erasures;
+  output wire [MQ_VPL-1:0] hrd_events;
+  output wire [MQ_VPL-1:0] hrd_erasures;
   input wire htg_valid;
   output wire htg_ready;
   input wire htg_type;
@@ -87,39 +83,34 @@ module mq_history #(
   output wire [MQ_HLAYER_W-1:0] hist_layers_z;
   output wire hist_full;
 
-  // Words from a layer offset and row, in the width of the wrap arithmetic
-  function [SPAN_W-1:0] layer_words;
-    input [MQ_LAYER_W-1:0] layer;
-    input [MQ_ROW_W-1:0] row;
-    reg [SPAN_W-1:0] layer_wide;
-    reg [SPAN_W-1:0] row_wide;
+  function [SPAN_W-1:0] span_of_layers;
+    input [MQ_LAYER_W-1:0] layers;
     begin
-      layer_wide = {SPAN_W{1'b0}};
-      row_wide = {SPAN_W{1'b0}};
-      layer_wide[MQ_LAYER_W-1:0] = layer;
-      row_wide[MQ_ROW_W-1:0] = row;
-      layer_words = layer_wide * {2'b00, ROW_STRIDE} + row_wide;
+      span_of_layers = {SPAN_W{1'b0}};
+      span_of_layers[MQ_LAYER_W-1:0] = layers;
+    end
+  endfunction
+
+  function [SPAN_W-1:0] span_of_addr;
+    input [ADDR_W-1:0] addr;
+    begin
+      span_of_addr = {SPAN_W{1'b0}};
+      span_of_addr[ADDR_W-1:0] = addr;
     end
   endfunction
 
   // Ring length from the live distance
   reg [MQ_D_W-1:0] distance_reg;
   reg [PTR_W-1:0] ring_layers_reg;
-  reg [ADDR_W:0] ring_words_reg;
   wire [PTR_W*DISTANCES-1:0] ring_layers_terms;
-  wire [(ADDR_W+1)*DISTANCES-1:0] ring_words_terms;
   reg [PTR_W-1:0] ring_layers_next;
-  reg [ADDR_W:0] ring_words_next;
 
   genvar gd;
   generate
     for (gd = 0; gd < DISTANCES; gd = gd + 1) begin : g_ring_length
       localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
       localparam integer LAYERS = 3 * (2 * gd + 3) + 1;
-      localparam integer WORDS = LAYERS * MQ_ROWS;
-      wire hit = (cfg_distance == DISTANCE);
-      assign ring_layers_terms[gd*PTR_W+:PTR_W] = hit ? LAYERS[PTR_W-1:0] : {PTR_W{1'b0}};
-      assign ring_words_terms[gd*(ADDR_W+1)+:ADDR_W+1] = hit ? WORDS[ADDR_W:0] : {(ADDR_W + 1) {1'b0}};
+      assign ring_layers_terms[gd*PTR_W+:PTR_W] = (cfg_distance == DISTANCE) ? LAYERS[PTR_W-1:0] : {PTR_W{1'b0}};
     end
   endgenerate
 
@@ -127,45 +118,37 @@ module mq_history #(
 
   always @* begin
     ring_layers_next = {PTR_W{1'b0}};
-    ring_words_next  = {(ADDR_W + 1) {1'b0}};
     for (k = 0; k < DISTANCES; k = k + 1) begin
       ring_layers_next = ring_layers_next | ring_layers_terms[k*PTR_W+:PTR_W];
-      ring_words_next  = ring_words_next | ring_words_terms[k*(ADDR_W+1)+:ADDR_W+1];
     end
   end
+
   // A new distance means new ring bounds, so the rings restart at zero. The
   // distance changes only between experiments, when both rings are empty.
   wire ring_restart = (distance_reg != cfg_distance) || hist_flush;
+  wire [SPAN_W-1:0] ring_span = {{(SPAN_W - PTR_W) {1'b0}}, ring_layers_reg};
 
-  // Toggle pipeline and port sharing
+  // Port sharing
+  reg read_stage1_reg;
+  reg read_stage2_reg;
   reg toggle_read_reg;
   reg toggle_write_reg;
-  reg toggle_type_write_reg;
-  reg [ADDR_W-1:0] toggle_addr_read_reg;
-  reg [ADDR_W-1:0] toggle_addr_write_reg;
-  reg [MQ_SLOTS-1:0] toggle_mask_read_reg;
-  reg [MQ_SLOTS-1:0] toggle_mask_write_reg;
-  reg [WORD_W-1:0] toggle_word_reg;
 
   assign htg_ready = !toggle_read_reg && !toggle_write_reg && !hrd_valid;
   assign row_ready = !toggle_write_reg;
 
   wire toggle_fire = htg_valid && htg_ready;
   wire row_fire = row_valid && row_ready;
-  wire access_valid = hrd_valid || toggle_fire;
   wire access_type = hrd_valid ? hrd_type : htg_type;
   wire [MQ_LAYER_W-1:0] access_layer = hrd_valid ? hrd_layer : htg_layer;
-  wire [MQ_ROW_W-1:0] access_row = hrd_valid ? hrd_row : htg_row;
 
-  // Per-type ring state
+  // Per-type ring state, in layers
   reg [ADDR_W-1:0] commit_base_reg[0:1];
   reg [PTR_W-1:0] count_reg[0:1];
   reg [ADDR_W-1:0] write_base_reg[0:1];
   wire [ADDR_W-1:0] commit_base_next[0:1];
   wire [PTR_W-1:0] count_next[0:1];
   wire [ADDR_W-1:0] write_base_next[0:1];
-  wire [SPAN_W-1:0] ring_span = {1'b0, ring_words_reg};
-  wire [SPAN_W-1:0] commit_span = layer_words(hcm_layers, {MQ_ROW_W{1'b0}});
   wire [PTR_W-1:0] commit_layers;
 
   generate
@@ -181,11 +164,11 @@ module mq_history #(
     for (gr = 0; gr < 2; gr = gr + 1) begin : g_ring
       wire committing = hcm_valid && (hcm_type == gr);
       wire filled = row_fire && row_last && (row_type == gr);
-      wire [SPAN_W-1:0] commit_sum = {2'b00, commit_base_reg[gr]} + commit_span;
+      wire [SPAN_W-1:0] commit_sum = span_of_addr(commit_base_reg[gr]) + span_of_layers(hcm_layers);
       wire [SPAN_W-1:0] commit_wrap = commit_sum - ring_span;
       wire [ADDR_W-1:0] commit_moved = commit_wrap[SPAN_W-1] ? commit_sum[ADDR_W-1:0] : commit_wrap[ADDR_W-1:0];
-      wire [ADDR_W:0] base_step = {1'b0, write_base_reg[gr]} + {1'b0, ROW_STRIDE};
-      wire [ADDR_W-1:0] base_moved = (base_step == ring_words_reg) ? {ADDR_W{1'b0}} : base_step[ADDR_W-1:0];
+      wire [SPAN_W-1:0] base_step = span_of_addr(write_base_reg[gr]) + 1'b1;
+      wire [ADDR_W-1:0] base_moved = (base_step == ring_span) ? {ADDR_W{1'b0}} : base_step[ADDR_W-1:0];
       wire [PTR_W-1:0] count_add = filled ? {{(PTR_W - 1) {1'b0}}, 1'b1} : {PTR_W{1'b0}};
       wire [PTR_W-1:0] count_sub = committing ? commit_layers : {PTR_W{1'b0}};
 
@@ -196,26 +179,47 @@ module mq_history #(
   endgenerate
 
   // Read and toggle address
-  wire [SPAN_W-1:0] access_sum = {2'b00, commit_base_reg[access_type]} + layer_words(access_layer, access_row);
+  wire [SPAN_W-1:0] access_sum = span_of_addr(
+      commit_base_reg[access_type]
+  ) + span_of_layers(
+      access_layer
+  );
   wire [SPAN_W-1:0] access_wrap = access_sum - ring_span;
   wire [ADDR_W-1:0] access_addr = access_wrap[SPAN_W-1] ? access_sum[ADDR_W-1:0] : access_wrap[ADDR_W-1:0];
 
-  // Row write address
-  wire [ADDR_W-1:0] row_addr = write_base_reg[row_type] + {{(ADDR_W - MQ_ROW_W) {1'b0}}, row_index};
+  // Staging register
+  reg [WORD_W-1:0] stage_reg;
+  reg [WORD_W-1:0] stage_merged;
+  integer row;
 
-  // Read pipeline
-  reg read_stage1_reg;
-  reg read_stage2_reg;
-  reg read_type_reg;
-  reg [WORD_W-1:0] read_word_reg;
-  wire [WORD_W-1:0] ram_rd_data[0:1];
-  wire [MQ_SLOTS-1:0] toggle_mask = {{(MQ_SLOTS - 1) {1'b0}}, 1'b1} << htg_slot;
+  always @* begin
+    stage_merged = stage_reg;
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      if (row_index == row[MQ_ROW_W-1:0]) begin
+        stage_merged[row*MQ_SLOTS+:MQ_SLOTS] = row_events;
+        stage_merged[MQ_VPL+row*MQ_SLOTS+:MQ_SLOTS] = row_erasures;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_fire) stage_reg <= stage_merged;
+  end
+
+  // Request and data stages
+  reg request_type_reg;
+  reg data_type_reg;
+  reg [ADDR_W-1:0] request_addr_reg;
+  reg [ADDR_W-1:0] data_addr_reg;
+  reg [MQ_ROW_W-1:0] request_row_reg;
+  reg [MQ_ROW_W-1:0] data_row_reg;
+  reg [MQ_SLOT_W-1:0] request_slot_reg;
+  reg [MQ_SLOT_W-1:0] data_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       distance_reg <= {MQ_D_W{1'b0}};
       ring_layers_reg <= {PTR_W{1'b0}};
-      ring_words_reg <= {(ADDR_W + 1) {1'b0}};
       commit_base_reg[0] <= {ADDR_W{1'b0}};
       commit_base_reg[1] <= {ADDR_W{1'b0}};
       count_reg[0] <= {PTR_W{1'b0}};
@@ -229,7 +233,6 @@ module mq_history #(
     end else begin
       distance_reg <= cfg_distance;
       ring_layers_reg <= ring_layers_next;
-      ring_words_reg <= ring_words_next;
       commit_base_reg[0] <= commit_base_next[0];
       commit_base_reg[1] <= commit_base_next[1];
       count_reg[0] <= count_next[0];
@@ -244,26 +247,42 @@ module mq_history #(
   end
 
   always @(posedge clk) begin
-    read_type_reg <= access_type;
-    toggle_type_write_reg <= read_type_reg;
-    toggle_addr_read_reg <= access_addr;
-    toggle_addr_write_reg <= toggle_addr_read_reg;
-    toggle_mask_read_reg <= toggle_mask;
-    toggle_mask_write_reg <= toggle_mask_read_reg;
-    read_word_reg <= ram_rd_data[read_type_reg];
-    toggle_word_reg <= ram_rd_data[read_type_reg];
+    request_type_reg <= access_type;
+    data_type_reg <= request_type_reg;
+    request_addr_reg <= access_addr;
+    data_addr_reg <= request_addr_reg;
+    request_row_reg <= htg_row;
+    data_row_reg <= request_row_reg;
+    request_slot_reg <= htg_slot;
+    data_slot_reg <= request_slot_reg;
+  end
+
+  // Toggled event bit
+  reg [MQ_VPL-1:0] toggle_mask;
+  integer slot;
+
+  always @* begin
+    toggle_mask = {MQ_VPL{1'b0}};
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+        toggle_mask[row*MQ_SLOTS+slot] = (data_row_reg == row[MQ_ROW_W-1:0]) &&
+            (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+      end
+    end
   end
 
   // Layer stores
+  wire [WORD_W-1:0] ram_rd_data[0:1];
+  wire read_enable = read_stage1_reg || toggle_read_reg;
+
   genvar gt;
   generate
     for (gt = 0; gt < 2; gt = gt + 1) begin : g_store
-      wire toggle_here = toggle_write_reg && (toggle_type_write_reg == gt);
-      wire row_here = row_fire && (row_type == gt) && !hist_flush;
-      wire write_enable = toggle_here || row_here;
-      wire [ADDR_W-1:0] write_addr = toggle_here ? toggle_addr_write_reg : row_addr;
-      wire [WORD_W-1:0] write_data = toggle_here ? (toggle_word_reg ^ {{MQ_SLOTS{1'b0}}, toggle_mask_write_reg}) :
-                                                   {row_erasures, row_events};
+      wire toggle_here = toggle_write_reg && (data_type_reg == gt);
+      wire layer_here = row_fire && row_last && (row_type == gt) && !hist_flush;
+      wire write_enable = toggle_here || layer_here;
+      wire [ADDR_W-1:0] write_addr = toggle_here ? data_addr_reg : write_base_reg[gt];
+      wire [WORD_W-1:0] write_data = toggle_here ? (ram_rd_data[gt] ^ {{MQ_VPL{1'b0}}, toggle_mask}) : stage_merged;
 
       mq_ram_1r1w #(
           .DEPTH(DEPTH),
@@ -273,20 +292,22 @@ module mq_history #(
           .wr_en(write_enable),
           .wr_addr(write_addr),
           .wr_data(write_data),
-          .rd_en(access_valid && (access_type == gt)),
-          .rd_addr(access_addr),
+          .rd_en(read_enable && (request_type_reg == gt)),
+          .rd_addr(request_addr_reg),
           .rd_data(ram_rd_data[gt])
       );
     end
   endgenerate
 
   // Status
+  wire [WORD_W-1:0] read_word = ram_rd_data[data_type_reg];
+
   assign hist_space = (count_reg[0] < ring_layers_reg) && (count_reg[1] < ring_layers_reg);
   assign hist_full = !hist_space;
   assign hist_layers_x = count_reg[0];
   assign hist_layers_z = count_reg[1];
   assign hrd_rvalid = read_stage2_reg;
-  assign hrd_events = read_word_reg[MQ_SLOTS-1:0];
-  assign hrd_erasures = read_word_reg[WORD_W-1:MQ_SLOTS];
+  assign hrd_events = read_word[MQ_VPL-1:0];
+  assign hrd_erasures = read_word[WORD_W-1:MQ_VPL];
 
 endmodule

@@ -1,6 +1,7 @@
 // Bound checker for mq_history
 module mq_history_checker #(
     parameter int D_W      = 6,
+    parameter int ROW_W    = 5,
     parameter int LAYER_W  = 6,
     parameter int HLAYER_W = 6
 ) (
@@ -12,6 +13,7 @@ module mq_history_checker #(
     input logic                row_valid,
     input logic                row_ready,
     input logic                row_type,
+    input logic [   ROW_W-1:0] row_index,
     input logic                row_last,
     input logic                hrd_valid,
     input logic                hrd_type,
@@ -88,6 +90,34 @@ module mq_history_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     hist_space == (hist_layers_x < ring_layers && hist_layers_z < ring_layers));
 
+  // Rows of a layer. The staging register holds one layer, so the rows of a
+  // layer must come in order and must not mix with the other type's rows.
+  logic             layer_open;
+  logic             layer_type;
+  logic [ROW_W-1:0] layer_next_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_flush) begin
+      layer_open <= 1'b0;
+    end else if (row_valid && row_ready) begin
+      layer_open <= !row_last;
+      layer_type <= row_type;
+      layer_next_row <= row_index + 1'b1;
+    end
+  end
+
+  a_row_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || hist_flush)
+    row_valid && layer_open |-> row_type == layer_type && row_index == layer_next_row);
+
+  a_row_first :
+  assert property (@(posedge clk) disable iff (!rst_n || hist_flush)
+    row_valid && !layer_open |-> row_index == '0);
+
+  a_row_last :
+  assert property (@(posedge clk) disable iff (!rst_n || hist_flush)
+    row_valid |-> row_last == (int'(row_index) == int'(distance)));
+
   // Reads and toggles
   a_read_toggle_apart :
   assert property (@(posedge clk) disable iff (!rst_n) hrd_valid |-> !htg_valid && !toggle_busy);
@@ -116,6 +146,7 @@ endmodule
 
 bind mq_history mq_history_checker #(
     .D_W     (MQ_D_W),
+    .ROW_W   (MQ_ROW_W),
     .LAYER_W (MQ_LAYER_W),
     .HLAYER_W(MQ_HLAYER_W)
 ) history_checker (
@@ -127,6 +158,7 @@ bind mq_history mq_history_checker #(
     .row_valid    (row_valid),
     .row_ready    (row_ready),
     .row_type     (row_type),
+    .row_index    (row_index),
     .row_last     (row_last),
     .hrd_valid    (hrd_valid),
     .hrd_type     (hrd_type),

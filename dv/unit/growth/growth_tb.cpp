@@ -15,6 +15,7 @@ namespace {
 constexpr int kRowStride = 8;
 constexpr int kLayerStride = 144;
 constexpr int kHistoryLatency = 2;
+constexpr int kLayerWords = (kLayerStride + 31) / 32;
 constexpr int kWeightLatency = 2;
 constexpr int kNeighbourLatency = 3;
 constexpr int kListLatency = 2;
@@ -209,7 +210,7 @@ class Driver {
       if (job_ && top_.hrd_type != job_->window.type)
         fail_now("history read of type " + std::to_string(top_.hrd_type) + " during a job of type " +
                  std::to_string(job_->window.type));
-      history_.push_back({now_ + kHistoryLatency, top_.hrd_layer, top_.hrd_row, 0, 0});
+      history_.push_back({now_ + kHistoryLatency, top_.hrd_layer, 0, 0, 0});
     }
     if (top_.wrd_valid) {
       if (top_.wrd_class > mq::kClassFinal || top_.wrd_class_up > mq::kClassFinal)
@@ -271,10 +272,13 @@ class Driver {
     }
   }
 
+  // A whole layer per read, detector (u, s) at bit u * 8 + s of each half
   void serve_history() {
     top_.hrd_rvalid = 0;
-    top_.hrd_events = 0;
-    top_.hrd_erasures = 0;
+    for (int word = 0; word < kLayerWords; ++word) {
+      top_.hrd_events[word] = 0;
+      top_.hrd_erasures[word] = 0;
+    }
     if (history_.empty() || history_.front().due != now_) return;
     const Request request = history_.front();
     history_.pop_front();
@@ -282,16 +286,15 @@ class Driver {
     if (!job_) return;
     const mq::Window& window = job_->window;
     const mq::Geometry geometry(window.d);
-    if (request.first >= window.layers || request.second >= geometry.rows) return;
-    int events = 0;
-    int erasures = 0;
-    for (int s = 0; s < geometry.slots; ++s) {
-      const int x = geometry.address(request.first, request.second, s);
-      events |= window.events[x] << s;
-      erasures |= window.erasures[x] << s;
+    if (request.first >= window.layers) return;
+    for (int u = 0; u < geometry.rows; ++u) {
+      for (int s = 0; s < geometry.slots; ++s) {
+        const int x = geometry.address(request.first, u, s);
+        const int bit = u * kRowStride + s;
+        top_.hrd_events[bit / 32] |= static_cast<uint32_t>(window.events[x]) << (bit % 32);
+        top_.hrd_erasures[bit / 32] |= static_cast<uint32_t>(window.erasures[x]) << (bit % 32);
+      }
     }
-    top_.hrd_events = events;
-    top_.hrd_erasures = erasures;
   }
 
   // The weight word as the table would return it. Directions without an edge
