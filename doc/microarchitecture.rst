@@ -179,9 +179,44 @@ A few choices made while building differ from the text above.
 * The radius word is {cluster flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
-* Each union lane handles one union at a time, and status finds read without halving the path.
+* Each union lane keeps four unions in flight and completes them in order (see Revised units below), and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
+
+Revised units
+-------------
+
+Union-find unit
+~~~~~~~~~~~~~~~
+
+Each union lane holds up to four unions at once in a small ring of slots. A slot is filled from ``un_*`` in the cycle the request arrives, so a lane takes a new request every cycle while a slot is free. Every slot has two walkers, one per end, and a walker keeps the address it has reached and the word read there. The walkers of all slots issue reads on their own, the oldest first, and the lane completes its slots strictly in arrival order. A union therefore waits on its finds only while it is the oldest one in the lane, and the finds of the three younger slots overlap its completion.
+
+A lane runs these stages:
+
+=========  ==============================================================================
+stage      work
+=========  ==============================================================================
+accept     a free slot takes ``un_a``, ``un_b`` and ``un_boundary``
+find       each walker reads its word, steps to the parent on a child word and stops on a
+           root or a free word, halving the path every second step
+lock       the oldest slot, with both walkers stopped, asks the lock table for its roots
+           (a join asks for its root and the free detector)
+decide     in the cycle of the grant, the slot chooses the child and the parent and
+           computes the merged word and the event
+write      one cycle later at the earliest, the child word and the parent word are
+           written, and the lock is released with the last write
+post       the event goes to the event register, and the slot is freed
+=========  ==============================================================================
+
+Forwarding. Every write that the unit grants is compared with the address of every walker in both lanes. A walker that holds that word takes the new value, and a walker whose read is in flight keeps the written value and drops the old word when it arrives. A walker whose root has just become a child goes on walking from the new parent, so a union whose roots were merged away while it waited finds its new roots without a retry. With forwarding, back-to-back joins to one root each see the size written by the join before them, and no update is lost (two joins to root 40 from both lanes write sizes 6 and 7, never 6 twice).
+
+Lock table. The table still holds two roots per lane. A link writes only roots it holds, and the oldest slot decides in the cycle its lock is granted, from words that already carry every earlier write. Because every root write comes from a lane that held the lock in an earlier cycle, no other write to those roots can land in the decide cycle, so the decision needs no second read. When both lanes ask for an overlapping root in the same cycle, the table grants one of them and the other asks again next cycle, with the first lane's writes forwarded by then.
+
+A join is the union of a root with a free detector. It writes the child word of the free detector and the root's new size, posts ``jn_*``, and takes two cycles of the oldest slot when its writes are granted at once. Root-to-root unions, boundary unions and unions inside one cluster run through the same stages, so ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. Path halving, union by size and the rule for equal sizes are unchanged.
+
+Stalls. A lane stops taking requests when all four slots are busy. The oldest slot waits in lock while the other lane holds one of its roots, and in write while a bank write port is taken by the load, the raw ports, the sweep or the other lane. A slot with an event to post waits for the event register, which both lanes share at one event per cycle, and a join event also waits for space in the join queue. Path-halving writes are dropped when their port is busy.
+
+Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. Until the peeler and the growth engine drive both ports, ``mq_decoder`` steers their single requests to the port named by address bit 0.
 
 Cycle budgets
 -------------
