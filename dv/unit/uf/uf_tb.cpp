@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <deque>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "Vuf_tb.h"
@@ -20,6 +21,8 @@ constexpr int kExperiments = 2;
 constexpr int kRounds = 6;
 constexpr int kSerialUnions = 12;
 constexpr int kQuietFinds = 40;
+constexpr int kStreamVisits = 16;
+constexpr int kStreamLinks = 24;
 constexpr int kRawCycles = 1500;
 constexpr uint64_t kIdleLimit = 20000;
 constexpr uint64_t kCycleLimit = 4000000;
@@ -202,6 +205,10 @@ class Tester {
         check_round("concurrent unions");
         quiet_finds(kQuietFinds);
         check_round("quiet status finds");
+        join_stream(kStreamVisits);
+        check_round("join stream");
+        merge_stream(kStreamLinks);
+        check_round("merge stream");
       }
 
       if (experiment == 1) raw_access();
@@ -210,14 +217,20 @@ class Tester {
     }
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
-                      collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0))
+                      collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
+                      stream_joins_ == 0 || stream_merges_ == 0))
       fail("whole run",
-           "ties, exact and loose status answers, same-cycle unions, joins and wakes",
+           "ties, exact and loose status answers, same-cycle unions, joins, wakes and both streams",
            summary());
   }
 
   std::string summary() const {
     const auto count = [](uint64_t value) { return std::to_string(value); };
+    const auto rate = [](uint64_t events, uint64_t cycles) {
+      char text[16];
+      std::snprintf(text, sizeof text, "%.2f", cycles ? double(events) / double(cycles) : 0.0);
+      return std::string(text);
+    };
     return "uf_d" + count(top_.d_max) + " " + count(bench_.cycle()) + " cycles, " +
            count(serial_checked_) + " serial unions with " + count(serial_ties_) + " ties, " +
            count(unions_taken_) + " unions (" + count(fast_paths_) + " fast paths, " +
@@ -225,7 +238,10 @@ class Tester {
            count(same_cluster_) + " in one cluster), " + count(collisions_) +
            " same-cycle unions, " + count(joins_seen_) + " joins, " + count(wakes_seen_) +
            " wakes, " + count(exact_answers_) + " exact and " + count(loose_answers_checked_) +
-           " loose status answers";
+           " loose status answers; streams: " + count(stream_joins_) + " joins in " +
+           count(join_cycles_) + " cycles (" + rate(stream_joins_, join_cycles_) + " per cycle), " +
+           count(stream_merges_) + " merges in " + count(merge_cycles_) + " cycles (" +
+           rate(stream_merges_, merge_cycles_) + " per cycle)";
   }
 
  private:
@@ -797,6 +813,96 @@ class Tester {
     wait_idle("concurrent unions");
   }
 
+  // A free detector near a that no queued union uses yet
+  int unused_free(int a, std::set<int>& used) {
+    for (int attempt = 0; attempt < 16; ++attempt) {
+      const int other = attempt < 8 ? near(a) : fresh_free();
+      if (other >= 0 && other != a && !model_.member(other) && !used.count(other)) {
+        used.insert(other);
+        return other;
+      }
+    }
+    return -1;
+  }
+
+  // Feeds both lanes from their queues with no gaps, then counts the cycles
+  // until the unit is idle again
+  uint64_t stream(std::deque<Union> (&queue)[2], const std::string& what) {
+    serial_ = false;
+    jn_ready_chance_ = 1.0;
+    const uint64_t start = bench_.cycle();
+    for (uint64_t wait = 0; (!queue[0].empty() || !queue[1].empty()) && !failed(); ++wait) {
+      if (wait > kIdleLimit) {
+        fail(what, "every union taken within " + std::to_string(kIdleLimit) + " cycles",
+             std::to_string(queue[0].size() + queue[1].size()) + " left");
+        return 0;
+      }
+      for (int lane = 0; lane < 2; ++lane)
+        if (!lanes_[lane].busy && !queue[lane].empty()) {
+          start_union(lane, queue[lane].front());
+          queue[lane].pop_front();
+        }
+      cycle();
+    }
+    if (!wait_idle(what)) return 0;
+    return bench_.cycle() - start;
+  }
+
+  // Runs of joins from both lanes, half of them into one shared cluster, so
+  // joins to one root come back to back and in the same cycle
+  void join_stream(int visits) {
+    std::deque<Union> queue[2];
+    std::set<int> used;
+    const int shared = any_member();
+    for (int lane = 0; lane < 2; ++lane)
+      for (int visit = 0; visit < visits; ++visit) {
+        int a = any_member();
+        if (chance() < 0.5) {
+          const int mate = member_of_same_cluster(shared);
+          a = mate >= 0 ? mate : shared;
+        }
+        const int edges = 1 + below(4);
+        for (int edge = 0; edge < edges; ++edge) {
+          const int b = unused_free(a, used);
+          if (b >= 0) queue[lane].push_back(Union{a, b, false});
+        }
+      }
+    const uint64_t fast_before = fast_paths_;
+    const uint64_t cycles = stream(queue, "join stream");
+    stream_joins_ += fast_paths_ - fast_before;
+    join_cycles_ += cycles;
+  }
+
+  // A chain of merges over distinct clusters, links i and i + 1 on opposite
+  // lanes, so the roots of a waiting union keep moving under it
+  void merge_stream(int links) {
+    std::vector<int> chain;
+    std::vector<int> order = established_;
+    std::shuffle(order.begin(), order.end(), random_);
+    for (const int addr : order) {
+      if (static_cast<int>(chain.size()) > links) break;
+      bool fresh = true;
+      for (const int other : chain)
+        if (model_.same(addr, other)) fresh = false;
+      if (fresh) chain.push_back(addr);
+    }
+    if (chain.size() < 3) return;
+    std::deque<Union> queue[2];
+    for (size_t index = 0; index + 1 < chain.size(); ++index) {
+      const int first = model_.cluster(chain[index]).size > 1 ? any_member_of(chain[index]) : chain[index];
+      queue[index & 1].push_back(Union{first, chain[index + 1], false});
+    }
+    const uint64_t merges_before = merges_;
+    const uint64_t cycles = stream(queue, "merge stream");
+    stream_merges_ += merges_ - merges_before;
+    merge_cycles_ += cycles;
+  }
+
+  int any_member_of(int addr) {
+    const int other = member_of_same_cluster(addr);
+    return other >= 0 ? other : addr;
+  }
+
   void quiet_finds(int count) {
     for (int index = 0; index < count && !failed(); ++index) {
       maybe_find(0.7);
@@ -1003,6 +1109,10 @@ class Tester {
   uint64_t collisions_ = 0;
   uint64_t joins_seen_ = 0;
   uint64_t wakes_seen_ = 0;
+  uint64_t stream_joins_ = 0;
+  uint64_t join_cycles_ = 0;
+  uint64_t stream_merges_ = 0;
+  uint64_t merge_cycles_ = 0;
 };
 
 // Both builds share this driver, so the test name and seed come from D_MAX.
