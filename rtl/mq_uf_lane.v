@@ -1,8 +1,9 @@
-// One union lane. It finds the roots of both ends with path halving, locks
-// them, re-reads them under the lock and links by size, or sets the boundary
-// flag for a boundary request. A root that stopped being a root by the time of
-// the re-read sends the lane back to its find, starting from that root. The
-// lane has a read and a write request per bank, so both ends walk together.
+// One union lane. Up to four unions wait in a ring of slots, each with a
+// walker per end that finds its root with path halving, and every granted
+// write of the unit is snooped into the walkers so that their words stay
+// current. The oldest slot locks its roots once both walkers have stopped,
+// decides the link in the grant cycle and hands the writes and the event to
+// a commit stage, so the next slot can lock in the cycle those writes land.
 module mq_uf_lane (
     clk,
     rst_n,
@@ -20,6 +21,9 @@ module mq_uf_lane (
     wr_addr,
     wr_data,
     wr_grant,
+    snoop_valid,
+    snoop_addr,
+    snoop_data,
     lock_request,
     lock_first,
     lock_second,
@@ -40,12 +44,10 @@ module mq_uf_lane (
 
   localparam BANKS = 2;
   localparam ENDS = 2;
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
-  localparam [STATE_W-1:0] STATE_FIND = 3'd1;
-  localparam [STATE_W-1:0] STATE_LOCK = 3'd2;
-  localparam [STATE_W-1:0] STATE_VERIFY = 3'd3;
-  localparam [STATE_W-1:0] STATE_WRITE = 3'd4;
+  localparam SLOTS = 4;
+  localparam SLOT_W = 2;
+  localparam WALKERS = SLOTS * ENDS;
+  localparam WALKER_W = SLOT_W + 1;
 
   localparam PAD_W = MQ_UF_SIZE_W - MQ_VADDR_W;
   localparam [1:0] DELTA_ZERO = 2'd0;
@@ -67,6 +69,9 @@ module mq_uf_lane (
   output reg [BANKS*MQ_VADDR_W-1:0] wr_addr;
   output reg [BANKS*MQ_UF_W-1:0] wr_data;
   input wire [BANKS-1:0] wr_grant;
+  input wire [BANKS-1:0] snoop_valid;
+  input wire [BANKS*MQ_VADDR_W-1:0] snoop_addr;
+  input wire [BANKS*MQ_UF_W-1:0] snoop_data;
   output wire lock_request;
   output wire [MQ_VADDR_W-1:0] lock_first;
   output wire [MQ_VADDR_W-1:0] lock_second;
@@ -81,35 +86,41 @@ module mq_uf_lane (
   input wire ev_grant;
   output wire busy;
 
+  integer walker;
+  integer bank;
+  integer age;
   integer side;
 
-  reg [STATE_W-1:0] state_reg;
-  reg [STATE_W-1:0] state_next;
-  reg boundary_reg;
+  // Slots
+  reg [SLOTS-1:0] slot_valid_reg;
+  reg [SLOTS-1:0] slot_boundary_reg;
+  reg [SLOT_W-1:0] head_reg;
+  reg [SLOT_W-1:0] tail_reg;
 
-  // walkers, end 0 is a and end 1 is b
-  reg [MQ_VADDR_W-1:0] cur_reg[0:ENDS-1];
-  reg [MQ_VADDR_W-1:0] prev_reg[0:ENDS-1];
-  reg [MQ_UF_W-1:0] word_reg[0:ENDS-1];
-  reg [ENDS-1:0] done_reg;
-  reg [ENDS-1:0] issued_reg;
-  reg [ENDS-1:0] phase_reg;
-  reg turn_reg;
+  // Walkers, walker 2s + e is end e of slot s
+  reg [MQ_VADDR_W-1:0] cur_reg[0:WALKERS-1];
+  reg [MQ_VADDR_W-1:0] prev_reg[0:WALKERS-1];
+  reg [MQ_UF_W-1:0] word_reg[0:WALKERS-1];
+  reg [WALKERS-1:0] have_reg;
+  reg [WALKERS-1:0] pending_reg;
+  reg [WALKERS-1:0] fresh_reg;
+  reg [WALKERS-1:0] phase_reg;
 
-  // reads in flight, one per end at most
-  reg [ENDS-1:0] pend1_valid_reg;
-  reg [ENDS-1:0] pend1_bank_reg;
-  reg [ENDS-1:0] pend2_valid_reg;
-  reg [ENDS-1:0] pend2_bank_reg;
+  // Reads in flight, per bank
+  reg [BANKS-1:0] read1_valid_reg;
+  reg [WALKER_W-1:0] read1_walker_reg[0:BANKS-1];
+  reg [BANKS-1:0] read2_valid_reg;
+  reg [WALKER_W-1:0] read2_walker_reg[0:BANKS-1];
 
-  // Path halving write, dropped when the port is busy. It only targets a word
+  // Path halving write, overwritten by a newer one. It only targets a word
   // that was read as a child, and a child never becomes a root again, so it
   // needs no lock.
   reg halve_valid_reg;
   reg [MQ_VADDR_W-1:0] halve_addr_reg;
   reg [MQ_VADDR_W-1:0] halve_parent_reg;
 
-  // link writes and the event they will post
+  // Commit stage: link writes and the event they will post
+  reg commit_valid_reg;
   reg [1:0] write_valid_reg;
   reg [MQ_VADDR_W-1:0] write_addr_reg[0:1];
   reg [MQ_UF_W-1:0] write_data_reg[0:1];
@@ -119,123 +130,206 @@ module mq_uf_lane (
   reg [1:0] plan_delta_reg;
   reg plan_wake_reg;
 
-  // posted event, the lane may start its next union meanwhile
+  // Posted event
   reg event_pending_reg;
   reg event_join_reg;
   reg [MQ_VADDR_W-1:0] event_addr_reg;
   reg [1:0] event_delta_reg;
   reg event_wake_reg;
 
-  // Read return
-  reg [MQ_UF_W-1:0] arrived_word[0:ENDS-1];
-  reg [ENDS-1:0] arrived_child;
-  reg [ENDS-1:0] arrived_root;
+  // Walker inputs
+  reg [WALKERS-1:0] live;
+  reg [WALKERS-1:0] arrive;
+  reg [WALKERS-1:0] snoop_cur;
+  reg [WALKERS-1:0] snoop_target;
+  reg [WALKERS-1:0] to_parent;
+  reg [WALKERS-1:0] to_root;
+  reg [WALKERS-1:0] want;
+  reg [MQ_UF_W-1:0] base_word[0:WALKERS-1];
+  reg [MQ_UF_W-1:0] root_word[0:WALKERS-1];
+  reg [MQ_VADDR_W-1:0] target[0:WALKERS-1];
+  reg [MQ_VADDR_W-1:0] issue_addr[0:WALKERS-1];
+  reg [MQ_UF_W-1:0] seen_data[0:WALKERS-1];
+  reg [MQ_UF_W-1:0] target_data[0:WALKERS-1];
+  reg [MQ_VADDR_W-1:0] slot_addr;
+  reg [MQ_UF_W-1:0] slot_data;
+  reg walker_bank;
+  reg target_bank;
 
+  // A child read from RAM is followed in the same cycle. A write next to it
+  // can only halve that child, so its parent is still an ancestor and the
+  // snooped word is not needed. A root or free word takes a snooped write of
+  // the same cycle, and a held root that becomes a child walks on.
   always @(*) begin
-    for (side = 0; side < ENDS; side = side + 1) begin
-      arrived_word[side] = pend2_bank_reg[side] ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W];
-      arrived_child[side] = pend2_valid_reg[side] && arrived_word[side][MQ_UF_CHILD_BIT];
-      arrived_root[side] = pend2_valid_reg[side] && !arrived_word[side][MQ_UF_CHILD_BIT];
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin
+      live[walker] = slot_valid_reg[walker/ENDS] && ((walker % ENDS == 0) || !slot_boundary_reg[walker/ENDS]);
+      walker_bank = cur_reg[walker][0];
+      slot_addr = walker_bank ? snoop_addr[MQ_VADDR_W+:MQ_VADDR_W] : snoop_addr[0+:MQ_VADDR_W];
+      slot_data = walker_bank ? snoop_data[MQ_UF_W+:MQ_UF_W] : snoop_data[0+:MQ_UF_W];
+      seen_data[walker] = slot_data;
+      snoop_cur[walker] = live[walker] && snoop_valid[walker_bank] && (slot_addr == cur_reg[walker]);
+      arrive[walker] = pending_reg[walker] && read2_valid_reg[walker_bank] && (read2_walker_reg[walker_bank] == walker[WALKER_W-1:0]);
+
+      base_word[walker] = fresh_reg[walker] ? word_reg[walker] : (walker_bank ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W]);
+      root_word[walker] = snoop_cur[walker] ? slot_data : base_word[walker];
+      to_parent[walker] = 1'b0;
+      to_root[walker] = 1'b0;
+      target[walker] = cur_reg[walker];
+      if (arrive[walker]) begin
+        if (base_word[walker][MQ_UF_CHILD_BIT]) begin
+          to_parent[walker] = 1'b1;
+          target[walker] = base_word[walker][MQ_VADDR_W-1:0];
+        end else if (root_word[walker][MQ_UF_CHILD_BIT]) begin
+          to_parent[walker] = 1'b1;
+          target[walker] = root_word[walker][MQ_VADDR_W-1:0];
+        end else begin
+          to_root[walker] = 1'b1;
+        end
+      end else if (have_reg[walker] && snoop_cur[walker] && slot_data[MQ_UF_CHILD_BIT]) begin
+        to_parent[walker] = 1'b1;
+        target[walker] = slot_data[MQ_VADDR_W-1:0];
+      end
+
+      want[walker] = live[walker] && ((!have_reg[walker] && !pending_reg[walker]) || (arrive[walker] && base_word[walker][MQ_UF_CHILD_BIT]));
+      issue_addr[walker] = arrive[walker] ? base_word[walker][MQ_VADDR_W-1:0] : cur_reg[walker];
+
+      target_bank = issue_addr[walker][0];
+      target_data[walker] = target_bank ? snoop_data[MQ_UF_W+:MQ_UF_W] : snoop_data[0+:MQ_UF_W];
+      snoop_target[walker] = snoop_valid[target_bank] && (target_bank ? snoop_addr[MQ_VADDR_W+:MQ_VADDR_W] : snoop_addr[0+:MQ_VADDR_W]) == issue_addr[walker];
     end
   end
 
-  wire retry = (|arrived_child) && (state_reg == STATE_VERIFY);
-
-  // Read issue. A walker that has just read a child asks for its parent in
-  // the same cycle, so one step of a find takes two cycles.
-  wire finding = (state_reg == STATE_FIND) || (state_reg == STATE_VERIFY);
-  wire [ENDS-1:0] ready_end = {ENDS{finding}} & ~done_reg & (~issued_reg | arrived_child);
-  wire [MQ_VADDR_W-1:0] next_addr_0 = arrived_child[0] ? arrived_word[0][MQ_VADDR_W-1:0] : cur_reg[0];
-  wire [MQ_VADDR_W-1:0] next_addr_1 = arrived_child[1] ? arrived_word[1][MQ_VADDR_W-1:0] : cur_reg[1];
-  reg [ENDS-1:0] want[0:BANKS-1];
-  reg [BANKS-1:0] read_end;
-  reg [ENDS-1:0] read_granted;
-  reg read_clash;
+  // Read issue, oldest slot first
+  reg [WALKER_W-1:0] read_walker[0:BANKS-1];
+  reg [ WALKERS-1:0] granted;
+  reg [WALKER_W-1:0] candidate;
 
   always @(*) begin
-    read_clash = 1'b0;
-    for (side = 0; side < BANKS; side = side + 1) begin
-      want[side] = ready_end & {next_addr_1[0] == side[0], next_addr_0[0] == side[0]};
-      read_end[side] = want[side][1] && (!want[side][0] || turn_reg);
-      rd_request[side] = |want[side];
-      rd_addr[side*MQ_VADDR_W+:MQ_VADDR_W] = read_end[side] ? next_addr_1 : next_addr_0;
-      if (&want[side]) read_clash = 1'b1;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      rd_request[bank]  = 1'b0;
+      read_walker[bank] = {WALKER_W{1'b0}};
+      for (age = SLOTS - 1; age >= 0; age = age - 1) begin
+        for (side = ENDS - 1; side >= 0; side = side - 1) begin
+          candidate = {head_reg + age[SLOT_W-1:0], side[0]};
+          if (want[candidate] && (issue_addr[candidate][0] == bank[0])) begin
+            rd_request[bank]  = 1'b1;
+            read_walker[bank] = candidate;
+          end
+        end
+      end
+      rd_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = issue_addr[read_walker[bank]];
     end
   end
 
   always @(*) begin
-    read_granted = {ENDS{1'b0}};
-    for (side = 0; side < BANKS; side = side + 1) begin
-      if (rd_request[side] && rd_grant[side]) read_granted[read_end[side]] = 1'b1;
+    granted = {WALKERS{1'b0}};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (rd_request[bank] && rd_grant[bank]) granted[read_walker[bank]] = 1'b1;
     end
   end
 
-  // Roots found
-  wire all_done = &done_reg;
-  wire same_root = (cur_reg[0] == cur_reg[1]);
-  wire root_has_boundary = word_reg[0][MQ_UF_BOUNDARY_BIT];
-  wire need_lock = boundary_reg ? !root_has_boundary : !same_root;
-  wire found = (state_reg == STATE_FIND) && all_done;
-  wire link_ready = (state_reg == STATE_VERIFY) && all_done;
+  // Oldest slot
+  wire [WALKER_W-1:0] head_a = {head_reg, 1'b0};
+  wire [WALKER_W-1:0] head_b = {head_reg, 1'b1};
+  wire head_boundary = slot_boundary_reg[head_reg];
+  wire head_stopped = slot_valid_reg[head_reg] && (have_reg[head_a] || !live[head_a]) && (have_reg[head_b] || !live[head_b]);
+  wire [MQ_VADDR_W-1:0] root_a = cur_reg[head_a];
+  wire [MQ_VADDR_W-1:0] root_b = cur_reg[head_b];
+
+  // The commit stage writes its words in the cycle this slot may lock, so a
+  // root word it is writing is forwarded and a root it is turning into a child
+  // holds the slot back.
+  reg [MQ_UF_W-1:0] word_a;
+  reg [MQ_UF_W-1:0] word_b;
+  reg forward_block;
+
+  always @(*) begin
+    word_a = word_reg[head_a];
+    word_b = word_reg[head_b];
+    forward_block = 1'b0;
+    for (side = 0; side < 2; side = side + 1) begin
+      if (commit_valid_reg && write_valid_reg[side]) begin
+        if (write_addr_reg[side] == root_a) begin
+          word_a = write_data_reg[side];
+          if (write_data_reg[side][MQ_UF_CHILD_BIT]) forward_block = 1'b1;
+        end
+        if (!head_boundary && (write_addr_reg[side] == root_b)) begin
+          word_b = write_data_reg[side];
+          if (write_data_reg[side][MQ_UF_CHILD_BIT]) forward_block = 1'b1;
+        end
+      end
+    end
+  end
 
   // Link decision
-  wire [MQ_UF_SIZE_W-1:0] size_a = word_reg[0][MQ_UF_SIZE_W-1:0];
-  wire [MQ_UF_SIZE_W-1:0] size_b = word_reg[1][MQ_UF_SIZE_W-1:0];
-  wire free_a = (word_reg[0] == {MQ_UF_W{1'b0}});
-  wire free_b = (word_reg[1] == {MQ_UF_W{1'b0}});
+  wire same_root = (root_a == root_b);
+  wire [MQ_UF_SIZE_W-1:0] size_a = word_a[MQ_UF_SIZE_W-1:0];
+  wire [MQ_UF_SIZE_W-1:0] size_b = word_b[MQ_UF_SIZE_W-1:0];
+  wire free_a = (word_a == {MQ_UF_W{1'b0}});
+  wire free_b = (word_b == {MQ_UF_W{1'b0}});
   wire fast = free_a ^ free_b;
-  wire a_under_b = free_a || (!free_b && ((size_a < size_b) || ((size_a == size_b) && (cur_reg[0] > cur_reg[1]))));
-  wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? cur_reg[0] : cur_reg[1];
-  wire [MQ_VADDR_W-1:0] parent_addr = a_under_b ? cur_reg[1] : cur_reg[0];
+  wire a_under_b = free_a || (!free_b && ((size_a < size_b) || ((size_a == size_b) && (root_a > root_b))));
+  wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? root_a : root_b;
+  wire [MQ_VADDR_W-1:0] parent_addr = a_under_b ? root_b : root_a;
   wire [MQ_UF_SIZE_W-1:0] merged_size = size_a + size_b + {{(MQ_UF_SIZE_W - 1) {1'b0}}, fast};
-  wire parity_a = word_reg[0][MQ_UF_PARITY_BIT];
-  wire parity_b = word_reg[1][MQ_UF_PARITY_BIT];
-  wire edge_a = word_reg[0][MQ_UF_BOUNDARY_BIT];
-  wire edge_b = word_reg[1][MQ_UF_BOUNDARY_BIT];
+  wire parity_a = word_a[MQ_UF_PARITY_BIT];
+  wire parity_b = word_b[MQ_UF_PARITY_BIT];
+  wire edge_a = word_a[MQ_UF_BOUNDARY_BIT];
+  wire edge_b = word_b[MQ_UF_BOUNDARY_BIT];
   wire grows_a = parity_a && !edge_a;
   wire grows_b = parity_b && !edge_b;
   wire grows_merged = (parity_a ^ parity_b) && !(edge_a || edge_b);
   wire [1:0] merged_delta = {1'b0, grows_merged} - {1'b0, grows_a} - {1'b0, grows_b};
   wire [MQ_UF_W-1:0] merged_word = {1'b0, edge_a || edge_b, parity_a ^ parity_b, merged_size};
   wire [MQ_UF_W-1:0] child_word = {1'b1, 2'b00, {PAD_W{1'b0}}, parent_addr};
-  wire [MQ_UF_W-1:0] marked_word = word_reg[0] | ({{(MQ_UF_W - 1) {1'b0}}, 1'b1} << MQ_UF_BOUNDARY_BIT);
+  wire [MQ_UF_W-1:0] marked_word = word_a | ({{(MQ_UF_W - 1) {1'b0}}, 1'b1} << MQ_UF_BOUNDARY_BIT);
+  wire need_write = head_boundary ? (!free_a && !edge_a) : (!same_root && !(free_a && free_b));
 
-  // Write issue. Slot 0 holds the child or the marked root and slot 1 the
+  // Commit stage. Slot 0 holds the child or the marked root and slot 1 the
   // new parent word, and slot 0 goes first when both sit in one bank.
-  wire in_write = (state_reg == STATE_WRITE);
-  wire halving = (state_reg == STATE_FIND) && halve_valid_reg;
   reg [BANKS-1:0] write_slot;
   reg [1:0] slot_written;
+  wire lane_active = (|slot_valid_reg) || commit_valid_reg;
 
   always @(*) begin
-    for (side = 0; side < BANKS; side = side + 1) begin
-      write_slot[side] = !(write_valid_reg[0] && (write_addr_reg[0][0] == side[0]));
-      wr_link[side] = in_write && write_valid_reg[write_slot[side]] && (write_addr_reg[write_slot[side]][0] == side[0]);
-      wr_request[side] = wr_link[side] || (halving && (halve_addr_reg[0] == side[0]));
-      wr_addr[side*MQ_VADDR_W+:MQ_VADDR_W] = wr_link[side] ? write_addr_reg[write_slot[side]] : halve_addr_reg;
-      wr_data[side*MQ_UF_W+:MQ_UF_W] = wr_link[side] ? write_data_reg[write_slot[side]] : {1'b1, 2'b00, {PAD_W{1'b0}}, halve_parent_reg};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      write_slot[bank] = !(write_valid_reg[0] && (write_addr_reg[0][0] == bank[0]));
+      wr_link[bank] = commit_valid_reg && write_valid_reg[write_slot[bank]] && (write_addr_reg[write_slot[bank]][0] == bank[0]);
+      wr_request[bank] = wr_link[bank] || (lane_active && halve_valid_reg && (halve_addr_reg[0] == bank[0]));
+      wr_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = wr_link[bank] ? write_addr_reg[write_slot[bank]] : halve_addr_reg;
+      wr_data[bank*MQ_UF_W+:MQ_UF_W] = wr_link[bank] ? write_data_reg[write_slot[bank]] : {1'b1, 2'b00, {PAD_W{1'b0}}, halve_parent_reg};
     end
   end
 
   always @(*) begin
     slot_written = 2'b00;
-    for (side = 0; side < BANKS; side = side + 1) begin
-      if (wr_link[side] && wr_grant[side]) slot_written[write_slot[side]] = 1'b1;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (wr_link[bank] && wr_grant[bank]) slot_written[write_slot[bank]] = 1'b1;
     end
   end
 
-  wire halve_written = halving && wr_grant[halve_addr_reg[0]];
-  wire writes_finish = in_write && ((write_valid_reg & ~slot_written) == 2'b00);
-  wire event_slot = !plan_valid_reg || !event_pending_reg || ev_grant;
-  wire complete = writes_finish && event_slot;
+  wire halve_written = halve_valid_reg && wr_request[halve_addr_reg[0]] && !wr_link[halve_addr_reg[0]] && wr_grant[halve_addr_reg[0]];
+  wire writes_finish = commit_valid_reg && ((write_valid_reg & ~slot_written) == 2'b00);
+  wire event_slot = !event_pending_reg || ev_grant;
+  wire commit_done = writes_finish && (!plan_valid_reg || event_slot);
+  wire commit_free = !commit_valid_reg || commit_done;
 
-  // Lock. It is released in the cycle of the last link write, so a re-read by
-  // the other lane, issued two cycles later at the earliest, sees that write.
-  assign lock_request = (state_reg == STATE_LOCK) || (found && need_lock);
-  assign lock_first = cur_reg[0];
-  assign lock_second = cur_reg[1];
-  assign lock_pair = !boundary_reg;
-  assign lock_release = retry || writes_finish;
+  // Lock. The commit stage releases it with its last write, and the next slot
+  // may take its own lock in that cycle.
+  wire retire_quiet = head_stopped && !forward_block && !need_write;
+  assign lock_request = head_stopped && !forward_block && need_write && commit_free;
+  assign lock_first = root_a;
+  assign lock_second = root_b;
+  assign lock_pair = !head_boundary;
+  assign lock_release = writes_finish;
+  wire link = lock_request && lock_grant;
+  wire retire = retire_quiet || link;
+
+  // Only the unit testbench reads this, to count roots that moved under a
+  // waiting slot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire root_moved = |(have_reg & to_parent);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Event
   assign ev_request = event_pending_reg;
@@ -244,134 +338,127 @@ module mq_uf_lane (
   assign ev_delta = event_delta_reg;
   assign ev_wake = event_wake_reg;
 
-  assign s_ready = (state_reg == STATE_IDLE);
-  assign busy = (state_reg != STATE_IDLE) || event_pending_reg;
+  assign s_ready = !slot_valid_reg[tail_reg];
+  assign busy = lane_active || event_pending_reg;
 
-  // Next state
-  always @(*) begin
-    state_next = state_reg;
-    case (state_reg)
-      STATE_IDLE: begin
-        if (s_valid) state_next = STATE_FIND;
-      end
-      STATE_FIND: begin
-        if (all_done) begin
-          if (!need_lock) state_next = STATE_IDLE;
-          else if (lock_grant) state_next = STATE_VERIFY;
-          else state_next = STATE_LOCK;
-        end
-      end
-      STATE_LOCK: begin
-        if (lock_grant) state_next = STATE_VERIFY;
-      end
-      STATE_VERIFY: begin
-        if (retry) state_next = STATE_FIND;
-        else if (all_done) state_next = STATE_WRITE;
-      end
-      STATE_WRITE: begin
-        if (complete) state_next = STATE_IDLE;
-      end
-      default: state_next = STATE_IDLE;
-    endcase
-  end
+  wire accept = s_valid && s_ready;
 
+  // Control
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= STATE_IDLE;
-      done_reg <= {ENDS{1'b0}};
-      issued_reg <= {ENDS{1'b0}};
-      phase_reg <= {ENDS{1'b0}};
-      turn_reg <= 1'b0;
-      pend1_valid_reg <= {ENDS{1'b0}};
-      pend2_valid_reg <= {ENDS{1'b0}};
+      slot_valid_reg <= {SLOTS{1'b0}};
+      head_reg <= {SLOT_W{1'b0}};
+      tail_reg <= {SLOT_W{1'b0}};
+      have_reg <= {WALKERS{1'b0}};
+      pending_reg <= {WALKERS{1'b0}};
+      fresh_reg <= {WALKERS{1'b0}};
+      phase_reg <= {WALKERS{1'b0}};
+      read1_valid_reg <= {BANKS{1'b0}};
+      read2_valid_reg <= {BANKS{1'b0}};
       halve_valid_reg <= 1'b0;
+      commit_valid_reg <= 1'b0;
       write_valid_reg <= 2'b00;
       plan_valid_reg <= 1'b0;
       event_pending_reg <= 1'b0;
     end else begin
-      state_reg <= state_next;
-
-      // accept
-      if ((state_reg == STATE_IDLE) && s_valid) begin
-        done_reg  <= {s_boundary, 1'b0};
-        phase_reg <= {ENDS{1'b0}};
-      end
-
-      // return
-      for (side = 0; side < ENDS; side = side + 1) begin
-        if (pend2_valid_reg[side]) issued_reg[side] <= 1'b0;
-        if (arrived_child[side]) phase_reg[side] <= !phase_reg[side];
-        if (arrived_root[side]) done_reg[side] <= 1'b1;
-      end
-
-      // issue
-      pend1_valid_reg <= read_granted;
-      pend2_valid_reg <= pend1_valid_reg;
-      for (side = 0; side < ENDS; side = side + 1) begin
-        if (read_granted[side]) issued_reg[side] <= 1'b1;
-      end
-      if (read_clash) turn_reg <= !turn_reg;
-
-      // path halving, end 0 first when both ends could halve
-      if (halve_written) halve_valid_reg <= 1'b0;
-      if ((state_reg == STATE_FIND) && (|(arrived_child & phase_reg))) halve_valid_reg <= 1'b1;
-      if (state_reg != STATE_FIND) halve_valid_reg <= 1'b0;
-
-      // re-read under the lock
-      if (lock_request && lock_grant) begin
-        done_reg  <= {boundary_reg, 1'b0};
-        phase_reg <= {ENDS{1'b0}};
-      end
-
-      // link
-      if (link_ready) begin
-        if (boundary_reg) begin
-          write_valid_reg <= {1'b0, !free_a && !edge_a};
-          plan_valid_reg  <= !free_a && grows_a;
-        end else begin
-          write_valid_reg <= {2{!(free_a && free_b)}};
-          plan_valid_reg  <= fast || (merged_delta != DELTA_ZERO) || grows_merged;
+      // walkers
+      for (walker = 0; walker < WALKERS; walker = walker + 1) begin
+        if (to_root[walker]) begin
+          have_reg[walker] <= 1'b1;
+          pending_reg[walker] <= 1'b0;
+          fresh_reg[walker] <= 1'b0;
+        end
+        if (to_parent[walker]) begin
+          have_reg[walker] <= 1'b0;
+          pending_reg[walker] <= granted[walker];
+          fresh_reg[walker] <= granted[walker] && snoop_target[walker];
+          if (!arrive[walker]) phase_reg[walker] <= 1'b0;
+          else phase_reg[walker] <= !phase_reg[walker];
+        end else if (granted[walker]) begin
+          pending_reg[walker] <= 1'b1;
+          fresh_reg[walker]   <= snoop_target[walker];
+        end else if (pending_reg[walker] && !arrive[walker] && snoop_cur[walker]) begin
+          fresh_reg[walker] <= 1'b1;
         end
       end
-      if (in_write) write_valid_reg <= write_valid_reg & ~slot_written;
+
+      // slots
+      if (accept) begin
+        slot_valid_reg[tail_reg] <= 1'b1;
+        tail_reg <= tail_reg + 1'b1;
+        have_reg[{tail_reg, 1'b0}] <= 1'b0;
+        have_reg[{tail_reg, 1'b1}] <= 1'b0;
+        pending_reg[{tail_reg, 1'b0}] <= 1'b0;
+        pending_reg[{tail_reg, 1'b1}] <= 1'b0;
+        fresh_reg[{tail_reg, 1'b0}] <= 1'b0;
+        fresh_reg[{tail_reg, 1'b1}] <= 1'b0;
+        phase_reg[{tail_reg, 1'b0}] <= 1'b0;
+        phase_reg[{tail_reg, 1'b1}] <= 1'b0;
+      end
+      if (retire) begin
+        slot_valid_reg[head_reg] <= 1'b0;
+        head_reg <= head_reg + 1'b1;
+      end
+
+      // reads
+      read1_valid_reg <= rd_request & rd_grant;
+      read2_valid_reg <= read1_valid_reg;
+
+      // path halving
+      if (halve_written || !lane_active) halve_valid_reg <= 1'b0;
+      if (|(arrive & to_parent & phase_reg)) halve_valid_reg <= 1'b1;
+
+      // commit
+      if (commit_valid_reg) write_valid_reg <= write_valid_reg & ~slot_written;
+      if (commit_done) commit_valid_reg <= 1'b0;
+      if (link) begin
+        commit_valid_reg <= 1'b1;
+        write_valid_reg <= head_boundary ? 2'b01 : 2'b11;
+        plan_valid_reg   <= head_boundary ? grows_a : (fast || (merged_delta != DELTA_ZERO) || grows_merged);
+      end
 
       // event
       if (ev_grant) event_pending_reg <= 1'b0;
-      if (complete && plan_valid_reg) event_pending_reg <= 1'b1;
+      if (commit_done && plan_valid_reg) event_pending_reg <= 1'b1;
     end
   end
 
   // Datapath
   always @(posedge clk) begin
-    if ((state_reg == STATE_IDLE) && s_valid) begin
-      cur_reg[0]   <= s_a;
-      cur_reg[1]   <= s_b;
-      boundary_reg <= s_boundary;
-    end
-
-    pend1_bank_reg <= {next_addr_1[0], next_addr_0[0]};
-    pend2_bank_reg <= pend1_bank_reg;
-
-    for (side = 0; side < ENDS; side = side + 1) begin
-      if (arrived_child[side]) begin
-        cur_reg[side] <= arrived_word[side][MQ_VADDR_W-1:0];
-        if (!phase_reg[side]) prev_reg[side] <= cur_reg[side];
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin
+      if (to_root[walker]) word_reg[walker] <= root_word[walker];
+      else if (snoop_cur[walker] && (have_reg[walker] || pending_reg[walker]))
+        word_reg[walker] <= seen_data[walker];
+      if (to_parent[walker]) begin
+        cur_reg[walker] <= target[walker];
+        if (arrive[walker] && !phase_reg[walker]) prev_reg[walker] <= cur_reg[walker];
+        if (granted[walker] && snoop_target[walker]) word_reg[walker] <= target_data[walker];
+      end else if (granted[walker] && snoop_target[walker]) begin
+        word_reg[walker] <= target_data[walker];
       end
-      if (arrived_root[side]) word_reg[side] <= arrived_word[side];
     end
 
-    if (arrived_child[1] && phase_reg[1]) begin
-      halve_addr_reg   <= prev_reg[1];
-      halve_parent_reg <= arrived_word[1][MQ_VADDR_W-1:0];
-    end
-    if (arrived_child[0] && phase_reg[0]) begin
-      halve_addr_reg   <= prev_reg[0];
-      halve_parent_reg <= arrived_word[0][MQ_VADDR_W-1:0];
+    if (accept) begin
+      cur_reg[{tail_reg, 1'b0}]   <= s_a;
+      cur_reg[{tail_reg, 1'b1}]   <= s_b;
+      slot_boundary_reg[tail_reg] <= s_boundary;
     end
 
-    if (link_ready) begin
-      if (boundary_reg) begin
-        write_addr_reg[0] <= cur_reg[0];
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      read1_walker_reg[bank] <= read_walker[bank];
+      read2_walker_reg[bank] <= read1_walker_reg[bank];
+    end
+
+    for (walker = WALKERS - 1; walker >= 0; walker = walker - 1) begin
+      if (arrive[walker] && to_parent[walker] && phase_reg[walker]) begin
+        halve_addr_reg   <= prev_reg[walker];
+        halve_parent_reg <= target[walker];
+      end
+    end
+
+    if (link) begin
+      if (head_boundary) begin
+        write_addr_reg[0] <= root_a;
         write_data_reg[0] <= marked_word;
         plan_join_reg <= 1'b0;
         plan_delta_reg <= DELTA_MINUS_ONE;
@@ -388,7 +475,7 @@ module mq_uf_lane (
       plan_addr_reg <= child_addr;
     end
 
-    if (complete && plan_valid_reg) begin
+    if (commit_done && plan_valid_reg) begin
       event_join_reg  <= plan_join_reg;
       event_addr_reg  <= plan_addr_reg;
       event_delta_reg <= plan_delta_reg;

@@ -108,9 +108,10 @@ module mq_union_find (
   wire [MQ_UF_W-1:0] bank_rd_data[0:BANKS-1];
   reg [MQ_UF_W-1:0] bank_word_reg[0:BANKS-1];
 
-  // Only the bound checker reads these and the bank bit of each write vertex.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [BANKS*MQ_VADDR_W-1:0] bank_wr_vertex;
+
+  // Only the bound checker reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [BANKS-1:0] bank_wr_raw;
   wire [2*LANES-1:0] lock_held_valid;
   wire [2*LANES*MQ_VADDR_W-1:0] lock_held_addr;
@@ -368,6 +369,9 @@ module mq_union_find (
           .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
           .wr_data     (lane_wr_data[lane*BANKS*MQ_UF_W+:BANKS*MQ_UF_W]),
           .wr_grant    (lane_wr_grant[lane*BANKS+:BANKS]),
+          .snoop_valid (bank_wr_en),
+          .snoop_addr  (bank_wr_vertex),
+          .snoop_data  (bank_wr_data),
           .lock_request(lock_request[lane]),
           .lock_first  (lock_first[lane*MQ_VADDR_W+:MQ_VADDR_W]),
           .lock_second (lock_second[lane*MQ_VADDR_W+:MQ_VADDR_W]),
