@@ -30,6 +30,7 @@ bind mq_union_find mq_union_find_checker #(
     .lane_wr_request(lane_wr_request),
     .lane_wr_link   (lane_wr_link),
     .lane_wr_addr   (lane_wr_addr),
+    .lane_wr_data   (lane_wr_data),
     .lane_wr_grant  (lane_wr_grant),
     .lock_held_valid(lock_held_valid),
     .lock_held_addr (lock_held_addr),

@@ -28,6 +28,7 @@ module mq_union_find_checker (
     lane_wr_request,
     lane_wr_link,
     lane_wr_addr,
+    lane_wr_data,
     lane_wr_grant,
     lock_held_valid,
     lock_held_addr,
@@ -75,6 +76,7 @@ module mq_union_find_checker (
   input logic [3:0] lane_wr_request;
   input logic [3:0] lane_wr_link;
   input logic [4*VA-1:0] lane_wr_addr;
+  input logic [4*MQ_UF_W-1:0] lane_wr_data;
   input logic [3:0] lane_wr_grant;
   input logic [3:0] lock_held_valid;
   input logic [4*VA-1:0] lock_held_addr;
@@ -173,6 +175,25 @@ module mq_union_find_checker (
           !(lane_wr_grant[2*side+bank] && lane_wr_link[2*side+bank])
             || (lock_held_valid[2*side] && write_addr == held_first)
             || (lock_held_valid[2*side+1] && write_addr == held_second));
+
+        // A link never lands on a child, and a root it rewrites keeps or
+        // grows its size. These fail when a lane decides on a stale word.
+        wire [MQ_UF_W-1:0] write_data = lane_wr_data[(2*side+bank)*MQ_UF_W+:MQ_UF_W];
+        wire [MQ_UF_W-1:0] old_word = shadow[write_addr];
+        wire link_write = lane_wr_grant[2*side+bank] && lane_wr_link[2*side+bank] && shadow_known[write_addr];
+
+        a_link_over_root_or_free :
+        assert property (@(posedge clk) disable iff (!rst_n) !link_write || !old_word[MQ_UF_CHILD_BIT]);
+
+        a_link_root_size_kept :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !(link_write && !write_data[MQ_UF_CHILD_BIT] && old_word != '0)
+            || write_data[MQ_UF_SIZE_W-1:0] >= old_word[MQ_UF_SIZE_W-1:0]);
+
+        a_halve_over_child :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !(lane_wr_grant[2*side+bank] && !lane_wr_link[2*side+bank] && shadow_known[write_addr])
+            || (old_word[MQ_UF_CHILD_BIT] && write_data[MQ_UF_CHILD_BIT]));
 
         a_write_grant_requested :
         assert property (@(posedge clk) disable iff (!rst_n)

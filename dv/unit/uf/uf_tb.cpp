@@ -218,9 +218,10 @@ class Tester {
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
                       collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
-                      stream_joins_ == 0 || stream_merges_ == 0))
+                      stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0))
       fail("whole run",
-           "ties, exact and loose status answers, same-cycle unions, joins, wakes and both streams",
+           "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams and "
+           "roots moved under a waiting union",
            summary());
   }
 
@@ -241,7 +242,8 @@ class Tester {
            " loose status answers; streams: " + count(stream_joins_) + " joins in " +
            count(join_cycles_) + " cycles (" + rate(stream_joins_, join_cycles_) + " per cycle), " +
            count(stream_merges_) + " merges in " + count(merge_cycles_) + " cycles (" +
-           rate(stream_merges_, merge_cycles_) + " per cycle)";
+           rate(stream_merges_, merge_cycles_) + " per cycle), " + count(top_.root_moves) +
+           " roots moved under a waiting union";
   }
 
  private:

@@ -48,7 +48,8 @@ module uf_tb #(
     output logic        uf_init_done,
     output logic [ 7:0] d_max,
     output logic [ 7:0] vaddr_width,
-    output logic [15:0] vertices
+    output logic [15:0] vertices,
+    output logic [31:0] root_moves
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -84,6 +85,14 @@ module uf_tb #(
   assign d_max = 8'(D_MAX);
   assign vaddr_width = 8'(VA);
   assign vertices = 16'(MQ_VERTS);
+
+  // Roots that moved under a waiting slot, read from inside the lanes
+  always_ff @(posedge clk) begin
+    if (!rst_n) root_moves <= '0;
+    else
+      root_moves <= root_moves + 32'(union_find.g_lane[0].union_lane.root_moved)
+          + 32'(union_find.g_lane[1].union_lane.root_moved);
+  end
 
   mq_union_find #(
       .D_MAX(D_MAX)
