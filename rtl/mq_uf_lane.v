@@ -44,8 +44,8 @@ module mq_uf_lane (
 
   localparam BANKS = 2;
   localparam ENDS = 2;
-  localparam SLOTS = 4;
-  localparam SLOT_W = 2;
+  localparam SLOTS = 2;
+  localparam SLOT_W = 1;
   localparam WALKERS = SLOTS * ENDS;
   localparam WALKER_W = SLOT_W + 1;
 
@@ -103,7 +103,6 @@ module mq_uf_lane (
   reg [MQ_UF_W-1:0] word_reg[0:WALKERS-1];
   reg [WALKERS-1:0] have_reg;
   reg [WALKERS-1:0] pending_reg;
-  reg [WALKERS-1:0] fresh_reg;
   reg [WALKERS-1:0] phase_reg;
 
   // Reads in flight, per bank
@@ -141,7 +140,6 @@ module mq_uf_lane (
   reg [WALKERS-1:0] live;
   reg [WALKERS-1:0] arrive;
   reg [WALKERS-1:0] snoop_cur;
-  reg [WALKERS-1:0] snoop_target;
   reg [WALKERS-1:0] to_parent;
   reg [WALKERS-1:0] to_root;
   reg [WALKERS-1:0] want;
@@ -150,16 +148,15 @@ module mq_uf_lane (
   reg [MQ_VADDR_W-1:0] target[0:WALKERS-1];
   reg [MQ_VADDR_W-1:0] issue_addr[0:WALKERS-1];
   reg [MQ_UF_W-1:0] seen_data[0:WALKERS-1];
-  reg [MQ_UF_W-1:0] target_data[0:WALKERS-1];
   reg [MQ_VADDR_W-1:0] slot_addr;
   reg [MQ_UF_W-1:0] slot_data;
   reg walker_bank;
-  reg target_bank;
 
-  // A child read from RAM is followed in the same cycle. A write next to it
-  // can only halve that child, so its parent is still an ancestor and the
-  // snooped word is not needed. A root or free word takes a snooped write of
-  // the same cycle, and a held root that becomes a child walks on.
+  // Read data arrives with every write up to the cycle before forwarded. A
+  // child is followed in the same cycle, because a write next to it can only
+  // halve that child and its parent is still an ancestor. A root or free word
+  // takes a snooped write of the arrival cycle, and a held root that becomes a
+  // child walks on.
   always @(*) begin
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin
       live[walker] = slot_valid_reg[walker/ENDS] && ((walker % ENDS == 0) || !slot_boundary_reg[walker/ENDS]);
@@ -170,7 +167,7 @@ module mq_uf_lane (
       snoop_cur[walker] = live[walker] && snoop_valid[walker_bank] && (slot_addr == cur_reg[walker]);
       arrive[walker] = pending_reg[walker] && read2_valid_reg[walker_bank] && (read2_walker_reg[walker_bank] == walker[WALKER_W-1:0]);
 
-      base_word[walker] = fresh_reg[walker] ? word_reg[walker] : (walker_bank ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W]);
+      base_word[walker] = walker_bank ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W];
       root_word[walker] = snoop_cur[walker] ? slot_data : base_word[walker];
       to_parent[walker] = 1'b0;
       to_root[walker] = 1'b0;
@@ -193,9 +190,6 @@ module mq_uf_lane (
       want[walker] = live[walker] && ((!have_reg[walker] && !pending_reg[walker]) || (arrive[walker] && base_word[walker][MQ_UF_CHILD_BIT]));
       issue_addr[walker] = arrive[walker] ? base_word[walker][MQ_VADDR_W-1:0] : cur_reg[walker];
 
-      target_bank = issue_addr[walker][0];
-      target_data[walker] = target_bank ? snoop_data[MQ_UF_W+:MQ_UF_W] : snoop_data[0+:MQ_UF_W];
-      snoop_target[walker] = snoop_valid[target_bank] && (target_bank ? snoop_addr[MQ_VADDR_W+:MQ_VADDR_W] : snoop_addr[0+:MQ_VADDR_W]) == issue_addr[walker];
     end
   end
 
@@ -343,6 +337,19 @@ module mq_uf_lane (
 
   wire accept = s_valid && s_ready;
 
+  // Start hint. Consecutive requests of one visit share their end a, so a new
+  // slot with the same a starts where the last slot's walker of a stands and
+  // takes over that walker's step and snoop of this cycle. Any ancestor of a
+  // is a valid start, and the hint is dropped while the lane is idle, because
+  // the raw ports and the sweep may rewrite the words then.
+  reg [MQ_VADDR_W-1:0] last_a_reg;
+  reg hint_valid_reg;
+  wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
+  wire hint = hint_valid_reg && (s_a == last_a_reg);
+  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !to_parent[last_walker]) || to_root[last_walker]);
+  wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
+  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? root_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
+
   // Control
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -350,8 +357,8 @@ module mq_uf_lane (
       head_reg <= {SLOT_W{1'b0}};
       tail_reg <= {SLOT_W{1'b0}};
       have_reg <= {WALKERS{1'b0}};
+      hint_valid_reg <= 1'b0;
       pending_reg <= {WALKERS{1'b0}};
-      fresh_reg <= {WALKERS{1'b0}};
       phase_reg <= {WALKERS{1'b0}};
       read1_valid_reg <= {BANKS{1'b0}};
       read2_valid_reg <= {BANKS{1'b0}};
@@ -366,19 +373,14 @@ module mq_uf_lane (
         if (to_root[walker]) begin
           have_reg[walker] <= 1'b1;
           pending_reg[walker] <= 1'b0;
-          fresh_reg[walker] <= 1'b0;
         end
         if (to_parent[walker]) begin
           have_reg[walker] <= 1'b0;
           pending_reg[walker] <= granted[walker];
-          fresh_reg[walker] <= granted[walker] && snoop_target[walker];
           if (!arrive[walker]) phase_reg[walker] <= 1'b0;
           else phase_reg[walker] <= !phase_reg[walker];
         end else if (granted[walker]) begin
           pending_reg[walker] <= 1'b1;
-          fresh_reg[walker]   <= snoop_target[walker];
-        end else if (pending_reg[walker] && !arrive[walker] && snoop_cur[walker]) begin
-          fresh_reg[walker] <= 1'b1;
         end
       end
 
@@ -386,15 +388,15 @@ module mq_uf_lane (
       if (accept) begin
         slot_valid_reg[tail_reg] <= 1'b1;
         tail_reg <= tail_reg + 1'b1;
-        have_reg[{tail_reg, 1'b0}] <= 1'b0;
+        have_reg[{tail_reg, 1'b0}] <= hint_have;
         have_reg[{tail_reg, 1'b1}] <= 1'b0;
         pending_reg[{tail_reg, 1'b0}] <= 1'b0;
         pending_reg[{tail_reg, 1'b1}] <= 1'b0;
-        fresh_reg[{tail_reg, 1'b0}] <= 1'b0;
-        fresh_reg[{tail_reg, 1'b1}] <= 1'b0;
         phase_reg[{tail_reg, 1'b0}] <= 1'b0;
         phase_reg[{tail_reg, 1'b1}] <= 1'b0;
       end
+      if (accept) hint_valid_reg <= 1'b1;
+      else if (!busy) hint_valid_reg <= 1'b0;
       if (retire) begin
         slot_valid_reg[head_reg] <= 1'b0;
         head_reg <= head_reg + 1'b1;
@@ -427,20 +429,18 @@ module mq_uf_lane (
   always @(posedge clk) begin
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin
       if (to_root[walker]) word_reg[walker] <= root_word[walker];
-      else if (snoop_cur[walker] && (have_reg[walker] || pending_reg[walker]))
-        word_reg[walker] <= seen_data[walker];
+      else if (snoop_cur[walker] && have_reg[walker]) word_reg[walker] <= seen_data[walker];
       if (to_parent[walker]) begin
         cur_reg[walker] <= target[walker];
         if (arrive[walker] && !phase_reg[walker]) prev_reg[walker] <= cur_reg[walker];
-        if (granted[walker] && snoop_target[walker]) word_reg[walker] <= target_data[walker];
-      end else if (granted[walker] && snoop_target[walker]) begin
-        word_reg[walker] <= target_data[walker];
       end
     end
 
     if (accept) begin
-      cur_reg[{tail_reg, 1'b0}]   <= s_a;
-      cur_reg[{tail_reg, 1'b1}]   <= s_b;
+      last_a_reg <= s_a;
+      cur_reg[{tail_reg, 1'b0}] <= hint ? hint_cur : s_a;
+      word_reg[{tail_reg, 1'b0}] <= hint_word;
+      cur_reg[{tail_reg, 1'b1}] <= s_b;
       slot_boundary_reg[tail_reg] <= s_boundary;
     end
 

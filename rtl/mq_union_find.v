@@ -142,6 +142,44 @@ module mq_union_find (
 
   wire [2*MQ_UF_W-1:0] bank_word = {bank_word_reg[1], bank_word_reg[0]};
 
+  // Lane read data. A read returns the word as it was before the writes of
+  // its own cycle and the next, so we forward those two writes here, and the
+  // lanes see every write up to the cycle before their data arrives.
+  reg [BANK_W-1:0] read1_addr_reg[0:BANKS-1];
+  reg [BANKS-1:0] forward1_valid_reg;
+  reg [BANKS-1:0] forward2_valid_reg;
+  reg [MQ_UF_W-1:0] forward1_data_reg[0:BANKS-1];
+  reg [MQ_UF_W-1:0] forward2_data_reg[0:BANKS-1];
+  reg [BANKS-1:0] write_hits_issue;
+  reg [BANKS-1:0] write_hits_flight;
+  reg [2*MQ_UF_W-1:0] lane_word;
+
+  always @(*) begin
+    for (index = 0; index < BANKS; index = index + 1) begin
+      write_hits_issue[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == bank_rd_addr[index*BANK_W+:BANK_W]);
+      write_hits_flight[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == read1_addr_reg[index]);
+      lane_word[index*MQ_UF_W+:MQ_UF_W] = forward2_valid_reg[index] ? forward2_data_reg[index] : bank_word_reg[index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forward1_valid_reg <= {BANKS{1'b0}};
+      forward2_valid_reg <= {BANKS{1'b0}};
+    end else begin
+      forward1_valid_reg <= write_hits_issue;
+      forward2_valid_reg <= write_hits_flight | forward1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < BANKS; index = index + 1) begin
+      read1_addr_reg[index] <= bank_rd_addr[index*BANK_W+:BANK_W];
+      forward1_data_reg[index] <= bank_wr_data[index*MQ_UF_W+:MQ_UF_W];
+      forward2_data_reg[index] <= write_hits_flight[index] ? bank_wr_data[index*MQ_UF_W+:MQ_UF_W] : forward1_data_reg[index];
+    end
+  end
+
   // Init sweep
   reg init_busy_reg;
   reg init_done_reg;
@@ -363,7 +401,7 @@ module mq_union_find (
           .rd_request  (lane_rd_request[lane*BANKS+:BANKS]),
           .rd_addr     (lane_rd_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
           .rd_grant    (lane_rd_grant[lane*BANKS+:BANKS]),
-          .bank_word   (bank_word),
+          .bank_word   (lane_word),
           .wr_request  (lane_wr_request[lane*BANKS+:BANKS]),
           .wr_link     (lane_wr_link[lane*BANKS+:BANKS]),
           .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
