@@ -193,6 +193,40 @@ module mq_uf_lane (
     end
   end
 
+  assign s_ready = !slot_valid_reg[tail_reg];
+  wire accept = s_valid && s_ready;
+
+  // Start hint. Consecutive requests of one visit share their end a, so a new
+  // slot with the same a starts where the last slot's walker of a stands and
+  // takes over that walker's step and snoop of this cycle. Any ancestor of a
+  // is a valid start, and the hint is dropped while the lane is idle, because
+  // the raw ports and the sweep may rewrite the words then.
+  reg [MQ_VADDR_W-1:0] last_a_reg;
+  reg hint_valid_reg;
+  wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
+  wire hint = hint_valid_reg && (s_a == last_a_reg);
+  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !to_parent[last_walker]) || to_root[last_walker]);
+  wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
+  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? root_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
+
+  // A new slot asks for its reads in the cycle it is filled, the youngest of
+  // all, unless it starts from the hint.
+  reg [WALKERS-1:0] request;
+  reg [MQ_VADDR_W-1:0] request_addr[0:WALKERS-1];
+
+  always @(*) begin
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin
+      request[walker] = want[walker];
+      request_addr[walker] = issue_addr[walker];
+    end
+    if (accept) begin
+      request[{tail_reg, 1'b0}] = !hint;
+      request_addr[{tail_reg, 1'b0}] = s_a;
+      request[{tail_reg, 1'b1}] = !s_boundary;
+      request_addr[{tail_reg, 1'b1}] = s_b;
+    end
+  end
+
   // Read issue, oldest slot first
   reg [WALKER_W-1:0] read_walker[0:BANKS-1];
   reg [ WALKERS-1:0] granted;
@@ -205,13 +239,13 @@ module mq_uf_lane (
       for (age = SLOTS - 1; age >= 0; age = age - 1) begin
         for (side = ENDS - 1; side >= 0; side = side - 1) begin
           candidate = {head_reg + age[SLOT_W-1:0], side[0]};
-          if (want[candidate] && (issue_addr[candidate][0] == bank[0])) begin
+          if (request[candidate] && (request_addr[candidate][0] == bank[0])) begin
             rd_request[bank]  = 1'b1;
             read_walker[bank] = candidate;
           end
         end
       end
-      rd_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = issue_addr[read_walker[bank]];
+      rd_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = request_addr[read_walker[bank]];
     end
   end
 
@@ -332,23 +366,8 @@ module mq_uf_lane (
   assign ev_delta = event_delta_reg;
   assign ev_wake = event_wake_reg;
 
-  assign s_ready = !slot_valid_reg[tail_reg];
   assign busy = lane_active || event_pending_reg;
 
-  wire accept = s_valid && s_ready;
-
-  // Start hint. Consecutive requests of one visit share their end a, so a new
-  // slot with the same a starts where the last slot's walker of a stands and
-  // takes over that walker's step and snoop of this cycle. Any ancestor of a
-  // is a valid start, and the hint is dropped while the lane is idle, because
-  // the raw ports and the sweep may rewrite the words then.
-  reg [MQ_VADDR_W-1:0] last_a_reg;
-  reg hint_valid_reg;
-  wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
-  wire hint = hint_valid_reg && (s_a == last_a_reg);
-  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !to_parent[last_walker]) || to_root[last_walker]);
-  wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
-  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? root_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
 
   // Control
   always @(posedge clk) begin
@@ -390,8 +409,8 @@ module mq_uf_lane (
         tail_reg <= tail_reg + 1'b1;
         have_reg[{tail_reg, 1'b0}] <= hint_have;
         have_reg[{tail_reg, 1'b1}] <= 1'b0;
-        pending_reg[{tail_reg, 1'b0}] <= 1'b0;
-        pending_reg[{tail_reg, 1'b1}] <= 1'b0;
+        pending_reg[{tail_reg, 1'b0}] <= granted[{tail_reg, 1'b0}];
+        pending_reg[{tail_reg, 1'b1}] <= granted[{tail_reg, 1'b1}];
         phase_reg[{tail_reg, 1'b0}] <= 1'b0;
         phase_reg[{tail_reg, 1'b1}] <= 1'b0;
       end
