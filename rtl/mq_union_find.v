@@ -86,13 +86,13 @@ module mq_union_find (
   output wire cd_wake;
   output wire uf_idle;
 
-  // raw access
-  input wire ra_valid;
-  input wire ra_write;
-  input wire [MQ_VADDR_W-1:0] ra_addr;
-  input wire [MQ_UF_W-1:0] ra_wdata;
-  output wire ra_rvalid;
-  output wire [MQ_UF_W-1:0] ra_rdata;
+  // raw access, one port per bank
+  input wire [BANKS-1:0] ra_valid;
+  input wire [BANKS-1:0] ra_write;
+  input wire [BANKS*MQ_VADDR_W-1:0] ra_addr;
+  input wire [BANKS*MQ_UF_W-1:0] ra_wdata;
+  output wire [BANKS-1:0] ra_rvalid;
+  output wire [BANKS*MQ_UF_W-1:0] ra_rdata;
 
   // sweep
   input wire uf_init_start;
@@ -108,9 +108,10 @@ module mq_union_find (
   wire [MQ_UF_W-1:0] bank_rd_data[0:BANKS-1];
   reg [MQ_UF_W-1:0] bank_word_reg[0:BANKS-1];
 
-  // Only the bound checker reads these and the bank bit of each write vertex.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [BANKS*MQ_VADDR_W-1:0] bank_wr_vertex;
+
+  // Only the bound checker reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [BANKS-1:0] bank_wr_raw;
   wire [2*LANES-1:0] lock_held_valid;
   wire [2*LANES*MQ_VADDR_W-1:0] lock_held_addr;
@@ -141,6 +142,44 @@ module mq_union_find (
 
   wire [2*MQ_UF_W-1:0] bank_word = {bank_word_reg[1], bank_word_reg[0]};
 
+  // Lane read data. A read returns the word as it was before the writes of
+  // its own cycle and the next, so we forward those two writes here, and the
+  // lanes see every write up to the cycle before their data arrives.
+  reg [BANK_W-1:0] read1_addr_reg[0:BANKS-1];
+  reg [BANKS-1:0] forward1_valid_reg;
+  reg [BANKS-1:0] forward2_valid_reg;
+  reg [MQ_UF_W-1:0] forward1_data_reg[0:BANKS-1];
+  reg [MQ_UF_W-1:0] forward2_data_reg[0:BANKS-1];
+  reg [BANKS-1:0] write_hits_issue;
+  reg [BANKS-1:0] write_hits_flight;
+  reg [2*MQ_UF_W-1:0] lane_word;
+
+  always @(*) begin
+    for (index = 0; index < BANKS; index = index + 1) begin
+      write_hits_issue[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == bank_rd_addr[index*BANK_W+:BANK_W]);
+      write_hits_flight[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == read1_addr_reg[index]);
+      lane_word[index*MQ_UF_W+:MQ_UF_W] = forward2_valid_reg[index] ? forward2_data_reg[index] : bank_word_reg[index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forward1_valid_reg <= {BANKS{1'b0}};
+      forward2_valid_reg <= {BANKS{1'b0}};
+    end else begin
+      forward1_valid_reg <= write_hits_issue;
+      forward2_valid_reg <= write_hits_flight | forward1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < BANKS; index = index + 1) begin
+      read1_addr_reg[index] <= bank_rd_addr[index*BANK_W+:BANK_W];
+      forward1_data_reg[index] <= bank_wr_data[index*MQ_UF_W+:MQ_UF_W];
+      forward2_data_reg[index] <= write_hits_flight[index] ? bank_wr_data[index*MQ_UF_W+:MQ_UF_W] : forward1_data_reg[index];
+    end
+  end
+
   // Init sweep
   reg init_busy_reg;
   reg init_done_reg;
@@ -168,31 +207,24 @@ module mq_union_find (
 
   assign uf_init_done = init_done_reg;
 
-  // Raw port
-  wire raw_read = ra_valid && !ra_write;
-  wire raw_write = ra_valid && ra_write;
-  reg  raw_read1_reg;
-  reg  raw_read2_reg;
-  reg  raw_bank1_reg;
-  reg  raw_bank2_reg;
+  // Raw ports
+  wire [BANKS-1:0] raw_read = ra_valid & ~ra_write;
+  wire [BANKS-1:0] raw_write = ra_valid & ra_write;
+  reg  [BANKS-1:0] raw_read1_reg;
+  reg  [BANKS-1:0] raw_read2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      raw_read1_reg <= 1'b0;
-      raw_read2_reg <= 1'b0;
+      raw_read1_reg <= {BANKS{1'b0}};
+      raw_read2_reg <= {BANKS{1'b0}};
     end else begin
       raw_read1_reg <= raw_read;
       raw_read2_reg <= raw_read1_reg;
     end
   end
 
-  always @(posedge clk) begin
-    raw_bank1_reg <= ra_addr[0];
-    raw_bank2_reg <= raw_bank1_reg;
-  end
-
   assign ra_rvalid = raw_read2_reg;
-  assign ra_rdata  = bank_word_reg[raw_bank2_reg];
+  assign ra_rdata  = bank_word;
 
   // Lanes, one read and one write request per lane and bank
   wire [LANES*BANKS-1:0] lane_rd_request;
@@ -238,9 +270,9 @@ module mq_union_find (
     lane_rd_grant   = {LANES * BANKS{1'b0}};
     status_rd_grant = {BANKS{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
-      raw_bank[index] = raw_read && (ra_addr[0] == index[0]);
+      raw_bank[index] = raw_read[index];
       bank_rd_en[index] = raw_bank[index];
-      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[MQ_VADDR_W-1:1];
+      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[index*MQ_VADDR_W+1+:BANK_W];
       read_turn_next[index] = read_turn_reg[index];
       read_taken[index] = 1'b0;
       read_winner[index] = 2'd0;
@@ -317,10 +349,10 @@ module mq_union_find (
         bank_wr_en[index] = 1'b1;
         bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = DEFECT_WORD;
         bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ld_addr;
-      end else if (raw_write && (ra_addr[0] == index[0])) begin
+      end else if (raw_write[index]) begin
         bank_wr_en[index] = 1'b1;
-        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = ra_wdata;
-        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ra_addr;
+        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = ra_wdata[index*MQ_UF_W+:MQ_UF_W];
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ra_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
         bank_wr_raw[index] = 1'b1;
       end else if (|lane_on_bank) begin
         bank_wr_en[index] = 1'b1;
@@ -369,12 +401,15 @@ module mq_union_find (
           .rd_request  (lane_rd_request[lane*BANKS+:BANKS]),
           .rd_addr     (lane_rd_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
           .rd_grant    (lane_rd_grant[lane*BANKS+:BANKS]),
-          .bank_word   (bank_word),
+          .bank_word   (lane_word),
           .wr_request  (lane_wr_request[lane*BANKS+:BANKS]),
           .wr_link     (lane_wr_link[lane*BANKS+:BANKS]),
           .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
           .wr_data     (lane_wr_data[lane*BANKS*MQ_UF_W+:BANKS*MQ_UF_W]),
           .wr_grant    (lane_wr_grant[lane*BANKS+:BANKS]),
+          .snoop_valid (bank_wr_en),
+          .snoop_addr  (bank_wr_vertex),
+          .snoop_data  (bank_wr_data),
           .lock_request(lock_request[lane]),
           .lock_first  (lock_first[lane*MQ_VADDR_W+:MQ_VADDR_W]),
           .lock_second (lock_second[lane*MQ_VADDR_W+:MQ_VADDR_W]),

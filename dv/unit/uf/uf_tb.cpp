@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <deque>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "Vuf_tb.h"
@@ -20,6 +21,8 @@ constexpr int kExperiments = 2;
 constexpr int kRounds = 6;
 constexpr int kSerialUnions = 12;
 constexpr int kQuietFinds = 40;
+constexpr int kStreamVisits = 16;
+constexpr int kStreamLinks = 24;
 constexpr int kRawCycles = 1500;
 constexpr uint64_t kIdleLimit = 20000;
 constexpr uint64_t kCycleLimit = 4000000;
@@ -202,6 +205,10 @@ class Tester {
         check_round("concurrent unions");
         quiet_finds(kQuietFinds);
         check_round("quiet status finds");
+        join_stream(kStreamVisits);
+        check_round("join stream");
+        merge_stream(kStreamLinks);
+        check_round("merge stream");
       }
 
       if (experiment == 1) raw_access();
@@ -210,14 +217,21 @@ class Tester {
     }
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
-                      collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0))
+                      collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
+                      stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0))
       fail("whole run",
-           "ties, exact and loose status answers, same-cycle unions, joins and wakes",
+           "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams and "
+           "roots moved under a waiting union",
            summary());
   }
 
   std::string summary() const {
     const auto count = [](uint64_t value) { return std::to_string(value); };
+    const auto rate = [](uint64_t events, uint64_t cycles) {
+      char text[16];
+      std::snprintf(text, sizeof text, "%.2f", cycles ? double(events) / double(cycles) : 0.0);
+      return std::string(text);
+    };
     return "uf_d" + count(top_.d_max) + " " + count(bench_.cycle()) + " cycles, " +
            count(serial_checked_) + " serial unions with " + count(serial_ties_) + " ties, " +
            count(unions_taken_) + " unions (" + count(fast_paths_) + " fast paths, " +
@@ -225,7 +239,11 @@ class Tester {
            count(same_cluster_) + " in one cluster), " + count(collisions_) +
            " same-cycle unions, " + count(joins_seen_) + " joins, " + count(wakes_seen_) +
            " wakes, " + count(exact_answers_) + " exact and " + count(loose_answers_checked_) +
-           " loose status answers";
+           " loose status answers; streams: " + count(stream_joins_) + " joins in " +
+           count(join_cycles_) + " cycles (" + rate(stream_joins_, join_cycles_) + " per cycle), " +
+           count(stream_merges_) + " merges in " + count(merge_cycles_) + " cycles (" +
+           rate(stream_merges_, merge_cycles_) + " per cycle), " + count(top_.root_moves) +
+           " roots moved under a waiting union";
   }
 
  private:
@@ -325,9 +343,12 @@ class Tester {
     if (top_.sfr_valid & 1) take_answer(0, top_.sfr_tag_0, top_.sfr_root_0, top_.sfr_grow & 1);
     if (top_.sfr_valid & 2) take_answer(1, top_.sfr_tag_1, top_.sfr_root_1, top_.sfr_grow >> 1 & 1);
 
-    if (top_.ra_rvalid) take_raw(top_.ra_rdata, now);
-    if (top_.ra_valid && !top_.ra_write)
-      raw_reads_.push_back(RawRead{top_.ra_addr, now, raw_expect_});
+    for (int port = 0; port < 2; ++port) {
+      if (top_.ra_rvalid >> port & 1) take_raw(port, port ? top_.ra_rdata_1 : top_.ra_rdata_0, now);
+      if ((top_.ra_valid >> port & 1) && !(top_.ra_write >> port & 1))
+        raw_reads_[port].push_back(
+            RawRead{port ? top_.ra_addr_1 : top_.ra_addr_0, now, raw_expect_[port]});
+    }
 
     idle_ = idle && last_union_cycle_ != now && !lanes_[0].busy && !lanes_[1].busy;
     init_done_ = top_.uf_init_done;
@@ -338,7 +359,27 @@ class Tester {
     top_.ra_valid = 0;
     top_.ra_write = 0;
     top_.uf_init_start = 0;
-    raw_expect_ = -1;
+    raw_expect_[0] = -1;
+    raw_expect_[1] = -1;
+  }
+
+  // A raw request on the port of the address's bank
+  void drive_raw(int addr, bool write, int data) {
+    const int port = addr & 1;
+    top_.ra_valid |= 1 << port;
+    if (write) top_.ra_write |= 1 << port;
+    if (port) {
+      top_.ra_addr_1 = addr;
+      top_.ra_wdata_1 = data;
+    } else {
+      top_.ra_addr_0 = addr;
+      top_.ra_wdata_0 = data;
+    }
+  }
+
+  bool raw_outstanding() const { return !raw_reads_[0].empty() || !raw_reads_[1].empty(); }
+  int raw_first() const {
+    return raw_reads_[0].empty() ? raw_reads_[1].front().addr : raw_reads_[0].front().addr;
   }
 
   void count_union(const Union& job, const Effect& effect) {
@@ -408,13 +449,14 @@ class Tester {
            std::string("grow ") + (grow ? "1" : "0"));
   }
 
-  void take_raw(int word, uint64_t now) {
-    if (raw_reads_.empty()) {
-      fail("raw port", "no read data without a read", "ra_rvalid with data " + word_hex(word));
+  void take_raw(int port, int word, uint64_t now) {
+    const std::string name = "raw port " + std::to_string(port);
+    if (raw_reads_[port].empty()) {
+      fail(name, "no read data without a read", "ra_rvalid with data " + word_hex(word));
       return;
     }
-    const RawRead read = raw_reads_.front();
-    raw_reads_.pop_front();
+    const RawRead read = raw_reads_[port].front();
+    raw_reads_[port].pop_front();
     if (now != read.cycle + 2) {
       fail("raw read of " + std::to_string(read.addr), "read data two cycles after the request",
            "data after " + std::to_string(now - read.cycle) + " cycles");
@@ -435,8 +477,10 @@ class Tester {
     top_.ld_addr = 0;
     top_.ra_valid = 0;
     top_.ra_write = 0;
-    top_.ra_addr = 0;
-    top_.ra_wdata = 0;
+    top_.ra_addr_0 = 0;
+    top_.ra_addr_1 = 0;
+    top_.ra_wdata_0 = 0;
+    top_.ra_wdata_1 = 0;
     top_.uf_init_start = 0;
     for (int index = 0; index < 8; ++index) cycle();
     top_.rst_n = 1;
@@ -472,15 +516,14 @@ class Tester {
   bool dump(const std::string& what) {
     if (!wait_idle(what)) return false;
     dump_.assign(vertices_, -1);
-    for (int addr = 0; addr < vertices_ && !failed(); ++addr) {
-      top_.ra_valid = 1;
-      top_.ra_write = 0;
-      top_.ra_addr = addr;
+    for (int addr = 0; addr < vertices_ && !failed(); addr += 2) {
+      drive_raw(addr, false, 0);
+      if (addr + 1 < vertices_) drive_raw(addr + 1, false, 0);
       cycle();
     }
-    for (int count = 0; count < 8 && !raw_reads_.empty() && !failed(); ++count) cycle();
-    if (!raw_reads_.empty()) {
-      fail(what + ", raw read of " + std::to_string(raw_reads_.front().addr), "read data", "none");
+    for (int count = 0; count < 8 && raw_outstanding() && !failed(); ++count) cycle();
+    if (raw_outstanding()) {
+      fail(what + ", raw read of " + std::to_string(raw_first()), "read data", "none");
       return false;
     }
     return !failed();
@@ -772,6 +815,96 @@ class Tester {
     wait_idle("concurrent unions");
   }
 
+  // A free detector near a that no queued union uses yet
+  int unused_free(int a, std::set<int>& used) {
+    for (int attempt = 0; attempt < 16; ++attempt) {
+      const int other = attempt < 8 ? near(a) : fresh_free();
+      if (other >= 0 && other != a && !model_.member(other) && !used.count(other)) {
+        used.insert(other);
+        return other;
+      }
+    }
+    return -1;
+  }
+
+  // Feeds both lanes from their queues with no gaps, then counts the cycles
+  // until the unit is idle again
+  uint64_t stream(std::deque<Union> (&queue)[2], const std::string& what) {
+    serial_ = false;
+    jn_ready_chance_ = 1.0;
+    const uint64_t start = bench_.cycle();
+    for (uint64_t wait = 0; (!queue[0].empty() || !queue[1].empty()) && !failed(); ++wait) {
+      if (wait > kIdleLimit) {
+        fail(what, "every union taken within " + std::to_string(kIdleLimit) + " cycles",
+             std::to_string(queue[0].size() + queue[1].size()) + " left");
+        return 0;
+      }
+      for (int lane = 0; lane < 2; ++lane)
+        if (!lanes_[lane].busy && !queue[lane].empty()) {
+          start_union(lane, queue[lane].front());
+          queue[lane].pop_front();
+        }
+      cycle();
+    }
+    if (!wait_idle(what)) return 0;
+    return bench_.cycle() - start;
+  }
+
+  // Runs of joins from both lanes, half of them into one shared cluster, so
+  // joins to one root come back to back and in the same cycle
+  void join_stream(int visits) {
+    std::deque<Union> queue[2];
+    std::set<int> used;
+    const int shared = any_member();
+    for (int lane = 0; lane < 2; ++lane)
+      for (int visit = 0; visit < visits; ++visit) {
+        int a = any_member();
+        if (chance() < 0.5) {
+          const int mate = member_of_same_cluster(shared);
+          a = mate >= 0 ? mate : shared;
+        }
+        const int edges = 1 + below(4);
+        for (int edge = 0; edge < edges; ++edge) {
+          const int b = unused_free(a, used);
+          if (b >= 0) queue[lane].push_back(Union{a, b, false});
+        }
+      }
+    const uint64_t fast_before = fast_paths_;
+    const uint64_t cycles = stream(queue, "join stream");
+    stream_joins_ += fast_paths_ - fast_before;
+    join_cycles_ += cycles;
+  }
+
+  // A chain of merges over distinct clusters, links i and i + 1 on opposite
+  // lanes, so the roots of a waiting union keep moving under it
+  void merge_stream(int links) {
+    std::vector<int> chain;
+    std::vector<int> order = established_;
+    std::shuffle(order.begin(), order.end(), random_);
+    for (const int addr : order) {
+      if (static_cast<int>(chain.size()) > links) break;
+      bool fresh = true;
+      for (const int other : chain)
+        if (model_.same(addr, other)) fresh = false;
+      if (fresh) chain.push_back(addr);
+    }
+    if (chain.size() < 3) return;
+    std::deque<Union> queue[2];
+    for (size_t index = 0; index + 1 < chain.size(); ++index) {
+      const int first = model_.cluster(chain[index]).size > 1 ? any_member_of(chain[index]) : chain[index];
+      queue[index & 1].push_back(Union{first, chain[index + 1], false});
+    }
+    const uint64_t merges_before = merges_;
+    const uint64_t cycles = stream(queue, "merge stream");
+    stream_merges_ += merges_ - merges_before;
+    merge_cycles_ += cycles;
+  }
+
+  int any_member_of(int addr) {
+    const int other = member_of_same_cluster(addr);
+    return other >= 0 ? other : addr;
+  }
+
   void quiet_finds(int count) {
     for (int index = 0; index < count && !failed(); ++index) {
       maybe_find(0.7);
@@ -885,24 +1018,35 @@ class Tester {
     loose_.clear();
   }
 
-  // Raw writes and reads, with loads into the other bank in the same cycles
+  // Raw writes and reads on both ports, with loads into a bank that no raw
+  // write uses in the same cycle
   void raw_access() {
     if (!dump("raw access")) return;
     std::vector<int> shadow = dump_;
     for (int index = 0; index < kRawCycles && !failed(); ++index) {
-      const int addr = below(vertices_);
-      const bool write = chance() < 0.5;
-      top_.ra_valid = 1;
-      top_.ra_write = write;
-      top_.ra_addr = addr;
-      top_.ra_wdata = static_cast<uint16_t>(random_());
-      if (!write) raw_expect_ = shadow[addr];
+      bool written[2] = {false, false};
+      std::vector<std::pair<int, int>> writes;
+      for (int port = 0; port < 2; ++port) {
+        if (chance() < 0.25) continue;
+        int addr = below(vertices_) & ~1;
+        addr |= port;
+        if (addr >= vertices_) continue;
+        const bool write = chance() < 0.5;
+        const int data = static_cast<uint16_t>(random_());
+        drive_raw(addr, write, data);
+        if (write) {
+          written[port] = true;
+          writes.push_back({addr, data});
+        } else {
+          raw_expect_[port] = shadow[addr];
+        }
+      }
 
       int load = -1;
       if (chance() < 0.3) {
         load = below(vertices_);
-        if (write && (load & 1) == (addr & 1)) load ^= 1;
-        if (load >= vertices_) load = -1;
+        if (written[load & 1]) load ^= 1;
+        if (load >= vertices_ || written[load & 1]) load = -1;
       }
       if (load >= 0) {
         top_.ld_valid = 1;
@@ -910,13 +1054,13 @@ class Tester {
       }
 
       // The read sees the word before this cycle's writes
-      if (write) shadow[addr] = top_.ra_wdata;
+      for (const auto& write : writes) shadow[write.first] = write.second;
       if (load >= 0) shadow[load] = kDefectWord;
       cycle();
     }
-    for (int count = 0; count < 8 && !raw_reads_.empty() && !failed(); ++count) cycle();
-    if (!raw_reads_.empty())
-      fail("raw access, raw read of " + std::to_string(raw_reads_.front().addr), "read data", "none");
+    for (int count = 0; count < 8 && raw_outstanding() && !failed(); ++count) cycle();
+    if (raw_outstanding())
+      fail("raw access, raw read of " + std::to_string(raw_first()), "read data", "none");
   }
 
   Unit& bench_;
@@ -929,9 +1073,9 @@ class Tester {
   Lane lanes_[2];
   Finder finders_[2];
   std::map<int, Pending> pending_;
-  std::deque<RawRead> raw_reads_;
+  std::deque<RawRead> raw_reads_[2];
   std::vector<int> dump_;
-  int raw_expect_ = -1;
+  int raw_expect_[2] = {-1, -1};
   int next_tag_ = 0;
 
   double jn_ready_chance_ = 1.0;
@@ -967,6 +1111,10 @@ class Tester {
   uint64_t collisions_ = 0;
   uint64_t joins_seen_ = 0;
   uint64_t wakes_seen_ = 0;
+  uint64_t stream_joins_ = 0;
+  uint64_t join_cycles_ = 0;
+  uint64_t stream_merges_ = 0;
+  uint64_t merge_cycles_ = 0;
 };
 
 // Both builds share this driver, so the test name and seed come from D_MAX.

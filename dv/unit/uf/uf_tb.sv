@@ -35,17 +35,21 @@ module uf_tb #(
     output logic [ 1:0] cd_delta,
     output logic        cd_wake,
     output logic        uf_idle,
-    input  logic        ra_valid,
-    input  logic        ra_write,
-    input  logic [12:0] ra_addr,
-    input  logic [15:0] ra_wdata,
-    output logic        ra_rvalid,
-    output logic [15:0] ra_rdata,
+    input  logic [ 1:0] ra_valid,
+    input  logic [ 1:0] ra_write,
+    input  logic [12:0] ra_addr_0,
+    input  logic [12:0] ra_addr_1,
+    input  logic [15:0] ra_wdata_0,
+    input  logic [15:0] ra_wdata_1,
+    output logic [ 1:0] ra_rvalid,
+    output logic [15:0] ra_rdata_0,
+    output logic [15:0] ra_rdata_1,
     input  logic        uf_init_start,
     output logic        uf_init_done,
     output logic [ 7:0] d_max,
     output logic [ 7:0] vaddr_width,
-    output logic [15:0] vertices
+    output logic [15:0] vertices,
+    output logic [31:0] root_moves
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -82,6 +86,14 @@ module uf_tb #(
   assign vaddr_width = 8'(VA);
   assign vertices = 16'(MQ_VERTS);
 
+  // Roots that moved under a waiting slot, read from inside the lanes
+  always_ff @(posedge clk) begin
+    if (!rst_n) root_moves <= '0;
+    else
+      root_moves <= root_moves + 32'(union_find.g_lane[0].union_lane.root_moved)
+          + 32'(union_find.g_lane[1].union_lane.root_moved);
+  end
+
   mq_union_find #(
       .D_MAX(D_MAX)
   ) union_find (
@@ -111,10 +123,10 @@ module uf_tb #(
       .uf_idle      (uf_idle),
       .ra_valid     (ra_valid),
       .ra_write     (ra_write),
-      .ra_addr      (ra_addr[VA-1:0]),
-      .ra_wdata     (ra_wdata),
+      .ra_addr      ({ra_addr_1[VA-1:0], ra_addr_0[VA-1:0]}),
+      .ra_wdata     ({ra_wdata_1, ra_wdata_0}),
       .ra_rvalid    (ra_rvalid),
-      .ra_rdata     (ra_rdata),
+      .ra_rdata     ({ra_rdata_1, ra_rdata_0}),
       .uf_init_start(uf_init_start),
       .uf_init_done (uf_init_done)
   );
