@@ -115,11 +115,11 @@ Growth is defined by unit steps. Every detector x of the window has a radius r(x
 
 The clusters are the connected components of the graph of grown edges, together with every defect that no grown edge touches. A detector in no cluster is free, and a free detector always has radius 0. A cluster's parity is the number of defects in it modulo two, and it touches the boundary when one of its detectors has a grown boundary edge.
 
-A step works on the clusters as they stand at its start. A cluster grows when it is odd and does not touch the boundary. Every detector of a growing cluster increments its radius, saturating at 15. Steps repeat until no cluster grows. Because a detector at radius 15 has every edge grown, growth always ends.
+A step works on the clusters and radii as they stand at its start. A cluster grows when it is odd and does not touch the boundary. A detector of a growing cluster increments its radius when at least one of its edges, boundary edges included, is not grown. A detector whose edges are all grown keeps its radius from then on, even while its cluster grows. This changes no grown edge, because every edge it could still widen is grown already, but it fixes the radii that the peeler reads and the testbenches compare. Steps repeat until no cluster grows. A detector at radius 15 has every edge grown, so no radius passes 15 and growth always ends.
 
 The grown edges at the end define the result. The pass rule by which the hardware takes several steps at once is in :doc:`microarchitecture`. Its results equal those of unit steps.
 
-Example. Take a lone defect a with w(a, b) = 2, w(b, c) = 1, a boundary edge of weight 4 at c and weight 10 on every other edge. Step 1 grows a to 1. Step 2 grows a to 2 and grows edge (a, b). Step 3 grows a to 3 and b to 1, which grows (b, c). Step 4 grows a, b and c to 4, 2 and 1. Steps 5 to 7 bring c to 4, which grows its boundary edge, and the cluster stops with radii 7, 5 and 4.
+Example. Take a lone defect a with w(a, b) = 2, w(b, c) = 1, a boundary edge of weight 4 at c and weight 10 on every other edge. Step 1 grows a to 1. Step 2 grows a to 2 and grows edge (a, b). Step 3 grows a to 3 and b to 1, which grows (b, c). Step 4 grows a, b and c to 4, 2 and 1. Steps 5 to 7 bring c to 4, which grows its boundary edge, and the cluster stops with radii 7, 5 and 4. Had a, b and c no other edges, a would have stopped at radius 2 after step 2, with both of its edges grown, and b at radius 1 after step 3, so the radii would end at 2, 1 and 4.
 
 Peeling
 -------

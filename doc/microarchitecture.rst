@@ -38,7 +38,7 @@ detection history      mq_history       per type 52 layers x 18 rows, words of 8
                                         and 8 erasures, one 1R1W RAM per type
 weight table           mq_weight_table  six row-word RAMs of 18 x 192, see below           20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
-                                        cluster flag), nine banks by layer and row mod 3
+                                        active flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
 frontier and dormant   mq_growth        512 x 26 bits (address and last root), lent to     13.3 k        11.3 k
                                         the peeler as its search list
@@ -128,7 +128,7 @@ Union by size puts the smaller root under the larger one. Equal sizes put the hi
 
 The growth engine owns the radius memory, the frontier and dormant RAM and the touched list. It runs the passes, each with status, grow, drain and settle parts, and reports to mq_cluster_tracker. The tracker keeps the growing-cluster count (loaded with the number of defects), takes the shares offered by the lanes and gives the next step s and the termination decision.
 
-Pass rule. A pass adds s to the radius of every detector of a growing cluster, saturating at 15. After the pass every detector that will grow in the next pass offers one share per edge that is not grown: ``max(w, 1) - r(x)`` for boundary edges and edges to free detectors, ``ceil((max(w, 1) - r(x) - r(y)) / 2)`` for edges to detectors of a cluster, where r are the radii after the pass. A detector below radius 15 also offers ``15 - r(x)``. The next s is the smallest share. The settle part makes every detector that joined a cluster or woke from the dormant list in the pass offer its shares.
+Pass rule. A pass adds s to the radius of every detector of a growing cluster that has an edge not grown. After the pass every detector that will grow in the next pass offers one share per edge that is not grown: ``max(w, 1) - r(x)`` for boundary edges and edges to free detectors, ``ceil((max(w, 1) - r(x) - r(y)) / 2)`` for edges to detectors of a cluster, where r are the radii after the pass. A detector below radius 15 also offers ``15 - r(x)``. The next s is the smallest share. The settle part makes every detector that joined a cluster or woke from the dormant list in the pass offer its shares.
 
 Peeler access
 ~~~~~~~~~~~~~
@@ -175,13 +175,51 @@ window manager         mq_window_manager, mq_job_queue, mq_commit_filter
 A few choices made while building differ from the text above.
 
 * The cluster tracker sits inside mq_growth, so the cluster deltas and uf_idle go to mq_growth.
-* The frontier holds every detector of a growing cluster, not only the ones with an edge left to grow, so the final radii equal those of unit steps without a separate check. Dormant entries are detectors of clusters that do not grow.
-* The radius word is {cluster flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
+* The frontier holds the active detectors of growing clusters, and the dormant list the active detectors of clusters that do not grow (see "Revised units").
+* The radius word is {active flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
 * Each union lane handles one union at a time, and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
+
+Revised units
+-------------
+
+Growth engine
+~~~~~~~~~~~~~
+
+The first build kept every detector of a growing cluster on the frontier. We now keep only the detectors that still have an edge to grow, so the frontier holds the rim of each cluster instead of its whole body. Bit 6 of the radius word becomes the active flag. The load sets it for every defect and a mark visit sets it for every detector that joins a cluster. A lane clears it when it finds that every edge of the detector, boundary edges included, is grown, and from then on the radius of that detector is left alone (:doc:`decoder`, growth).
+
+A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+
+The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
+
+In scan mode the touched list is walked instead. The scan grow visit grows only active detectors, the scan settle part visits every touched detector with the final radii and so sets every flag exactly, and no rechecks are queued. A scan report visit ignores the flag, because a free detector never has the larger radius on a grown edge and so never reports one.
+
+The issue takes one visit per cycle and alternates the two lanes. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only for visits that grow more than two edges. A lane reads its neighbourhood three cycles after issue and writes the row one cycle after the data arrives. The radius memory merges writes into reads in flight, the lanes snoop writes that come later, and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
+
+A pass runs the status, grow, drain, optional rewake, settle and verdict parts in order. Each part waits until the pipelines it feeds are empty. The pass end and the verdict are taken in one cycle each, and the verdict is given as soon as the tracker has the last share.
+
+The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
+
+==================  =========  ======================================================================
+signal              direction  meaning
+==================  =========  ======================================================================
+``dl_count``        out        entries the load listed (defects and erased detectors), valid from
+                               ``load_done`` to the end of the peel phase, TOUCH_INDEX_W + 1 bits
+``dl_overflow``     out        the touched list overflowed during the load, so the list is incomplete
+``dl_valid``        in         defect list read in the peel phase, one per cycle
+``dl_index``        in         entry index, TOUCH_INDEX_W bits
+``dl_rvalid``       out        read answer, two cycles after ``dl_valid``
+``dl_addr``         out        window address of the entry
+``rc_valid``        in         write the radius word of ``rc_addr`` to zero, one per cycle, no ready
+``rc_addr``         in         window address, MQ_VADDR_W bits
+==================  =========  ======================================================================
+
+The defect list is the head of the touched list, which the load fills in address order. A radius clear needs a read of the detector's row, so the growth engine queues it (16 entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
+
+After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The parameter ``PEEL_RETIRES`` of mq_growth enables the short clear, and it stays 0 until the peeler retires its detectors.
 
 Cycle budgets
 -------------
