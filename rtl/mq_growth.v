@@ -312,6 +312,13 @@ module mq_growth (
   wire [MQ_RADIUS_W-1:0] tracker_next_step;
 
   wire join_take = jn_valid && jn_ready;
+
+  // Status and rewake finds take the probed entries, scan finds the raw stream
+  wire find_from_stream = (state_reg == S_SCAN_GROW);
+  wire probe_valid;
+  wire [MQ_VADDR_W-1:0] probe_addr;
+  wire [MQ_VADDR_W-1:0] probe_root;
+  wire probes_idle;
   wire rc_idle;
   wire rc_full;
 
@@ -374,9 +381,9 @@ module mq_growth (
       .clk(clk),
       .rst_n(rst_n),
       .find_enable((state_reg == S_STATUS) || (state_reg == S_REWAKE) || (state_reg == S_SCAN_GROW)),
-      .stream_valid(stream_valid),
-      .stream_addr(stream_addr),
-      .stream_root(stream_root),
+      .stream_valid(find_from_stream ? stream_valid : probe_valid),
+      .stream_addr(find_from_stream ? stream_addr : probe_addr),
+      .stream_root(find_from_stream ? stream_root : probe_root),
       .find_take(find_take),
       .sf_valid(sf_valid),
       .sf_ready(sf_ready),
@@ -414,9 +421,14 @@ module mq_growth (
       .part_clear(state_reg == S_CLEAR),
       .part_scan_grow(state_reg == S_SCAN_GROW),
       .part_flush(state_reg == S_FLUSH),
+      .part_probe((state_reg == S_STATUS) || (state_reg == S_REWAKE)),
       .stream_valid(stream_valid),
       .stream_addr(stream_addr),
+      .stream_root(stream_root),
       .stream_pop(stream_pop),
+      .probe_valid(probe_valid),
+      .probe_addr(probe_addr),
+      .probe_root(probe_root),
       .find_take(find_take),
       .result_any(result_any),
       .result_grow(result_grow),
@@ -476,7 +488,8 @@ module mq_growth (
       .un_b(un_b),
       .un_boundary(un_boundary),
       .busy(issue_busy),
-      .idle(issue_idle)
+      .idle(issue_idle),
+      .probes_idle(probes_idle)
   );
 
   // Init and load
@@ -627,7 +640,7 @@ module mq_growth (
       S_STATUS: begin
         if (overflow) begin
           if (!find_waiting) state_next = S_FLUSH;
-        end else if (stream_idle && finds_idle) begin
+        end else if (stream_idle && probes_idle && finds_idle) begin
           state_next = S_GROW;
         end
       end
@@ -638,7 +651,7 @@ module mq_growth (
       S_REWAKE: begin
         if (overflow) begin
           if (!find_waiting) state_next = S_FLUSH;
-        end else if (stream_idle && finds_idle) begin
+        end else if (stream_idle && probes_idle && finds_idle) begin
           state_next = S_SETTLE;
         end
       end

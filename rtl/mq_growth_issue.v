@@ -1,8 +1,10 @@
 // Visit issue of the growth engine. Each cycle it takes one detector, a join
-// first, then a status answer or a streamed entry, and looks up its geometry
-// and layer classes in two stages. The radius memory and weight table reads go
-// out from the second stage, and the visit reaches its lane three cycles later
-// with the data. Clear visits stop after the first stage and write zero there.
+// first, then a recheck, then a status answer or a streamed entry, and looks
+// up its geometry and layer classes in two stages. The radius memory and weight
+// table reads go out from the second stage, and the visit reaches its lane
+// three cycles later with the data. Clear visits stop after the first stage
+// and write zero there. In the status and rewake parts the streamed entries go
+// through as probes, and only the active ones are passed on to the finds.
 module mq_growth_issue (
     clk,
     rst_n,
@@ -19,9 +21,14 @@ module mq_growth_issue (
     part_clear,
     part_scan_grow,
     part_flush,
+    part_probe,
     stream_valid,
     stream_addr,
+    stream_root,
     stream_pop,
+    probe_valid,
+    probe_addr,
+    probe_root,
     find_take,
     result_any,
     result_grow,
@@ -81,7 +88,8 @@ module mq_growth_issue (
     un_b,
     un_boundary,
     busy,
-    idle
+    idle,
+    probes_idle
 );
 
   parameter D_MAX = 17;
@@ -101,6 +109,11 @@ module mq_growth_issue (
   localparam [KIND_W-1:0] KIND_SILENT = 3'd3;
   localparam [KIND_W-1:0] KIND_REPORT = 3'd4;
   localparam [KIND_W-1:0] KIND_CLEAR = 3'd5;
+  localparam [KIND_W-1:0] KIND_RECHECK = 3'd6;
+  localparam [KIND_W-1:0] KIND_PROBE = 3'd7;
+  localparam FLAG_BIT = 6;
+  localparam PROBE_DEPTH = 8;
+  localparam PROBE_COUNT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -118,10 +131,15 @@ module mq_growth_issue (
   input wire part_clear;
   input wire part_scan_grow;
   input wire part_flush;
+  input wire part_probe;
 
   input wire stream_valid;
   input wire [MQ_VADDR_W-1:0] stream_addr;
+  input wire [MQ_VADDR_W-1:0] stream_root;
   output reg stream_pop;
+  output wire probe_valid;
+  output wire [MQ_VADDR_W-1:0] probe_addr;
+  output wire [MQ_VADDR_W-1:0] probe_root;
   input wire find_take;
   input wire result_any;
   input wire result_grow;
@@ -192,6 +210,7 @@ module mq_growth_issue (
 
   output wire busy;
   output wire idle;
+  output wire probes_idle;
 
   integer direction;
 
@@ -238,10 +257,16 @@ module mq_growth_issue (
   reg source_valid;
   reg [KIND_W-1:0] source_kind;
   reg [MQ_VADDR_W-1:0] source_addr;
+  reg [LANES-1:0] recheck_pop;
+  wire [LANES-1:0] recheck_valid;
+  wire [LANES*MQ_VADDR_W-1:0] recheck_addr;
+  reg probe_pop;
+  wire probe_credit;
 
   reg p1_valid_reg;
   reg [KIND_W-1:0] p1_kind_reg;
   reg [MQ_VADDR_W-1:0] p1_addr_reg;
+  reg [MQ_VADDR_W-1:0] p1_root_reg;
   reg [MQ_LAYER_W-1:0] p1_layer_reg;
   reg [MQ_LAYER_W-1:0] p1_layer_quotient_reg;
   reg [1:0] p1_layer_remainder_reg;
@@ -253,6 +278,7 @@ module mq_growth_issue (
   reg p2_valid_reg;
   reg [KIND_W-1:0] p2_kind_reg;
   reg [MQ_VADDR_W-1:0] p2_addr_reg;
+  reg [MQ_VADDR_W-1:0] p2_root_reg;
   reg [MQ_LAYER_W-1:0] p2_layer_quotient_reg;
   reg [1:0] p2_layer_remainder_reg;
   reg [MQ_ROW_W-1:0] p2_row_reg;
@@ -294,16 +320,18 @@ module mq_growth_issue (
   wire lane_credit = lane_can_issue[lane_select_reg];
   reg  source_credit;
   wire source_admit = source_valid && (!source_credit || lane_credit);
-  wire source_is_lane = (source_kind != KIND_CLEAR);
+  wire source_is_lane = (source_kind != KIND_CLEAR) && (source_kind != KIND_PROBE);
   wire lane_issue = p2_valid_reg;
 
-  // Next visit, joins first
+  // Next visit, joins first and rechecks second
   always @(*) begin
     source_valid = 1'b0;
     source_kind = KIND_GROW;
     source_addr = stream_addr;
     join_pop = 1'b0;
+    recheck_pop = {LANES{1'b0}};
     stream_pop = 1'b0;
+    probe_pop = 1'b0;
     result_take = 1'b0;
     result_drop = 1'b0;
     source_credit = 1'b1;
@@ -313,6 +341,23 @@ module mq_growth_issue (
       source_kind = KIND_MARK;
       source_addr = join_data;
       join_pop = 1'b1;
+    end else if (recheck_valid[0]) begin
+      source_valid = 1'b1;
+      source_credit = 1'b0;
+      source_kind = KIND_RECHECK;
+      source_addr = recheck_addr[0+:MQ_VADDR_W];
+      recheck_pop[0] = 1'b1;
+    end else if (recheck_valid[1]) begin
+      source_valid = 1'b1;
+      source_credit = 1'b0;
+      source_kind = KIND_RECHECK;
+      source_addr = recheck_addr[MQ_VADDR_W+:MQ_VADDR_W];
+      recheck_pop[1] = 1'b1;
+    end else if (part_probe) begin
+      source_valid = stream_valid && probe_credit;
+      source_credit = 1'b0;
+      source_kind = KIND_PROBE;
+      stream_pop = source_valid;
     end else if (part_scan_grow) begin
       if (result_any && result_grow) begin
         source_valid = 1'b1;
@@ -339,8 +384,12 @@ module mq_growth_issue (
       end
       stream_pop = source_valid && (!source_credit || lane_credit);
     end
-    if (find_take) stream_pop = 1'b1;
+    if (find_take) begin
+      if (part_scan_grow) stream_pop = 1'b1;
+      else probe_pop = 1'b1;
+    end
     if (part_flush && stream_valid) stream_pop = 1'b1;
+    if (part_flush && probe_valid) probe_pop = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -360,6 +409,7 @@ module mq_growth_issue (
       p1_lane_reg <= lane_select_reg;
       p1_kind_reg <= source_kind;
       p1_addr_reg <= source_addr;
+      p1_root_reg <= stream_root;
       p1_layer_reg <= locate_layer;
       p1_layer_quotient_reg <= locate_layer_quotient;
       p1_layer_remainder_reg <= locate_layer_remainder;
@@ -403,6 +453,7 @@ module mq_growth_issue (
       p2_lane_reg <= p1_lane_reg;
       p2_kind_reg <= p1_kind_reg;
       p2_addr_reg <= p1_addr_reg;
+      p2_root_reg <= p1_root_reg;
       p2_layer_quotient_reg <= p1_layer_quotient_reg;
       p2_layer_remainder_reg <= p1_layer_remainder_reg;
       p2_row_reg <= p1_row_reg;
@@ -444,7 +495,7 @@ module mq_growth_issue (
   end
 
   // Memory and weight requests
-  assign wrd_valid = lane_issue;
+  assign wrd_valid = lane_issue && (p2_kind_reg != KIND_PROBE);
   assign wrd_type = job_type;
   assign wrd_row = p2_row_reg;
   assign wrd_slot = p2_slot_reg;
@@ -465,6 +516,7 @@ module mq_growth_issue (
   reg [2:0] visit_valid_reg;
   reg [VISIT_W-1:0] visit_reg[0:2];
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] weights_reg;
+  reg [MQ_VADDR_W-1:0] visit_root_reg[0:2];
   wire [VISIT_W-1:0] visit_next = {
     p2_lane_reg,
     p2_kind_reg,
@@ -492,7 +544,10 @@ module mq_growth_issue (
     visit_reg[0] <= visit_next;
     visit_reg[1] <= visit_reg[0];
     visit_reg[2] <= visit_reg[1];
-    weights_reg  <= wrd_weights;
+    visit_root_reg[0] <= p2_root_reg;
+    visit_root_reg[1] <= visit_root_reg[0];
+    visit_root_reg[2] <= visit_root_reg[1];
+    weights_reg <= wrd_weights;
   end
 
   wire unused_weight_valid = wrd_rvalid;
@@ -524,7 +579,7 @@ module mq_growth_issue (
           .issue(source_admit && source_credit && (lane_select_reg == lane_index)),
           .can_issue(lane_can_issue[lane_index]),
           .idle(lane_idle[lane_index]),
-          .in_valid(visit_valid_reg[2] && (visit_lane == lane_index)),
+          .in_valid(visit_valid_reg[2] && (visit_lane == lane_index) && (visit_kind != KIND_PROBE)),
           .in_kind(visit_kind),
           .in_addr(visit_addr),
           .in_row_odd(visit_odd),
@@ -559,7 +614,10 @@ module mq_growth_issue (
           .un_ready(un_ready[lane_index]),
           .un_a(un_a[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
           .un_b(un_b[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
-          .un_boundary(un_boundary[lane_index])
+          .un_boundary(un_boundary[lane_index]),
+          .recheck_valid(recheck_valid[lane_index]),
+          .recheck_ready(recheck_pop[lane_index]),
+          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W])
       );
     end
   endgenerate
@@ -580,9 +638,50 @@ module mq_growth_issue (
     join_touch_addr <= visit_addr;
   end
 
+  // Probe answers. An entry whose detector is no longer active is dropped
+  // here, which is how complete detectors leave the lists.
+  wire probe_space;
+  wire [PROBE_COUNT_W-1:0] probe_count;
+  reg [PROBE_COUNT_W-1:0] probe_flight_reg;
+  wire probe_enter = source_admit && (source_kind == KIND_PROBE);
+  wire probe_leave = visit_valid_reg[2] && (visit_kind == KIND_PROBE);
+
+  mq_fifo #(
+      .DEPTH(PROBE_DEPTH),
+      .WIDTH(2 * MQ_VADDR_W)
+  ) probe_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(probe_leave && mem_self[FLAG_BIT]),
+      .s_ready(probe_space),
+      .s_data({visit_addr, visit_root_reg[2]}),
+      .m_valid(probe_valid),
+      .m_ready(probe_pop),
+      .m_data({probe_addr, probe_root}),
+      .count(probe_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_flight_reg <= {PROBE_COUNT_W{1'b0}};
+    end else begin
+      case ({
+        probe_enter, probe_leave
+      })
+        2'b10:   probe_flight_reg <= probe_flight_reg + 1'b1;
+        2'b01:   probe_flight_reg <= probe_flight_reg - 1'b1;
+        default: probe_flight_reg <= probe_flight_reg;
+      endcase
+    end
+  end
+
+  wire unused_probe_space = probe_space;
+  assign probe_credit = ({1'b0, probe_count} + {1'b0, probe_flight_reg}) < PROBE_DEPTH;
+  assign probes_idle  = (probe_flight_reg == {PROBE_COUNT_W{1'b0}}) && !probe_valid;
+
   wire lanes_idle = &lane_idle;
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
-                !join_touch_valid;
+                !join_touch_valid && !probe_valid;
   assign busy = p1_valid_reg || p2_valid_reg;
 
   // Joins

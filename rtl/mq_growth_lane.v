@@ -1,8 +1,10 @@
 // Growth lane. A lane takes one detector visit with its neighbourhood, weights
 // and step, adds the step to the radius, finds the edges that became grown,
 // offers the smallest share and writes the radius row back one cycle after the
-// data arrives. Grown edges wait in a small queue and go to the union port one
-// per cycle, and the issue side reserves a queue slot before it sends a visit.
+// data arrives. It clears the active flag of a detector whose edges are all
+// grown. Grown edges wait in a small queue and go to the union port one per
+// cycle, and the far end of each edge a grow visit finished is queued for a
+// recheck when that end is active.
 module mq_growth_lane (
     clk,
     rst_n,
@@ -44,7 +46,10 @@ module mq_growth_lane (
     un_ready,
     un_a,
     un_b,
-    un_boundary
+    un_boundary,
+    recheck_valid,
+    recheck_ready,
+    recheck_addr
 );
 
   parameter D_MAX = 17;
@@ -62,10 +67,13 @@ module mq_growth_lane (
   localparam [KIND_W-1:0] KIND_SETTLE = 3'd2;
   localparam [KIND_W-1:0] KIND_SILENT = 3'd3;
   localparam [KIND_W-1:0] KIND_REPORT = 3'd4;
+  localparam [KIND_W-1:0] KIND_RECHECK = 3'd6;
 
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_W = 4;
-  localparam QUEUE_W = MQ_VADDR_W + 1 + 2 * MQ_DIRS;
+  localparam QUEUE_W = MQ_VADDR_W + 1 + 3 * MQ_DIRS;
+  localparam RECHECK_DEPTH = 8;
+  localparam RECHECK_COUNT_W = 4;
   localparam RESERVE_W = 4;
   localparam [MQ_RADIUS_W-1:0] NO_SHARE = MQ_RADIUS_MAX;
 
@@ -116,6 +124,10 @@ module mq_growth_lane (
   output wire [MQ_VADDR_W-1:0] un_a;
   output wire [MQ_VADDR_W-1:0] un_b;
   output wire un_boundary;
+
+  output wire recheck_valid;
+  input wire recheck_ready;
+  output wire [MQ_VADDR_W-1:0] recheck_addr;
 
   integer direction;
   integer slot;
@@ -186,7 +198,7 @@ module mq_growth_lane (
   reg [MQ_ROW_W-1:0] a_row_quotient_reg;
   reg [1:0] a_row_remainder_reg;
   reg [MQ_SLOT_W-1:0] a_slot_reg;
-  reg a_member_reg;
+  reg a_active_reg;
   reg [ENTRY_W-1:0] a_self_reg;
   reg [MQ_RADIUS_W-1:0] a_radius_old_reg;
   reg [MQ_RADIUS_W-1:0] a_radius_new_reg;
@@ -209,7 +221,9 @@ module mq_growth_lane (
                    (snoop_row_quotient == in_row_quotient) && (snoop_row_remainder == in_row_remainder);
 
   always @(*) begin
-    step_used = ((in_kind == KIND_GROW) || (in_kind == KIND_SILENT)) ? in_step : {MQ_RADIUS_W{1'b0}};
+    step_used = {MQ_RADIUS_W{1'b0}};
+    if ((in_kind == KIND_GROW) || ((in_kind == KIND_SILENT) && in_self[FLAG_BIT]))
+      step_used = in_step;
     radius_new = saturated_sum(in_self[MQ_RADIUS_W-1:0], step_used);
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       far_radius = in_near[direction*ENTRY_W+:MQ_RADIUS_W];
@@ -241,7 +255,7 @@ module mq_growth_lane (
     a_row_quotient_reg <= in_row_quotient;
     a_row_remainder_reg <= in_row_remainder;
     a_slot_reg <= in_slot;
-    a_member_reg <= in_self[FLAG_BIT];
+    a_active_reg <= in_self[FLAG_BIT];
     a_self_reg <= in_self;
     a_radius_old_reg <= in_self[MQ_RADIUS_W-1:0];
     a_radius_new_reg <= radius_new;
@@ -253,20 +267,27 @@ module mq_growth_lane (
     a_row_word_reg <= snoop_hit ? snoop_data : in_row_word;
   end
 
-  // Row write-back
+  // Row write-back. Grow visits always write, because a recheck may already
+  // have cleared the flag of a detector that still has to take this step.
   reg [ENTRY_W-1:0] entry_new;
+  reg complete;
+  wire check_kind = (a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT) || (a_kind_reg == KIND_SETTLE) ||
+                    (a_kind_reg == KIND_RECHECK);
+  wire retire = check_kind && a_active_reg && complete;
 
   always @(*) begin
     entry_new = a_self_reg;
     entry_new[MQ_RADIUS_W-1:0] = a_radius_new_reg;
     if (a_kind_reg == KIND_MARK) entry_new[FLAG_BIT] = 1'b1;
+    if (retire) entry_new[FLAG_BIT] = 1'b0;
     wr_data = a_row_word_reg;
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
       if (a_slot_reg == slot[MQ_SLOT_W-1:0]) wr_data[slot*ENTRY_W+:ENTRY_W] = entry_new;
     end
   end
 
-  assign wr_valid = a_valid_reg && ((a_kind_reg == KIND_MARK) || (((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT)) && a_member_reg));
+  assign wr_valid = a_valid_reg && ((a_kind_reg == KIND_MARK) || (a_kind_reg == KIND_GROW) ||
+                                    ((a_kind_reg == KIND_SILENT) && a_active_reg) || retire);
   assign wr_layer_quotient = a_layer_quotient_reg;
   assign wr_layer_remainder = a_layer_remainder_reg;
   assign wr_row_quotient = a_row_quotient_reg;
@@ -279,6 +300,7 @@ module mq_growth_lane (
   reg [MQ_VADDR_W-1:0] b_addr_reg;
   reg b_row_odd_reg;
   reg [MQ_DIRS-1:0] b_report_reg;
+  reg [MQ_DIRS-1:0] b_recheck_reg;
   reg [MQ_DIRS-1:0] b_boundary_reg;
   reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] b_share_reg;
 
@@ -293,10 +315,12 @@ module mq_growth_lane (
   reg [MQ_DIRS-1:0] report_next;
   reg [MQ_RADIUS_W-1:0] far_radius_b;
   reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] share_next;
-  wire is_visit = a_member_reg && ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SETTLE) || (a_kind_reg == KIND_REPORT));
+  reg [MQ_DIRS-1:0] recheck_next;
+  wire offer = !complete && ((a_kind_reg == KIND_GROW) || ((a_kind_reg == KIND_SETTLE) && a_active_reg));
 
   always @(*) begin
     gap = {(MQ_RADIUS_W + 1) {1'b0}};
+    complete = 1'b1;
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       threshold = a_threshold_reg[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
       if (a_boundary_reg[direction]) begin
@@ -308,6 +332,7 @@ module mq_growth_lane (
       end
       grown_old = (sum_old >= {1'b0, threshold});
       grown_new = (sum_new >= {1'b0, threshold});
+      if (a_exists_reg[direction] && !grown_new) complete = 1'b0;
 
       // The slow path reports each grown edge once per pass from the end with
       // the larger radius, the upper end on a tie. Radii hold still during the
@@ -321,6 +346,7 @@ module mq_growth_lane (
       end else begin
         report_next[direction] = a_exists_reg[direction] && grown_new && !grown_old;
       end
+      recheck_next[direction] = report_next[direction] && !a_boundary_reg[direction] && a_far_flag_reg[direction];
 
       // A free far end or the boundary needs this side to cover the whole
       // weight, and a clustered far end meets it halfway.
@@ -348,11 +374,12 @@ module mq_growth_lane (
   end
 
   always @(posedge clk) begin
-    b_counted_reg <= (a_kind_reg != KIND_MARK);
-    b_offer_reg <= is_visit && ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SETTLE));
+    b_counted_reg <= (a_kind_reg != KIND_MARK) && (a_kind_reg != KIND_RECHECK);
+    b_offer_reg <= offer;
     b_addr_reg <= a_addr_reg;
     b_row_odd_reg <= a_row_odd_reg;
-    b_report_reg <= (is_visit && ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_REPORT))) ? report_next : {MQ_DIRS{1'b0}};
+    b_report_reg <= ((a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_REPORT)) ? report_next : {MQ_DIRS{1'b0}};
+    b_recheck_reg <= (a_kind_reg == KIND_GROW) ? recheck_next : {MQ_DIRS{1'b0}};
     b_boundary_reg <= a_boundary_reg;
     b_share_reg <= share_next;
   end
@@ -424,7 +451,7 @@ module mq_growth_lane (
       .rst_n(rst_n),
       .s_valid(queue_push),
       .s_ready(queue_space),
-      .s_data({b_addr_reg, b_row_odd_reg, b_report_reg, b_boundary_reg}),
+      .s_data({b_addr_reg, b_row_odd_reg, b_report_reg, b_boundary_reg, b_recheck_reg}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
@@ -453,6 +480,7 @@ module mq_growth_lane (
   reg emit_odd_reg;
   reg [MQ_DIRS-1:0] emit_mask_reg;
   reg [MQ_DIRS-1:0] emit_boundary_reg;
+  reg [MQ_DIRS-1:0] emit_recheck_reg;
   reg out_valid_reg;
   reg [MQ_VADDR_W-1:0] out_a_reg;
   reg [MQ_VADDR_W-1:0] out_b_reg;
@@ -475,9 +503,32 @@ module mq_growth_lane (
     emit_far = far_address(emit_addr_reg, emit_odd_reg, emit_dir);
   end
 
+  // Rechecks
+  wire recheck_space;
+  wire emit_recheck = |(emit_recheck_reg & emit_lowest);
+  wire [RECHECK_COUNT_W-1:0] recheck_count;
+
   wire emit_have = (emit_mask_reg != {MQ_DIRS{1'b0}});
-  wire out_free = !out_valid_reg || un_ready;
+  wire out_free = (!out_valid_reg || un_ready) && (!emit_recheck || recheck_space);
+  wire emit_step = emit_have && out_free;
   assign queue_pop = queue_valid && (!emit_have || (out_free && (emit_mask_reg == emit_lowest)));
+
+  mq_fifo #(
+      .DEPTH(RECHECK_DEPTH),
+      .WIDTH(MQ_VADDR_W)
+  ) recheck_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(emit_step && emit_recheck),
+      .s_ready(recheck_space),
+      .s_data(emit_far),
+      .m_valid(recheck_valid),
+      .m_ready(recheck_ready),
+      .m_data(recheck_addr),
+      .count(recheck_count)
+  );
+
+  wire unused_recheck_count = |recheck_count;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -485,21 +536,22 @@ module mq_growth_lane (
       out_valid_reg <= 1'b0;
     end else begin
       if (queue_pop) begin
-        emit_mask_reg <= queue_data[2*MQ_DIRS-1:MQ_DIRS];
-      end else if (emit_have && out_free) begin
+        emit_mask_reg <= queue_data[3*MQ_DIRS-1:2*MQ_DIRS];
+      end else if (emit_step) begin
         emit_mask_reg <= emit_mask_reg & ~emit_lowest;
       end
-      if (out_free) out_valid_reg <= emit_have;
+      if (!out_valid_reg || un_ready) out_valid_reg <= emit_step;
     end
   end
 
   always @(posedge clk) begin
     if (queue_pop) begin
       emit_addr_reg <= queue_data[QUEUE_W-1-:MQ_VADDR_W];
-      emit_odd_reg <= queue_data[2*MQ_DIRS];
-      emit_boundary_reg <= queue_data[MQ_DIRS-1:0];
+      emit_odd_reg <= queue_data[3*MQ_DIRS];
+      emit_boundary_reg <= queue_data[2*MQ_DIRS-1:MQ_DIRS];
+      emit_recheck_reg <= queue_data[MQ_DIRS-1:0];
     end
-    if (out_free && emit_have) begin
+    if (emit_step) begin
       out_a_reg <= emit_addr_reg;
       out_b_reg <= emit_far;
       out_boundary_reg <= |(emit_boundary_reg & emit_lowest);
@@ -512,6 +564,6 @@ module mq_growth_lane (
   assign un_boundary = out_boundary_reg;
 
   assign idle = (reserved_reg == {RESERVE_W{1'b0}}) && !queue_valid && !emit_have && !out_valid_reg && !a_valid_reg && !b_valid_reg &&
-                !c_valid_reg && !share_valid;
+                !c_valid_reg && !share_valid && !recheck_valid;
 
 endmodule

@@ -379,11 +379,24 @@ WindowResult integer_growth(const Window &window, const WeightTable &weights, bo
       clusters.parity[x] = 1;
     }
 
+  // A detector whose edges are all grown keeps its radius
+  auto complete = [&](int x) {
+    for (int dir = 0; dir < kDirections; ++dir) {
+      const int link = graph.adjacency[x * kDirections + dir];
+      if (link >= 0 && !grown[link]) return false;
+    }
+    return true;
+  };
+
   for (;;) {
+    bool any = false;
     std::vector<int> growing;
     for (int x = 0; x < count; ++x)
-      if (clusters.growing(x)) growing.push_back(x);
-    if (growing.empty()) break;
+      if (clusters.growing(x)) {
+        any = true;
+        if (!complete(x)) growing.push_back(x);
+      }
+    if (!any || growing.empty()) break;
     ++result.steps;
 
     int step = 1;

@@ -37,5 +37,9 @@ bind mq_growth mq_growth_checker #(
     .pass_end              (pass_finish),
     .verdict_valid         (tracker_verdict_valid),
     .rc_valid              (rc_valid),
-    .rc_full               (rc_full)
+    .rc_full               (rc_full),
+    .grow_part             (state_reg == S_GROW),
+    .visit_read            (visit_rd_valid),
+    .frontier_size         (frontier.frontier_tail_reg),
+    .touched_size          (frontier.touched_count)
 );

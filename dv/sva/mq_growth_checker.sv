@@ -35,7 +35,11 @@ module mq_growth_checker (
     pass_end,
     verdict_valid,
     rc_valid,
-    rc_full
+    rc_full,
+    grow_part,
+    visit_read,
+    frontier_size,
+    touched_size
 );
 
   parameter D_MAX = 17;
@@ -95,6 +99,10 @@ module mq_growth_checker (
   input logic verdict_valid;
   input logic rc_valid;
   input logic rc_full;
+  input logic grow_part;
+  input logic visit_read;
+  input logic [9:0] frontier_size;
+  input logic [10:0] touched_size;
 
   // Phase order
   logic [PHASE_W-1:0] phase;
@@ -155,6 +163,42 @@ module mq_growth_checker (
 
   a_clear_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> !rc_full);
+
+  // Growth figures per job, printed with +growth_stats
+  bit stats_on;
+  int unsigned stat_cycles;
+  int unsigned stat_passes;
+  int unsigned stat_grow_cycles;
+  int unsigned stat_grow_visits;
+  int unsigned stat_visits;
+  int unsigned stat_frontier_peak;
+  int unsigned stat_touched_peak;
+
+  initial stats_on = $test$plusargs("growth_stats");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || grow_start) begin
+      stat_cycles <= 0;
+      stat_passes <= 0;
+      stat_grow_cycles <= 0;
+      stat_grow_visits <= 0;
+      stat_visits <= 0;
+      stat_frontier_peak <= 0;
+      stat_touched_peak <= 0;
+    end else if (phase == PHASE_GROW) begin
+      stat_cycles <= stat_cycles + 1;
+      if (pass_end) stat_passes <= stat_passes + 1;
+      if (grow_part) stat_grow_cycles <= stat_grow_cycles + 1;
+      if (grow_part && visit_read) stat_grow_visits <= stat_grow_visits + 1;
+      if (visit_read) stat_visits <= stat_visits + 1;
+      if (int'(frontier_size) > stat_frontier_peak) stat_frontier_peak <= int'(frontier_size);
+      if (int'(touched_size) > stat_touched_peak) stat_touched_peak <= int'(touched_size);
+    end
+    if (rst_n && stats_on && grow_done)
+      $display("GROWTH cycles=%0d passes=%0d grow_part_cycles=%0d grow_part_visits=%0d visits=%0d frontier_peak=%0d touched_peak=%0d",
+               stat_cycles + 1, stat_passes, stat_grow_cycles, stat_grow_visits, stat_visits, stat_frontier_peak,
+               stat_touched_peak);
+  end
 
   // Pass verdicts
   logic verdict_owed;
