@@ -41,5 +41,6 @@ bind mq_growth mq_growth_checker #(
     .grow_part             (state_reg == S_GROW),
     .visit_read            (visit_rd_valid),
     .frontier_size         (frontier.frontier_tail_reg),
-    .touched_size          (frontier.touched_count)
+    .touched_size          (frontier.touched_count),
+    .engine_state          (state_reg)
 );
