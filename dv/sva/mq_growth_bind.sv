@@ -35,5 +35,12 @@ bind mq_growth mq_growth_checker #(
     .mem_wr_data           (mem_wr_data),
     .scan_mode             (scan_mode_reg),
     .pass_end              (pass_finish),
-    .verdict_valid         (tracker_verdict_valid)
+    .verdict_valid         (tracker_verdict_valid),
+    .rc_valid              (rc_valid),
+    .rc_full               (rc_full),
+    .grow_part             (state_reg == S_GROW),
+    .visit_read            (visit_rd_valid),
+    .frontier_size         (frontier.frontier_tail_reg),
+    .touched_size          (frontier.touched_count),
+    .engine_state          (state_reg)
 );
