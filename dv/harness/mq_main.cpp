@@ -11,9 +11,11 @@ void usage() {
   fprintf(stderr,
           "usage: mq_tb --name NAME --test TEST [--seed N] [--d N] [--basis 0|1] [--noise cc|phen|circuit]\n"
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
-          "             [--weights uniform|random] [--stall-limit CYCLES] [--watchdog CYCLES] [--verbose]\n"
+          "             [--weights uniform|random|noise] [--stall-limit CYCLES] [--watchdog CYCLES]\n"
+          "             [--period CYCLES] [--total-rounds N] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
-          "       abort_stall truncated overlong malformed registers watchdog\n");
+          "       abort_stall truncated overlong malformed registers watchdog perf carry_chain\n"
+          "       time_space_corner backlog_burst first_cycle_access lone_boundary touched_overflow\n");
 }
 
 }  // namespace
@@ -44,13 +46,18 @@ int main(int argc, char **argv) {
     else if (key == "--basis") opt.basis = atoi(value.c_str());
     else if (key == "--noise") opt.noise = value;
     else if (key == "--p") opt.p = atof(value.c_str());
-    else if (key == "--shots") opt.shots = atoi(value.c_str());
+    else if (key == "--shots") {
+      opt.shots = atoi(value.c_str());
+      opt.shots_given = true;
+    }
     else if (key == "--rounds") opt.rounds = value;
     else if (key == "--bp") opt.backpressure = atoi(value.c_str());
     else if (key == "--gap") opt.gap = atoi(value.c_str());
     else if (key == "--weights") opt.weights = value;
     else if (key == "--stall-limit") opt.stall_limit = strtoull(value.c_str(), nullptr, 0);
     else if (key == "--watchdog") opt.watchdog = uint32_t(strtoul(value.c_str(), nullptr, 0));
+    else if (key == "--period") opt.period = atoi(value.c_str());
+    else if (key == "--total-rounds") opt.total_rounds = atol(value.c_str());
     else {
       usage();
       return 2;

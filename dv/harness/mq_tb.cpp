@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "Vmq_top__Dpi.h"
+
 #if VM_COVERAGE
 #include <unistd.h>
 
@@ -12,6 +14,8 @@
 #endif
 
 namespace mq {
+
+static Testbench *monitor_target = nullptr;
 
 Testbench::Testbench(const Options &options) : opt_(options), rng_(options.seed) {
   context_ = std::make_unique<VerilatedContext>();
@@ -26,9 +30,11 @@ Testbench::Testbench(const Options &options) : opt_(options), rng_(options.seed)
   dut_->s_apb_psel = 0;
   dut_->s_apb_penable = 0;
   new_model();
+  monitor_target = this;
 }
 
 Testbench::~Testbench() {
+  monitor_target = nullptr;
   dut_->final();
 #if VM_COVERAGE
   // Coverage builds write one data file per run, named by test and process
@@ -91,6 +97,7 @@ void Testbench::reset(int cycles) {
   apb_state_ = kApbIdle;
   board_.clear();
   purge_pending_ = false;
+  monitor_.reset();
   run(cycles);
   in_reset_ = false;
   cfg_ = Config();
@@ -105,7 +112,8 @@ void Testbench::drive() {
   // the first cycle out of reset keeps it low and a forced beat comes next.
   if (in_reset_ || reset_released_) {
     source_valid_ = false;
-  } else if (!source_valid_ && !source_queue_.empty() && !source_paused_) {
+  } else if (!source_valid_ && !source_queue_.empty() && !source_paused_ &&
+             (source_beat_ > 0 || source_queue_.front().release <= cycle_)) {
     bool gap = opt_.gap > 0 && int(rng_() % 100) < opt_.gap;
     if (!gap || source_force_) source_valid_ = true;
     source_force_ = false;
@@ -263,7 +271,8 @@ void Testbench::sample() {
 
   // watchdog
   bool pending = !source_queue_.empty() || board_.mandatory_outstanding() > 0 || apb_busy();
-  if (progress || !pending || source_paused_ || sink_stall_)
+  bool scheduled = !source_queue_.empty() && source_beat_ == 0 && source_queue_.front().release > cycle_;
+  if (progress || !pending || source_paused_ || sink_stall_ || scheduled)
     idle_cycles_ = 0;
   else if (++idle_cycles_ > opt_.stall_limit) {
     char text[128];
@@ -283,6 +292,11 @@ void Testbench::packet_sent(const TxPacket &packet) {
   }
   if (packet.starts_experiment) epoch_++;
   if (!packet.to_model) return;
+
+  int round = int((packet.beats[0].data >> 8) & 0xFFFF);
+  if (packet.starts_experiment) monitor_.start_experiment(cfg_.d, cfg_.basis, cfg_.rounds);
+  if (kind == kPacketFirst || kind == kPacketBulk) monitor_.round_received(cycle_, round);
+  if (kind == kPacketFinal) monitor_.final_received(cycle_);
 
   model_->push(packet.beats);
   std::vector<Record> records = model_->take_records();
@@ -445,7 +459,13 @@ void Testbench::randomize_weights() {
 }
 
 // ingress
-void Testbench::send(const TxPacket &packet) { source_queue_.push_back(packet); }
+void Testbench::send(const TxPacket &packet) {
+  source_queue_.push_back(packet);
+  if (pace_period_ > 0) {
+    source_queue_.back().release = std::max(pace_next_, cycle_);
+    pace_next_ = source_queue_.back().release + uint64_t(pace_period_);
+  }
+}
 
 void Testbench::source_flush_queued() {
   if (source_queue_.empty()) return;
@@ -491,7 +511,17 @@ void Testbench::soft_reset_started() {
   model_->soft_reset();
 }
 
-void Testbench::soft_reset_finished() { purge_pending_ = true; }
+void Testbench::soft_reset_finished() {
+  purge_pending_ = true;
+  monitor_.reset();
+}
+
+std::vector<uint64_t> Testbench::reaction_cycles() const {
+  std::vector<uint64_t> cycles;
+  for (const ShotInfo &shot : shots_)
+    if (shot.latency >= 0) cycles.push_back(uint64_t(shot.latency));
+  return cycles;
+}
 
 void Testbench::print_statistics() {
   int64_t low = -1, high = -1, total = 0, count = 0;
@@ -510,3 +540,7 @@ void Testbench::print_statistics() {
 }
 
 }  // namespace mq
+
+void mq_phase_event(int code, int job, int value) {
+  if (mq::monitor_target != nullptr) mq::monitor_target->phase_event(code, job, value);
+}

@@ -11,6 +11,7 @@
 
 #include "Vmq_top.h"
 #include "mq_model.h"
+#include "mq_monitor.h"
 #include "mq_scoreboard.h"
 #include "verilated.h"
 
@@ -65,6 +66,9 @@ struct Options {
   std::string weights = "uniform";
   uint64_t stall_limit = 100000;
   uint32_t watchdog = 0x10000;
+  int period = 0;          // cycles between round packets, 0 for back to back
+  long total_rounds = 0;   // perf: stop after this many rounds
+  bool shots_given = false;
   bool lsx = false;
   bool verbose = false;
   int argc = 0;
@@ -86,6 +90,7 @@ struct TxPacket {
   bool starts_experiment = false;
   bool to_model = true;
   int shot = -1;
+  uint64_t release = 0;  // earliest cycle of the header beat
 };
 
 struct ShotInfo {
@@ -138,6 +143,7 @@ class Testbench {
 
   // ingress source
   void send(const TxPacket &packet);
+  void pace(int period) { pace_period_ = period; }
   int send_shot(const std::vector<std::vector<uint8_t>> &outcome, const std::vector<std::vector<uint8_t>> &erasure,
                 const std::vector<uint8_t> &readout, int true_observable, int last_round = -1);
   size_t source_pending() const { return source_queue_.size(); }
@@ -168,6 +174,9 @@ class Testbench {
   long logical_records() const { return logical_records_; }
   long first_waits() const { return first_waits_; }
   long packets_sent() const { return packets_sent_; }
+  std::vector<uint64_t> reaction_cycles() const;
+  Monitor &monitor() { return monitor_; }
+  void phase_event(int code, int type, int value) { monitor_.event(cycle_, code, type, value); }
   const Counters &model_counters() const { return model_->counters(); }
   Model &model() { return *model_; }
   void print_statistics();
@@ -212,6 +221,8 @@ class Testbench {
   bool source_force_ = false;
   bool reset_released_ = false;
   bool first_waiting_ = false;
+  int pace_period_ = 0;
+  uint64_t pace_next_ = 0;
 
   // sink
   Record sink_record_;
@@ -233,6 +244,7 @@ class Testbench {
   bool purge_pending_ = false;
 
   // statistics
+  Monitor monitor_;
   std::vector<ShotInfo> shots_;
   std::vector<int> shot_of_seq_;
   long logical_errors_ = 0;

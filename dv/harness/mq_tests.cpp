@@ -6,13 +6,9 @@
 #include "mq_lattice.h"
 #include "mq_sampler.h"
 #include "mq_weights.h"
-#include "mq_tb.h"
+#include "mq_tests.h"
 
 namespace mq {
-
-namespace {
-
-using Layers = std::vector<std::vector<uint8_t>>;
 
 Noise noise_of(const std::string &name) {
   if (name == "cc" || name == "code-capacity") return Noise::CodeCapacity;
@@ -68,7 +64,7 @@ void set_basis(Testbench &tb, int basis) {
 
 Layers zeros(int rounds, int width) { return Layers(rounds, std::vector<uint8_t>(width, 0)); }
 
-void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round = -1) {
+void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round) {
   Shot shot = sampler.sample(tb.config().rounds);
   tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, last_round);
 }
@@ -110,6 +106,8 @@ void report_window_cycles(Testbench &tb) {
   printf("STAT %s: max_window_cycles=%u fallback=%u\n", tb.options().name.c_str(), read(tb, kRegMaxWindowCycles),
          read(tb, kRegCntFallback));
 }
+
+namespace {
 
 // random shots from the sampler
 int test_random(Testbench &tb) {
@@ -798,6 +796,9 @@ int run_test(Testbench &tb) {
   if (test == "malformed") return test_malformed_kinds(tb);
   if (test == "registers") return test_registers(tb);
   if (test == "watchdog") return test_watchdog(tb);
+  if (test == "perf") return test_perf(tb);
+  int result = 0;
+  if (run_directed(tb, test, result)) return result;
   throw TestFailure("unknown test " + test);
 }
 

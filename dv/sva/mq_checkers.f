@@ -13,6 +13,7 @@ dv/sva/mq_window_manager_checker.sv
 dv/sva/mq_job_queue_checker.sv
 dv/sva/mq_frame_checker.sv
 dv/sva/mq_csr_checker.sv
+dv/sva/mq_phase_monitor.sv
 dv/sva/mq_ram_bind.sv
 dv/sva/mq_fifo_bind.sv
 dv/sva/mq_weight_table_bind.sv
@@ -25,3 +26,4 @@ dv/sva/mq_job_queue_bind.sv
 dv/sva/mq_frame_bind.sv
 dv/sva/mq_csr_bind.sv
 dv/sva/mq_decoder_bind.sv
+dv/sva/mq_phase_monitor_bind.sv

@@ -1,0 +1,30 @@
+// Helpers shared by the top-level test bodies
+#pragma once
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "mq_lattice.h"
+#include "mq_sampler.h"
+#include "mq_tb.h"
+#include "mq_weights.h"
+
+namespace mq {
+
+using Layers = std::vector<std::vector<uint8_t>>;
+
+Noise noise_of(const std::string &name);
+int rounds_for(Testbench &tb, int shot);
+uint32_t read(Testbench &tb, uint32_t addr);
+void start(Testbench &tb, int d, int rounds, int basis);
+void set_rounds(Testbench &tb, int rounds);
+void set_basis(Testbench &tb, int basis);
+Layers zeros(int rounds, int width);
+void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round = -1);
+void check_counters(Testbench &tb);
+void report_window_cycles(Testbench &tb);
+
+int test_perf(Testbench &tb);
+bool run_directed(Testbench &tb, const std::string &test, int &result);
+
+}  // namespace mq
