@@ -128,10 +128,16 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# Performance run at d = 17 with circuit-level noise at p = 0.1 % (not in CI)
+# The customer's performance run at d = 17 (not in CI): one round every 533 cycles, circuit noise at
+# p = 0.1 %, noise weights, 10,000 rounds. PERF_ARGS="--total-rounds 500" gives a short run.
+PERF_ARGS ?=
+
 perf:
-	dv/harness/run_top.sh mem --name perf_d17 --test random --seed 7 --d 17 --basis 0 --noise circuit \
-		--p 0.001 --shots 6 --rounds 68 --bp 0 --gap 0 --weights noise --stall-limit 20000000 --watchdog 0xFFFFFF
+	@mkdir -p $(BUILD)/perf
+	@{ dv/harness/run_top.sh mem --name perf_d17 --test perf --seed 7 --d 17 --basis 0 --noise circuit \
+		--p 0.001 --weights noise --period 533 --total-rounds 10000 --stall-limit 20000000 \
+		--watchdog 0xFFFFFF $(PERF_ARGS) 2>&1; echo $$? > $(BUILD)/perf/status; } | tee $(BUILD)/perf/perf_d17.log
+	@exit $$(cat $(BUILD)/perf/status)
 
 # Logical error per round with 4-bit and real weights on the reference model, under 15 minutes
 # on eight cores (not in CI). ACCURACY_ARGS="--scale 0.1" gives a quick run.
