@@ -237,6 +237,8 @@ void Testbench::sample() {
   }
 
   // ingress, after the sink so that a record ending in this cycle counts as sent
+  if (source_valid_ && source_first_valid_ == 0) source_first_valid_ = cycle_;
+  if (source_valid_ && !dut_->s_axis_tready) source_stall_cycles_++;
   if (source_valid_) {
     TxPacket &packet = source_queue_.front();
     bool header = source_beat_ == 0;
@@ -333,6 +335,13 @@ void Testbench::apb_post(uint32_t addr, bool write, uint32_t data, uint8_t strb)
   op->data = data;
   op->strb = strb;
   apb_queue_.push_back(op);
+  if (apb_logging_) apb_log_.push_back(op);
+}
+
+ApbResult Testbench::apb_completed(size_t index) const {
+  if (index >= apb_log_.size() || !apb_log_[index]->done)
+    throw TestFailure("APB access " + std::to_string(index) + " after the mark has not completed");
+  return apb_log_[index]->result;
 }
 
 ApbResult Testbench::apb_read(uint32_t addr) {
@@ -503,6 +512,13 @@ int Testbench::send_shot(const std::vector<std::vector<uint8_t>> &outcome,
 
 // soft reset bookkeeping
 void Testbench::soft_reset_started() {
+  // A FIRST header already taken has used up its SEQ, so the model sees the beats sent so far.
+  if (!source_queue_.empty() && source_beat_ > 0 && source_queue_.front().to_model) {
+    const Packet &beats = source_queue_.front().beats;
+    model_->push(Packet(beats.begin(), beats.begin() + long(source_beat_)));
+    std::string error = board_.expect(model_->take_records(), epoch_, cfg_.basis);
+    if (!error.empty()) fail(error);
+  }
   if (!source_queue_.empty() && (source_beat_ > 0 || source_valid_)) {
     source_queue_.front().to_model = false;
     source_queue_.front().starts_experiment = false;

@@ -125,6 +125,11 @@ class Testbench {
   ApbResult apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
   void apb_post(uint32_t addr, bool write, uint32_t data, uint8_t strb = 0xF);
   bool apb_busy() const { return apb_state_ != kApbIdle || !apb_queue_.empty(); }
+  void apb_mark() {
+    apb_log_.clear();
+    apb_logging_ = true;
+  }
+  ApbResult apb_completed(size_t index) const;
   void write_ok(uint32_t addr, uint32_t data, const std::string &what);
   void write_refused(uint32_t addr, uint32_t data, const std::string &what, uint8_t strb = 0xF);
   void expect_read(uint32_t addr, uint32_t value, const std::string &what);
@@ -154,6 +159,9 @@ class Testbench {
   void source_resume() { source_paused_ = false; }
   void source_flush_queued();
   void source_present_now() { source_force_ = true; }
+  void source_mark() { source_first_valid_ = 0; }
+  uint64_t source_first_valid() const { return source_first_valid_; }
+  uint64_t source_stall_cycles() const { return source_stall_cycles_; }
 
   // record sink
   void sink_stall(bool stall) { sink_stall_ = stall; }
@@ -211,6 +219,8 @@ class Testbench {
   std::shared_ptr<ApbOp> apb_current_;
   ApbState apb_state_ = kApbIdle;
   uint8_t apb_prot_ = 0;
+  std::vector<std::shared_ptr<ApbOp>> apb_log_;
+  bool apb_logging_ = false;
 
   // source
   std::deque<TxPacket> source_queue_;
@@ -221,6 +231,8 @@ class Testbench {
   bool source_force_ = false;
   bool reset_released_ = false;
   bool first_waiting_ = false;
+  uint64_t source_first_valid_ = 0;
+  uint64_t source_stall_cycles_ = 0;
   int pace_period_ = 0;
   uint64_t pace_next_ = 0;
 
