@@ -512,8 +512,10 @@ int Testbench::send_shot(const std::vector<std::vector<uint8_t>> &outcome,
 
 // soft reset bookkeeping
 void Testbench::soft_reset_started() {
-  // A FIRST header already taken has used up its SEQ, so the model sees the beats sent so far.
-  if (!source_queue_.empty() && source_beat_ > 0 && source_queue_.front().to_model) {
+  // A FIRST header already taken has used up its SEQ, so the model sees the beats sent so far
+  // and then a closing beat that ends its discard.
+  bool partial = !source_queue_.empty() && source_beat_ > 0 && source_queue_.front().to_model;
+  if (partial) {
     const Packet &beats = source_queue_.front().beats;
     model_->push(Packet(beats.begin(), beats.begin() + long(source_beat_)));
     std::string error = board_.expect(model_->take_records(), epoch_, cfg_.basis);
@@ -525,6 +527,10 @@ void Testbench::soft_reset_started() {
   }
   board_.make_outstanding_optional();
   model_->soft_reset();
+  if (partial) {
+    model_->push(Packet{Beat{0, true}});
+    model_->take_records();
+  }
 }
 
 void Testbench::soft_reset_finished() {
