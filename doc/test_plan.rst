@@ -42,7 +42,7 @@ An abort makes the block drop the records it has not started. When the model ans
 Statistics
 ~~~~~~~~~~
 
-Each test ends with a ``STAT`` line. It gives the number of LOGICAL records whose OUTCOME differs from the sampler's true observable (logical errors, a statistic and never a failure), and the reaction time per shot, counted from the cycle the last beat of the FINAL packet is taken to the first cycle in which the LOGICAL header is valid (minimum, mean and maximum). Random tests also read MAX_WINDOW_CYCLES and CNT_FALLBACK. The same test at d = 17 with ``--bp 0 --gap 0`` gives the throughput and reaction-time figures of the performance run.
+Each test ends with a ``STAT`` line. It gives the number of LOGICAL records whose OUTCOME differs from the sampler's true observable (logical errors, a statistic and never a failure), and the reaction time per shot, counted from the cycle the last beat of the FINAL packet is taken to the first cycle in which the LOGICAL header is valid (minimum, mean and maximum). Random tests also read MAX_WINDOW_CYCLES and CNT_FALLBACK.
 
 Running a test
 --------------
@@ -69,6 +69,9 @@ option              meaning
 --weights           ``uniform`` (every weight 1), ``random`` (every table entry 0 to 15) or ``noise`` (weights
                     derived from the noise model), always mirrored in the model
 --stall-limit       watchdog limit in cycles
+--watchdog          WATCHDOG register value, 0x10000 by default (d = 17 tests use 0xFFFFFF)
+--period            cycles from one round packet's header to the next, 0 (back to back) by default
+--total-rounds      ``perf`` only: stop after the shot that reaches this many rounds (10,000 by default)
 --verbose           print every record with its cycle
 ==================  ===========================================================================================
 
@@ -161,6 +164,94 @@ top_registers              Reset values of every register, PSLVERR for unmapped 
                            interrupts with irq, write-1-to-clear, and CLEAR_COUNTERS.
 =========================  ==========================================================================================
 
+Streaming and boundary tests
+----------------------------
+
+These tests place defects by hand in the local frame of a type. A defect at layer L is made by flipping one ancilla's outcome from round L on, which gives one event at L (and, for the basis type, one in the final layer, because the readout is all zero). Where a case needs one path to be the cheapest, the test writes the weights, and the model gets the same table. Each test also asks the model for its job trace and fails with ``cover:`` when the case it names did not happen, for example when no edge of the chain was committed below the line.
+
+============================  =============================================================================
+test                          stimulus and checks
+============================  =============================================================================
+top_carry_chain_d5            Per type, defects at (d - 2, u, s) and (d + 1, u + 1, s) with u odd near the
+                              middle. Every weight is 8 except the diagonal USE of (u, s) and the time edges
+top_carry_chain_d17           of (u + 1, s), which are 1, so the only shortest chain runs up the diagonal
+                              below the line, crosses it on a time edge and ends above it. Window 0 must
+                              commit the diagonal's flip in round d - 2 and carry a defect to (d, u + 1, s),
+                              which window 1 pairs with the upper defect. R = 3d + 1, both types in one shot.
+top_time_space_corner         d = 5. The corner detectors (1, 0) and (d - 1, (d - 3) / 2) get time edges of
+                              weight 1 and space-boundary edges of weight 2, everything else 6, so a defect
+                              one layer below an open top grows into the top layer and touches the time
+                              boundary and a space boundary in the same step. Once in window 0 of both types
+                              (defect at layer 2d - 2, R = 3d + 1) and once in the last window of the other
+                              type (defect at layer R - 2, R = 2d + 3).
+top_backlog_burst_d7          BACKLOG_LIMIT = d and IRQ_ENABLE.BACKLOG. Random outcomes on the upper half of
+                              the rows for the first d / 2 rounds (at least 3), held afterwards, on top of
+top_backlog_burst_d17         the sampler's noise, R = 5d, no gaps. STATUS.BACKLOG_HIGH must read 1, irq
+                              must rise, IRQ_STATUS.BACKLOG must be set, the source must be held at TREADY
+                              while the history is full (backlog d + 1), the backlog must never exceed
+                              d + 1, and the commit pulses must free exactly R + 1 basis layers and R other
+                              layers. The d = 17 line uses circuit noise and noise weights.
+top_first_cycle_access        d = 5, no backpressure. rst_n in mid-traffic, then in the first cycle after it
+                              an APB write of ROUNDS = 4 with a read back behind it, m_axis_tready high and a
+                              FIRST header presented in the first cycle AXI4-Stream allows. The write must
+                              complete in the next cycle and the experiment must follow R = 4. Then a soft
+                              reset inside a BULK packet while records go out, with the next FIRST header
+                              already waiting. In the first cycle of irq (IRQ_ENABLE.SOFT_RESET_DONE) a write
+                              to IRQ_STATUS and a read of CTRL start, with m_axis_tready high. CTRL must read
+                              0, irq must fall, and the next experiment must match.
+top_lone_boundary_d5          Lone defects (one type each, no partner in the window). Space boundary: at
+                              d = 5 the chain (3, 1), (2, 0), (1, 0) has NW space edges of weight 1 among
+top_lone_boundary_d17         weights of 10, and at d = 17 the defect sits at (8, 1), four detectors from
+                              the boundary with every weight 1. Open top: the detector (d / 2, (d - 3) / 4)
+                              has time edges of weight 1 among weights of 15, and its defect at layer d - 2
+                              climbs to the top of window 0 through the commit line, so the carried defect
+                              climbs again in every later window. Each correction must hold one boundary edge
+                              and at least three edges.
+top_touched_overflow_d17      Random outcomes on rows 0 to 9 for rounds 1 to 10 of one type, held afterwards,
+                              and a data error that gives an ordinary pair at (d - 3, d - 3, (d - 3) / 2 - 1)
+                              and its SE neighbour, R = 2d. The burst clusters must hold more than the 768
+                              entries of the touched list, the pair must be corrected by its own edge, and
+                              CNT_FALLBACK must count. The other type takes the burst first, then the basis
+                              type.
+top_random_d17                Two shots of circuit noise at p = 0.1 % with noise weights, random R, Z basis,
+                              so that ``make test`` runs the largest distance.
+============================  =============================================================================
+
+Performance run
+---------------
+
+``make perf`` is the customer's run. It feeds one round packet every 533 cycles at d = 17 with circuit-level noise at p = 0.1 % and the noise-derived 4-bit weights, in shots of R = 5d + (k mod d) rounds, so the final readout falls at every phase of the window. The basis changes after every d shots. The run stops after the shot that reaches 10,000 rounds (108 shots), and every record is compared with the model. Because ROUNDS changes with every shot, each shot waits for STATUS.BUSY to fall before its FIRST header, and its packets then follow the 533-cycle grid.
+
+The figures come from the phase monitor (:doc:`verification`) and from the record stream:
+
+=====================  =====================================================================  ==============
+figure                 definition                                                             fails above
+=====================  =====================================================================  ==============
+window                 from the cycle a window's top round (or the final readout) is taken    9,061 cycles
+                       to the clear_done of its second committed job
+backlog                basis layers received above the top of the oldest window not yet       d layers
+                       committed, from the commit pulses
+reaction               from the last beat of the FINAL packet to the LOGICAL header, 50th,    2,665 cycles
+                       99th and 100th percentile                                              (99th)
+phase cycles           load_start to load_done and likewise for grow, peel and clear, mean
+                       and 99th percentile over the jobs that were not abandoned
+=====================  =====================================================================  ==============
+
+``PERF_ARGS="--total-rounds 500"`` or ``PERF_ARGS="--shots 5"`` gives a short run. The run prints a progress line every ten shots and writes its log to ``build/perf/perf_d17.log``. On the present RTL ``make perf`` took 256 s for 12.4 million cycles and missed every target:
+
+================================  ==========================  ==============
+figure                            value                       target
+================================  ==========================  ==============
+worst window                      226,044 cycles              9,061 cycles
+MAX_WINDOW_CYCLES                 225,891 cycles
+largest backlog                   18 layers                   17 layers
+reaction 50th / 99th / 100th      13,898 / 24,112 / 24,881    2,665 (99th)
+load per job, mean / 99th         1,172 / 1,241
+grow per job, mean / 99th         1,970 / 14,052
+peel per job, mean / 99th         6,256 / 14,881
+clear per job, mean / 99th        135 / 406
+================================  ==========================  ==============
+
 lsx build
 ---------
 
@@ -201,6 +292,6 @@ peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7 and a fully grow
 Not covered yet
 ---------------
 
-top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. The list overflows at the top level (top_burst_overflow) need stimulus that these tests do not generate. ``make perf`` runs d = 17 shots for the reaction-time and throughput figures, outside ``make test``.
+top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. No test aims at an overflow of the frontier list at the top level. CNT_FALLBACK counts overflows of both lists without telling them apart, and it read 6 after ``make perf`` and 4 after top_touched_overflow_d17.
 
 The lsx build's merge and split are not built. Their tests are planned with the merge controller: a ZZ merge after a single data error on a seam column that was corrected before the merge, which must not invert the merged parity, and a split whose strip readout is random, which must give no false defects on the seam plaquettes. The sampler must then draw random values for every outcome that is random in the real experiment.

@@ -102,3 +102,30 @@ model_sampler               quiet shots decode to the prepared value in every mo
                             circuit, erasure and code-capacity rates fall from d = 3 to d = 5,
                             and erasure flags help
 ==========================  =================================================================
+
+Phase monitor
+-------------
+
+The performance figures need times that the ports do not show, so the testbench binds a small monitor, ``mq_phase_monitor`` in ``dv/sva``, into mq_decoder. It only watches the documented signals between the window manager and the engine and passes every event to the harness through a DPI-C call (``mq_phase_event``), which stamps it with the testbench cycle:
+
+==================================  =========================================================
+signal                              event
+==================================  =========================================================
+``load_start`` ... ``clear_done``   start and done of each job phase, with ``job_type``
+``grow_abandon``                    rising edge, the job was abandoned by a final readout
+``hcm_valid``                       commit of ``hcm_layers`` layers of type ``hcm_type``
+==================================  =========================================================
+
+The harness (``dv/harness/mq_monitor.cpp``) turns these into three results. Phase cycles are taken per job from each start pulse to its done pulse, and abandoned jobs are left out. A window is ready when the packet of its top round, or the FINAL packet for a last window, has been taken. The n-th commit of a type since reset belongs to the n-th window, and that job ends at the next ``clear_done``, so the window time runs from ready to the later of its two jobs' ends. The backlog follows its definition in :doc:`interface` from the basis layers taken and the basis commit line. The worst window of ``make perf`` came out at 226,044 cycles against 225,891 in MAX_WINDOW_CYCLES. The block's own count starts and ends at internal events, so the two figures are close but not equal.
+
+The monitor is in ``dv/sva/mq_checkers.f``, so every top-level build has it and the testbench must define ``mq_phase_event``. Unit testbenches do not use that list.
+
+Stimulus pacing
+---------------
+
+A packet can carry an earliest cycle for its header. ``Testbench::pace(period)`` gives every packet queued after it a slot ``period`` cycles after the previous one, or the current cycle when the source has fallen behind, so a stalled ingress shows up as backlog and never as a slower round rate. A packet that waits for its slot does not count toward the stall watchdog.
+
+Soft reset and SEQ
+------------------
+
+When a soft reset lands inside a packet, the testbench drops the rest of that packet from the model. If the header was a FIRST header, the block has already taken its SEQ, so the testbench first gives the model the beats sent so far and then a closing beat, which leaves the model one SEQ further on, as the block is.
