@@ -50,8 +50,9 @@ make lint elab formal coverage test
 | SRAM, lsx build at d = 11 | 69.7 kbit logical | | `make sram` |
 | logic, mem build at d = 17 | 66,170 standard cells after synthesis (8,600 flip-flops) | under 45,000 cells | `make synth` |
 | setup slack at 533 MHz, slow corner, before placement | +235 ps (fmax 609 MHz, ideal clock and no wires) | no negative slack after routing | `make floorplan` |
-| worst window at d = 17, circuit noise p = 0.1 %, 6 shots of 68 rounds, measured before the growth slow-path fix | 164,271 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
-| reaction time at d = 17, same run | 13,134 to 16,573 cycles, mean 14,236 | 2,665 cycles at the 99th percentile | `make perf` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 226,044 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
+| largest backlog, same run | 18 layers, the history was full | one window (17 layers) | `make perf` |
+| reaction time at d = 17, same run | 13,898, 24,112 and 24,881 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 98.4 % lines, 97.8 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 7 in both builds | bit-exact | `make test` |
