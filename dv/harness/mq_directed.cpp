@@ -14,8 +14,8 @@ namespace {
 
 const int kTouchedEntries = 768;
 
-// Step the outcome of detector (type, u, s) from round layer on, which gives one event at that layer
-// (and, for the basis type, one in the final layer when the readout is all zero).
+// A step in one ancilla's outcome gives one event at layer. The basis type also gets one in the
+// final layer, because the readout is all zero.
 void step(Testbench &tb, Layers &outcome, int type, int layer, int u, int s) {
   Lattice lattice(tb.config().d);
   int n = lattice.detector_ancilla(type, u, s);
@@ -41,7 +41,7 @@ void set_every_class(Testbench &tb, int type, int kind, int a, int b, int weight
   tb.update_model_config();
 }
 
-// data qubit of a space or diagonal direction, in the local frame
+// local data qubit of a direction
 void qubit_of(Testbench &tb, int u, int s, int dir, int &a, int &b) {
   Geometry geometry(tb.config().d);
   if (!geometry.data_qubit(u, s, dir, a, b)) tb.fail("stimulus names a direction without a data qubit");
@@ -74,7 +74,7 @@ void cover(Testbench &tb, bool condition, const std::string &text) {
   if (!condition) tb.fail("cover: " + text);
 }
 
-// Each graph type commits d + 1 rounds in the last window of the basis type and R in all.
+// every layer freed exactly once
 void check_commit_lines(Testbench &tb) {
   const Config &cfg = tb.config();
   Monitor &monitor = tb.monitor();
@@ -86,7 +86,7 @@ void check_commit_lines(Testbench &tb) {
   }
 }
 
-// A chain from layer d - 2 to layer d + 1 that must cross the commit line of window 0
+// chain across the commit line of window 0
 int test_carry_chain(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
@@ -130,7 +130,7 @@ int test_carry_chain(Testbench &tb) {
   return 0;
 }
 
-// A cluster that touches a space and the time boundary in one step, at a corner
+// corner cluster at both boundaries
 int test_time_space_corner(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
@@ -155,7 +155,7 @@ int test_time_space_corner(Testbench &tb) {
     }
   }
 
-  // top layer of window 0, an ordinary window
+  // ordinary window
   int rounds = 3 * d + 1;
   int ancillas = Lattice(d).ancillas();
   Layers outcome = zeros(rounds, ancillas);
@@ -163,7 +163,7 @@ int test_time_space_corner(Testbench &tb) {
   tb.send_shot(outcome, zeros(rounds, ancillas), std::vector<uint8_t>(d * d, 0), -1);
   tb.drain("records of the ordinary-window corner");
 
-  // top layer of the other type's last window, which keeps its open top
+  // other type's last window
   rounds = 2 * d + 3;
   set_rounds(tb, rounds);
   outcome = zeros(rounds, ancillas);
@@ -197,7 +197,7 @@ int test_time_space_corner(Testbench &tb) {
   return 0;
 }
 
-// Ingress runs ahead of a dense first window until the history is full
+// ingress ahead of a dense first window
 int test_backlog_burst(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
@@ -212,7 +212,7 @@ int test_backlog_burst(Testbench &tb) {
   if (opt.weights == "noise")
     tb.load_weights(integer_weights(edge_probabilities(d, opt.basis, noise_of(opt.noise), opt.p), d));
 
-  // random outcomes over a block of rows for a few rounds, held afterwards
+  // burst over the upper rows
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
   Shot shot = sampler.sample(rounds);
   int rows = (d + 1) / 2;
@@ -254,13 +254,13 @@ int test_backlog_burst(Testbench &tb) {
   return 0;
 }
 
-// APB, s_axis and m_axis all active in the first cycle after rst_n and after a soft reset
+// every port in the first cycle after each reset
 int test_first_cycle_access(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
 
-  // rst_n alone, in the middle of an experiment with records going out
+  // rst_n under traffic
   start(tb, d, 2 * d + 1, opt.basis);
   send_quiet_shot(tb, sampler);
   send_quiet_shot(tb, sampler);
@@ -288,8 +288,8 @@ int test_first_cycle_access(Testbench &tb) {
   tb.drain("experiment after rst_n");
   tb.wait_idle();
 
-  // soft reset alone, in the middle of an experiment with records going out
-  // R = 5d keeps rounds coming after the first records, so the soft reset lands inside a packet
+  // soft reset under traffic
+  // R = 5d keeps rounds coming after the first records, so the soft reset lands inside a packet.
   tb.configure(d, 5 * d, opt.basis);
   tb.write_ok(kRegIrqEnable, 8, "IRQ_ENABLE.SOFT_RESET_DONE");
   long records_before = tb.records_received();
@@ -309,7 +309,7 @@ int test_first_cycle_access(Testbench &tb) {
   send_quiet_shot(tb, sampler);
   tb.run_until([&] { return tb.dut().irq != 0; }, "IRQ_STATUS.SOFT_RESET_DONE");
 
-  // irq rose at the edge that ended the soft reset, so the accesses below start in the next cycle
+  // irq rose at the edge that ended the soft reset, so the accesses below start in the next cycle.
   uint64_t done = tb.cycle();
   tb.check(tb.packets_sent() == packets_before && !tb.source_mid_packet(),
            "FIRST header taken before the soft reset ended");
@@ -331,7 +331,7 @@ int test_first_cycle_access(Testbench &tb) {
   return 0;
 }
 
-// Lone defects that reach a space boundary, and the open top, through two or more detectors
+// lone defects to a boundary
 int test_lone_boundary(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
@@ -397,7 +397,7 @@ int test_lone_boundary(Testbench &tb) {
   return 0;
 }
 
-// A burst that overflows the touched list, then an ordinary pair later in the same window
+// touched-list burst and a later pair
 int test_touched_overflow(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;

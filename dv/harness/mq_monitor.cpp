@@ -57,7 +57,7 @@ void Monitor::event(uint64_t cycle, int code, int type, int value) {
       break;
   }
 
-  // the n-th committed job of a type belongs to the n-th window since reset
+  // The n-th committed job of a type belongs to the n-th window since reset.
   if (code == kEventCommit) {
     commit_line_[type] += value;
     pending_window_ = commits_[type]++;

@@ -23,7 +23,7 @@ void print_phases(const std::string &name, const Monitor &monitor) {
 
 }  // namespace
 
-// The customer's run: one round every period cycles, shots whose final round takes every value mod d
+// customer's paced run
 int test_perf(Testbench &tb) {
   const Options &opt = tb.options();
   const std::string &name = opt.name;
@@ -41,7 +41,8 @@ int test_perf(Testbench &tb) {
   Sampler z_sampler(d, 1, noise, opt.p, opt.seed + 1);
   WeightTable tables[2];
   if (opt.weights == "noise")
-    for (int basis = 0; basis < 2; basis++) tables[basis] = integer_weights(edge_probabilities(d, basis, noise, opt.p), d);
+    for (int basis = 0; basis < 2; basis++)
+      tables[basis] = integer_weights(edge_probabilities(d, basis, noise, opt.p), d);
   else if (opt.weights != "uniform")
     tb.fail("perf takes --weights noise or uniform");
   tb.load_weights(tables[opt.basis]);
