@@ -234,7 +234,7 @@ backlog                basis layers received above the top of the oldest window 
 reaction               from the last beat of the FINAL packet to the LOGICAL header, 50th,    2,665 cycles
                        99th and 100th percentile                                              (99th)
 phase cycles           load_start to load_done and likewise for grow, peel and clear, mean
-                       and 99th percentile over the jobs that were not abandoned
+                       and 99th percentile over the jobs that committed
 =====================  =====================================================================  ==============
 
 ``PERF_ARGS="--total-rounds 500"`` or ``PERF_ARGS="--shots 5"`` gives a short run. The run prints a progress line every ten shots and writes its log to ``build/perf/perf_d17.log``. On the present RTL ``make perf`` took 256 s for 12.4 million cycles and missed every target:

@@ -116,7 +116,7 @@ signal                              event
 ``hcm_valid``                       commit of ``hcm_layers`` layers of type ``hcm_type``
 ==================================  =========================================================
 
-The harness (``dv/harness/mq_monitor.cpp``) turns these into three results. Phase cycles are taken per job from each start pulse to its done pulse, and abandoned jobs are left out. A window is ready when the packet of its top round, or the FINAL packet for a last window, has been taken. The n-th commit of a type since reset belongs to the n-th window, and that job ends at the next ``clear_done``, so the window time runs from ready to the later of its two jobs' ends. The backlog follows its definition in :doc:`interface` from the basis layers taken and the basis commit line. The worst window of ``make perf`` came out at 226,044 cycles against 225,891 in MAX_WINDOW_CYCLES. The block's own count starts and ends at internal events, so the two figures are close but not equal.
+The harness (``dv/harness/mq_monitor.cpp``) turns these into three results. Phase cycles are taken per job from each start pulse to its done pulse, over the jobs that committed, so a job abandoned in load or grow is left out. A window is ready when the packet of its top round, or the FINAL packet for a last window, has been taken. The n-th commit of a type since reset belongs to the n-th window, and that job ends at the next ``clear_done``, so the window time runs from ready to the later of its two jobs' ends. The backlog follows its definition in :doc:`interface` from the basis layers taken and the basis commit line. The worst window of ``make perf`` came out at 226,044 cycles against 225,891 in MAX_WINDOW_CYCLES. The block's own count starts and ends at internal events, so the two figures are close but not equal.
 
 The monitor is in ``dv/sva/mq_checkers.f``, so every top-level build has it and the testbench must define ``mq_phase_event``. Unit testbenches do not use that list.
 

@@ -113,9 +113,9 @@ int Monitor::backlog() const { return std::max(0, received_ - (commit_line_[basi
 
 void Monitor::update_backlog() { max_backlog_ = std::max(max_backlog_, backlog()); }
 
-long Monitor::abandoned() const {
+long Monitor::uncommitted() const {
   long count = 0;
-  for (const JobPhases &job : jobs_) count += job.abandoned;
+  for (const JobPhases &job : jobs_) count += job.committed ? 0 : 1;
   return count;
 }
 
@@ -129,7 +129,7 @@ std::vector<uint64_t> Monitor::window_cycles() const {
 std::vector<uint64_t> Monitor::phase_cycles(int phase) const {
   std::vector<uint64_t> cycles;
   for (const JobPhases &job : jobs_)
-    if (!job.abandoned && job.seen[phase]) cycles.push_back(job.done[phase] - job.start[phase]);
+    if (job.committed && !job.abandoned && job.seen[phase]) cycles.push_back(job.done[phase] - job.start[phase]);
   return cycles;
 }
 

@@ -58,7 +58,7 @@ class Monitor {
   int max_backlog() const { return max_backlog_; }
   int commit_line(int type) const { return commit_line_[type]; }
   long commits(int type) const { return commits_[type]; }
-  long abandoned() const;
+  long uncommitted() const;
   const std::vector<JobPhases> &jobs() const { return jobs_; }
   const std::vector<WindowTimes> &windows() const { return windows_; }
   std::vector<uint64_t> window_cycles() const;

@@ -91,7 +91,7 @@ int test_perf(Testbench &tb) {
          (unsigned long long)kReactionTarget);
   printf("PERF %s: %-40s %10llu\n", name.c_str(), "reaction p100", (unsigned long long)reaction.p100);
   printf("PERF %s: %-40s %10ld\n", name.c_str(), "windows measured", windows.count);
-  printf("PERF %s: %-40s %10ld\n", name.c_str(), "jobs abandoned by a final readout", monitor.abandoned());
+  printf("PERF %s: %-40s %10ld\n", name.c_str(), "jobs loaded but not committed", monitor.uncommitted());
   printf("PERF %s: %-40s %10u\n", name.c_str(), "CNT_FALLBACK", fallback);
   print_phases(name, monitor);
 
