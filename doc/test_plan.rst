@@ -184,8 +184,8 @@ top_time_space_corner         d = 5. The corner detectors (1, 0) and (d - 1, (d 
                               boundary and a space boundary in the same step. Once in window 0 of both types
                               (defect at layer 2d - 2, R = 3d + 1) and once in the last window of the other
                               type (defect at layer R - 2, R = 2d + 3).
-top_backlog_burst_d7          BACKLOG_LIMIT = d and IRQ_ENABLE.BACKLOG. Random outcomes on the upper half of
-                              the rows for the first d / 2 rounds (at least 3), held afterwards, on top of
+top_backlog_burst_d7          BACKLOG_LIMIT = d and IRQ_ENABLE.BACKLOG. Random outcomes on rows 1 to
+                              (d + 1) / 2 for rounds 1 to d / 2 (at least 3), held afterwards, on top of
 top_backlog_burst_d17         the sampler's noise, R = 5d, no gaps. STATUS.BACKLOG_HIGH must read 1, irq
                               must rise, IRQ_STATUS.BACKLOG must be set, the source must be held at TREADY
                               while the history is full (backlog d + 1), the backlog must never exceed
@@ -237,7 +237,7 @@ phase cycles           load_start to load_done and likewise for grow, peel and c
                        and 99th percentile over the jobs that committed
 =====================  =====================================================================  ==============
 
-``PERF_ARGS="--total-rounds 500"`` or ``PERF_ARGS="--shots 5"`` gives a short run. The run prints a progress line every ten shots and writes its log to ``build/perf/perf_d17.log``. On the present RTL ``make perf`` took 256 s for 12.4 million cycles and missed every target:
+``PERF_ARGS="--total-rounds 500"`` or ``PERF_ARGS="--shots 5"`` gives a short run. The run prints a progress line every ten shots and writes its log to ``build/perf/perf_d17.log``. On the present RTL ``make perf`` ran 12.4 million cycles in 195 s on one core (about 64,000 cycles a second) and missed every target:
 
 ================================  ==========================  ==============
 figure                            value                       target
@@ -246,10 +246,10 @@ worst window                      226,044 cycles              9,061 cycles
 MAX_WINDOW_CYCLES                 225,891 cycles
 largest backlog                   18 layers                   17 layers
 reaction 50th / 99th / 100th      13,898 / 24,112 / 24,881    2,665 (99th)
-load per job, mean / 99th         1,172 / 1,241
+load per job, mean / 99th         1,170 / 1,241
 grow per job, mean / 99th         1,970 / 14,052
 peel per job, mean / 99th         6,256 / 14,881
-clear per job, mean / 99th        135 / 406
+clear per job, mean / 99th        136 / 435
 ================================  ==========================  ==============
 
 lsx build
