@@ -167,7 +167,7 @@ top_registers              Reset values of every register, PSLVERR for unmapped 
 Streaming and boundary tests
 ----------------------------
 
-These tests place defects by hand in the local frame of a type. A defect at layer L is made by flipping one ancilla's outcome from round L on, which gives one event at L (and, for the basis type, one in the final layer, because the readout is all zero). Where a case needs one path to be the cheapest, the test writes the weights, and the model gets the same table. Each test also asks the model for its job trace and fails with ``cover:`` when the case it names did not happen, for example when no edge of the chain was committed below the line.
+Except for the backlog and random tests, these tests place defects by hand in the local frame of a type. A defect at layer L is made by flipping one ancilla's outcome from round L on, which gives one event at L (and, for the basis type, one in the final layer, because the readout is all zero). Where a case needs one path to be the cheapest, the test writes the weights, and the model gets the same table. Each test also asks the model for its job trace and fails with ``cover:`` when the case it names did not happen, for example when no edge of the chain was committed below the line. The lone-defect tests cover review finding 22 of :doc:`design_review`, and top_touched_overflow_d17 covers finding 26.
 
 ============================  =============================================================================
 test                          stimulus and checks
