@@ -180,7 +180,7 @@ A few choices made while building differ from the text above.
 * The radius word is {cluster flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
-* Each union lane keeps four unions in flight and completes them in order (see Revised units below), and status finds read without halving the path.
+* Each union lane keeps two unions in flight and completes them in order (see Revised units below), and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
 
@@ -190,34 +190,49 @@ Revised units
 Union-find unit
 ~~~~~~~~~~~~~~~
 
-Each union lane holds up to four unions at once in a small ring of slots. A slot is filled from ``un_*`` in the cycle the request arrives, so a lane takes a new request every cycle while a slot is free. Every slot has two walkers, one per end, and a walker keeps the address it has reached and the word read there. The walkers of all slots issue reads on their own, the oldest first, and the lane completes its slots strictly in arrival order. A union therefore waits on its finds only while it is the oldest one in the lane, and the finds of the three younger slots overlap its completion.
+Each union lane holds up to two unions at once in a ring of two slots. A request is taken from ``un_*`` into a free slot in the cycle it arrives, so a lane accepts a new union every cycle while a slot is free. Every slot has two walkers, one per end, and a walker keeps the address it has reached and, once it stops, the word there. The walkers issue reads on their own, the oldest slot first, and a new slot issues its first reads in the cycle it is filled. The lane completes its slots strictly in arrival order, so a union waits on its finds only while it is the oldest in the lane, and the younger slot's finds overlap its completion.
 
-A lane runs these stages:
+A union goes through these stages:
 
 =========  ==============================================================================
 stage      work
 =========  ==============================================================================
-accept     a free slot takes ``un_a``, ``un_b`` and ``un_boundary``
-find       each walker reads its word, steps to the parent on a child word and stops on a
-           root or a free word, halving the path every second step
-lock       the oldest slot, with both walkers stopped, asks the lock table for its roots
-           (a join asks for its root and the free detector)
-decide     in the cycle of the grant, the slot chooses the child and the parent and
-           computes the merged word and the event
-write      one cycle later at the earliest, the child word and the parent word are
-           written, and the lock is released with the last write
-post       the event goes to the event register, and the slot is freed
+accept     a free slot takes ``un_a``, ``un_b`` and ``un_boundary`` and issues its reads
+find       each walker steps to the parent on a child word, in the cycle the word
+           arrives, and stops on a root or a free word, halving the path every second
+           step
+lock       the oldest slot, with both walkers stopped, asks the lock table for its two
+           roots (a join asks for its root and the free detector, a boundary union for
+           its root alone)
+decide     in the cycle of the grant the slot picks the child and the parent, computes
+           the merged word and the event, hands them to the commit stage and is freed
+write      the commit stage writes the child word and the parent word from the next
+           cycle on and releases the lock with its last write
+post       the commit stage puts the event into the lane's event register
 =========  ==============================================================================
 
-Forwarding. Every write that the unit grants is compared with the address of every walker in both lanes. A walker that holds that word takes the new value, and a walker whose read is in flight keeps the written value and drops the old word when it arrives. A walker whose root has just become a child goes on walking from the new parent, so a union whose roots were merged away while it waited finds its new roots without a retry. With forwarding, back-to-back joins to one root each see the size written by the join before them, and no update is lost (two joins to root 40 from both lanes write sizes 6 and 7, never 6 twice).
+A join to a cluster whose root the slot already knows therefore takes one lock cycle and one write cycle, and the next slot can lock in the write cycle of the one before.
 
-Lock table. The table still holds two roots per lane. A link writes only roots it holds, and the oldest slot decides in the cycle its lock is granted, from words that already carry every earlier write. Because every root write comes from a lane that held the lock in an earlier cycle, no other write to those roots can land in the decide cycle, so the decision needs no second read. When both lanes ask for an overlapping root in the same cycle, the table grants one of them and the other asks again next cycle, with the first lane's writes forwarded by then.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit compares those two writes with the read address of each bank and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. From then on the walker compares every granted write with its address. A stopped walker takes the new word, and a root that has just become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. The commit stage's own words are forwarded into the oldest slot's decision in the cycle they are written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root the commit stage is turning into a child waits one cycle for that write.
 
-A join is the union of a root with a free detector. It writes the child word of the free detector and the root's new size, posts ``jn_*``, and takes two cycles of the oldest slot when its writes are granted at once. Root-to-root unions, boundary unions and unions inside one cluster run through the same stages, so ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. Path halving, union by size and the rule for equal sizes are unchanged.
+Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
-Stalls. A lane stops taking requests when all four slots are busy. The oldest slot waits in lock while the other lane holds one of its roots, and in write while a bank write port is taken by the load, the raw ports, the sweep or the other lane. A slot with an event to post waits for the event register, which both lanes share at one event per cycle, and a join event also waits for space in the join queue. Path-halving writes are dropped when their port is busy.
+Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot decides in the cycle of its grant from words that carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land in the decide cycle, and the decision needs no second read. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
+
+Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot without a lock. Path halving, union by size and the rule for equal sizes are unchanged.
+
+Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one.
 
 Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. Until the peeler and the growth engine drive both ports, ``mq_decoder`` steers their single requests to the port named by address bit 0.
+
+Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
+
+==================  ==============================  ==============================
+stream              one union at a time per lane    two slots per lane
+==================  ==============================  ==============================
+joins per cycle     0.12                            0.51
+merges per cycle    0.11                            0.32
+==================  ==============================  ==============================
 
 Cycle budgets
 -------------

@@ -1,9 +1,9 @@
-// One union lane. Up to four unions wait in a ring of slots, each with a
-// walker per end that finds its root with path halving, and every granted
-// write of the unit is snooped into the walkers so that their words stay
+// One union lane. Two unions wait in a ring of slots, each with a walker per
+// end that finds its root with path halving, and the walkers compare every
+// granted write of the unit with their address, so the words they hold stay
 // current. The oldest slot locks its roots once both walkers have stopped,
-// decides the link in the grant cycle and hands the writes and the event to
-// a commit stage, so the next slot can lock in the cycle those writes land.
+// decides the link in the grant cycle and hands the writes and the event to a
+// commit stage, so the next slot can lock in the cycle those writes land.
 module mq_uf_lane (
     clk,
     rst_n,
@@ -331,8 +331,8 @@ module mq_uf_lane (
 
   always @(*) begin
     slot_written = 2'b00;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (wr_link[bank] && wr_grant[bank]) slot_written[write_slot[bank]] = 1'b1;
+    for (side = 0; side < BANKS; side = side + 1) begin
+      if (wr_link[side] && wr_grant[side]) slot_written[write_slot[side]] = 1'b1;
     end
   end
 
@@ -349,7 +349,7 @@ module mq_uf_lane (
   assign lock_first = root_a;
   assign lock_second = root_b;
   assign lock_pair = !head_boundary;
-  assign lock_release = writes_finish;
+  assign lock_release = writes_finish && (write_valid_reg != 2'b00);
   wire link = lock_request && lock_grant;
   wire retire = retire_quiet || link;
 

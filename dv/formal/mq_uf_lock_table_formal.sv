@@ -58,8 +58,8 @@ module mq_uf_lock_table_formal (
 
   always_comb begin
     if (started && rst_n) begin
-      assume (!lock_request[0] || (!holding[0] && !lock_release[0]));
-      assume (!lock_request[1] || (!holding[1] && !lock_release[1]));
+      assume (!lock_request[0] || !holding[0] || lock_release[0]);
+      assume (!lock_request[1] || !holding[1] || lock_release[1]);
       assume (!lock_release[0] || holding[0]);
       assume (!lock_release[1] || holding[1]);
     end
@@ -134,6 +134,7 @@ module mq_uf_lock_table_formal (
       cover (held_valid == 4'b1111);
       cover (lock_request == 2'b11 && free_0 && free_1 && overlap && lock_grant[1]);
       cover (lock_request[0] && !free_0 && lock_release[1]);
+      cover (lock_release[0] && lock_grant[0] && held_valid[1:0] == 2'b11);
     end
   end
 

@@ -83,6 +83,22 @@ module mq_uf_lock_table_checker (
     lock_grant[1] |=> held_valid[3:2] == {$past(lock_pair[1]), 1'b1} && held_2 == $past(first_1)
       && (!held_valid[3] || held_3 == $past(second_1)));
 
+  // Lane contract. A lane asks again while it holds roots only in the cycle
+  // it releases them, and releases only what it holds.
+  wire [1:0] holding = {|held_valid[3:2], |held_valid[1:0]};
+
+  a_request_handover_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_request[0] |-> !holding[0] || lock_release[0]);
+
+  a_request_handover_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_request[1] |-> !holding[1] || lock_release[1]);
+
+  a_release_held_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_release[0] |-> holding[0]);
+
+  a_release_held_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_release[1] |-> holding[1]);
+
   // Releases
   a_release_frees_0 :
   assert property (@(posedge clk) disable iff (!rst_n) lock_release[0] && !lock_grant[0] |=> held_valid[1:0] == 2'b00);
