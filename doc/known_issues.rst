@@ -33,7 +33,7 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed. make perf measured a worst window of 164,271 cycles against 9,061. The growth lanes complete 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handles one union at a time (about ten cycles a union) and each pass has about 60 cycles of sequencing.
+     - Missed. make perf measured a worst window of 164,271 cycles against 9,061 before the union lanes were pipelined. The growth lanes completed 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handled one union at a time (about ten cycles a union) and each pass has about 60 cycles of sequencing. With two slots per lane the union-find bench (make unit-uf-d17) takes 0.51 joins and 0.32 root-to-root merges per cycle, against 0.12 and 0.11 before, and make perf has not been rerun.
    * - reaction time at d = 17
      - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
    * - accuracy at d = 9
