@@ -218,10 +218,11 @@ class Tester {
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
                       collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
-                      stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0))
+                      stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0 ||
+                      shared_joins_same_cycle_ == 0 || shared_joins_next_cycle_ == 0))
       fail("whole run",
-           "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams and "
-           "roots moved under a waiting union",
+           "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams, "
+           "joins into one cluster from both lanes and roots moved under a waiting union",
            summary());
   }
 
@@ -242,7 +243,9 @@ class Tester {
            " loose status answers; streams: " + count(stream_joins_) + " joins in " +
            count(join_cycles_) + " cycles (" + rate(stream_joins_, join_cycles_) + " per cycle), " +
            count(stream_merges_) + " merges in " + count(merge_cycles_) + " cycles (" +
-           rate(stream_merges_, merge_cycles_) + " per cycle), " + count(top_.root_moves) +
+           rate(stream_merges_, merge_cycles_) + " per cycle), " + count(shared_joins_same_cycle_) +
+           " joins into one cluster from both lanes in one cycle and " +
+           count(shared_joins_next_cycle_) + " in consecutive cycles, " + count(top_.root_moves) +
            " roots moved under a waiting union";
   }
 
@@ -315,6 +318,9 @@ class Tester {
       }
     }
 
+    // Joins into one cluster from both lanes, in one cycle or in two
+    // cycles back to back
+    int joined[2] = {-1, -1};
     for (int lane = 0; lane < 2; ++lane) {
       if (lanes_[lane].busy && (top_.un_ready >> lane & 1)) {
         const Union& job = lanes_[lane].job;
@@ -322,12 +328,20 @@ class Tester {
           bench_.fail(stage_ + ": testbench sent " + describe(job) + " with a free detector a");
         last_effect_ = model_.unite(job, serial_);
         count_union(job, last_effect_);
+        if (last_effect_.join) joined[lane] = job.a;
         ++unions_taken_;
         lanes_[lane].busy = false;
         last_union_cycle_ = now;
       }
     }
     if ((top_.un_valid & top_.un_ready) == 3) ++collisions_;
+    if (joined[0] >= 0 && joined[1] >= 0 && model_.same(joined[0], joined[1])) ++shared_joins_same_cycle_;
+    for (int lane = 0; lane < 2; ++lane)
+      if (joined[lane] >= 0 && previous_join_[1 - lane] >= 0 &&
+          model_.same(joined[lane], previous_join_[1 - lane]))
+        ++shared_joins_next_cycle_;
+    previous_join_[0] = joined[0];
+    previous_join_[1] = joined[1];
 
     if (top_.jn_valid && top_.jn_ready) take_join(top_.jn_addr);
 
@@ -1111,6 +1125,9 @@ class Tester {
   uint64_t collisions_ = 0;
   uint64_t joins_seen_ = 0;
   uint64_t wakes_seen_ = 0;
+  int previous_join_[2] = {-1, -1};
+  uint64_t shared_joins_same_cycle_ = 0;
+  uint64_t shared_joins_next_cycle_ = 0;
   uint64_t stream_joins_ = 0;
   uint64_t join_cycles_ = 0;
   uint64_t stream_merges_ = 0;
