@@ -264,30 +264,14 @@ module mq_uf_lane (
   wire [MQ_VADDR_W-1:0] root_a = cur_reg[head_a];
   wire [MQ_VADDR_W-1:0] root_b = cur_reg[head_b];
 
-  // The commit stage writes its words in the cycle this slot may lock, so a
-  // root word it is writing is forwarded and a root it is turning into a child
-  // holds the slot back.
-  reg [MQ_UF_W-1:0] word_a;
-  reg [MQ_UF_W-1:0] word_b;
-  reg forward_block;
-
-  always @(*) begin
-    word_a = word_reg[head_a];
-    word_b = word_reg[head_b];
-    forward_block = 1'b0;
-    for (side = 0; side < 2; side = side + 1) begin
-      if (commit_valid_reg && write_valid_reg[side]) begin
-        if (write_addr_reg[side] == root_a) begin
-          word_a = write_data_reg[side];
-          if (write_data_reg[side][MQ_UF_CHILD_BIT]) forward_block = 1'b1;
-        end
-        if (!head_boundary && (write_addr_reg[side] == root_b)) begin
-          word_b = write_data_reg[side];
-          if (write_data_reg[side][MQ_UF_CHILD_BIT]) forward_block = 1'b1;
-        end
-      end
-    end
-  end
+  // The commit stage writes its words in the cycle this slot may lock. The
+  // new parent word in write slot 1 is forwarded, and a slot whose root is
+  // the target of write slot 0 (a new child or a marked root) waits a cycle.
+  wire forward_a = commit_valid_reg && write_valid_reg[1] && (write_addr_reg[1] == root_a);
+  wire forward_b = commit_valid_reg && write_valid_reg[1] && !head_boundary && (write_addr_reg[1] == root_b);
+  wire [MQ_UF_W-1:0] word_a = forward_a ? write_data_reg[1] : word_reg[head_a];
+  wire [MQ_UF_W-1:0] word_b = forward_b ? write_data_reg[1] : word_reg[head_b];
+  wire forward_block = commit_valid_reg && write_valid_reg[0] && ((write_addr_reg[0] == root_a) || (!head_boundary && (write_addr_reg[0] == root_b)));
 
   // Link decision
   wire same_root = (root_a == root_b);
