@@ -33,15 +33,17 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed. make perf measured a worst window of 120,329 cycles against 9,061, and one list overflow took the slow path in that run. Before the union lanes were pipelined the same run gave 164,271 cycles, and the growth lanes completed 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handled one union at a time (about ten cycles a union). With two slots per lane the union-find bench (make unit-uf-d17) takes 0.51 joins and 0.32 root-to-root merges per cycle, against 0.12 and 0.11 before. Each pass still has about 60 cycles of sequencing.
+     - Missed. make perf measured a worst window of 120,332 cycles against 9,061, and one list overflow took the slow path in that run. Before the union lanes were pipelined the same run gave 164,271 cycles, and the growth lanes completed 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handled one union at a time (about ten cycles a union). With two slots per lane the union-find bench (make unit-uf-d17) takes 0.50 joins and 0.32 root-to-root merges per cycle, against 0.12 and 0.11 before. Each pass still has about 60 cycles of sequencing.
    * - reaction time at d = 17
-     - Missed. make perf measured 12,624 to 15,556 cycles against 2,665 (13,134 to 16,573 before the union lanes were pipelined). The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
+     - Missed. make perf measured 12,624 to 15,558 cycles against 2,665 (13,134 to 16,573 before the union lanes were pipelined). The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
    * - accuracy at d = 9
      - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The ratio grows with distance, from about 1.1 at d = 5, and the cause is not known yet. The coarse weight steps (excited edges use only 0 to about 8) and the radius limit of 15 are the first suspects.
    * - 533 MHz in ASAP7
      - No layout has been run. make floorplan gives +235 ps of setup slack at the slow corner before placement, with an ideal clock and no wires, which is not a sign-off. s_axis_tready depends on apb_write_active and the header kind through logic, not from a register.
    * - area (45,000 cells)
      - Missed. make synth gives 66,170 standard cells, 8,600 of them flip-flops. No unit-by-unit breakdown has been made yet.
+   * - union-find unit area (budget 6,000 cells)
+     - Missed. A Yosys generic synthesis of mq_union_find at D_MAX = 17 with the RAM wrapper as a black box gives 8,750 cells, against 4,507 before the union lanes were pipelined. Each lane has about 2,900 cells, most of them in its four walkers, which compare every granted write with their address, and in the decision and forwarding logic of the oldest slot.
    * - SRAM macro capacity
      - The 197.5 kbit of logical RAM map onto 675 kbit of fakeregfile macros, because the narrow union-find banks (16 bits) and row words use a fraction of each 64-bit macro. The logical figure meets the target, and folding words into the macro width is not done.
 

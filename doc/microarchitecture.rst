@@ -213,15 +213,15 @@ post       the commit stage puts the event into the lane's event register
 
 A join to a cluster whose root the slot already knows therefore takes one lock cycle and one write cycle, and the next slot can lock in the write cycle of the one before.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit compares those two writes with the read address of each bank and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. From then on the walker compares every granted write with its address. A stopped walker takes the new word, and a root that has just become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. The commit stage's own words are forwarded into the oldest slot's decision in the cycle they are written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root the commit stage is turning into a child waits one cycle for that write.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit compares those two writes with the read address of each bank and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. From then on the walker compares every granted write with its address. A stopped walker takes the new word, and a root that has just become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
 
 Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
-Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot decides in the cycle of its grant from words that carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land in the decide cycle, and the decision needs no second read. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
+Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot decides in the cycle of its grant from words that carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land in the decide cycle, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
 
 Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot without a lock. Path halving, union by size and the rule for equal sizes are unchanged.
 
-Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one.
+Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
 
 Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. Until the peeler and the growth engine drive both ports, ``mq_decoder`` steers their single requests to the port named by address bit 0.
 
@@ -230,7 +230,7 @@ Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without g
 ==================  ==============================  ==============================
 stream              one union at a time per lane    two slots per lane
 ==================  ==============================  ==============================
-joins per cycle     0.12                            0.51
+joins per cycle     0.12                            0.50
 merges per cycle    0.11                            0.32
 ==================  ==============================  ==============================
 
