@@ -733,6 +733,57 @@ int test_preempt(Testbench &tb) {
 }
 
 // dense first window that runs past the minimum WATCHDOG
+// Every WEIGHT_ADDR entry at distance d reads back what was written. Pass k
+// writes nibble k of each entry's sequence number to every entry before any
+// read, so two entries that share storage differ in at least one pass.
+int test_weight_table(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int d_max = opt.lsx ? 11 : 17;
+  if (d < 3 || d > d_max || d % 2 == 0) throw TestFailure("weight_table needs an odd d from 3 to D_MAX");
+  tb.reset(8);
+  tb.wait_init_done();
+  tb.write_ok(kRegDistance, d, "DISTANCE");
+
+  // entries
+  std::vector<uint32_t> entries;
+  for (int type = 0; type < 2; type++)
+    for (int cls = 0; cls < 3; cls++)
+      for (int kind = 0; kind < 3; kind++) {
+        int highs = kind == 1 ? d + 1 : d;
+        int lows = kind == 1 ? (d - 1) / 2 : d;
+        for (int high = 0; high < highs; high++)
+          for (int low = 0; low < lows; low++)
+            entries.push_back(uint32_t(low) | uint32_t(high) << 5 | uint32_t(kind) << 10 | uint32_t(cls) << 12 |
+                              uint32_t(type) << 14);
+      }
+
+  int passes = 1;
+  while ((size_t(1) << (4 * passes)) < entries.size()) passes++;
+  printf("INFO %s: %zu entries at d = %d, %d passes\n", opt.name.c_str(), entries.size(), d, passes);
+
+  for (int pass = 0; pass < passes; pass++) {
+    auto value_of = [&](size_t index) { return uint32_t(index >> (4 * pass)) & 0xF; };
+
+    for (size_t index = 0; index < entries.size(); index++) {
+      tb.write_ok(kRegWeightAddr, entries[index], "WEIGHT_ADDR");
+      tb.write_ok(kRegWeightData, value_of(index), "WEIGHT_DATA");
+    }
+
+    for (size_t index = 0; index < entries.size(); index++) {
+      tb.write_ok(kRegWeightAddr, entries[index], "WEIGHT_ADDR");
+      ApbResult result = tb.apb_read(kRegWeightData);
+      if (result.slverr || result.rdata != value_of(index)) {
+        char text[160];
+        snprintf(text, sizeof text, "pass %d, WEIGHT_ADDR 0x%04x: wrote %u, read %u%s", pass, entries[index],
+                 value_of(index), result.rdata, result.slverr ? " with PSLVERR" : "");
+        tb.fail(text);
+      }
+    }
+  }
+  return 0;
+}
+
 int test_watchdog(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
@@ -797,6 +848,7 @@ int run_test(Testbench &tb) {
   if (test == "overlong") return test_malformed_rounds(tb, true);
   if (test == "malformed") return test_malformed_kinds(tb);
   if (test == "registers") return test_registers(tb);
+  if (test == "weight_table") return test_weight_table(tb);
   if (test == "watchdog") return test_watchdog(tb);
   throw TestFailure("unknown test " + test);
 }
