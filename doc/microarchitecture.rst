@@ -222,7 +222,7 @@ The read has three stages. In cycle 0 we compute one address for each row and sl
 
 An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the own-word select is free in the next cycle and picks up the word for it. The access then replaces the field and writes the word back. A lane read in the cycle of the write-back still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
 
-The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
+The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
 After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles (36 at d = 17, 18 at d = 11).
 

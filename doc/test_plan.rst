@@ -159,6 +159,9 @@ top_registers              Reset values of every register, PSLVERR for unmapped 
                            with class or kind 3 or an index out of range, every configuration write while BUSY,
                            WEIGHT_DATA keeping bits 3:0, writes to read-only registers, the DONE and ERROR
                            interrupts with irq, write-1-to-clear, and CLEAR_COUNTERS.
+top_weight_table           Every WEIGHT_ADDR entry at d = 17 is written and read back in four passes. Pass k writes
+                           nibble k of the entry's sequence number to every entry before the reads, so two entries
+                           that share a field read back wrong in at least one pass.
 =========================  ==========================================================================================
 
 lsx build
@@ -170,6 +173,7 @@ The lsx build has the same ports and runs the same harness, built with ``-DMQ_LS
 test                           stimulus
 =============================  ===============================================================================
 top_lsx_registers              the register test of the mem build
+top_lsx_weight_table           top_weight_table at d = 11 (three passes)
 top_lsx_random_d3              d = 3, Z basis, phenomenological, R swept, 30 % backpressure
 top_lsx_random_d5              d = 5, X basis, phenomenological p = 0.02, random R, 30 % backpressure
 top_lsx_random_d9              d = 9, X basis, phenomenological p = 0.002, R = 19

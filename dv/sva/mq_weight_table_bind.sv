@@ -18,5 +18,7 @@ bind mq_weight_table mq_weight_table_checker #(
     .wt_rsp_valid(wt_rsp_valid),
     .wt_rsp_data (wt_rsp_data),
     .wt_init_busy(wt_init_busy),
-    .access_read (access_issue)
+    .access_read (access_issue),
+    .access_bank (access_bank_reg),
+    .access_word (access_word_reg)
 );

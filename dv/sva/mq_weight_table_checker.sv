@@ -18,7 +18,9 @@ module mq_weight_table_checker #(
     wt_rsp_valid,
     wt_rsp_data,
     wt_init_busy,
-    access_read
+    access_read,
+    access_bank,
+    access_word
 );
 
   `include "mq_defs.vh"
@@ -26,6 +28,9 @@ module mq_weight_table_checker #(
   localparam int WT_ADDR_W = 15;
   // one sweep cycle per word of the deepest bank
   localparam int INIT_CYCLES = ((MQ_ROWS + 1) / 2) * ((MQ_SLOTS + 1) / 2);
+  localparam int ADDR_W = $clog2(INIT_CYCLES);
+  localparam int EVEN_DEPTH = INIT_CYCLES;
+  localparam int ODD_DEPTH = ((MQ_ROWS + 1) / 2) * (MQ_SLOTS / 2);
 
   input logic clk;
   input logic rst_n;
@@ -44,6 +49,8 @@ module mq_weight_table_checker #(
   input logic [MQ_WEIGHT_W-1:0] wt_rsp_data;
   input logic wt_init_busy;
   input logic access_read;
+  input logic [3:0] access_bank;
+  input logic [ADDR_W-1:0] access_word;
 
   logic [1:0] since_reset;
   logic outstanding;
@@ -106,6 +113,12 @@ module mq_weight_table_checker #(
   // An APB read borrows the lane's own-word select in the next cycle.
   a_access_read_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !(access_read && wrd_valid));
+
+  // The banks take only their low address bits, so a word past the bank
+  // depth would alias an entry instead of reaching the RAM range check.
+  a_access_in_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_read |-> access_bank < 4'd12 && int'(access_word) < (access_bank[0] ? ODD_DEPTH : EVEN_DEPTH));
 
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) wt_rsp_valid |-> !$isunknown(wt_rsp_data));
