@@ -14,8 +14,9 @@ void usage() {
           "             [--weights uniform|random|noise] [--stall-limit CYCLES] [--watchdog CYCLES]\n"
           "             [--period CYCLES] [--total-rounds N] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
-          "       abort_stall truncated overlong malformed registers watchdog perf carry_chain\n"
-          "       time_space_corner backlog_burst first_cycle_access lone_boundary touched_overflow\n");
+          "       abort_stall truncated overlong malformed registers weight_table watchdog perf\n"
+          "       carry_chain time_space_corner backlog_burst first_cycle_access lone_boundary\n"
+          "       touched_overflow\n");
 }
 
 }  // namespace
