@@ -93,12 +93,8 @@ module mq_cluster_tracker (
 
   // The step is 0 only when nothing was offered, which cannot happen while a
   // cluster grows. A step of 1 keeps the pass rule safe all the same.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      next_step <= {{(MQ_RADIUS_W - 1) {1'b0}}, 1'b1};
-    end else if (pass_end) begin
-      next_step <= (minimum_reg == {MQ_RADIUS_W{1'b0}}) ? {{(MQ_RADIUS_W - 1) {1'b0}}, 1'b1} : minimum_reg;
-    end
+  always @(*) begin
+    next_step = (minimum_reg == {MQ_RADIUS_W{1'b0}}) ? {{(MQ_RADIUS_W - 1) {1'b0}}, 1'b1} : minimum_reg;
   end
 
   // Watchdog, counting every cycle of the job
@@ -122,25 +118,21 @@ module mq_cluster_tracker (
     end
   end
 
-  // Pass verdict, given once the union queue is idle after the settle part
+  // Pass verdict, given as soon as the union-find unit is idle after the
+  // settle part, which is often in the cycle the pass ends
   reg pending_reg;
+
+  always @(*) begin
+    verdict_valid = (pass_end || pending_reg) && uf_idle && !cd_valid;
+    verdict_stop  = (growing_count == {COUNT_W{1'b0}}) || watchdog_expired;
+    verdict_error = watchdog_expired && (growing_count != {COUNT_W{1'b0}});
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg   <= 1'b0;
-      verdict_valid <= 1'b0;
-      verdict_stop  <= 1'b0;
-      verdict_error <= 1'b0;
+      pending_reg <= 1'b0;
     end else begin
-      verdict_valid <= 1'b0;
-      if (pass_end) begin
-        pending_reg <= 1'b1;
-      end else if (pending_reg && uf_idle && !cd_valid) begin
-        pending_reg   <= 1'b0;
-        verdict_valid <= 1'b1;
-        verdict_stop  <= (growing_count == {COUNT_W{1'b0}}) || watchdog_expired;
-        verdict_error <= watchdog_expired && (growing_count != {COUNT_W{1'b0}});
-      end
+      pending_reg <= (pass_end || pending_reg) && !verdict_valid;
     end
   end
 

@@ -120,7 +120,6 @@ module mq_growth (
   localparam [STATE_W-1:0] S_SCAN_DRAIN = 5'd12;
   localparam [STATE_W-1:0] S_SCAN_SETTLE = 5'd13;
   localparam [STATE_W-1:0] S_CLEAR = 5'd14;
-  localparam [STATE_W-1:0] S_PASS_END = 5'd15;
 
   input wire clk;
   input wire rst_n;
@@ -237,6 +236,8 @@ module mq_growth (
   reg drain_seen_reg;
   reg [MQ_RADIUS_W-1:0] step_reg;
   reg entering;
+  reg pass_begin;
+  reg pass_finish;
 
   // Sub-unit wiring
   wire stream_valid;
@@ -333,6 +334,8 @@ module mq_growth (
       .top_layer(top_layer),
       .state(state_reg),
       .state_next(state_next),
+      .pass_finish(pass_finish),
+      .issue_idle(issue_idle),
       .load_start(load_start),
       .peel_active(peel_active_reg),
       .scan_mode(scan_mode_reg),
@@ -416,7 +419,7 @@ module mq_growth (
       .job_final(job_final),
       .step(step_reg),
       .part_grow(state_reg == S_GROW),
-      .part_settle((state_reg == S_SETTLE) || (state_reg == S_SCAN_SETTLE)),
+      .part_settle((state_reg == S_SETTLE) || (state_reg == S_SCAN_SETTLE) || ((state_reg == S_DRAIN) && !scan_mode_reg)),
       .part_report(state_reg == S_SCAN_REPORT),
       .part_clear(state_reg == S_CLEAR),
       .part_scan_grow(state_reg == S_SCAN_GROW),
@@ -587,8 +590,6 @@ module mq_growth (
   );
 
   // Tracker
-  reg pass_begin;
-  reg pass_finish;
   wire [MQ_VADDR_W:0] growing_count;
   wire watchdog_expired;
 
@@ -621,6 +622,21 @@ module mq_growth (
 
   // Phase and part sequencing
   wire drained = issue_idle && stream_idle && finds_idle && uf_idle && !jn_valid && !cd_valid;
+
+  // The pass ends with its settle part, and the verdict is taken in that cycle
+  // when the union-find unit is idle by then.
+  wire settle_finished = ((state_reg == S_SETTLE) || (state_reg == S_SCAN_SETTLE)) && stream_idle && issue_idle;
+  wire verdict_take = tracker_verdict_valid && (settle_finished || (state_reg == S_VERDICT));
+  reg [STATE_W-1:0] verdict_target;
+
+  always @(*) begin
+    pass_finish = settle_finished;
+    verdict_target = S_VERDICT;
+    if (verdict_take) begin
+      if (tracker_verdict_stop || abandon_reg) verdict_target = S_IDLE;
+      else verdict_target = scan_mode_reg ? S_SCAN_GROW : S_STATUS;
+    end
+  end
 
   // Go to the flush only in a cycle where no status find waits for sf_ready.
   // The flush drops the stream, and a find must stay up until it is taken.
@@ -655,19 +671,13 @@ module mq_growth (
           state_next = S_SETTLE;
         end
       end
-      S_SETTLE: if (stream_idle && issue_idle) state_next = S_PASS_END;
+      S_SETTLE: if (stream_idle && issue_idle) state_next = verdict_target;
       S_FLUSH: if (stream_idle && finds_idle && issue_idle) state_next = flush_target_reg;
       S_SCAN_GROW: if (stream_idle && finds_idle && issue_idle) state_next = S_SCAN_REPORT;
       S_SCAN_REPORT: if (stream_idle && issue_idle) state_next = S_SCAN_DRAIN;
       S_SCAN_DRAIN: if (drained && drain_seen_reg) state_next = S_SCAN_SETTLE;
-      S_SCAN_SETTLE: if (stream_idle && issue_idle) state_next = S_PASS_END;
-      S_PASS_END: state_next = S_VERDICT;
-      S_VERDICT: begin
-        if (tracker_verdict_valid) begin
-          if (tracker_verdict_stop || abandon_reg) state_next = S_IDLE;
-          else state_next = scan_mode_reg ? S_SCAN_GROW : S_STATUS;
-        end
-      end
+      S_SCAN_SETTLE: if (stream_idle && issue_idle) state_next = verdict_target;
+      S_VERDICT: state_next = verdict_target;
       S_CLEAR: if (stream_idle && !issue_busy && rc_idle) state_next = S_IDLE;
       default: state_next = S_IDLE;
     endcase
@@ -675,9 +685,8 @@ module mq_growth (
 
   // A pass starts with its first status or scan grow part.
   always @(*) begin
-    entering = (state_next != state_reg);
+    entering   = (state_next != state_reg);
     pass_begin = entering && ((state_next == S_STATUS) || (state_next == S_SCAN_GROW));
-    pass_finish = (state_reg == S_PASS_END);
   end
 
   always @(posedge clk) begin
@@ -752,7 +761,7 @@ module mq_growth (
         endcase
       end
 
-      if ((state_reg == S_VERDICT) && tracker_verdict_valid) begin
+      if (verdict_take) begin
         step_reg <= tracker_next_step;
         if (tracker_verdict_stop || abandon_reg) begin
           grow_done   <= 1'b1;

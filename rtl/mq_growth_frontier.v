@@ -12,6 +12,8 @@ module mq_growth_frontier (
     top_layer,
     state,
     state_next,
+    pass_finish,
+    issue_idle,
     load_start,
     peel_active,
     scan_mode,
@@ -70,6 +72,7 @@ module mq_growth_frontier (
   localparam [STATE_W-1:0] S_LOAD = 5'd2;
   localparam [STATE_W-1:0] S_STATUS = 5'd3;
   localparam [STATE_W-1:0] S_GROW = 5'd4;
+  localparam [STATE_W-1:0] S_DRAIN = 5'd5;
   localparam [STATE_W-1:0] S_REWAKE = 5'd6;
   localparam [STATE_W-1:0] S_SETTLE = 5'd7;
   localparam [STATE_W-1:0] S_FLUSH = 5'd9;
@@ -77,7 +80,6 @@ module mq_growth_frontier (
   localparam [STATE_W-1:0] S_SCAN_REPORT = 5'd11;
   localparam [STATE_W-1:0] S_SCAN_SETTLE = 5'd13;
   localparam [STATE_W-1:0] S_CLEAR = 5'd14;
-  localparam [STATE_W-1:0] S_PASS_END = 5'd15;
 
   // stream sources, shared with mq_growth_stream
   localparam SOURCE_W = 2;
@@ -93,6 +95,8 @@ module mq_growth_frontier (
   input wire [MQ_LAYER_W-1:0] top_layer;
   input wire [STATE_W-1:0] state;
   input wire [STATE_W-1:0] state_next;
+  input wire pass_finish;
+  input wire issue_idle;
   input wire load_start;
   input wire peel_active;
   input wire scan_mode;
@@ -148,6 +152,7 @@ module mq_growth_frontier (
   reg [LIST_INDEX_W:0] grow_write_reg;
   reg [LIST_INDEX_W:0] dormant_write_reg;
   reg [LIST_INDEX_W:0] keep_write_reg;
+  reg [LIST_INDEX_W:0] settle_next_reg;
   reg touched_clear_reg;
 
   wire list_rd_valid;
@@ -332,14 +337,28 @@ module mq_growth_frontier (
     end
   endtask
 
+  // While the union-find unit drains, the settle part already runs on the
+  // joins listed so far. We start it only with the issue idle, so that every
+  // mark visit has written its flag before the settle visit reads it.
+  wire settle_follow = (state == S_DRAIN) && (state_next == S_DRAIN) && !scan_mode && stream_idle && issue_idle &&
+                       (settle_next_reg != frontier_tail_reg);
+
   always @(*) begin
     stream_start = 1'b0;
     stream_start_source = SOURCE_LIST_UP;
     stream_start_index = {(LIST_INDEX_W + 1) {1'b0}};
     stream_start_stop = frontier_end_reg;
+    if (settle_follow) begin
+      stream_start = 1'b1;
+      stream_start_index = settle_next_reg;
+      stream_start_stop = frontier_tail_reg;
+    end
     if (entering) begin
       case (state_next)
-        S_STATUS: stream_start = 1'b1;
+        S_STATUS: begin
+          stream_start = 1'b1;
+          stream_start_stop = frontier_tail_reg;
+        end
         S_GROW: begin
           stream_start = 1'b1;
           stream_start_stop = grow_write_reg;
@@ -352,7 +371,7 @@ module mq_growth_frontier (
         end
         S_SETTLE: begin
           stream_start = 1'b1;
-          stream_start_index = frontier_end_reg;
+          stream_start_index = settle_next_reg;
           stream_start_stop = frontier_tail_reg;
         end
         S_SCAN_GROW, S_SCAN_REPORT, S_SCAN_SETTLE: begin
@@ -363,7 +382,7 @@ module mq_growth_frontier (
           stream_start = 1'b1;
           start_clear_stream;
         end
-        default:  stream_start = 1'b0;
+        default: stream_start = 1'b0;
       endcase
     end
   end
@@ -378,9 +397,14 @@ module mq_growth_frontier (
       grow_write_reg <= {(LIST_INDEX_W + 1) {1'b0}};
       dormant_write_reg <= LIST_END;
       keep_write_reg <= LIST_END;
+      settle_next_reg <= {(LIST_INDEX_W + 1) {1'b0}};
       touched_clear_reg <= 1'b0;
     end else begin
+      if (settle_follow) settle_next_reg <= frontier_tail_reg;
+
       touched_clear_reg <= 1'b0;
+
+      if (pass_finish) frontier_end_reg <= frontier_tail_reg;
 
       // a job starts clean
       if (load_start) begin
@@ -433,14 +457,14 @@ module mq_growth_frontier (
           S_GROW: begin
             frontier_end_reg  <= grow_write_reg;
             frontier_tail_reg <= grow_write_reg;
+            settle_next_reg   <= grow_write_reg;
             dormant_low_reg   <= dormant_write_reg;
           end
           S_REWAKE: keep_write_reg <= LIST_END;
           S_SETTLE: begin
             if (state == S_REWAKE) dormant_low_reg <= keep_write_reg;
           end
-          S_PASS_END: frontier_end_reg <= frontier_tail_reg;
-          default: ;
+          default:  ;
         endcase
       end
     end

@@ -175,7 +175,7 @@ module mq_growth_checker (
   int unsigned stat_visits;
   int unsigned stat_frontier_peak;
   int unsigned stat_touched_peak;
-  int unsigned stat_state[16];
+  int unsigned stat_state[32];
 
   initial stats_on = $test$plusargs("growth_stats");
 
@@ -188,9 +188,9 @@ module mq_growth_checker (
       stat_visits <= 0;
       stat_frontier_peak <= 0;
       stat_touched_peak <= 0;
-      for (int index = 0; index < 16; index++) stat_state[index] <= 0;
+      for (int index = 0; index < 32; index++) stat_state[index] <= 0;
     end else if (phase == PHASE_GROW) begin
-      stat_state[engine_state[3:0]] <= stat_state[engine_state[3:0]] + 1;
+      stat_state[engine_state] <= stat_state[engine_state] + 1;
       stat_cycles <= stat_cycles + 1;
       if (pass_end) stat_passes <= stat_passes + 1;
       if (grow_part) stat_grow_cycles <= stat_grow_cycles + 1;
@@ -203,7 +203,7 @@ module mq_growth_checker (
       $display("GROWTH cycles=%0d passes=%0d grow_part_cycles=%0d grow_part_visits=%0d visits=%0d frontier_peak=%0d touched_peak=%0d status=%0d drain=%0d rewake=%0d settle=%0d verdict=%0d scan=%0d",
                stat_cycles + 1, stat_passes, stat_grow_cycles, stat_grow_visits, stat_visits, stat_frontier_peak,
                stat_touched_peak, stat_state[3], stat_state[5], stat_state[6], stat_state[7],
-               stat_state[8] + stat_state[15], stat_state[9] + stat_state[10] + stat_state[11] + stat_state[12] + stat_state[13]);
+               stat_state[8], stat_state[9] + stat_state[10] + stat_state[11] + stat_state[12] + stat_state[13]);
   end
 
   // Pass verdicts
@@ -220,7 +220,7 @@ module mq_growth_checker (
   end
 
   a_verdict_after_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> verdict_owed && phase == PHASE_GROW);
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> (verdict_owed || pass_end) && phase == PHASE_GROW);
 
   // Handshakes
   logic [1:0] un_wait;
