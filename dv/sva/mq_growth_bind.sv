@@ -42,5 +42,6 @@ bind mq_growth mq_growth_checker #(
     .visit_read            (visit_rd_valid),
     .frontier_size         (frontier.frontier_tail_reg),
     .touched_size          (frontier.touched_count),
-    .engine_state          (state_reg)
+    .engine_state          (state_reg),
+    .credit_stall          (issue.source_valid && !issue.source_admit)
 );
