@@ -18,6 +18,8 @@ Features not built
      - make formal proves the FIFO, the root lock table, the job queue's order and the history occupancy. The three invariants of the block (the boundary of the committed correction equals the committed defects, each round committed once and in order, an acyclic forest with correct root sizes and parities) are checked in simulation by the bound checkers and the testbenches, but not yet proved on a d = 3 lattice with 4-round windows.
    * - mutation survivors
      - make mutants kills 22 of 29 rows and waives 2 proved equivalent. Five survive (m17, m23, m26, m27, m29, see :doc:`mutation`), so the target fails and is not in CI yet.
+   * - short clear after a peel
+     - Built in the growth engine and enabled by its parameter PEEL_RETIRES, which stays 0 until the peeler retires every cluster through the raw ports and the radius clear. Until then the clear walks the whole touched list.
    * - top_watchdog input
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the growth engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
@@ -33,7 +35,7 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed. make perf measured a worst window of 164,271 cycles against 9,061. The growth lanes complete 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handles one union at a time (about ten cycles a union) and each pass has about 60 cycles of sequencing.
+     - Missed. make perf measured a worst window of 86,571 cycles against 9,061, with no job on the slow path. The grow parts wait on the union-find unit, whose lanes handle one union at a time (about ten cycles a union), so the growth lanes complete about 0.4 frontier visits per cycle where one is planned. The status part of each pass streams the frontier through the status finds at no more than one entry per cycle.
    * - reaction time at d = 17
      - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
    * - accuracy at d = 9
@@ -54,8 +56,10 @@ Weaknesses
 
    * - item
      - effect
-   * - frontier list at d 13 and above
-     - The frontier holds every member of a growing cluster, so its 512 entries overflow often in weighted windows at d = 13 and above. The slow path is correct but costs about 15,000 cycles per pass at d = 17, and dense jobs come close to the default watchdog of 262,144 cycles.
+   * - slow path cost
+     - The frontier now holds only detectors with an edge left to grow, and make perf ran its d = 17 windows without a fallback. A burst that still overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles.
+   * - radius clear queue
+     - A radius clear waits for a cycle without a neighbourhood read. The queue holds eight clears, so a peeler that reads every cycle while it sends more than eight clears overflows it, which the growth checker reports.
    * - other type's first layer
      - A measurement error in round 0 of the non-basis type leaves a lone defect in layer 1, because layer 0 carries no events and the window bottom is closed. The cluster then reaches a space boundary and writes spurious flips into that type's FRAME records. The logical outcome is not affected. An open time boundary below the other type's layer 0 would fix it.
    * - erasure rule

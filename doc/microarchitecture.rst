@@ -199,7 +199,9 @@ In scan mode the touched list is walked instead. The scan grow visit grows only 
 
 The issue takes one visit per cycle and alternates the two lanes. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only for visits that grow more than two edges. A lane reads its neighbourhood three cycles after issue and writes the row one cycle after the data arrives. The radius memory merges writes into reads in flight, the lanes snoop writes that come later, and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
-A pass runs the status, grow, drain, optional rewake, settle and verdict parts in order. Each part waits until the pipelines it feeds are empty. The pass end and the verdict are taken in one cycle each, and the verdict is given as soon as the tracker has the last share.
+A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far, starting a new run whenever the issue is idle, so that every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
+
+The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -217,7 +219,7 @@ signal              direction  meaning
 ``rc_addr``         in         window address, MQ_VADDR_W bits
 ==================  =========  ======================================================================
 
-The defect list is the head of the touched list, which the load fills in address order. A radius clear needs a read of the detector's row, so the growth engine queues it (16 entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
+The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear needs a read of the detector's row, so the growth engine queues it (eight entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. An answer to a read issued up to three cycles before the clear can show it cleared as well, as with any other write to the radius memory. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
 
 After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The parameter ``PEEL_RETIRES`` of mq_growth enables the short clear, and it stays 0 until the peeler retires its detectors.
 
