@@ -312,13 +312,15 @@ module mq_growth_issue (
   );
 
   // A visit takes its lane's union queue credit when it enters, so the issue
-  // pipeline itself never stalls. Marks report nothing and need no credit,
-  // which keeps joins flowing while both union queues are full.
-  reg  lane_select_reg;
-  reg  p1_lane_reg;
-  reg  p2_lane_reg;
-  wire lane_credit = lane_can_issue[lane_select_reg];
-  reg  source_credit;
+  // pipeline itself never stalls. The lanes alternate, and a visit goes to the
+  // other lane when its own has no credit. Marks and rechecks report nothing
+  // and need no credit, which keeps joins flowing while both queues are full.
+  reg lane_select_reg;
+  reg p1_lane_reg;
+  reg p2_lane_reg;
+  wire lane_target = (lane_can_issue[lane_select_reg] || !lane_can_issue[!lane_select_reg]) ? lane_select_reg : !lane_select_reg;
+  wire lane_credit = lane_can_issue[lane_target];
+  reg source_credit;
   wire source_admit = source_valid && (!source_credit || lane_credit);
   wire source_is_lane = (source_kind != KIND_CLEAR) && (source_kind != KIND_PROBE);
   wire lane_issue = p2_valid_reg;
@@ -400,13 +402,13 @@ module mq_growth_issue (
     end else begin
       p1_valid_reg <= source_admit;
       p2_valid_reg <= p1_valid_reg && (p1_kind_reg != KIND_CLEAR);
-      if (source_admit && source_is_lane) lane_select_reg <= !lane_select_reg;
+      if (source_admit && source_is_lane) lane_select_reg <= !lane_target;
     end
   end
 
   always @(posedge clk) begin
     begin
-      p1_lane_reg <= lane_select_reg;
+      p1_lane_reg <= lane_target;
       p1_kind_reg <= source_kind;
       p1_addr_reg <= source_addr;
       p1_root_reg <= stream_root;
@@ -576,7 +578,7 @@ module mq_growth_issue (
       ) lane (
           .clk(clk),
           .rst_n(rst_n),
-          .issue(source_admit && source_credit && (lane_select_reg == lane_index)),
+          .issue(source_admit && source_credit && (lane_target == lane_index)),
           .can_issue(lane_can_issue[lane_index]),
           .idle(lane_idle[lane_index]),
           .in_valid(visit_valid_reg[2] && (visit_lane == lane_index) && (visit_kind != KIND_PROBE)),
