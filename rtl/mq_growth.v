@@ -648,7 +648,7 @@ module mq_growth (
       S_IDLE: begin
         if (init_start) state_next = S_INIT;
         else if (load_start) state_next = S_LOAD;
-        else if (grow_start) state_next = scan_mode_reg ? S_SCAN_GROW : S_STATUS;
+        else if (grow_start) state_next = scan_mode_reg ? S_SCAN_GROW : S_GROW;
         else if (clear_start) state_next = S_CLEAR;
       end
       S_INIT: if (init_last) state_next = S_IDLE;
@@ -683,10 +683,12 @@ module mq_growth (
     endcase
   end
 
-  // A pass starts with its first status or scan grow part.
+  // A pass starts with its first status or scan grow part. The first pass of a
+  // job has only singleton defects on the frontier, which all grow, so it
+  // starts with the grow part.
   always @(*) begin
-    entering   = (state_next != state_reg);
-    pass_begin = entering && ((state_next == S_STATUS) || (state_next == S_SCAN_GROW));
+    entering = (state_next != state_reg);
+    pass_begin = entering && ((state_next == S_STATUS) || (state_next == S_SCAN_GROW) || ((state_reg == S_IDLE) && (state_next == S_GROW)));
   end
 
   always @(posedge clk) begin
@@ -742,7 +744,7 @@ module mq_growth (
 
       if (entering) begin
         case (state_next)
-          S_STATUS: begin
+          S_STATUS, S_GROW: begin
             wake_seen_reg  <= 1'b0;
             drain_seen_reg <= 1'b0;
           end

@@ -361,7 +361,7 @@ module mq_growth_frontier (
         end
         S_GROW: begin
           stream_start = 1'b1;
-          stream_start_stop = grow_write_reg;
+          stream_start_stop = (state == S_STATUS) ? grow_write_reg : frontier_tail_reg;
         end
         S_REWAKE: begin
           stream_start = 1'b1;
@@ -455,10 +455,15 @@ module mq_growth_frontier (
             dormant_write_reg <= dormant_low_reg;
           end
           S_GROW: begin
-            frontier_end_reg  <= grow_write_reg;
-            frontier_tail_reg <= grow_write_reg;
-            settle_next_reg   <= grow_write_reg;
-            dormant_low_reg   <= dormant_write_reg;
+            if (state == S_STATUS) begin
+              frontier_end_reg  <= grow_write_reg;
+              frontier_tail_reg <= grow_write_reg;
+              settle_next_reg   <= grow_write_reg;
+              dormant_low_reg   <= dormant_write_reg;
+            end else begin
+              frontier_end_reg <= frontier_tail_reg;
+              settle_next_reg  <= frontier_tail_reg;
+            end
           end
           S_REWAKE: keep_write_reg <= LIST_END;
           S_SETTLE: begin
