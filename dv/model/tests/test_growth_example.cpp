@@ -1,4 +1,4 @@
-// Growth example of the decoder specification: radii 7, 5 and 4
+// Growth example of the decoder specification (radii 7, 5 and 4) and a detector that stops growing
 #include <cstring>
 
 #include "mq_check.h"
@@ -57,6 +57,18 @@ int main() {
         for (int j = 0; j < 32; ++j) float_table.w[0][cls][kind][i][j] = weights.w[0][cls][kind][i][j];
   const FloatWindowResult real = decode_window_float(window, float_table);
   if (real.correction != named) check.fail("real-weight correction differs");
+
+  // A detector whose edges are all grown keeps its radius while its cluster grows on
+  WeightTable ring;
+  std::memset(ring.w, 10, sizeof(ring.w));
+  for (int qa = 2; qa <= 3; ++qa)
+    for (int qb = 2; qb <= 3; ++qb) ring.w[0][kClassBulk][kKindSpace][qa][qb] = 1;
+  const WindowResult frozen = decode_window(window, ring);
+  if (frozen.radius[a] != 1) check.fail(format("ringed defect at radius ", int(frozen.radius[a]), " instead of 1"));
+  if (frozen.steps < 3) check.fail(format("ringed cluster stopped after ", frozen.steps, " steps"));
+  const WindowResult frozen_passes = decode_window_by_passes(window, ring);
+  if (frozen_passes.radius != frozen.radius || frozen_passes.grown != frozen.grown)
+    check.fail("pass rule differs from unit steps on the ringed defect");
 
   return check.finish();
 }
