@@ -35,7 +35,7 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed. make perf measured a worst window of 85,999 cycles against 9,061, with no job on the slow path. The grow parts wait on the union-find unit, whose lanes handle one union at a time (about ten cycles a union), so the growth lanes complete about 0.4 frontier visits per cycle where one is planned. The status part of each pass streams the frontier through the status finds at no more than one entry per cycle.
+     - Missed. make perf measured a worst window of 85,999 cycles against 9,061, with no job on the slow path. The grow parts wait on the union-find unit, whose lanes handle one union at a time (about ten cycles a union), so the growth lanes complete well under one frontier visit per cycle where one is planned. The status part of each pass streams the frontier through the status finds at no more than one entry per cycle.
    * - reaction time at d = 17
      - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
    * - accuracy at d = 9
