@@ -54,7 +54,7 @@ Stabilizer payload. Ancilla n (in the controller's order of :doc:`decoder`) has 
 
 Readout payload. Data qubit q (raster order) is bit q of the concatenated payload, with ceil(d * d / 64) beats, from 1 at d = 3 to 5 at d = 17. Each bit is the qubit's readout in the experiment's basis.
 
-The ingress holds TREADY low at a header beat while either type's detection history is full, and at a FIRST header until every record of the previous experiment has been sent. It also holds TREADY low at a FIRST header in any cycle in which an APB write is in its access phase, so a configuration write always lands wholly before or wholly after the start of an experiment. Inside a packet TREADY may drop for any number of cycles.
+The ingress holds TREADY low at a header beat while either type's detection history is full, and at a FIRST header until every record of the previous experiment has been sent. It also holds TREADY low at a header of any kind in any cycle in which an APB write is in its access phase and in the cycle after it, so a configuration write always lands wholly before or wholly after the start of an experiment. Inside a packet TREADY may drop for any number of cycles.
 
 MERGE and SPLIT are rejected with error BAD_KIND in both builds for now, because the merge controller is not built.
 
@@ -140,7 +140,7 @@ Reset and soft reset
 
 While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0, so no port accepts a transfer. As AXI4-Stream requires, the source may raise s_axis_tvalid only after the first clock edge with rst_n high. In the first cycle after rst_n rises every register holds its reset value and APB accesses complete, except WEIGHT_DATA accesses, which wait while STATUS.INIT_BUSY is 1. The block then initializes its work memories and the weight table in a sweep of a few thousand cycles, and s_axis_tready stays 0 until the sweep is done.
 
-Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress (a header accepted in the same cycle as the write starts a packet that is discarded), and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters, SEQ and IRQ_ENABLE are kept, and IRQ_STATUS bits BACKLOG, DONE and ERROR are cleared. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header. STATUS.BUSY reads 1 while a soft reset runs.
+Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters, SEQ and IRQ_ENABLE are kept, and IRQ_STATUS bits BACKLOG, DONE and ERROR are cleared. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header. STATUS.BUSY reads 1 while a soft reset runs.
 
 Errors and abort
 ----------------
@@ -179,7 +179,7 @@ counter read in the cycle it increments                        either value, and
 IRQ_STATUS write-1 in the cycle its event sets the bit         the bit stays set
 configuration write and FIRST header in the same cycle         the header waits, the write lands first
 configuration write in the cycle after a FIRST handshake       refused (BUSY is already 1)
-CTRL.SOFT_RESET write and a header handshake in one cycle      the packet is discarded through its TLAST
+CTRL.SOFT_RESET write and a header in one cycle                the header waits until the soft reset is done
 ABORT header while a record is being sent                      that record ends normally at its TLAST, then ERROR (if
                                                                any) and ABORT follow
 final readout while the other type's job grows                 that job is abandoned and run again later, and only
