@@ -170,6 +170,7 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
+ingress                mq_ingress, mq_ingress_ring (one per type)
 =====================  ==========================================================================
 
 A few choices made while building differ from the text above.

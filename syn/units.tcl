@@ -32,7 +32,7 @@ techmap -map $::env(LATCH_MAP_FILE)
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
 setundef -zero
-abc -script $::env(SCRIPTS_DIR)/abc_speed.script {*}$lib_args {*}$dont_use_args -constr $constr \
+abc -script $::env(SCRIPTS_DIR)/[expr {$::env(ABC_AREA) ? "abc_area.script" : "abc_speed.script"}] {*}$lib_args {*}$dont_use_args -constr $constr \
   -D [string trim [exec cat $::env(SDC_FILE_CLOCK_PERIOD)]]
 opt_clean -purge
 tee -q -o $::env(REPORTS_DIR)/synth_units.txt stat {*}$lib_args
