@@ -72,7 +72,7 @@ Exclusions
 
 ``dv/coverage_exclusions.txt`` holds one range of lines per entry, each with its reason. Only code that no build can reach by design may be listed, never code that the tests miss. Two kinds are listed today:
 
-* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, and five functions of the ingress), which run at elaboration and never in simulation,
+* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, and two functions of the ingress), which run at elaboration and never in simulation,
 * the ``default`` arm of the state machines of the frame unit and the window manager, whose state registers are reset and only loaded with named states.
 
 The lsx and mem builds share their sources, and both are measured, so no register path of either build needs an exclusion.
