@@ -190,7 +190,7 @@ Revised units
 Ingress
 ~~~~~~~
 
-The ingress no longer holds a table of positions for every odd distance. It walks the controller's ancilla order with counters and places up to two plaquettes per cycle into row words in the local frame of each type. The walk always covers MQ_ROWS global rows i of MQ_ROWS / 2 steps t each, whatever d is, so a round takes 162 steps in the mem build. Rows and steps beyond the live d place nothing.
+The ingress places stabilizers by counting, with no table of positions per distance. It walks the controller's ancilla order with counters and places up to two plaquettes per cycle into row words in the local frame of each type. The walk always covers MQ_ROWS global rows i of MQ_ROWS / 2 steps t each, whatever d is, so a round takes 162 steps in the mem build. Rows and steps beyond the live d place nothing.
 
 Step t of global row i covers the plaquettes at j = 2t and j = 2t + 1. Each step holds at most one X and one Z plaquette, which come from the stream in order of j. The rules of :doc:`decoder` give the following for global row i:
 
@@ -223,7 +223,7 @@ Final round. The FINAL packet runs the same walk, with the data readout as eleme
 
 At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 36 rows, and the FINAL packet the 162 steps and 18 rows. Both fit in the 533 cycles of a syndrome round.
 
-TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header is taken during an APB write access phase or in the cycle after it, of any kind. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
+TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header of any kind is taken during an APB write access phase or in the cycle after it. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
 
 Cycle budgets
 -------------
