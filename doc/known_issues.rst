@@ -41,7 +41,7 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - No layout has been run. make floorplan gives +235 ps of setup slack at the slow corner before placement, with an ideal clock and no wires, which is not a sign-off.
    * - area (45,000 cells)
-     - Missed. make synth gives 66,170 standard cells, 8,600 of them flip-flops. No unit-by-unit breakdown has been made yet.
+     - Missed. make synth gives 66,170 standard cells, 8,600 of them flip-flops. make synth also prints the standard cells of every unit, with the hierarchy kept.
    * - SRAM macro capacity
      - The 197.5 kbit of logical RAM map onto 675 kbit of fakeregfile macros, because the narrow union-find banks (16 bits) and row words use a fraction of each 64-bit macro. The logical figure meets the target, and folding words into the macro width is not done.
 
