@@ -47,6 +47,8 @@ module mq_ingress #(
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
   localparam HEADS_W = 2 * MQ_SLOTS;
+  localparam WORDS_W = MQ_ROWS * MQ_SLOTS;
+  localparam BACKLOG_W = $clog2(MQ_SLOTS * MQ_ROWS + 1);
   localparam STEPS = MQ_ROWS / 2;
   localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
   localparam integer LAST_STEP = STEPS - 1;
@@ -156,10 +158,12 @@ module mq_ingress #(
   reg carry_new_reg;
   reg carry_old_reg;
 
+  reg [MQ_SLOTS-1:0] x_outcome_reg;
+  reg [MQ_SLOTS-1:0] x_erasure_reg;
+  reg [WORDS_W-1:0] x_previous_reg;
+
   reg emit_more_reg;
   reg emit_more_next;
-  reg emit_type_reg;
-  reg emit_type_next;
   reg [MQ_ROW_W-1:0] emit_row_reg;
   reg [MQ_ROW_W-1:0] emit_row_next;
   reg row_valid_reg;
@@ -176,9 +180,13 @@ module mq_ingress #(
   reg row_last_next;
   reg row_final_reg;
   reg row_final_next;
+  reg row_early_reg;
+  reg row_early_next;
   reg defects_valid_reg;
   reg [DEFECT_COUNT_W-1:0] defects_count_reg;
   reg [DEFECT_COUNT_W-1:0] defects_count_next;
+  reg [DEFECT_COUNT_W-1:0] row_defects;
+  reg [BACKLOG_W-1:0] backlog_reg;
 
   reg [MQ_SLOTS-1:0] slot_mask_reg;
   reg [BEAT_W-1:0] stab_last_reg;
@@ -280,13 +288,22 @@ module mq_ingress #(
   wire first_needed = packet_final_reg ? (row_readout && step_to_half) : (x_present || z_present);
   wire second_needed = packet_final_reg ? (row_readout && step_below_half) : (x_present && z_present);
 
+  // X rows leave as soon as they are complete, so the step that ends one needs
+  // the row register.
+  wire x_rows_sent = !packet_final_reg || (cfg_basis == MQ_TYPE_X);
+  wire x_row_end = step_last && row_in_code && x_rows_sent;
+  wire x_row_last = (walk_row == cfg_distance);
+  wire row_advance = !row_valid_reg || row_ready;
+  wire row_fire = row_valid_reg && row_ready;
+
   // Element supply
   wire walk_enable = ((state_reg == S_PAYLOAD) || (state_reg == S_FINISH)) && !walk_done_reg;
+  wire walk_run = walk_enable && !soft_reset_req;
   wire beat_has_one = (beat_count_reg != {COUNT_W{1'b0}});
   wire beat_has_two = (beat_count_reg > 7'd1);
   wire step_fed = !first_needed || (second_needed && !held_valid_reg ? beat_has_two : beat_has_one);
-  wire step_go = walk_enable && step_fed;
-  wire park = walk_enable && second_needed && !held_valid_reg && (beat_count_reg == 7'd1);
+  wire step_go = walk_run && step_fed && (!x_row_end || row_advance);
+  wire park = walk_run && second_needed && !held_valid_reg && (beat_count_reg == 7'd1);
   wire [1:0] step_taken = {1'b0, first_needed} + {1'b0, second_needed} - {1'b0, held_valid_reg};
   wire [1:0] taken = step_go ? step_taken : {1'b0, park};
 
@@ -329,9 +346,24 @@ module mq_ingress #(
     if (beat_fire) beat_data_next = s_axis_tdata;
   end
 
-  // Row output
-  wire row_advance = !row_valid_reg || row_ready;
-  wire row_fire = row_valid_reg && row_ready;
+  // X row assembly and the previous X round, one row word per global row
+  wire [MQ_SLOTS-1:0] x_write_mask;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_x_slot
+      assign x_write_mask[gs] = step_go && x_present && (x_slot[MQ_SLOT_W-1:0] == gs);
+    end
+  endgenerate
+
+  wire [MQ_SLOTS-1:0] x_row_outcomes = (x_outcome_reg & ~x_write_mask) | ({MQ_SLOTS{x_outcome}} & x_write_mask);
+  wire [MQ_SLOTS-1:0] x_row_erasures = (x_erasure_reg & ~x_write_mask) | ({MQ_SLOTS{x_erasure}} & x_write_mask);
+  wire [MQ_SLOTS-1:0] x_previous_head = x_previous_reg[MQ_SLOTS-1:0];
+  wire [MQ_SLOTS-1:0] x_previous_tail = row_in_code ? x_row_outcomes : x_previous_head;
+  wire x_silent = packet_first_reg && (cfg_basis != MQ_TYPE_X);
+  wire [MQ_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : x_previous_head)) & slot_mask_reg;
+
+  // Z rows
   wire [MQ_D_W-1:0] emit_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, emit_row_reg};
   wire emit_pad = (emit_row > cfg_distance);
   wire emit_issue = emit_more_reg && (emit_pad || row_advance);
@@ -339,22 +371,16 @@ module mq_ingress #(
   wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
   wire emit_type_end = (emit_row_step == MQ_ROWS);
 
-  wire [HEADS_W-1:0] x_head_outcomes;
-  wire [HEADS_W-1:0] x_head_erasures;
-  wire [HEADS_W-1:0] x_head_previous;
-  wire [HEADS_W-1:0] z_head_outcomes;
-  wire [HEADS_W-1:0] z_head_erasures;
-  wire [HEADS_W-1:0] z_head_previous;
+  wire [HEADS_W-1:0] head_outcomes;
+  wire [HEADS_W-1:0] head_erasures;
+  wire [HEADS_W-1:0] head_previous;
 
-  wire [HEADS_W-1:0] head_outcomes = emit_type_reg ? z_head_outcomes : x_head_outcomes;
-  wire [HEADS_W-1:0] head_erasures = emit_type_reg ? z_head_erasures : x_head_erasures;
-  wire [HEADS_W-1:0] head_previous = emit_type_reg ? z_head_previous : x_head_previous;
   wire [MQ_SLOTS-1:0] emit_outcomes = emit_row_reg[0] ? head_outcomes[HEADS_W-1:MQ_SLOTS] : head_outcomes[MQ_SLOTS-1:0];
   wire [MQ_SLOTS-1:0] emit_erasures = emit_row_reg[0] ? head_erasures[HEADS_W-1:MQ_SLOTS] : head_erasures[MQ_SLOTS-1:0];
   wire [MQ_SLOTS-1:0] emit_previous = emit_row_reg[0] ? head_previous[HEADS_W-1:MQ_SLOTS] : head_previous[MQ_SLOTS-1:0];
 
   // The other type's first outcomes are random, so its layer 0 is empty
-  wire emit_silent = packet_first_reg && (emit_type_reg != cfg_basis);
+  wire emit_silent = packet_first_reg && (cfg_basis != MQ_TYPE_Z);
   wire [MQ_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : emit_previous)) & slot_mask_reg;
 
   // Packet control
@@ -373,15 +399,15 @@ module mq_ingress #(
     final_done_next = 1'b0;
     walk_start = 1'b0;
     emit_more_next = emit_more_reg;
-    emit_type_next = emit_type_reg;
     emit_row_next = emit_row_reg;
-    row_valid_next = row_valid_reg;
+    row_valid_next = row_valid_reg && !row_ready;
     row_type_next = row_type_reg;
     row_index_next = row_index_reg;
     row_events_next = row_events_reg;
     row_erasures_next = row_erasures_reg;
     row_last_next = row_last_reg;
     row_final_next = row_final_reg;
+    row_early_next = row_early_reg;
 
     case (state_reg)
       S_IDLE: begin
@@ -442,8 +468,9 @@ module mq_ingress #(
         if (soft_reset_req) begin
           state_next = S_IDLE;
         end else if (walk_done_reg) begin
-          emit_more_next = 1'b1;
-          emit_type_next = packet_final_reg ? cfg_basis : MQ_TYPE_X;
+          // X row d has waited in the row register for the packet check
+          row_valid_next = x_rows_sent;
+          emit_more_next = !packet_final_reg || (cfg_basis == MQ_TYPE_Z);
           emit_row_next = {MQ_ROW_W{1'b0}};
           state_next = S_EMIT;
         end
@@ -471,24 +498,22 @@ module mq_ingress #(
         end else begin
           if (row_advance) begin
             row_valid_next = emit_issue && !emit_pad;
-            row_type_next = emit_type_reg;
+            row_type_next = MQ_TYPE_Z;
             row_index_next = emit_row_reg;
             row_events_next = emit_silent ? {MQ_SLOTS{1'b0}} : emit_events;
             row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg);
             row_last_next = (emit_row == cfg_distance);
             row_final_next = packet_final_reg;
+            row_early_next = 1'b0;
           end
           if (emit_issue) begin
             if (!emit_type_end) begin
               emit_row_next = emit_row_step[MQ_ROW_W-1:0];
-            end else if (!packet_final_reg && (emit_type_reg == MQ_TYPE_X)) begin
-              emit_type_next = MQ_TYPE_Z;
-              emit_row_next  = {MQ_ROW_W{1'b0}};
             end else begin
               emit_more_next = 1'b0;
             end
           end
-          if (!emit_more_reg && !row_valid_reg) begin
+          if (!emit_more_reg && !row_valid_reg && (backlog_reg == {BACKLOG_W{1'b0}})) begin
             round_done_next = !packet_final_reg;
             final_done_next = packet_final_reg;
             if (packet_final_reg) running_next = 1'b0;
@@ -502,7 +527,22 @@ module mq_ingress #(
       end
     endcase
 
-    if (soft_reset_req) running_next = 1'b0;
+    if (step_go && x_row_end) begin
+      row_valid_next = !x_row_last;
+      row_type_next = MQ_TYPE_X;
+      row_index_next = walk_row_reg;
+      row_events_next = x_silent ? {MQ_SLOTS{1'b0}} : x_row_events;
+      row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (x_row_erasures & slot_mask_reg);
+      row_last_next = x_row_last;
+      row_final_next = packet_final_reg;
+      row_early_next = !x_row_last;
+    end
+
+    // The history is being emptied, so a waiting row is dropped
+    if (soft_reset_req) begin
+      row_valid_next = 1'b0;
+      running_next   = 1'b0;
+    end
   end
 
   // Beat occupancy and TREADY
@@ -518,30 +558,12 @@ module mq_ingress #(
 
   // A header waits for two idle cycles so that ing_hold and hist_space show the
   // ingress's own pulses, and for no APB write in its setup or access phase.
-  wire header_open_next = (state_reg == S_IDLE) && (state_next == S_IDLE) && !beat_fire && hist_space &&
-      !ing_hold && !soft_reset_req && !apb_write_active;
+  wire header_open_next = (state_reg == S_IDLE) && (state_next == S_IDLE) && !beat_fire && !row_valid_next &&
+      hist_space && !ing_hold && !soft_reset_req && !apb_write_active;
   wire payload_open_next = (state_next == S_DISCARD) || (beat_count_next == {COUNT_W{1'b0}});
   wire tready_next = in_packet_next ? payload_open_next : header_open_next;
 
-  // Rings
-  mq_ingress_ring #(
-      .ROWS  (MQ_ROWS),
-      .SLOTS (MQ_SLOTS),
-      .SLOT_W(MQ_SLOT_W)
-  ) x_ring (
-      .clk          (clk),
-      .write_valid  (step_go && x_present),
-      .write_head   (walk_row_reg[0]),
-      .write_slot   (x_slot[MQ_SLOT_W-1:0]),
-      .write_outcome(x_outcome),
-      .write_erasure(x_erasure),
-      .rotate       ((step_go && !row_even && step_last) || (emit_rotate && (emit_type_reg == MQ_TYPE_X))),
-      .retire       (state_reg == S_EMIT),
-      .head_outcomes(x_head_outcomes),
-      .head_erasures(x_head_erasures),
-      .head_previous(x_head_previous)
-  );
-
+  // Z ring
   mq_ingress_ring #(
       .ROWS  (MQ_ROWS),
       .SLOTS (MQ_SLOTS),
@@ -553,11 +575,11 @@ module mq_ingress #(
       .write_slot   (z_slot[MQ_SLOT_W-1:0]),
       .write_outcome(z_outcome),
       .write_erasure(z_erasure),
-      .rotate       (step_go || (emit_rotate && (emit_type_reg == MQ_TYPE_Z))),
+      .rotate       (step_go || emit_rotate),
       .retire       (state_reg == S_EMIT),
-      .head_outcomes(z_head_outcomes),
-      .head_erasures(z_head_erasures),
-      .head_previous(z_head_previous)
+      .head_outcomes(head_outcomes),
+      .head_erasures(head_erasures),
+      .head_previous(head_previous)
   );
 
   // Raw parity on the cut
@@ -570,14 +592,27 @@ module mq_ingress #(
     else if (step_go && packet_final_reg) raw_parity_next = raw_parity_reg ^ cut_bit;
   end
 
-  // Defect count
+  // Defect count. Early X rows are counted only once their packet has passed
+  // its checks, by releasing their sum at most SLOTS at a time.
   integer c;
 
   always @* begin
-    defects_count_next = {DEFECT_COUNT_W{1'b0}};
+    row_defects = {DEFECT_COUNT_W{1'b0}};
     for (c = 0; c < MQ_SLOTS; c = c + 1) begin
-      defects_count_next = defects_count_next + {{(DEFECT_COUNT_W - 1) {1'b0}}, row_events_reg[c]};
+      row_defects = row_defects + {{(DEFECT_COUNT_W - 1) {1'b0}}, row_events_reg[c]};
     end
+  end
+
+  wire counted_fire = row_fire && !row_early_reg;
+  wire backlog_open = (state_reg == S_FINISH) || (state_reg == S_EMIT);
+  wire backlog_release = backlog_open && !counted_fire && (backlog_reg != {BACKLOG_W{1'b0}});
+  wire [BACKLOG_W-1:0] backlog_chunk = (backlog_reg > MQ_SLOTS) ? MQ_SLOTS[BACKLOG_W-1:0] : backlog_reg;
+  wire [BACKLOG_W-1:0] backlog_add = (row_fire && row_early_reg) ? {{(BACKLOG_W - DEFECT_COUNT_W) {1'b0}}, row_defects} : {BACKLOG_W{1'b0}};
+  wire [BACKLOG_W-1:0] backlog_sub = backlog_release ? backlog_chunk : {BACKLOG_W{1'b0}};
+  wire unused_chunk_bits = ^backlog_chunk[BACKLOG_W-1:DEFECT_COUNT_W];
+
+  always @* begin
+    defects_count_next = counted_fire ? row_defects : backlog_chunk[DEFECT_COUNT_W-1:0];
   end
 
   // State
@@ -605,12 +640,13 @@ module mq_ingress #(
       walk_done_reg <= 1'b0;
       held_valid_reg <= 1'b0;
       emit_more_reg <= 1'b0;
-      emit_type_reg <= MQ_TYPE_X;
       emit_row_reg <= {MQ_ROW_W{1'b0}};
       row_valid_reg <= 1'b0;
       row_last_reg <= 1'b0;
       row_final_reg <= 1'b0;
+      row_early_reg <= 1'b0;
       defects_valid_reg <= 1'b0;
+      backlog_reg <= {BACKLOG_W{1'b0}};
       slot_mask_reg <= {MQ_SLOTS{1'b0}};
       stab_last_reg <= {BEAT_W{1'b0}};
       data_last_reg <= {BEAT_W{1'b0}};
@@ -646,12 +682,13 @@ module mq_ingress #(
         held_valid_reg <= 1'b1;
       end
       emit_more_reg <= emit_more_next;
-      emit_type_reg <= emit_type_next;
       emit_row_reg <= emit_row_next;
       row_valid_reg <= row_valid_next;
       row_last_reg <= row_last_next;
       row_final_reg <= row_final_next;
-      defects_valid_reg <= row_fire;
+      row_early_reg <= row_early_next;
+      defects_valid_reg <= counted_fire || backlog_release;
+      backlog_reg <= walk_start ? {BACKLOG_W{1'b0}} : backlog_reg + backlog_add - backlog_sub;
       slot_mask_reg <= slot_mask_next;
       stab_last_reg <= stab_last_next;
       data_last_reg <= data_last_next;
@@ -675,6 +712,9 @@ module mq_ingress #(
       carry_new_reg <= !step_last && new_high;
       carry_old_reg <= !step_last && old_high;
     end
+    x_outcome_reg <= x_row_outcomes;
+    x_erasure_reg <= x_row_erasures;
+    if (step_go && step_last) x_previous_reg <= {x_previous_tail, x_previous_reg[WORDS_W-1:MQ_SLOTS]};
     row_type_reg <= row_type_next;
     row_index_reg <= row_index_next;
     row_events_reg <= row_events_next;
