@@ -77,7 +77,7 @@ row_final                  1      the layer is the final layer (class FINAL)
 hist_space                 1      history to ingress: both types can take one more layer
 =========================  =====  ==========================================================
 
-The ingress sends both types' rows of a round (the final round: the basis type only), and takes a header only while ``hist_space`` is 1.
+The ingress sends both types' rows of a round (the final round: the basis type only), and takes a header only while ``hist_space`` is 1. X rows 0 to d - 1 can arrive before the packet has passed its checks, and a layer left without ``row_last`` by a failed packet is removed by ``hist_flush``.
 
 Ingress to window manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,7 +205,9 @@ For example, at d = 3 global row 1 takes the Z plaquette (1, 0) and the X plaque
 
 A payload beat is held in a 64-bit shift register with a count of the elements left in it (32 outcome and erasure pairs, or 64 readout bits). A step takes its elements from the bottom of the register and shifts it by what it used. When a step needs two elements and the beat has one left, the first one is parked in a held register and the step completes with the next beat.
 
-Every type has a ring of MQ_ROWS row words, and each word has three fields of SLOTS bits:
+X rows. Global row i is local X row i, so X rows are complete in order. An assembly word (outcomes and erasures of SLOTS bits each) collects row i, and the previous X round is kept in a ring of MQ_ROWS row words that rotates by one row at the end of every global row. At that point the head is the previous round's row i, so the row goes straight to the row register with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 when X is not the basis), and its outcomes enter the ring at the tail. Rows 0 to d - 1 are sent during the walk, without ``row_last``, and the step that ends a row waits while the row register is full. Row d stays in the row register, not valid, until the packet has passed its checks. The history counts a layer only at ``row_last``, and an abort or soft reset empties it, so rows of a packet that then fails never become visible. Their events are kept out of CNT_DEFECTS in the same way: while the packet is open the ingress adds them to a backlog, and once the packet has passed its checks it releases the backlog on ``ev_defects`` in pulses of at most SLOTS.
+
+Z rows. Global row i holds column v = d - i of the Z layer, so Z needs the whole round before any row is complete. The Z type has a ring of MQ_ROWS row words with three fields of SLOTS bits:
 
 =========  =============================================================
 field      content
@@ -215,15 +217,15 @@ erasure    erasure flags of the round being walked
 prev       raw outcomes of the previous round
 =========  =============================================================
 
-Only ring positions 0 and 1 (the heads) are written, and a ring moves by rotating two rows from the heads to the tail. The X ring keeps global row i at head i mod 2 for the whole row and rotates after every odd global row. The Z ring rotates in every step, so step t passes local rows 2t and 2t + 1 through the heads, and the Z plaquette of the step is written into its row as the row moves to the tail. Since the walk has MQ_ROWS global rows for every d, both rings are back at their starting position when it ends.
+Only ring positions 0 and 1 (the heads) are written, and the ring moves by rotating two rows from the heads to the tail. It rotates in every step, so step t passes local rows 2t and 2t + 1 through the heads, and the Z plaquette of the step is written into its row as the row moves to the tail. Since the walk has MQ_ROWS global rows for every d, the ring is back at its starting position when the walk ends, and so is the X ring.
 
-After a clean packet the rows go to the history, first X rows 0 to d and then Z rows 0 to d, one per cycle. A row is read at its head, with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 for the type that is not the basis) and erasures masked to the live slots. As the pair of rows rotates to the tail its ``prev`` takes ``cur``, so the previous raw round never needs a copy. Rows above d are rotated out at two rows a cycle and not sent. A malformed packet or a soft reset can leave the rings turned by any amount, but the next experiment starts with a FIRST round, which ignores ``prev``, so no realignment is needed.
+After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. A Z row is read at its head, with events ``cur ^ prev`` (the FIRST rules as for X) and erasures masked to the live slots. As the pair of rows rotates to the tail its ``prev`` takes ``cur``, so the previous raw round never needs a copy. Rows above d are rotated out at two rows a cycle and not sent. A malformed packet or a soft reset can leave the rings turned by any amount, but the next experiment starts with a FIRST round, which ignores ``prev``, so no realignment is needed.
 
-Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners is written to ``cur`` of its type. The rows of the basis type go out with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
+Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
 
-At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 36 rows, and the FINAL packet the 162 steps and 18 rows. Both fit in the 533 cycles of a syndrome round.
+At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 19 rows after the walk, and the FINAL packet the 162 steps and at most 18 rows. Both fit in the 533 cycles of a syndrome round.
 
-TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header of any kind is taken during an APB write access phase or in the cycle after it. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
+TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next with no row waiting, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header of any kind is taken during an APB write access phase or in the cycle after it. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
 
 Cycle budgets
 -------------
