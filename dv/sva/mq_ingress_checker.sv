@@ -24,6 +24,7 @@ module mq_ingress_checker #(
     input logic [         SLOTS-1:0] row_erasures,
     input logic                      row_last,
     input logic                      row_final,
+    input logic                      row_early,
     input logic                      ing_first,
     input logic                      ing_round_done,
     input logic                      ing_final_done,
@@ -97,6 +98,9 @@ module mq_ingress_checker #(
   a_row_slots_masked :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> ((row_events | row_erasures) & ~slot_mask) == '0);
 
+  a_early_row_not_last :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_early |-> !row_last && row_type == 1'b0);
+
   a_final_row_no_erasure :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_final |-> row_erasures == '0);
 
@@ -144,6 +148,7 @@ bind mq_ingress mq_ingress_checker #(
     .row_erasures    (row_erasures),
     .row_last        (row_last),
     .row_final       (row_final),
+    .row_early       (row_early_reg),
     .ing_first       (ing_first),
     .ing_round_done  (ing_round_done),
     .ing_final_done  (ing_final_done),
