@@ -1,9 +1,9 @@
-// Syndrome ingress. We frame the stream by TLAST alone and check each beat in
-// the cycle after its handshake. The payload is walked in the controller's
-// ancilla order by a global row and step counter, up to two plaquettes a cycle,
-// into the row-word rings of the two types, and a FINAL packet runs the same
-// walk over the readout to write the corner parity of each plaquette. After a
-// clean packet we send the rows to the history one per cycle.
+// Syndrome ingress. We frame the stream by TLAST alone, check each beat in the
+// cycle after its handshake, and walk the payload in the controller's ancilla
+// order with a global row and step counter, up to two plaquettes a cycle. X rows
+// go to the history as soon as they are complete, and Z rows collect in a ring of
+// row words until the packet has passed its checks. A FINAL packet runs the same
+// walk over the readout and writes the corner parity of each plaquette instead.
 module mq_ingress #(
     parameter D_MAX = 17
 ) (
@@ -369,7 +369,7 @@ module mq_ingress #(
   wire emit_issue = emit_more_reg && (emit_pad || row_advance);
   wire emit_rotate = (state_reg == S_EMIT) && emit_issue && (emit_pad || emit_row_reg[0]);
   wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
-  wire emit_type_end = (emit_row_step == MQ_ROWS);
+  wire emit_wrap = (emit_row_step == MQ_ROWS);
 
   wire [HEADS_W-1:0] head_outcomes;
   wire [HEADS_W-1:0] head_erasures;
@@ -507,7 +507,7 @@ module mq_ingress #(
             row_early_next = 1'b0;
           end
           if (emit_issue) begin
-            if (!emit_type_end) begin
+            if (!emit_wrap) begin
               emit_row_next = emit_row_step[MQ_ROW_W-1:0];
             end else begin
               emit_more_next = 1'b0;
