@@ -60,9 +60,9 @@ file                          lines   branches  what is missed
 ``mq_frame.v``                96.7 %  96.2 %    distances 13 and 15, a drop during a record
 ``mq_growth_frontier.v``      98.3 %  96.3 %    the frontier overflow
 ``mq_cluster_tracker.v``      100 %   96.9 %    two branches
-``mq_ingress.v``              98.2 %  97.4 %    one EARLY_TLAST case of the payload
 ``mq_weight_table.v``         98.1 %  97.5 %    a refused WEIGHT_DATA access
 ``mq_commit_filter.v``        100 %   97.9 %    one branch
+``mq_ingress.v``              98.6 %  98.4 %    one EARLY_TLAST case of the payload
 ============================  ======  ========  ==========================================================
 
 The list overflows and the watchdog end match the gaps that :doc:`test_plan` already names. Note that growth_dense does raise fallback (for 26 cycles), but through a full touched list. No test sends a job to scan mode at load, so the scan-mode sweep of the growth stream is not exercised at all. No top-level test runs at d = 13 or 15, which leaves two entries of the frame unit's word table unread.
