@@ -60,9 +60,9 @@ file                          lines   branches  what is missed
 ``mq_frame.v``                96.7 %  96.2 %    distances 13 and 15, a drop during a record
 ``mq_growth_frontier.v``      98.3 %  96.3 %    the frontier overflow
 ``mq_cluster_tracker.v``      100 %   96.9 %    two branches
-``mq_ingress.v``              98.2 %  97.4 %    one EARLY_TLAST case of the payload
 ``mq_weight_table.v``         98.1 %  97.5 %    a refused WEIGHT_DATA access
 ``mq_commit_filter.v``        100 %   97.9 %    one branch
+``mq_ingress.v``              98.6 %  98.4 %    one EARLY_TLAST case of the payload
 ============================  ======  ========  ==========================================================
 
 The list overflows and the watchdog end match the gaps that :doc:`test_plan` already names. Note that growth_dense does raise fallback (for 26 cycles), but through a full touched list. No test sends a job to scan mode at load, so the scan-mode sweep of the growth stream is not exercised at all. No top-level test runs at d = 13 or 15, which leaves two entries of the frame unit's word table unread.
@@ -72,7 +72,7 @@ Exclusions
 
 ``dv/coverage_exclusions.txt`` holds one range of lines per entry, each with its reason. Only code that no build can reach by design may be listed, never code that the tests miss. Two kinds are listed today:
 
-* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, and five functions of the ingress), which run at elaboration and never in simulation,
+* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, and two functions of the ingress), which run at elaboration and never in simulation,
 * the ``default`` arm of the state machines of the frame unit and the window manager, whose state registers are reset and only loaded with named states.
 
 The lsx and mem builds share their sources, and both are measured, so no register path of either build needs an exclusion.

@@ -45,11 +45,12 @@ Targets not yet met or measured
    * - accuracy at d = 9
      - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The ratio grows with distance, from about 1.1 at d = 5, and the cause is not known yet. The coarse weight steps (excited edges use only 0 to about 8) and the radius limit of 15 are the first suspects.
    * - 533 MHz in ASAP7
-     - No layout has been run. make floorplan gives +235 ps of setup slack at the slow corner before placement, with an ideal clock and no wires, which is not a sign-off. s_axis_tready depends on apb_write_active and the header kind through logic, not from a register.
+     - No layout has been run. make floorplan gives +235 ps of setup slack at the slow corner before placement, with an ideal clock and no wires, which is not a sign-off.
    * - area (45,000 cells)
      - Missed. make synth gives 66,170 standard cells, 8,600 of them flip-flops. No unit-by-unit breakdown has been made yet.
    * - union-find unit area (budget 6,000 cells)
      - Missed. A Yosys generic synthesis of mq_union_find at D_MAX = 17 with the RAM wrapper as a black box gives 8,750 cells, against 4,507 before the union lanes were pipelined. Each lane has about 2,900 cells, most of them in its four walkers, which compare every granted write with their address, and in the decision and forwarding logic of the oldest slot.
+     - Missed. make synth gives 66,170 standard cells, 8,600 of them flip-flops. make synth also prints the standard cells of every unit, with the hierarchy kept.
    * - SRAM macro capacity
      - The 197.5 kbit of logical RAM map onto 675 kbit of fakeregfile macros, because the narrow union-find banks (16 bits) and row words use a fraction of each 64-bit macro. The logical figure meets the target, and folding words into the macro width is not done.
 

@@ -11,7 +11,6 @@ module mq_ingress_checker #(
     input logic                      soft_reset_req,
     input logic                      ing_hold,
     input logic                      hist_space,
-    input logic [               3:0] header_kind,
     input logic                      s_axis_tvalid,
     input logic                      s_axis_tready,
     input logic                      in_packet,
@@ -25,6 +24,7 @@ module mq_ingress_checker #(
     input logic [         SLOTS-1:0] row_erasures,
     input logic                      row_last,
     input logic                      row_final,
+    input logic                      row_early,
     input logic                      ing_first,
     input logic                      ing_round_done,
     input logic                      ing_final_done,
@@ -98,6 +98,9 @@ module mq_ingress_checker #(
   a_row_slots_masked :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> ((row_events | row_erasures) & ~slot_mask) == '0);
 
+  a_early_row_not_last :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_early |-> !row_last && row_type == 1'b0);
+
   a_final_row_no_erasure :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_final |-> row_erasures == '0);
 
@@ -132,7 +135,6 @@ bind mq_ingress mq_ingress_checker #(
     .soft_reset_req  (soft_reset_req),
     .ing_hold        (ing_hold),
     .hist_space      (hist_space),
-    .header_kind     (s_axis_tdata[3:0]),
     .s_axis_tvalid   (s_axis_tvalid),
     .s_axis_tready   (s_axis_tready),
     .in_packet       (in_packet_reg),
@@ -146,6 +148,7 @@ bind mq_ingress mq_ingress_checker #(
     .row_erasures    (row_erasures),
     .row_last        (row_last),
     .row_final       (row_final),
+    .row_early       (row_early_reg),
     .ing_first       (ing_first),
     .ing_round_done  (ing_round_done),
     .ing_final_done  (ing_final_done),
