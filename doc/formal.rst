@@ -1,16 +1,16 @@
 Formal proofs
 =============
 
-Four units are proved with SymbiYosys: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy of the detection history. Each proof is a wrapper module in ``dv/formal/`` that instantiates the unit at a small size, constrains its inputs to the contract of the unit that drives them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
+Four units are proved with SymbiYosys: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. Each proof is a wrapper module in ``dv/formal/`` that instantiates the unit at a small size, constrains its inputs to the contract of the unit that drives them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. The whole run takes under a minute.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. The whole run takes under two minutes.
 
 Method
 ------
 
-Yosys reads the RTL and the wrapper with ``read_slang``, and the proofs take only immediate assertions, so every property is written as a plain expression checked in every cycle after reset. The first cycle of every trace is a reset cycle. Every property also exists as a concurrent assertion in the unit's bound checker under ``dv/sva/``, so the simulations check it at the full size. The one exception is the FIFO pointer check, which reads internal registers.
+Yosys reads the RTL and the wrapper with ``read_slang``, and the proofs take only immediate assertions, so every property is written as a plain expression checked in every cycle after reset. The first cycle of every trace is a reset cycle. Every property also exists as a concurrent assertion in the unit's bound checker under ``dv/sva/``, so the simulations check it at the full size. The exceptions are the FIFO pointer check, which reads internal registers, and the history contents, which would need a copy of the whole ring.
 
-Each ``.sby`` file has two tasks. The ``prove`` task runs ``abc pdr``, which either proves the properties for all time or returns a counterexample. The ``cover`` task runs ``smtbmc boolector`` to a depth of 40 and must reach every cover statement of the wrapper, for example a full FIFO or a completed experiment. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous.
+Each ``.sby`` file has two tasks. The ``prove`` task runs ``abc pdr``, which either proves the properties for all time or returns a counterexample. The ``cover`` task runs ``smtbmc boolector`` (``btor btormc`` for the history, whose copy of the ring makes boolector too slow) to a depth of 40 and must reach every cover statement of the wrapper, for example a full FIFO or a completed experiment. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous.
 
 We also checked the proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof.
 
@@ -22,7 +22,7 @@ mq_fifo           mq_fifo                 DEPTH 4,        unbounded         3 s
 mq_uf_lock_table  mq_uf_lock_table        D_MAX 3         unbounded         3 s
 mq_job_queue      mq_job_queue            D_MAX 3, d 3,   unbounded in      30 s
                                           R from 1 to 10  time
-mq_history        mq_history,             D_MAX 3, d 3    unbounded         10 s
+mq_history        mq_history,             D_MAX 3, d 3    unbounded         77 s
                   mq_ram_1r1w
 ================  ======================  ==============  ================  ==========
 
@@ -96,10 +96,12 @@ completion         ``experiment_complete`` is high exactly when both last window
 
 The wrapper also checks that the committed job's line, taken from the offer, equals the commit line. The proof holds for all time at these sizes. A run with R up to 16 also passes but takes three and a half minutes, so it is not part of the target.
 
-History occupancy
------------------
+History
+-------
 
-The ingress model opens a round only while ``hist_space`` is high and then writes at most one complete layer per type. The window manager commits no more layers of a type than the history holds. Reads, toggles and ``hist_flush`` are free. We count complete layers in and committed layers out per type in a wider signed counter.
+The ingress model opens a round only while ``hist_space`` is high and then writes at most one complete layer per type. The window manager commits no more layers of a type than the history holds. We count complete layers in and committed layers out per type in a wider signed counter.
+
+For the contents we keep our own copy of every ring slot of both types. The copy of a slot is written when a layer completes there and flipped when a toggle writes back, two cycles after the toggle is taken. A read is compared with the copy as it stood in the cycle after the request. The staging register and the RAM start with arbitrary contents, so a slot is compared only after a layer whose rows were all written has gone into it since the last flush. Rows are otherwise free, in any order and of either type. Reads and toggles are free except for two rules the window manager keeps: a read is never issued while a toggle is in flight, and a toggle never addresses the layer that is being completed.
 
 =================  ==================================================================  ==========================
 property           statement                                                           bound checker
@@ -110,4 +112,7 @@ never above        the count is at most 3d + 1                                  
                                                                                        ``a_z_within_ring``,
                                                                                        ``a_ring_length``
 space flag         ``hist_space`` is high exactly when both counts are below 3d + 1    ``a_space_flag``
+read latency       ``hrd_rvalid`` follows every read by two cycles                     ``a_read_latency``
+contents           a read of a checked slot returns its copy, events and erasures      none, the checker sees
+                                                                                       the ports only
 =================  ==================================================================  ==========================

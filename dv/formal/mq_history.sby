@@ -9,7 +9,7 @@ cover: depth 40
 
 [engines]
 prove: abc pdr
-cover: smtbmc boolector
+cover: btor btormc
 
 [script]
 read_slang -I rtl rtl/mq_ram_1r1w.v rtl/mq_history.v dv/formal/mq_history_formal.sv --top mq_history_formal -G D_MAX=3

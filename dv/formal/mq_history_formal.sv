@@ -14,7 +14,6 @@ module mq_history_formal (
     hrd_valid,
     hrd_type,
     hrd_layer,
-    hrd_row,
     htg_valid,
     htg_type,
     htg_layer,
@@ -47,7 +46,6 @@ module mq_history_formal (
   input logic hrd_valid;
   input logic hrd_type;
   input logic [MQ_LAYER_W-1:0] hrd_layer;
-  input logic [MQ_ROW_W-1:0] hrd_row;
   input logic htg_valid;
   input logic htg_type;
   input logic [MQ_LAYER_W-1:0] htg_layer;
@@ -61,8 +59,8 @@ module mq_history_formal (
   logic row_ready;
   logic hist_space;
   logic hrd_rvalid;
-  logic [MQ_SLOTS-1:0] hrd_events;
-  logic [MQ_SLOTS-1:0] hrd_erasures;
+  logic [MQ_VPL-1:0] hrd_events;
+  logic [MQ_VPL-1:0] hrd_erasures;
   logic htg_ready;
   logic [MQ_HLAYER_W-1:0] hist_layers_x;
   logic [MQ_HLAYER_W-1:0] hist_layers_z;
@@ -86,7 +84,6 @@ module mq_history_formal (
       .hrd_valid    (hrd_valid),
       .hrd_type     (hrd_type),
       .hrd_layer    (hrd_layer),
-      .hrd_row      (hrd_row),
       .hrd_rvalid   (hrd_rvalid),
       .hrd_events   (hrd_events),
       .hrd_erasures (hrd_erasures),
@@ -162,6 +159,122 @@ module mq_history_formal (
     end
   end
 
+  // Layer contents. We keep our own copy of every ring slot of both types,
+  // written when a layer completes and flipped when a toggle writes back. The
+  // staging register and the RAM start with arbitrary contents, so a slot is
+  // checked only after a layer with all of its rows has been written to it
+  // since the last flush.
+  localparam [MQ_HLAYER_W-1:0] RING_SLOTS = 3 * D_MAX + 1;
+
+  logic [MQ_HLAYER_W-1:0] write_slot[0:1];
+  logic [MQ_HLAYER_W-1:0] commit_slot[0:1];
+  logic [MQ_VPL-1:0] stage_events;
+  logic [MQ_VPL-1:0] stage_erasures;
+  logic [MQ_VPL-1:0] merged_events;
+  logic [MQ_VPL-1:0] merged_erasures;
+  logic [MQ_VPL-1:0] copy_events[0:1][0:RING_SLOTS-1];
+  logic [MQ_VPL-1:0] copy_erasures[0:1][0:RING_SLOTS-1];
+  logic copy_valid[0:1][0:RING_SLOTS-1];
+  logic [MQ_ROWS-1:0] rows_seen;
+  wire [MQ_ROWS-1:0] rows_with_this = rows_seen | ({{(MQ_ROWS - 1) {1'b0}}, 1'b1} << row_index);
+  wire layer_whole = &rows_with_this;
+
+  function automatic [MQ_HLAYER_W-1:0] ring_add(input [MQ_HLAYER_W-1:0] slot, input [MQ_LAYER_W-1:0] layers);
+    logic [MQ_HLAYER_W+1:0] sum;
+    begin
+      sum = {2'b00, slot} + {{(MQ_HLAYER_W + 2 - MQ_LAYER_W) {1'b0}}, layers};
+      if (sum >= {2'b00, RING_SLOTS}) sum = sum - {2'b00, RING_SLOTS};
+      ring_add = sum[MQ_HLAYER_W-1:0];
+    end
+  endfunction
+
+  always_comb begin
+    merged_events = stage_events;
+    merged_erasures = stage_erasures;
+    for (int row = 0; row < MQ_ROWS; row++) begin
+      if (row_index == row[MQ_ROW_W-1:0]) begin
+        merged_events[row*MQ_SLOTS+:MQ_SLOTS] = row_events;
+        merged_erasures[row*MQ_SLOTS+:MQ_SLOTS] = row_erasures;
+      end
+    end
+  end
+
+  // A read sees every write made before the cycle after its request, and a
+  // toggle writes back two cycles after it is taken.
+  wire htg_fire = htg_valid && htg_ready;
+  wire layer_write = layer_fire && !hist_flush;
+  logic [1:0] toggle_due;
+  logic toggle_type[0:1];
+  logic [MQ_HLAYER_W-1:0] toggle_slot[0:1];
+  logic [MQ_VPL-1:0] toggle_mask[0:1];
+  logic [1:0] read_due;
+  logic read_type[0:1];
+  logic [MQ_HLAYER_W-1:0] read_slot[0:1];
+  logic answer_valid;
+  logic [MQ_VPL-1:0] answer_events;
+  logic [MQ_VPL-1:0] answer_erasures;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      toggle_due <= 2'b00;
+      read_due <= 2'b00;
+    end else begin
+      toggle_due <= {toggle_due[0] && !hist_flush, htg_fire && !hist_flush};
+      read_due <= {read_due[0], hrd_valid};
+    end
+    toggle_type[0] <= htg_type;
+    toggle_type[1] <= toggle_type[0];
+    toggle_slot[0] <= ring_add(commit_slot[htg_type], htg_layer);
+    toggle_slot[1] <= toggle_slot[0];
+    toggle_mask[0] <= {{(MQ_VPL - 1) {1'b0}}, 1'b1} << (htg_row * MQ_SLOTS + htg_slot);
+    toggle_mask[1] <= toggle_mask[0];
+    read_type[0] <= hrd_type;
+    read_type[1] <= read_type[0];
+    read_slot[0] <= ring_add(commit_slot[hrd_type], hrd_layer);
+    read_slot[1] <= read_slot[0];
+    answer_valid <= copy_valid[read_type[0]][read_slot[0]];
+    answer_events <= copy_events[read_type[0]][read_slot[0]];
+    answer_erasures <= copy_erasures[read_type[0]][read_slot[0]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_flush) begin
+      write_slot[0] <= '0;
+      write_slot[1] <= '0;
+      commit_slot[0] <= '0;
+      commit_slot[1] <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (layer_fire && row_type == index[0]) write_slot[index] <= ring_add(write_slot[index], 1);
+        if (hcm_valid && hcm_type == index[0]) commit_slot[index] <= ring_add(commit_slot[index], hcm_layers);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_fire) begin
+      stage_events   <= merged_events;
+      stage_erasures <= merged_erasures;
+    end
+
+    if (!rst_n || (row_fire && row_last)) rows_seen <= '0;
+    else if (row_fire) rows_seen <= rows_with_this;
+
+    for (int index = 0; index < 2; index++) begin
+      for (int slot = 0; slot < RING_SLOTS; slot++) begin
+        if (!rst_n || hist_flush) begin
+          copy_valid[index][slot] <= 1'b0;
+        end else if (layer_write && row_type == index[0] && write_slot[index] == slot[MQ_HLAYER_W-1:0]) begin
+          copy_valid[index][slot] <= layer_whole;
+          copy_events[index][slot] <= merged_events;
+          copy_erasures[index][slot] <= merged_erasures;
+        end else if (toggle_due[1] && toggle_type[1] == index[0] && toggle_slot[1] == slot[MQ_HLAYER_W-1:0]) begin
+          copy_events[index][slot] <= copy_events[index][slot] ^ toggle_mask[1];
+        end
+      end
+    end
+  end
+
   // Writer and committer contract
   always_comb begin
     if (started && rst_n) begin
@@ -170,6 +283,12 @@ module mq_history_formal (
       assume (!row_valid || (round_open && !round_start && !round_end));
       assume (!(row_valid && row_last) || !layer_done[row_type]);
       assume (!hcm_valid || $signed(commit_wide) <= held[hcm_type]);
+
+      // The contract of the window manager: a read never meets a toggle, and a
+      // toggle never addresses the layer that is being completed.
+      assume (!hrd_valid || toggle_due == 2'b00);
+      assume (!htg_valid || htg_slot < MQ_SLOTS);
+      assume (!(layer_fire && toggle_due[0] && toggle_type[0] == row_type && toggle_slot[0] == write_slot[row_type]));
     end
   end
 
@@ -181,6 +300,11 @@ module mq_history_formal (
       assert ($signed({2'b00, hist_layers_x}) == held[0]);
       assert ($signed({2'b00, hist_layers_z}) == held[1]);
       if (settled) assert (hist_space == (held[0] < RING_LAYERS && held[1] < RING_LAYERS));
+      if (read_due[1]) assert (hrd_rvalid);
+      if (read_due[1] && answer_valid) begin
+        assert (hrd_events == answer_events);
+        assert (hrd_erasures == answer_erasures);
+      end
     end
   end
 
@@ -188,6 +312,7 @@ module mq_history_formal (
   always_comb begin
     if (started && rst_n) begin
       cover (held[0] == RING_LAYERS && hcm_valid && hcm_type == 1'b0 && layer_fire);
+      cover (read_due[1] && answer_valid && answer_events != '0 && answer_erasures != '0);
     end
   end
 
