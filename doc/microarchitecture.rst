@@ -191,7 +191,7 @@ History and load
 
 Each type's history RAM holds one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. At d = 17 a word is 288 bits, and the ring of 52 words per type keeps the total at 29,952 bits as before. The 52 x 288 wrapper maps onto five 64x64 macros per type, ten in all, where the row-word wrappers of 936 x 16 took eight 128x64 macros each (sixteen in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes.
 
-The ASAP7 regfile macros have one write enable for the whole word and no bit mask, so a row cannot be written on its own. We collect a layer's rows in a staging register and write the word when the row with ``row_last`` arrives, merging that last row in on the way. A read-modify-write per row would have cost a read on the port that the load and the toggles share and a forwarding path for the next row of the same word, while staging costs one register of 2 x MQ_VPL bits. One register serves both types because the ingress sends every row of one type's layer before the other type's. Rows and slots outside the live distance may hold stale bits in the staging register, and the load masks them.
+The ASAP7 regfile macros have one write enable for the whole word and no bit mask, so a row cannot be written on its own. We collect a layer's rows in a staging register and write the word when the row with ``row_last`` arrives, merging that last row in on the way. A read-modify-write per row would have cost a read on the port that the load and the toggles share and a forwarding path for the next row of the same word, while staging costs one register of 2 x MQ_VPL bits. One register serves both types because the ingress sends the rows of one type's layer in order, from row 0 to row d, before any row of the other type, and the history checker asserts this order. Rows and slots outside the live distance may hold stale bits in the staging register, and the load masks them.
 
 A toggle is a read-modify-write on the shared port. The toggle reads the layer word, the RAM output is XORed with the one-hot event bit and written back in the cycle the data come out, and ``htg_ready`` stays low until the write-back is done. The layer write from the staging register and a toggle write-back share the write port, so ``row_ready`` is low in the cycle of a write-back, as before. Reads and toggles never overlap in time, because the window manager toggles only while no load runs.
 
@@ -210,7 +210,7 @@ hrd_erasures        MQ_VPL     erasure flags of the layer, same order
 
 The load requests layers 0 to ``layers - 1`` in order into a queue of two layer words, and issues a read only while the reads in flight and the words queued number fewer than two. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the queued word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The word leaves the queue with its last flagged detector.
 
-Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. The load of a window with L layers and F flagged detectors therefore takes about F cycles plus one cycle per layer that has at most one flag, plus a few cycles to start and drain.
+Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or queued at a time) and a few cycles to start and drain. The two queue registers hold 2 x MQ_VPL bits each.
 
 The signals between the load and the rest of the growth engine (``load_touch``, ``load_defect``, ``pending_addr``, ``load_finished``, ``ld_*`` and ``fill_*``) keep their meaning. Only ``hrd_row`` is gone and the widths of ``hrd_events`` and ``hrd_erasures`` change.
 
