@@ -1,8 +1,9 @@
 // Init and load of the growth engine. Init zeroes every row word of the radius
 // memory, one per cycle. Load reads the window from the history a layer word at
-// a time into a two-word queue and gives up one flagged detector per cycle in
-// address order, to touch it, to seed the union-find unit with it if it is a
-// defect and, for the first one of a row, to write that row's radius word.
+// a time and gives up one flagged detector per cycle in address order, to touch
+// it, to seed the union-find unit with it if it is a defect and, for the first
+// one of a row, to write that row's radius word. We hold one word and leave the
+// next one waiting in the history's read output.
 module mq_growth_load (
     clk,
     rst_n,
@@ -100,17 +101,18 @@ module mq_growth_load (
   reg [MQ_LAYER_W-1:0] request_layer_reg;
   reg [1:0] flight_reg;
   reg head_valid_reg;
-  reg spare_valid_reg;
+  reg waiting_valid_reg;
 
   wire [2:0] words_held = {2'b00, flight_reg[0]} + {2'b00, flight_reg[1]} + {2'b00, head_valid_reg} +
-      {2'b00, spare_valid_reg};
+      {2'b00, waiting_valid_reg};
   wire request_fire = request_active_reg && (words_held < QUEUE_DEPTH);
 
   assign hrd_valid = request_fire;
   assign hrd_type  = job_type;
   assign hrd_layer = {{(MQ_HLAYER_W - MQ_LAYER_W) {1'b0}}, request_layer_reg};
 
-  // Arrivals, empty layers dropped
+  // Arrivals, empty layers dropped. The read output still holds a waiting word,
+  // because no read is issued while one waits.
   reg [MQ_VADDR_W-1:0] arrival_base_reg;
   reg [MQ_LAYER_W-1:0] arrival_layer_quotient_reg;
   reg [1:0] arrival_layer_remainder_reg;
@@ -119,17 +121,12 @@ module mq_growth_load (
   wire [MQ_VPL-1:0] arrival_erasures = hrd_erasures & live_mask;
   wire arrival_take = hrd_rvalid && |(arrival_events | arrival_erasures);
 
-  // Word queue, head and spare
+  // Head word
   reg [MQ_VPL-1:0] head_events_reg;
   reg [MQ_VPL-1:0] head_erasures_reg;
   reg [MQ_VADDR_W-1:0] head_base_reg;
   reg [MQ_LAYER_W-1:0] head_layer_quotient_reg;
   reg [1:0] head_layer_remainder_reg;
-  reg [MQ_VPL-1:0] spare_events_reg;
-  reg [MQ_VPL-1:0] spare_erasures_reg;
-  reg [MQ_VADDR_W-1:0] spare_base_reg;
-  reg [MQ_LAYER_W-1:0] spare_layer_quotient_reg;
-  reg [1:0] spare_layer_remainder_reg;
 
   // Position of the last detector given up from the head
   reg position_valid_reg;
@@ -230,8 +227,11 @@ module mq_growth_load (
   end
 
   // Queue and position
-  wire head_load = arrival_take && (!head_valid_reg || (head_pop && !spare_valid_reg));
-  wire spare_load = arrival_take && !head_load;
+  wire head_from_arrival = arrival_take && (!head_valid_reg || head_pop);
+  wire head_from_waiting = waiting_valid_reg && head_pop;
+  wire head_load = head_from_arrival || head_from_waiting;
+  wire waiting_load = arrival_take && !head_from_arrival;
+  wire arrival_leave = (hrd_rvalid && !waiting_load) || head_from_waiting;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -239,7 +239,7 @@ module mq_growth_load (
       request_layer_reg <= {MQ_LAYER_W{1'b0}};
       flight_reg <= 2'b00;
       head_valid_reg <= 1'b0;
-      spare_valid_reg <= 1'b0;
+      waiting_valid_reg <= 1'b0;
       position_valid_reg <= 1'b0;
       arrival_base_reg <= {MQ_VADDR_W{1'b0}};
       arrival_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
@@ -260,7 +260,7 @@ module mq_growth_load (
         end
 
         // next layer, with a mod-3 counter for the bank split
-        if (hrd_rvalid) begin
+        if (arrival_leave) begin
           arrival_base_reg <= arrival_base_reg + MQ_VPL[MQ_VADDR_W-1:0];
           if (arrival_layer_remainder_reg == 2'd2) begin
             arrival_layer_remainder_reg <= 2'd0;
@@ -272,14 +272,13 @@ module mq_growth_load (
       end
 
       if (head_pop) begin
-        head_valid_reg <= spare_valid_reg || head_load;
-        spare_valid_reg <= spare_load;
+        head_valid_reg <= head_load;
         position_valid_reg <= 1'b0;
       end else begin
-        head_valid_reg  <= head_valid_reg || head_load;
-        spare_valid_reg <= spare_valid_reg || spare_load;
+        head_valid_reg <= head_valid_reg || head_load;
         if (pick_valid) position_valid_reg <= 1'b1;
       end
+      waiting_valid_reg <= (waiting_valid_reg && !head_from_waiting) || waiting_load;
     end
   end
 
@@ -295,20 +294,6 @@ module mq_growth_load (
       head_base_reg <= arrival_base_reg;
       head_layer_quotient_reg <= arrival_layer_quotient_reg;
       head_layer_remainder_reg <= arrival_layer_remainder_reg;
-    end else if (head_pop) begin
-      head_events_reg <= spare_events_reg;
-      head_erasures_reg <= spare_erasures_reg;
-      head_base_reg <= spare_base_reg;
-      head_layer_quotient_reg <= spare_layer_quotient_reg;
-      head_layer_remainder_reg <= spare_layer_remainder_reg;
-    end
-
-    if (spare_load) begin
-      spare_events_reg <= arrival_events;
-      spare_erasures_reg <= arrival_erasures;
-      spare_base_reg <= arrival_base_reg;
-      spare_layer_quotient_reg <= arrival_layer_quotient_reg;
-      spare_layer_remainder_reg <= arrival_layer_remainder_reg;
     end
   end
 
@@ -348,7 +333,7 @@ module mq_growth_load (
   assign load_touch = pick_valid_reg;
   assign load_defect = pick_defect_reg;
   assign load_finished = load_active && !request_active_reg && (flight_reg == 2'b00) && !head_valid_reg &&
-      !spare_valid_reg && !pick_valid_reg;
+      !waiting_valid_reg && !pick_valid_reg;
 
   // Loads into the union-find unit
   always @(posedge clk) begin

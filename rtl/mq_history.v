@@ -1,8 +1,8 @@
 // Detection history. Each type keeps a ring of 3d + 1 layer words in its own
 // 1R1W RAM, with events in the low half and erasures in the high half of a word.
-// Rows are collected in a staging register and the word is written with the
-// last row, because the RAM has no write mask. Reads and toggles share the read
-// port, and a toggle writes the RAM output back with one event bit flipped.
+// Every ingress row goes straight into its layer word through the write mask.
+// Reads and toggles share the read port, and a toggle writes back only the
+// flipped event bit.
 module mq_history #(
     parameter D_MAX = 17
 ) (
@@ -138,6 +138,7 @@ module mq_history #(
   assign row_ready = !toggle_write_reg;
 
   wire toggle_fire = htg_valid && htg_ready;
+  wire read_enable = read_stage1_reg || toggle_read_reg;
   wire row_fire = row_valid && row_ready;
   wire access_type = hrd_valid ? hrd_type : htg_type;
   wire [MQ_LAYER_W-1:0] access_layer = hrd_valid ? hrd_layer : htg_layer;
@@ -187,25 +188,6 @@ module mq_history #(
   wire [SPAN_W-1:0] access_wrap = access_sum - ring_span;
   wire [ADDR_W-1:0] access_addr = access_wrap[SPAN_W-1] ? access_sum[ADDR_W-1:0] : access_wrap[ADDR_W-1:0];
 
-  // Staging register
-  reg [WORD_W-1:0] stage_reg;
-  reg [WORD_W-1:0] stage_merged;
-  integer row;
-
-  always @* begin
-    stage_merged = stage_reg;
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
-      if (row_index == row[MQ_ROW_W-1:0]) begin
-        stage_merged[row*MQ_SLOTS+:MQ_SLOTS] = row_events;
-        stage_merged[MQ_VPL+row*MQ_SLOTS+:MQ_SLOTS] = row_erasures;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (row_fire) stage_reg <= stage_merged;
-  end
-
   // Request and data stages
   reg request_type_reg;
   reg data_type_reg;
@@ -246,9 +228,14 @@ module mq_history #(
     end
   end
 
+  // The type moves only with an access, so the read data stay put until the
+  // next read or toggle. The load keeps a queued word in the RAM output.
   always @(posedge clk) begin
-    request_type_reg <= access_type;
-    data_type_reg <= request_type_reg;
+    if (hrd_valid || toggle_fire) request_type_reg <= access_type;
+    if (read_enable) data_type_reg <= request_type_reg;
+  end
+
+  always @(posedge clk) begin
     request_addr_reg <= access_addr;
     data_addr_reg <= request_addr_reg;
     request_row_reg <= htg_row;
@@ -257,34 +244,48 @@ module mq_history #(
     data_slot_reg <= request_slot_reg;
   end
 
-  // Toggled event bit
-  reg [MQ_VPL-1:0] toggle_mask;
+  // Write mask and data
+  wire [WORD_W-1:0] ram_rd_data[0:1];
+  wire [WORD_W-1:0] read_word = ram_rd_data[data_type_reg];
+  reg [MQ_ROWS-1:0] row_select;
+  reg [MQ_ROWS-1:0] toggle_row_select;
+  reg [MQ_SLOTS-1:0] toggle_slot_select;
+  reg [WORD_W-1:0] write_mask;
+  integer row;
   integer slot;
 
   always @* begin
-    toggle_mask = {MQ_VPL{1'b0}};
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      row_select[row] = (row_index == row[MQ_ROW_W-1:0]);
+      toggle_row_select[row] = (data_row_reg == row[MQ_ROW_W-1:0]);
+    end
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+      toggle_slot_select[slot] = (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+    end
     for (row = 0; row < MQ_ROWS; row = row + 1) begin
       for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-        toggle_mask[row*MQ_SLOTS+slot] = (data_row_reg == row[MQ_ROW_W-1:0]) &&
-            (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+        write_mask[row*MQ_SLOTS+slot] = toggle_write_reg ? (toggle_row_select[row] && toggle_slot_select[slot]) :
+            row_select[row];
+        write_mask[MQ_VPL+row*MQ_SLOTS+slot] = !toggle_write_reg && row_select[row];
       end
     end
   end
 
-  // Layer stores
-  wire [WORD_W-1:0] ram_rd_data[0:1];
-  wire read_enable = read_stage1_reg || toggle_read_reg;
+  // A toggle writes the inverted read word, and the mask keeps all but the
+  // flipped bit. The row data go to every row position for the same reason.
+  wire [MQ_VPL-1:0] write_events = toggle_write_reg ? ~read_word[MQ_VPL-1:0] : {MQ_ROWS{row_events}};
+  wire [WORD_W-1:0] write_data = {{MQ_ROWS{row_erasures}}, write_events};
 
+  // Layer stores
   genvar gt;
   generate
     for (gt = 0; gt < 2; gt = gt + 1) begin : g_store
       wire toggle_here = toggle_write_reg && (data_type_reg == gt);
-      wire layer_here = row_fire && row_last && (row_type == gt) && !hist_flush;
-      wire write_enable = toggle_here || layer_here;
+      wire row_here = row_fire && (row_type == gt) && !hist_flush;
+      wire write_enable = toggle_here || row_here;
       wire [ADDR_W-1:0] write_addr = toggle_here ? data_addr_reg : write_base_reg[gt];
-      wire [WORD_W-1:0] write_data = toggle_here ? (ram_rd_data[gt] ^ {{MQ_VPL{1'b0}}, toggle_mask}) : stage_merged;
 
-      mq_ram_1r1w #(
+      mq_ram_1r1w_mask #(
           .DEPTH(DEPTH),
           .WIDTH(WORD_W)
       ) layer_ram (
@@ -292,6 +293,7 @@ module mq_history #(
           .wr_en(write_enable),
           .wr_addr(write_addr),
           .wr_data(write_data),
+          .wr_mask(write_mask),
           .rd_en(read_enable && (request_type_reg == gt)),
           .rd_addr(request_addr_reg),
           .rd_data(ram_rd_data[gt])
@@ -300,8 +302,6 @@ module mq_history #(
   endgenerate
 
   // Status
-  wire [WORD_W-1:0] read_word = ram_rd_data[data_type_reg];
-
   assign hist_space = (count_reg[0] < ring_layers_reg) && (count_reg[1] < ring_layers_reg);
   assign hist_full = !hist_space;
   assign hist_layers_x = count_reg[0];

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mq_ram_1r1w.v
+rtl/mq_ram_1r1w_mask.v
 rtl/mq_ram_sp.v
 rtl/mq_fifo.v
 rtl/mq_ingress.v

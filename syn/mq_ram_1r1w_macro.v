@@ -1,8 +1,8 @@
-// Maps mq_ram_1r1w onto the ASAP7 fakeregfile macros for the OpenROAD flow. One
-// shape is chosen at elaboration and tiled in rows by depth and in columns by
-// width. Every tile sees the low address bits, the high bits enable one row for
-// each port, and a row select registered with the read picks the read data a
-// cycle later.
+// Maps mq_ram_1r1w and mq_ram_1r1w_mask onto the ASAP7 fakeregfile macros for
+// the OpenROAD flow. One shape is chosen at elaboration and tiled in rows by
+// depth and in columns by width. Every tile sees the low address bits, the high
+// bits enable one row for each port, and a row select registered with the read
+// picks the read data a cycle later.
 module mq_ram_1r1w_macro #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 32,
@@ -12,6 +12,7 @@ module mq_ram_1r1w_macro #(
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
     input  wire [ WIDTH-1:0] wr_data,
+    input  wire [ WIDTH-1:0] wr_mask,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
     output wire [ WIDTH-1:0] rd_data
@@ -102,6 +103,7 @@ module mq_ram_1r1w_macro #(
   wire [TILE_ADDR_W+ROW_W-1:0] write_address = wr_addr;
   wire [TILE_ADDR_W+ROW_W-1:0] read_address = rd_addr;
   wire [LINE_W-1:0] write_line = wr_data;
+  wire [LINE_W-1:0] write_mask = wr_mask;
   wire [LINE_W-1:0] read_line[0:ROWS-1];
   reg [ROW_W-1:0] read_row_reg;
 
@@ -137,7 +139,7 @@ module mq_ram_1r1w_macro #(
               .wen_in   (write_hit),
               .waddr_in (write_address[TILE_ADDR_W-1:0]),
               .wdata_in (write_line[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (SHAPE == SHAPE_64X64) begin : g_64x64
           fakeregfile_64x64 tile (
@@ -149,7 +151,7 @@ module mq_ram_1r1w_macro #(
               .wen_in   (write_hit),
               .waddr_in (write_address[TILE_ADDR_W-1:0]),
               .wdata_in (write_line[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (SHAPE == SHAPE_128X64) begin : g_128x64
           fakeregfile_128x64 tile (
@@ -161,7 +163,7 @@ module mq_ram_1r1w_macro #(
               .wen_in   (write_hit),
               .waddr_in (write_address[TILE_ADDR_W-1:0]),
               .wdata_in (write_line[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end

@@ -3,7 +3,8 @@ module mq_history_checker #(
     parameter int D_W      = 6,
     parameter int ROW_W    = 5,
     parameter int LAYER_W  = 6,
-    parameter int HLAYER_W = 6
+    parameter int HLAYER_W = 6,
+    parameter int VPL      = 24
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -19,6 +20,9 @@ module mq_history_checker #(
     input logic                hrd_type,
     input logic [ LAYER_W-1:0] hrd_layer,
     input logic                hrd_rvalid,
+    input logic [     VPL-1:0] hrd_events,
+    input logic [     VPL-1:0] hrd_erasures,
+    input logic                read_enable,
     input logic                htg_valid,
     input logic                htg_ready,
     input logic                htg_type,
@@ -90,8 +94,7 @@ module mq_history_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     hist_space == (hist_layers_x < ring_layers && hist_layers_z < ring_layers));
 
-  // Rows of a layer. The staging register holds one layer, so the rows of a
-  // layer must come in order and must not mix with the other type's rows.
+  // Rows of a layer, in order and one type at a time
   logic             layer_open;
   logic             layer_type;
   logic [ROW_W-1:0] layer_next_row;
@@ -136,6 +139,12 @@ module mq_history_checker #(
   a_read_answer :
   assert property (@(posedge clk) disable iff (!rst_n) hrd_rvalid |-> $past(hrd_valid, 2));
 
+  // The load keeps its next word in the RAM output, so the read data must not
+  // move until the RAM is read again.
+  a_read_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(read_enable) |-> $stable({hrd_events, hrd_erasures}));
+
   a_toggle_held :
   assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready |=> htg_valid);
 
@@ -148,7 +157,8 @@ bind mq_history mq_history_checker #(
     .D_W     (MQ_D_W),
     .ROW_W   (MQ_ROW_W),
     .LAYER_W (MQ_LAYER_W),
-    .HLAYER_W(MQ_HLAYER_W)
+    .HLAYER_W(MQ_HLAYER_W),
+    .VPL     (MQ_VPL)
 ) history_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -164,6 +174,9 @@ bind mq_history mq_history_checker #(
     .hrd_type     (hrd_type),
     .hrd_layer    (hrd_layer),
     .hrd_rvalid   (hrd_rvalid),
+    .hrd_events   (hrd_events),
+    .hrd_erasures (hrd_erasures),
+    .read_enable  (read_enable),
     .htg_valid    (htg_valid),
     .htg_ready    (htg_ready),
     .htg_type     (htg_type),
