@@ -160,24 +160,16 @@ module mq_history_formal (
   end
 
   // Layer contents. We keep our own copy of every ring slot of both types,
-  // written when a layer completes and flipped when a toggle writes back. The
-  // staging register and the RAM start with arbitrary contents, so a slot is
-  // checked only after a layer with all of its rows has been written to it
-  // since the last flush.
+  // written row by row and flipped when a toggle writes back. The RAM starts
+  // with arbitrary contents, so a slot is checked only once every row of it has
+  // been written since the slot became the write slot.
   localparam [MQ_HLAYER_W-1:0] RING_SLOTS = 3 * D_MAX + 1;
 
   logic [MQ_HLAYER_W-1:0] write_slot[0:1];
   logic [MQ_HLAYER_W-1:0] commit_slot[0:1];
-  logic [MQ_VPL-1:0] stage_events;
-  logic [MQ_VPL-1:0] stage_erasures;
-  logic [MQ_VPL-1:0] merged_events;
-  logic [MQ_VPL-1:0] merged_erasures;
   logic [MQ_VPL-1:0] copy_events[0:1][0:RING_SLOTS-1];
   logic [MQ_VPL-1:0] copy_erasures[0:1][0:RING_SLOTS-1];
-  logic copy_valid[0:1][0:RING_SLOTS-1];
-  logic [MQ_ROWS-1:0] rows_seen;
-  wire [MQ_ROWS-1:0] rows_with_this = rows_seen | ({{(MQ_ROWS - 1) {1'b0}}, 1'b1} << row_index);
-  wire layer_whole = &rows_with_this;
+  logic [MQ_ROWS-1:0] copy_rows[0:1][0:RING_SLOTS-1];
 
   function automatic [MQ_HLAYER_W-1:0] ring_add(input [MQ_HLAYER_W-1:0] slot, input [MQ_LAYER_W-1:0] layers);
     logic [MQ_HLAYER_W+1:0] sum;
@@ -188,21 +180,10 @@ module mq_history_formal (
     end
   endfunction
 
-  always_comb begin
-    merged_events = stage_events;
-    merged_erasures = stage_erasures;
-    for (int row = 0; row < MQ_ROWS; row++) begin
-      if (row_index == row[MQ_ROW_W-1:0]) begin
-        merged_events[row*MQ_SLOTS+:MQ_SLOTS] = row_events;
-        merged_erasures[row*MQ_SLOTS+:MQ_SLOTS] = row_erasures;
-      end
-    end
-  end
-
   // A read sees every write made before the cycle after its request, and a
   // toggle writes back two cycles after it is taken.
   wire htg_fire = htg_valid && htg_ready;
-  wire layer_write = layer_fire && !hist_flush;
+  wire row_write = row_fire && !hist_flush;
   logic [1:0] toggle_due;
   logic toggle_type[0:1];
   logic [MQ_HLAYER_W-1:0] toggle_slot[0:1];
@@ -232,7 +213,7 @@ module mq_history_formal (
     read_type[1] <= read_type[0];
     read_slot[0] <= ring_add(commit_slot[hrd_type], hrd_layer);
     read_slot[1] <= read_slot[0];
-    answer_valid <= copy_valid[read_type[0]][read_slot[0]];
+    answer_valid <= &copy_rows[read_type[0]][read_slot[0]];
     answer_events <= copy_events[read_type[0]][read_slot[0]];
     answer_erasures <= copy_erasures[read_type[0]][read_slot[0]];
   end
@@ -252,22 +233,17 @@ module mq_history_formal (
   end
 
   always_ff @(posedge clk) begin
-    if (row_fire) begin
-      stage_events   <= merged_events;
-      stage_erasures <= merged_erasures;
-    end
-
-    if (!rst_n || (row_fire && row_last)) rows_seen <= '0;
-    else if (row_fire) rows_seen <= rows_with_this;
-
     for (int index = 0; index < 2; index++) begin
       for (int slot = 0; slot < RING_SLOTS; slot++) begin
         if (!rst_n || hist_flush) begin
-          copy_valid[index][slot] <= 1'b0;
-        end else if (layer_write && row_type == index[0] && write_slot[index] == slot[MQ_HLAYER_W-1:0]) begin
-          copy_valid[index][slot] <= layer_whole;
-          copy_events[index][slot] <= merged_events;
-          copy_erasures[index][slot] <= merged_erasures;
+          copy_rows[index][slot] <= '0;
+        end else if (row_write && row_type == index[0] && write_slot[index] == slot[MQ_HLAYER_W-1:0]) begin
+          copy_rows[index][slot][row_index] <= 1'b1;
+          copy_events[index][slot][row_index*MQ_SLOTS+:MQ_SLOTS] <= row_events;
+          copy_erasures[index][slot][row_index*MQ_SLOTS+:MQ_SLOTS] <= row_erasures;
+        end else if (layer_fire && row_type == index[0] &&
+                     ring_add(write_slot[index], 1) == slot[MQ_HLAYER_W-1:0]) begin
+          copy_rows[index][slot] <= '0;
         end else if (toggle_due[1] && toggle_type[1] == index[0] && toggle_slot[1] == slot[MQ_HLAYER_W-1:0]) begin
           copy_events[index][slot] <= copy_events[index][slot] ^ toggle_mask[1];
         end
@@ -285,10 +261,11 @@ module mq_history_formal (
       assume (!hcm_valid || $signed(commit_wide) <= held[hcm_type]);
 
       // The contract of the window manager: a read never meets a toggle, and a
-      // toggle never addresses the layer that is being completed.
+      // row is never written into the word that a toggle is reading.
       assume (!hrd_valid || toggle_due == 2'b00);
       assume (!htg_valid || htg_slot < MQ_SLOTS);
-      assume (!(layer_fire && toggle_due[0] && toggle_type[0] == row_type && toggle_slot[0] == write_slot[row_type]));
+      assume (!row_valid || row_index < MQ_ROWS);
+      assume (!(row_fire && toggle_due[0] && toggle_type[0] == row_type && toggle_slot[0] == write_slot[row_type]));
     end
   end
 
