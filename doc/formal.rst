@@ -101,7 +101,7 @@ History
 
 The ingress model opens a round only while ``hist_space`` is high and then writes at most one complete layer per type. The window manager commits no more layers of a type than the history holds. We count complete layers in and committed layers out per type in a wider signed counter.
 
-For the contents we keep our own copy of every ring slot of both types. The copy of a slot is written when a layer completes there and flipped when a toggle writes back, two cycles after the toggle is taken. A read is compared with the copy as it stood in the cycle after the request. The staging register and the RAM start with arbitrary contents, so a slot is compared only after a layer whose rows were all written has gone into it since the last flush. Rows are otherwise free, in any order and of either type. Reads and toggles are free except for two rules the window manager keeps: a read is never issued while a toggle is in flight, and a toggle never addresses the layer that is being completed.
+For the contents we keep our own copy of every ring slot of both types. The copy of a slot takes each row as it is written there and has its event bit flipped when a toggle writes back, two cycles after the toggle is taken. A read is compared with the copy as it stood in the cycle after the request. The RAM starts with arbitrary contents, so a slot is compared only once every one of its rows has been written since the slot last became the write slot (or since the last flush). Rows are otherwise free, in any order and of either type, with a row index inside the word. Reads and toggles are free except for two rules the window manager keeps: a read is never issued while a toggle is in flight, and a row is never written into the word that a toggle is reading.
 
 =================  ==================================================================  ==========================
 property           statement                                                           bound checker
@@ -115,4 +115,6 @@ space flag         ``hist_space`` is high exactly when both counts are below 3d 
 read latency       ``hrd_rvalid`` follows every read by two cycles                     ``a_read_latency``
 contents           a read of a checked slot returns its copy, events and erasures      none, the checker sees
                                                                                        the ports only
+read data held     ``hrd_events`` and ``hrd_erasures`` change only two cycles after a  ``a_read_data_held``
+                   read request or a taken toggle
 =================  ==================================================================  ==========================

@@ -191,11 +191,11 @@ History and load
 
 Each type's history RAM holds one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. At d = 17 a word is 288 bits, and the ring of 52 words per type keeps the total at 29,952 bits as before. The 52 x 288 wrapper maps onto five 64x64 macros per type, ten in all, where the row-word wrappers of 936 x 16 took eight 128x64 macros each (sixteen in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes.
 
-The ASAP7 regfile macros have one write enable for the whole word and no bit mask, so a row cannot be written on its own. We collect a layer's rows in a staging register and write the word when the row with ``row_last`` arrives, merging that last row in on the way. A read-modify-write per row would have cost a read on the port that the load and the toggles share and a forwarding path for the next row of the same word, while staging costs one register of 2 x MQ_VPL bits. One register serves both types because the ingress sends the rows of one type's layer in order, from row 0 to row d, before any row of the other type, and the history checker asserts this order. Rows and slots outside the live distance may hold stale bits in the staging register, and the load masks them.
+The history RAMs are ``mq_ram_1r1w_mask`` instances, which add a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so the data path needs no multiplexer. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
-A toggle is a read-modify-write on the shared port. The toggle reads the layer word, the RAM output is XORed with the one-hot event bit and written back in the cycle the data come out, and ``htg_ready`` stays low until the write-back is done. The layer write from the staging register and a toggle write-back share the write port, so ``row_ready`` is low in the cycle of a write-back, as before. Reads and toggles never overlap in time, because the window manager toggles only while no load runs.
+A toggle still reads the layer word, because flipping a bit needs its old value and the RAM is the only copy. The write-back, however, carries the inverted read word with a one-hot mask on the event bit, so exactly one bit changes and rows written in between cannot be lost. A flip without the read would need a second copy of every event bit, which costs more SRAM than the read costs time. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, and a toggle only addresses committed layers, never the layer being written.
 
-The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. Registering the address instead of the data saves a 288-bit register.
+The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. The type register moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this, and the history checker asserts it.
 
 ==================  =========  ======================================================
 signal              width      meaning
@@ -208,11 +208,15 @@ hrd_events          MQ_VPL     detection events of the layer, bit ``u * MQ_SLOTS
 hrd_erasures        MQ_VPL     erasure flags of the layer, same order
 ==================  =========  ======================================================
 
-The load requests layers 0 to ``layers - 1`` in order into a queue of two layer words, and issues a read only while the reads in flight and the words queued number fewer than two. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the queued word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The word leaves the queue with its last flagged detector.
+The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (the head) in its own register and lets the next word wait in the history's read output, and it issues a read only while the reads in flight, the head and the waiting word number fewer than two. A waiting word moves into the head when the head is done, and no read can overwrite it before then. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the queued word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The word leaves the queue with its last flagged detector.
 
-Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or queued at a time) and a few cycles to start and drain. The two queue registers hold 2 x MQ_VPL bits each.
+Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or held at a time) and a few cycles to start and drain. The head register holds 2 x MQ_VPL bits.
 
 The signals between the load and the rest of the growth engine (``load_touch``, ``load_defect``, ``pending_addr``, ``load_finished``, ``ld_*`` and ``fill_*``) keep their meaning. Only ``hrd_row`` is gone and the widths of ``hrd_events`` and ``hrd_erasures`` change.
+
+The table below gives the generic cell counts at D_MAX = 17 (``yosys -p "read_slang -f rtl/mq_mem.f --top MODULE -G D_MAX=17 --keep-hierarchy; synth -top MODULE; stat"``, the module's own cells without the RAMs) and the load cycles per job of the performance test at d = 17 and p = 0.1 % with four shots (``make perf`` with ``--shots 4``, counted from ``load_start`` to ``load_done``), before and after the masked writes.
+
+RESULTS_TABLE
 
 Cycle budgets
 -------------

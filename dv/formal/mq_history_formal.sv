@@ -102,7 +102,7 @@ module mq_history_formal (
       .hist_full    (hist_full)
   );
 
-  wire unused = ^{hrd_rvalid, hrd_events, hrd_erasures, htg_ready, hist_full};
+  wire unused = ^{hrd_rvalid, htg_ready, hist_full};
 
   // Reset in the first cycle. The solver starts every trace from this
   // initial value, which is how the first cycle is found.
@@ -269,6 +269,19 @@ module mq_history_formal (
     end
   end
 
+  // Read data from the cycle before, to check that they hold between reads
+  logic [1:0] out_of_reset;
+  logic ram_read_last;
+  logic [MQ_VPL-1:0] events_last;
+  logic [MQ_VPL-1:0] erasures_last;
+
+  always_ff @(posedge clk) begin
+    out_of_reset <= {out_of_reset[0], rst_n};
+    ram_read_last <= read_due[0] || toggle_due[0];
+    events_last <= hrd_events;
+    erasures_last <= hrd_erasures;
+  end
+
   // Properties
   always_comb begin
     if (started && rst_n) begin
@@ -281,6 +294,10 @@ module mq_history_formal (
       if (read_due[1] && answer_valid) begin
         assert (hrd_events == answer_events);
         assert (hrd_erasures == answer_erasures);
+      end
+      if (&out_of_reset && !ram_read_last) begin
+        assert (hrd_events == events_last);
+        assert (hrd_erasures == erasures_last);
       end
     end
   end

@@ -272,17 +272,18 @@ class Driver {
     }
   }
 
-  // A whole layer per read, detector (u, s) at bit u * 8 + s of each half
+  // A whole layer per read, detector (u, s) at bit u * 8 + s of each half. The
+  // data hold until the next answer, as the history's RAM output does.
   void serve_history() {
     top_.hrd_rvalid = 0;
-    for (int word = 0; word < kLayerWords; ++word) {
-      top_.hrd_events[word] = 0;
-      top_.hrd_erasures[word] = 0;
-    }
     if (history_.empty() || history_.front().due != now_) return;
     const Request request = history_.front();
     history_.pop_front();
     top_.hrd_rvalid = 1;
+    for (int word = 0; word < kLayerWords; ++word) {
+      top_.hrd_events[word] = 0;
+      top_.hrd_erasures[word] = 0;
+    }
     if (!job_) return;
     const mq::Window& window = job_->window;
     const mq::Geometry geometry(window.d);
