@@ -191,11 +191,11 @@ History and load
 
 Each type's history RAM holds one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. At d = 17 a word is 288 bits, and the ring of 52 words per type keeps the total at 29,952 bits as before. The 52 x 288 wrapper maps onto five 64x64 macros per type, ten in all, where the row-word wrappers of 936 x 16 took eight 128x64 macros each (sixteen in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes.
 
-The history RAMs are ``mq_ram_1r1w_mask`` instances, which add a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so the data path needs no multiplexer. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
+The history RAMs are ``mq_ram_1r1w_mask`` instances, which add a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
-A toggle still reads the layer word, because flipping a bit needs its old value and the RAM is the only copy. The write-back, however, carries the inverted read word with a one-hot mask on the event bit, so exactly one bit changes and rows written in between cannot be lost. A flip without the read would need a second copy of every event bit, which costs more SRAM than the read costs time. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, and a toggle only addresses committed layers, never the layer being written.
+A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. The write-back carries the inverted read word with a one-hot mask on the event bit, so only that bit changes. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
 
-The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. The type register moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this, and the history checker asserts it.
+The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. The type register moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
 
 ==================  =========  ======================================================
 signal              width      meaning
@@ -208,15 +208,22 @@ hrd_events          MQ_VPL     detection events of the layer, bit ``u * MQ_SLOTS
 hrd_erasures        MQ_VPL     erasure flags of the layer, same order
 ==================  =========  ======================================================
 
-The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (the head) in its own register and lets the next word wait in the history's read output, and it issues a read only while the reads in flight, the head and the waiting word number fewer than two. A waiting word moves into the head when the head is done, and no read can overwrite it before then. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the queued word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The word leaves the queue with its last flagged detector.
+The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (the head) in its own register and lets the next word wait in the history's read output, and it issues a read only while the reads in flight, the head and the waiting word number fewer than two. A waiting word moves into the head when the head is done, and no read can overwrite it before then. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the head word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The head is free again after its last flagged detector.
 
 Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or held at a time) and a few cycles to start and drain. The head register holds 2 x MQ_VPL bits.
 
 The signals between the load and the rest of the growth engine (``load_touch``, ``load_defect``, ``pending_addr``, ``load_finished``, ``ld_*`` and ``fill_*``) keep their meaning. Only ``hrd_row`` is gone and the widths of ``hrd_events`` and ``hrd_erasures`` change.
 
-The table below gives the generic cell counts at D_MAX = 17 (``yosys -p "read_slang -f rtl/mq_mem.f --top MODULE -G D_MAX=17 --keep-hierarchy; synth -top MODULE; stat"``, the module's own cells without the RAMs) and the load cycles per job of the performance test at d = 17 and p = 0.1 % with four shots (``make perf`` with ``--shots 4``, counted from ``load_start`` to ``load_done``), before and after the masked writes.
+The generic cell counts below are the module's own cells at D_MAX = 17, without the RAMs, from ``yosys -p "read_slang -f rtl/mq_mem.f --top MODULE -G D_MAX=17 --keep-hierarchy; synth -top MODULE; stat"``.
 
-RESULTS_TABLE
+==============  =====  ===========
+module          cells  flip-flops
+==============  =====  ===========
+mq_history      1,485  81
+mq_growth_load  3,134  427
+==============  =====  ===========
+
+A load takes 100 cycles per job on average and 128 at most over the 36 jobs of the ``make perf`` test run with ``--shots 4`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
 
 Cycle budgets
 -------------

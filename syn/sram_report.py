@@ -36,14 +36,15 @@ def main():
         sys.exit(f"{top} has no mq_ram_* instance")
     rows.sort()
     name_width = max(len("instance"), *(len(row[0]) for row in rows))
+    wrapper_width = max(len("wrapper"), *(len(row[1]) for row in rows))
     print(f"SRAM of {top}")
-    print(f"{'instance':<{name_width}}  {'wrapper':<12} {'depth':>7} x {'width':<5} {'bits':>9}")
+    print(f"{'instance':<{name_width}}  {'wrapper':<{wrapper_width}} {'depth':>7} x {'width':<5} {'bits':>9}")
     total = 0
     for name, wrapper, depth, width in rows:
         bits = depth * width
         total += bits
-        print(f"{name:<{name_width}}  {wrapper:<12} {depth:>7} x {width:<5} {bits:>9}")
-    print(f"{'total':<{name_width}}  {len(rows):>3} RAMs {'':>16} {total:>9} ({total / 1000:.1f} kbit)")
+        print(f"{name:<{name_width}}  {wrapper:<{wrapper_width}} {depth:>7} x {width:<5} {bits:>9}")
+    print(f"{'total':<{name_width}}  {len(rows):>3} RAMs {'':>{wrapper_width + 4}} {total:>9} ({total / 1000:.1f} kbit)")
 
 
 if __name__ == "__main__":
