@@ -703,6 +703,8 @@ module mq_ingress #(
     end
     beat_data_reg <= beat_data_next;
     if (park) held_reg <= beat_first;
+    // In global row 0 the register stands for data row -1, which must read as
+    // zeros, so every walk starts from a cleared register.
     if (walk_start) begin
       data_row_reg  <= {MQ_ROWS{1'b0}};
       carry_new_reg <= 1'b0;

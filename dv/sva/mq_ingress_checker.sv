@@ -16,6 +16,9 @@ module mq_ingress_checker #(
     input logic                      in_packet,
     input logic                      state_idle,
     input logic                      beat_empty,
+    input logic                      walk_step,
+    input logic [         ROW_W-1:0] walk_row,
+    input logic [               2:0] walk_old_corners,
     input logic                      row_valid,
     input logic                      row_ready,
     input logic                      row_type,
@@ -104,6 +107,11 @@ module mq_ingress_checker #(
   a_final_row_no_erasure :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_final |-> row_erasures == '0);
 
+  // Data row -1 reads as zeros, so the X plaquettes of global row 0 see only
+  // their corners in data row 0.
+  a_walk_row_zero_old_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_step && walk_row == '0 |-> walk_old_corners == '0);
+
   // Pulses
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,6 +148,9 @@ bind mq_ingress mq_ingress_checker #(
     .in_packet       (in_packet_reg),
     .state_idle      (state_reg == S_IDLE),
     .beat_empty      (beat_count_reg == '0 || state_reg == S_DISCARD),
+    .walk_step       (step_go),
+    .walk_row        (walk_row_reg),
+    .walk_old_corners({carry_old_reg, data_row_reg[1:0]}),
     .row_valid       (row_valid),
     .row_ready       (row_ready),
     .row_type        (row_type),
