@@ -13,7 +13,7 @@ void usage() {
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
           "             [--weights uniform|random] [--stall-limit CYCLES] [--watchdog CYCLES] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
-          "       abort_stall truncated overlong malformed registers watchdog\n");
+          "       abort_stall truncated overlong malformed reset_state truncated_final registers watchdog\n");
 }
 
 }  // namespace

@@ -484,6 +484,62 @@ int test_malformed_kinds(Testbench &tb) {
   return 0;
 }
 
+// first experiment after rst_n, with the ingress data path still in its random initial state
+int test_reset_state(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = rounds_for(tb, 0);
+  Lattice lattice(d);
+  start(tb, d, rounds, opt.basis);
+
+  // In the X basis the final parity of global row 0 reads data row -1, so a
+  // stale bit there would show up as a final-layer event.
+  Layers quiet = zeros(rounds, lattice.ancillas());
+  tb.send_shot(quiet, quiet, std::vector<uint8_t>(d * d, 0), 0);
+  tb.drain("records of the first experiment");
+  tb.check(tb.logical_records() == 1, "no LOGICAL record for the first experiment");
+
+  Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
+  for (int shot = 1; shot < opt.shots; shot++) {
+    set_rounds(tb, rounds_for(tb, shot));
+    send_quiet_shot(tb, sampler);
+  }
+  tb.drain("records of the later experiments");
+  tb.check(tb.logical_records() == opt.shots, "LOGICAL record count differs from the shot count");
+  check_counters(tb);
+  return 0;
+}
+
+// FINAL cut short in its readout, then a clean experiment
+int test_truncated_final(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  if (d * d <= 128) tb.fail("truncated FINAL test needs three readout beats, d >= 13");
+  int rounds = rounds_for(tb, 0);
+  Lattice lattice(d);
+  start(tb, d, rounds, opt.basis);
+  Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
+  Layers quiet = zeros(rounds, lattice.ancillas());
+  std::vector<uint8_t> clean(d * d, 0);
+
+  // Dropping the last beat stops the walk inside a data row, so readout bits
+  // of that row are left in the data row register.
+  for (int pass = 0; pass < 2; pass++) {
+    std::vector<uint8_t> readout = pass == 0 ? std::vector<uint8_t>(d * d, 1) : sampler.sample(rounds).readout;
+    tb.send_shot(quiet, quiet, clean, -1, rounds - 1);
+    TxPacket packet;
+    packet.beats = truncate(make_final_packet(d, rounds, readout));
+    tb.send(packet);
+    tb.drain("ERROR record of the truncated FINAL");
+
+    tb.send_shot(quiet, quiet, clean, 0);
+    tb.drain("records of the clean experiment");
+  }
+  tb.check(tb.logical_records() == 2, "LOGICAL record count differs from the clean experiments");
+  check_counters(tb);
+  return 0;
+}
+
 // register map, reset values and refused writes
 int test_registers(Testbench &tb) {
   const Options &opt = tb.options();
@@ -796,6 +852,8 @@ int run_test(Testbench &tb) {
   if (test == "truncated") return test_malformed_rounds(tb, false);
   if (test == "overlong") return test_malformed_rounds(tb, true);
   if (test == "malformed") return test_malformed_kinds(tb);
+  if (test == "reset_state") return test_reset_state(tb);
+  if (test == "truncated_final") return test_truncated_final(tb);
   if (test == "registers") return test_registers(tb);
   if (test == "watchdog") return test_watchdog(tb);
   throw TestFailure("unknown test " + test);
