@@ -153,6 +153,14 @@ top_truncated_round        TLAST one beat early on a BULK, FIRST and FINAL packe
 top_overlong_round         One to three extra beats before TLAST on the same packets (LATE_TLAST).
 top_malformed              KIND above 5, MERGE, SPLIT, a BULK out of order, a FIRST during an experiment, a FINAL
                            not at R and a BULK with no experiment, each followed by a complete experiment.
+top_reset_state_d3_x       The first experiment after rst_n from the random initial state, X basis at d = 3, R = 1,
+                           no errors and an all-zero readout, checked record for record. Seven sampled experiments
+                           with R swept follow. The ingress checker asserts that data row -1 reads as zeros in
+                           global row 0 of every walk.
+top_reset_state_d5_x       The same at d = 5.
+top_truncated_final        d = 13, X basis, R = 2: a FINAL packet with its last readout beat dropped (all-ones
+                           readout, then a sampled one), so the walk stops inside a data row, each followed by a
+                           clean experiment with an all-zero readout.
 top_registers              Reset values of every register, PSLVERR for unmapped addresses and PSTRB other than
                            4'b1111, DISTANCE even, below 3 or above D_MAX, DISTANCE below BACKLOG_LIMIT,
                            BACKLOG_LIMIT 0 or above d, WATCHDOG below 1024, MERGE_CFG in the mem build, WEIGHT_ADDR
