@@ -221,7 +221,7 @@ Only ring positions 0 and 1 (the heads) are written, and the ring moves by rotat
 
 After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. A Z row is read at its head, with events ``cur ^ prev`` (the FIRST rules as for X) and erasures masked to the live slots. As the pair of rows rotates to the tail its ``prev`` takes ``cur``, so the previous raw round never needs a copy. Rows above d are rotated out at two rows a cycle and not sent. A malformed packet or a soft reset can leave the rings turned by any amount, but the next experiment starts with a FIRST round, which ignores ``prev``, so no realignment is needed.
 
-Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. The register and the two kept bits are cleared at every accepted header, so data row -1 reads as zeros in global row 0, and the X plaquettes of that row see only their two corners in data row 0. Bits left behind by a FINAL packet that ended early, or by the initial state after rst_n, never reach a parity. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
+Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. The register and the two kept bits are cleared by every header that starts a walk, so data row -1 reads as zeros in global row 0, and the X plaquettes of that row see only their two corners in data row 0. Bits left behind by a FINAL packet that ended early, or by the initial state after rst_n, never reach a parity. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
 
 At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 19 rows after the walk, and the FINAL packet the 162 steps and at most 18 rows. Both fit in the 533 cycles of a syndrome round.
 
