@@ -178,10 +178,42 @@ A few choices made while building differ from the text above.
 * The frontier holds every detector of a growing cluster, not only the ones with an edge left to grow, so the final radii equal those of unit steps without a separate check. Dormant entries are detectors of clusters that do not grow.
 * The radius word is {cluster flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
-* The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order.
+* The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order. An odd cluster counts its boundary detector as one more defect, so the same walk emits the boundary path, and the walk clears each detector as it leaves it (see "Revised units").
 * Each union lane handles one union at a time, and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
+
+Revised units
+-------------
+
+Peeler
+~~~~~~
+
+The peeler now starts its searches from the load's defect list instead of scanning the window, and it retires every detector of a cluster as its walk leaves it. A job's peel is a sequence of clusters. For each one we take a start point, search the cluster breadth-first, walk the search tree once in post-order to emit the correction, and clear each detector on the way out. The next start point is only checked after the last clear of the previous cluster has been issued.
+
+Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires.
+
+Search. The breadth-first search is unchanged. The tree is kept in the vertex words, the search frontier in the search list, and a full list falls back to the level walks. Two things are added. The search keeps the parity of the defects it has met, from the defect bit of each detector's neighbourhood read, and it remembers the first boundary detector and its lowest boundary direction as before.
+
+Parity fix-up and walk. If the cluster is odd, the walk counts the remembered boundary detector's defect bit as flipped. Every subtree then holds an even number of defects except those on the path from the boundary detector to the root, so the usual post-order rule (emit the edge to the parent of every subtree with odd parity) emits the tree edges and the boundary path together, and the root ends even. The boundary edge itself is emitted from registers after the root. This gives the same sum modulo two as :doc:`decoder`, and nothing is read after it has been cleared.
+
+Take a lone defect a that grew into a, b, c with a grown boundary edge at c. The search from a meets b and then c, counts one defect and remembers c. The walk enters a, b and c, with c counted as a defect. Leaving c emits (c, b), and leaving b emits (b, a) because the subtree {b, c} is odd. The subtree of a is even, so nothing more is emitted from the tree, and the boundary edge of c follows.
+
+Clearing. A detector is retired when the walk leaves it, which is its last use. The peeler writes its vertex word to zero on the raw port of its bank and sends its address on ``rc_addr``, which zeroes its radius word. The root is retired last. After peel_done the growth engine's clear only restores what no cluster contained.
+
+Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. When the walk leaves a detector, the clear of that detector and the read of its parent are issued in the same cycle if they sit in different banks, and one cycle apart otherwise. The peeler never has more than one read in a cycle.
+
+Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
+
+=============================  =========  ==============================================================
+port                           direction  meaning
+=============================  =========  ==============================================================
+``dl_count``, ``dl_overflow``  in         entries listed by the load, and the list is incomplete
+``dl_valid``, ``dl_index``     out        read of one defect list entry, two cycles of latency
+``dl_rvalid``, ``dl_addr``     in         the entry's window address
+``rc_valid``, ``rc_addr``      out        clear the whole radius word of this detector
+``ra_*[b]``                    out / in   raw access of union-find bank b, request address bit 0 = b
+=============================  =========  ==============================================================
 
 Cycle budgets
 -------------
