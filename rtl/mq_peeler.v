@@ -1,10 +1,10 @@
-// Peeler. A scan reads the window's detectors in address order ahead of the
-// search and queues the defects. From every defect that no earlier search has
-// reached we run a breadth-first search over the grown edges, keeping only the
-// frontier in the search list and the tree (parent direction and child mask)
-// in the vertex words. A post-order walk of that tree then emits every edge
-// whose subtree holds an odd number of defects, which equals peeling in
-// reverse search order, and an odd root adds the path to its boundary edge.
+// Peeler. Start points come from the load's defect list, and a listed detector
+// starts a breadth-first search over the grown edges only while its radius
+// word still holds the defect bit. The search keeps the frontier in the search
+// list and the tree in the vertex words, and counts the cluster's defects. A
+// post-order walk then emits every edge whose subtree holds an odd number of
+// defects, with the boundary detector of an odd cluster counted as one more
+// defect, and clears each detector's vertex and radius words as it leaves it.
 // If the frontier outgrows the search list, we finish the search level by
 // level with walks down the tree links, which keeps the search order.
 module mq_peeler (
@@ -19,6 +19,14 @@ module mq_peeler (
     peel_start,
     peel_done,
     peel_fallback,
+    dl_count,
+    dl_overflow,
+    dl_valid,
+    dl_index,
+    dl_rvalid,
+    dl_addr,
+    rc_valid,
+    rc_addr,
     nb_valid,
     nb_addr,
     nb_rvalid,
@@ -55,7 +63,11 @@ module mq_peeler (
 
   parameter D_MAX = 17;
   parameter SL_DEPTH = 512;
+  parameter TOUCH_INDEX_W = 10;
   `include "mq_defs.vh"
+
+  // union-find banks by address bit 0
+  localparam BANKS = 2;
 
   // neighbourhood entry
   localparam SELF_W = 7;
@@ -76,9 +88,6 @@ module mq_peeler (
   localparam ENTRY_W = SL_W / 2;
   localparam QUEUE_W = SL_INDEX_W + 1;
   localparam [QUEUE_W:0] QUEUE_LIMIT = 2 * SL_DEPTH - 2;
-
-  // defect candidates from the scan
-  localparam CAND_W = MQ_VADDR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W;
 
   // read tags
   localparam [1:0] TAG_SELF = 2'd0;
@@ -110,8 +119,6 @@ module mq_peeler (
   localparam [STATE_W-1:0] ST_LEAVE = 5'd14;
   localparam [STATE_W-1:0] ST_UP = 5'd15;
   localparam [STATE_W-1:0] ST_UP_WAIT = 5'd16;
-  localparam [STATE_W-1:0] ST_PATH = 5'd17;
-  localparam [STATE_W-1:0] ST_PATH_WAIT = 5'd18;
   localparam [STATE_W-1:0] ST_BOUND = 5'd19;
   localparam [STATE_W-1:0] ST_EMIT = 5'd20;
   localparam [STATE_W-1:0] ST_DONE = 5'd21;
@@ -127,6 +134,16 @@ module mq_peeler (
   input wire peel_start;
   output wire peel_done;
   output wire peel_fallback;
+
+  input wire [TOUCH_INDEX_W:0] dl_count;
+  input wire dl_overflow;
+  output wire dl_valid;
+  output wire [TOUCH_INDEX_W-1:0] dl_index;
+  input wire dl_rvalid;
+  input wire [MQ_VADDR_W-1:0] dl_addr;
+
+  output wire rc_valid;
+  output wire [MQ_VADDR_W-1:0] rc_addr;
 
   output wire nb_valid;
   output wire [MQ_VADDR_W-1:0] nb_addr;
@@ -144,12 +161,12 @@ module mq_peeler (
   input wire wrd_rvalid;
   input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights;
 
-  output wire ra_valid;
-  output wire ra_write;
-  output wire [MQ_VADDR_W-1:0] ra_addr;
-  output wire [MQ_UF_W-1:0] ra_wdata;
-  input wire ra_rvalid;
-  input wire [MQ_UF_W-1:0] ra_rdata;
+  output wire [BANKS-1:0] ra_valid;
+  output wire [BANKS-1:0] ra_write;
+  output wire [BANKS*MQ_VADDR_W-1:0] ra_addr;
+  output wire [BANKS*MQ_UF_W-1:0] ra_wdata;
+  input wire [BANKS-1:0] ra_rvalid;
+  input wire [BANKS*MQ_UF_W-1:0] ra_rdata;
 
   output wire sl_valid;
   output wire sl_write;
@@ -166,6 +183,7 @@ module mq_peeler (
   output wire [MQ_DIR_W-1:0] ce_dir;
 
   genvar direction;
+  genvar bank;
 
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
@@ -184,35 +202,39 @@ module mq_peeler (
 
   // Read tags, one stage per cycle of latency
   reg [1:0] ra_tag_valid_reg;
+  reg [1:0] ra_tag_bank_reg;
   reg [1:0] ra_tag_kind_reg[0:1];
   reg [MQ_DIR_W-1:0] ra_tag_dir_reg[0:1];
   reg [1:0] wrd_tag_reg;
   reg [1:0] sl_tag_reg;
 
   wire nb_back_engine;
-  wire ra_back = ra_tag_valid_reg[1] && ra_rvalid;
+  wire ra_answer_bank = ra_tag_bank_reg[1];
+  wire [MQ_UF_W-1:0] ra_answer = ra_rdata[ra_answer_bank*MQ_UF_W+:MQ_UF_W];
+  wire ra_back = ra_tag_valid_reg[1] && ra_rvalid[ra_answer_bank];
   wire ra_back_self = ra_back && (ra_tag_kind_reg[1] == TAG_SELF);
   wire ra_back_probe = ra_back && (ra_tag_kind_reg[1] == TAG_PROBE);
   wire wrd_back = wrd_tag_reg[1] && wrd_rvalid;
   wire sl_back = sl_tag_reg[1] && sl_rvalid;
-  wire ra_back_mark = ra_rdata[WORD_MARK_LSB+:2] == WORD_MARK;
+  wire ra_back_mark = ra_answer[WORD_MARK_LSB+:2] == WORD_MARK;
 
   // Engine requests
   reg node_prefetched_reg;
   reg prefetch_issue_reg;
+  wire cand_valid;
   wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg ||
-      (state_reg == ST_ENTER);
+      (state_reg == ST_ENTER) || ((state_reg == ST_SEEK) && cand_valid);
 
-  // Defect scan
+  // Start points
   wire scan_issue;
   wire [MQ_VADDR_W-1:0] scan_addr;
   wire scan_idle;
-  wire cand_valid;
   wire cand_pop;
-  wire [CAND_W-1:0] cand_data;
+  wire [MQ_VADDR_W-1:0] cand_addr;
 
   mq_peeler_scan #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .TOUCH_INDEX_W(TOUCH_INDEX_W)
   ) scan (
       .clk(clk),
       .rst_n(rst_n),
@@ -220,6 +242,8 @@ module mq_peeler (
       .last_row(cfg_distance[MQ_ROW_W-1:0]),
       .top_layer(top_layer),
       .start((state_reg == ST_IDLE) && peel_start),
+      .list_overflow(dl_overflow),
+      .list_count(dl_count),
       .engine_nb(engine_nb),
       .scan_issue(scan_issue),
       .scan_addr(scan_addr),
@@ -227,9 +251,13 @@ module mq_peeler (
       .nb_rvalid(nb_rvalid),
       .nb_defect(nb_self[SELF_DEFECT_BIT]),
       .nb_back_engine(nb_back_engine),
+      .dl_valid(dl_valid),
+      .dl_index(dl_index),
+      .dl_rvalid(dl_rvalid),
+      .dl_addr(dl_addr),
       .cand_valid(cand_valid),
       .cand_ready(cand_pop),
-      .cand_data(cand_data)
+      .cand_addr(cand_addr)
   );
 
   // Geometry of the current detector
@@ -298,6 +326,7 @@ module mq_peeler (
   reg prefetch_ready_reg;
   reg prefetch_half_reg;
   wire [MQ_DIR_W-1:0] x_dir;
+  wire x_defect;
   wire probe_any;
   wire [MQ_DIR_W-1:0] probe_dir;
   wire claim_any;
@@ -305,7 +334,7 @@ module mq_peeler (
   wire [MQ_DIRS-1:0] child_mask;
   wire bound_any;
   wire [MQ_DIR_W-1:0] bound_first_dir;
-  wire [MQ_DIR_W-1:0] ra_dir = ra_rdata[WORD_DIR_LSB+:MQ_DIR_W];
+  wire [MQ_DIR_W-1:0] ra_dir = ra_answer[WORD_DIR_LSB+:MQ_DIR_W];
 
   mq_peeler_node #(
       .D_MAX(D_MAX)
@@ -327,6 +356,7 @@ module mq_peeler (
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
       .x_dir(x_dir),
+      .x_defect(x_defect),
       .probe_any(probe_any),
       .probe_dir(probe_dir),
       .claim_any(claim_any),
@@ -341,7 +371,9 @@ module mq_peeler (
   reg [MQ_LAYER_W-1:0] root_layer_reg;
   reg [MQ_ROW_W-1:0] root_row_reg;
   reg [MQ_SLOT_W-1:0] root_slot_reg;
+  reg root_located_reg;
   reg bound_found_reg;
+  reg cluster_odd_reg;
   reg [MQ_VADDR_W-1:0] bound_addr_reg;
   reg [MQ_LAYER_W-1:0] bound_layer_reg;
   reg [MQ_ROW_W-1:0] bound_row_reg;
@@ -378,6 +410,10 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] cur_slot;
   wire [MQ_DIR_W-1:0] cur_dir;
   wire [MQ_DIRS-1:0] cur_children;
+  wire [MQ_VADDR_W-1:0] up_addr;
+  wire [MQ_LAYER_W-1:0] up_layer;
+  wire [MQ_ROW_W-1:0] up_row;
+  wire [MQ_SLOT_W-1:0] up_slot;
   wire cur_is_root;
   wire cur_searched;
   wire children_any;
@@ -386,13 +422,18 @@ module mq_peeler (
   wire parity;
   wire emit_now;
 
+  // Retiring a detector clears its words, and its parent's word is read in the
+  // same cycle when the two sit in different banks.
+  wire bound_flip = cluster_odd_reg && bound_found_reg;
+  wire retire = (state_reg == ST_LEAVE) && !walk_search_reg;
+  wire leave_merge = retire && !cur_is_root && (up_addr[0] != cur_addr[0]);
+
   mq_peeler_walk #(
       .D_MAX(D_MAX)
   ) walk (
       .clk(clk),
       .rst_n(rst_n),
       .state(state_reg),
-      .emit_return(emit_return_reg),
       .walk_start((state_reg == ST_POP) && (count_reg == 0)),
       .walk_search(walk_search_reg),
       .pending_idle(pending_idle),
@@ -405,9 +446,10 @@ module mq_peeler (
       .bound_row(bound_row_reg),
       .bound_slot(bound_slot_reg),
       .bound_dir(bound_dir_reg),
+      .bound_flip(bound_flip),
       .ra_back_self(ra_back_self),
       .ra_dir(ra_dir),
-      .ra_mask(ra_rdata[MQ_DIRS-1:0]),
+      .ra_mask(ra_answer[MQ_DIRS-1:0]),
       .nb_back_engine(nb_back_engine),
       .nb_defect(nb_self[SELF_DEFECT_BIT]),
       .nt_far_layers(nt_far_layers),
@@ -419,6 +461,10 @@ module mq_peeler (
       .cur_row(cur_row),
       .cur_slot(cur_slot),
       .cur_dir(cur_dir),
+      .up_addr(up_addr),
+      .up_layer(up_layer),
+      .up_row(up_row),
+      .up_slot(up_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .cur_searched(cur_searched),
@@ -462,11 +508,10 @@ module mq_peeler (
     nb_addr_next = scan_addr;
     case (state_reg)
       ST_SEEK: begin
-        ra_valid_next = cand_valid;
-        ra_addr_next = cand_data[CAND_W-1-:MQ_VADDR_W];
+        if (cand_valid) nb_addr_next = cand_addr;
       end
       ST_SEEK_WAIT: begin
-        if (ra_back_self && !ra_back_mark) begin
+        if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
           ra_addr_next = root_addr_reg;
@@ -524,7 +569,11 @@ module mq_peeler (
           ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
         end
       end
-      ST_UP, ST_PATH: begin
+      ST_LEAVE: begin
+        ra_valid_next = retire;
+        ra_write_next = 1'b1;
+      end
+      ST_UP: begin
         ra_valid_next = 1'b1;
       end
       default: ;
@@ -558,12 +607,16 @@ module mq_peeler (
         pending_set[PEND_RA] = 1'b1;
         pending_set[PEND_NT] = 1'b1;
       end
-      ST_UP, ST_PATH: begin
+      ST_UP: begin
         pending_set[PEND_RA] = 1'b1;
         pending_set[PEND_NT] = 1'b1;
       end
       default: ;
     endcase
+    if (leave_merge) begin
+      pending_set[PEND_RA] = 1'b1;
+      pending_set[PEND_NT] = 1'b1;
+    end
   end
 
   // Main sequence
@@ -577,8 +630,13 @@ module mq_peeler (
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
-    end else if ((state_reg == ST_ENTER) || (state_reg == ST_UP) || (state_reg == ST_PATH)) begin
+    end else if ((state_reg == ST_ENTER) || (state_reg == ST_UP)) begin
       nt_start = 1'b1;
+    end else if (leave_merge) begin
+      nt_start = 1'b1;
+      nt_layer_next = up_layer;
+      nt_row_next = up_row;
+      nt_slot_next = up_slot;
     end
   end
 
@@ -619,12 +677,12 @@ module mq_peeler (
 
         ST_SEEK_WAIT: begin
           tree_overflow_reg <= 1'b0;
-          if (ra_back_self) begin
-            if (ra_back_mark) begin
-              state_reg <= ST_SEEK;
-            end else begin
+          if (nb_back_engine) begin
+            if (nb_self[SELF_DEFECT_BIT]) begin
               count_reg <= {{QUEUE_W{1'b0}}, 1'b1};
               state_reg <= ST_POP;
+            end else begin
+              state_reg <= ST_SEEK;
             end
           end
         end
@@ -705,13 +763,13 @@ module mq_peeler (
             if (!level_seen) walk_search_reg <= 1'b0;
             state_reg <= ST_ENTER;
           end else if (cur_is_root) begin
-            if (parity && bound_found_reg) state_reg <= ST_PATH;
+            if (bound_flip) state_reg <= ST_BOUND;
             else state_reg <= ST_SEEK;
           end else if (emit_now) begin
-            emit_return_reg <= ST_UP;
+            emit_return_reg <= leave_merge ? ST_UP_WAIT : ST_UP;
             state_reg <= ST_EMIT;
           end else begin
-            state_reg <= ST_UP;
+            state_reg <= leave_merge ? ST_UP_WAIT : ST_UP;
           end
         end
 
@@ -719,19 +777,6 @@ module mq_peeler (
 
         ST_UP_WAIT: begin
           if (pending_reg == 5'd0) state_reg <= ST_NEXT;
-        end
-
-        ST_PATH: state_reg <= ST_PATH_WAIT;
-
-        ST_PATH_WAIT: begin
-          if (pending_reg == 5'd0) begin
-            if (emit_now) begin
-              emit_return_reg <= ST_PATH;
-              state_reg <= ST_EMIT;
-            end else begin
-              state_reg <= ST_BOUND;
-            end
-          end
         end
 
         ST_BOUND: begin
@@ -750,19 +795,18 @@ module mq_peeler (
 
   // Search registers
   always @(posedge clk) begin
-    if (state_reg == ST_SEEK) begin
-      root_addr_reg <= cand_data[CAND_W-1-:MQ_VADDR_W];
-      root_layer_reg <= cand_data[MQ_ROW_W+MQ_SLOT_W+:MQ_LAYER_W];
-      root_row_reg <= cand_data[MQ_SLOT_W+:MQ_ROW_W];
-      root_slot_reg <= cand_data[0+:MQ_SLOT_W];
-    end
+    if (state_reg == ST_SEEK) root_addr_reg <= cand_addr;
 
     if (state_reg == ST_SEEK_WAIT) begin
       head_reg <= {QUEUE_W{1'b0}};
       tail_reg <= {{(QUEUE_W - 1) {1'b0}}, 1'b1};
       pending_entry_reg <= root_addr_reg;
+      root_located_reg <= 1'b0;
       bound_found_reg <= 1'b0;
+      cluster_odd_reg <= 1'b0;
     end
+
+    if ((state_reg == ST_EVAL) && x_defect) cluster_odd_reg <= !cluster_odd_reg;
 
     if ((state_reg == ST_POP_WAIT) && sl_back) begin
       x_addr_reg <= head_entry[MQ_VADDR_W-1:0];
@@ -779,6 +823,14 @@ module mq_peeler (
     if ((state_reg == ST_CLAIM) && claim_any && queue_open) begin
       tail_reg <= tail_reg + 1'b1;
       pending_entry_reg <= claim_entry;
+    end
+
+    // the root is the first detector searched
+    if ((state_reg == ST_CLOSE) && !root_located_reg) begin
+      root_located_reg <= 1'b1;
+      root_layer_reg <= nt_layer;
+      root_row_reg <= nt_row;
+      root_slot_reg <= nt_slot;
     end
 
     if (state_reg == ST_CLOSE) begin
@@ -804,13 +856,14 @@ module mq_peeler (
       wrd_tag_reg <= 2'b00;
       sl_tag_reg <= 2'b00;
     end else begin
-      ra_tag_valid_reg <= {ra_tag_valid_reg[0], ra_valid_next && !ra_write_next};
+      ra_tag_valid_reg <= {ra_tag_valid_reg[0], (ra_valid_next && !ra_write_next) || leave_merge};
       wrd_tag_reg <= {wrd_tag_reg[0], conv_done};
       sl_tag_reg <= {sl_tag_reg[0], sl_valid_next && !sl_write_next};
     end
   end
 
   always @(posedge clk) begin
+    ra_tag_bank_reg <= {ra_tag_bank_reg[0], leave_merge ? up_addr[0] : ra_addr_next[0]};
     ra_tag_kind_reg[0] <= ra_kind_next;
     ra_tag_kind_reg[1] <= ra_tag_kind_reg[0];
     ra_tag_dir_reg[0] <= ra_tag_dir_next;
@@ -830,10 +883,20 @@ module mq_peeler (
   assign wrd_class = layer_class(conv_layer);
   assign wrd_class_up = (conv_layer == top_layer) ? MQ_CLASS_BULK : layer_class(conv_layer + 1'b1);
 
-  assign ra_valid = ra_valid_next;
-  assign ra_write = ra_write_next;
-  assign ra_addr = ra_addr_next;
-  assign ra_wdata = ra_wdata_next;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [0:0] BANK = bank;
+      wire own = ra_addr_next[0] == BANK;
+      wire side = leave_merge && (up_addr[0] == BANK);
+      assign ra_valid[bank] = (ra_valid_next && own) || side;
+      assign ra_write[bank] = ra_valid_next && own && ra_write_next;
+      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = side ? up_addr : ra_addr_next;
+      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = ra_wdata_next;
+    end
+  endgenerate
+
+  assign rc_valid = retire;
+  assign rc_addr = cur_addr;
 
   assign sl_valid = sl_valid_next;
   assign sl_write = sl_write_next;

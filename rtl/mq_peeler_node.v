@@ -21,6 +21,7 @@ module mq_peeler_node (
     nt_exists,
     nt_boundary,
     x_dir,
+    x_defect,
     probe_any,
     probe_dir,
     claim_any,
@@ -36,6 +37,7 @@ module mq_peeler_node (
   // neighbourhood entry
   localparam SELF_W = 7;
   localparam SELF_ERASED_BIT = 4;
+  localparam SELF_DEFECT_BIT = 5;
 
   // peeler states, shared with mq_peeler
   localparam STATE_W = 5;
@@ -63,6 +65,7 @@ module mq_peeler_node (
   input wire [MQ_DIRS-1:0] nt_boundary;
 
   output wire [MQ_DIR_W-1:0] x_dir;
+  output wire x_defect;
   output wire probe_any;
   output wire [MQ_DIR_W-1:0] probe_dir;
   output wire claim_any;
@@ -101,7 +104,7 @@ module mq_peeler_node (
   reg [MQ_RADIUS_W:0] growth;
   wire [MQ_RADIUS_W-1:0] x_radius = x_self_reg[MQ_RADIUS_W-1:0];
   wire x_erased = x_self_reg[SELF_ERASED_BIT];
-  wire unused_self = |x_self_reg[SELF_W-1:SELF_ERASED_BIT+1];
+  wire unused_self = x_self_reg[SELF_W-1];
 
   always @(*) begin
     for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin
@@ -143,6 +146,7 @@ module mq_peeler_node (
   end
 
   assign x_dir = x_dir_reg;
+  assign x_defect = x_self_reg[SELF_DEFECT_BIT];
   assign probe_any = probe_mask_reg != 0;
   assign claim_any = claim_mask_reg != 0;
   assign child_mask = child_mask_reg;

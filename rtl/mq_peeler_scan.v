@@ -1,8 +1,9 @@
-// Defect scan of the peeler. It reads the window's detectors in address order
-// on the neighbourhood port, in the cycles the search engine leaves free, and
-// queues the defects it finds as candidate roots with their coordinates. A read
-// is only issued while the candidate FIFO has room for every scan read still
-// in flight.
+// Start points of the peeler. In the common case we read the load's defect
+// list in order and queue each listed address. After a touched-list overflow
+// the list is incomplete, so we scan the window's detectors in address order on
+// the neighbourhood port instead, in the cycles the search engine leaves free,
+// and queue the defects. A read is only issued while the candidate FIFO has
+// room for every read still in flight.
 module mq_peeler_scan (
     clk,
     rst_n,
@@ -10,6 +11,8 @@ module mq_peeler_scan (
     last_row,
     top_layer,
     start,
+    list_overflow,
+    list_count,
     engine_nb,
     scan_issue,
     scan_addr,
@@ -17,17 +20,21 @@ module mq_peeler_scan (
     nb_rvalid,
     nb_defect,
     nb_back_engine,
+    dl_valid,
+    dl_index,
+    dl_rvalid,
+    dl_addr,
     cand_valid,
     cand_ready,
-    cand_data
+    cand_addr
 );
 
   parameter D_MAX = 17;
+  parameter TOUCH_INDEX_W = 10;
   `include "mq_defs.vh"
 
   localparam CAND_DEPTH = 4;
   localparam CAND_COUNT_W = 3;
-  localparam CAND_W = MQ_VADDR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W;
 
   input wire clk;
   input wire rst_n;
@@ -35,6 +42,8 @@ module mq_peeler_scan (
   input wire [MQ_ROW_W-1:0] last_row;
   input wire [MQ_LAYER_W-1:0] top_layer;
   input wire start;
+  input wire list_overflow;
+  input wire [TOUCH_INDEX_W:0] list_count;
   input wire engine_nb;
   output wire scan_issue;
   output wire [MQ_VADDR_W-1:0] scan_addr;
@@ -42,21 +51,29 @@ module mq_peeler_scan (
   input wire nb_rvalid;
   input wire nb_defect;
   output wire nb_back_engine;
+  output wire dl_valid;
+  output wire [TOUCH_INDEX_W-1:0] dl_index;
+  input wire dl_rvalid;
+  input wire [MQ_VADDR_W-1:0] dl_addr;
   output wire cand_valid;
   input wire cand_ready;
-  output wire [CAND_W-1:0] cand_data;
+  output wire [MQ_VADDR_W-1:0] cand_addr;
 
   // Read tags, one stage per cycle of latency
   reg [2:0] nb_tag_valid_reg;
   reg [2:0] nb_tag_scan_reg;
-  reg [CAND_W-1:0] nb_tag_cand_reg[0:2];
+  reg [MQ_VADDR_W-1:0] nb_tag_addr_reg[0:2];
+  reg [1:0] dl_tag_reg;
 
   wire nb_back = nb_tag_valid_reg[2] && nb_rvalid;
   wire nb_back_scan = nb_back && nb_tag_scan_reg[2];
+  wire dl_back = dl_tag_reg[1] && dl_rvalid;
 
   assign nb_back_engine = nb_back && !nb_tag_scan_reg[2];
 
-  // Scan position
+  // Position in the list or the window
+  reg list_active_reg;
+  reg [TOUCH_INDEX_W:0] list_index_reg;
   reg scan_active_reg;
   reg [MQ_LAYER_W-1:0] scan_layer_reg;
   reg [MQ_ROW_W-1:0] scan_row_reg;
@@ -65,37 +82,58 @@ module mq_peeler_scan (
   reg [MQ_VADDR_W-1:0] scan_row_base_reg;
   wire [MQ_VADDR_W-1:0] scan_next_layer_addr = mq_vaddr(scan_layer_reg + 1'b1, {MQ_ROW_W{1'b0}}, {MQ_SLOT_W{1'b0}});
 
-  // Defect candidates
+  // Candidates
   wire cand_in_ready;
   wire [CAND_COUNT_W-1:0] cand_count;
   wire [CAND_COUNT_W-1:0] scan_in_flight = {2'b00, nb_tag_valid_reg[0] && nb_tag_scan_reg[0]} +
       {2'b00, nb_tag_valid_reg[1] && nb_tag_scan_reg[1]} + {2'b00, nb_tag_valid_reg[2] && nb_tag_scan_reg[2]};
-  wire scan_room = (cand_count + scan_in_flight) < CAND_DEPTH;
+  wire [CAND_COUNT_W-1:0] list_in_flight = {2'b00, dl_tag_reg[0]} + {2'b00, dl_tag_reg[1]};
+  wire room = (cand_count + scan_in_flight + list_in_flight) < CAND_DEPTH;
+  wire cand_push = (nb_back_scan && nb_defect) || dl_back;
 
-  assign scan_issue = scan_active_reg && !engine_nb && scan_room && cand_in_ready;
-  assign scan_idle = !scan_active_reg && (scan_in_flight == 0);
+  assign scan_issue = scan_active_reg && !engine_nb && room && cand_in_ready;
+  assign scan_idle = !scan_active_reg && !list_active_reg && (scan_in_flight == 0) && (list_in_flight == 0);
   assign scan_addr = scan_addr_reg;
+  assign dl_valid = list_active_reg && room;
+  assign dl_index = list_index_reg[TOUCH_INDEX_W-1:0];
 
   mq_fifo #(
       .DEPTH(CAND_DEPTH),
-      .WIDTH(CAND_W)
+      .WIDTH(MQ_VADDR_W)
   ) cand_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(nb_back_scan && nb_defect),
+      .s_valid(cand_push),
       .s_ready(cand_in_ready),
-      .s_data (nb_tag_cand_reg[2]),
+      .s_data (dl_back ? dl_addr : nb_tag_addr_reg[2]),
       .m_valid(cand_valid),
       .m_ready(cand_ready),
-      .m_data (cand_data),
+      .m_data (cand_addr),
       .count  (cand_count)
   );
 
+  // Defect list walk
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_active_reg <= 1'b0;
+    end else if (start) begin
+      list_active_reg <= !list_overflow && (list_count != 0);
+    end else if (dl_valid && (list_index_reg == list_count - 1'b1)) begin
+      list_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) list_index_reg <= {(TOUCH_INDEX_W + 1) {1'b0}};
+    else if (dl_valid) list_index_reg <= list_index_reg + 1'b1;
+  end
+
+  // Overflow scan
   always @(posedge clk) begin
     if (!rst_n) begin
       scan_active_reg <= 1'b0;
     end else if (start) begin
-      scan_active_reg <= 1'b1;
+      scan_active_reg <= list_overflow;
     end else if (scan_issue && (scan_slot_reg == last_slot) && (scan_row_reg == last_row) &&
                  (scan_layer_reg == top_layer)) begin
       scan_active_reg <= 1'b0;
@@ -128,20 +166,22 @@ module mq_peeler_scan (
     end
   end
 
-  // Tag pipeline
+  // Tag pipelines
   always @(posedge clk) begin
     if (!rst_n) begin
       nb_tag_valid_reg <= 3'b000;
+      dl_tag_reg <= 2'b00;
     end else begin
       nb_tag_valid_reg <= {nb_tag_valid_reg[1:0], engine_nb || scan_issue};
+      dl_tag_reg <= {dl_tag_reg[0], dl_valid};
     end
   end
 
   always @(posedge clk) begin
     nb_tag_scan_reg <= {nb_tag_scan_reg[1:0], !engine_nb};
-    nb_tag_cand_reg[0] <= {scan_addr_reg, scan_layer_reg, scan_row_reg, scan_slot_reg};
-    nb_tag_cand_reg[1] <= nb_tag_cand_reg[0];
-    nb_tag_cand_reg[2] <= nb_tag_cand_reg[1];
+    nb_tag_addr_reg[0] <= scan_addr_reg;
+    nb_tag_addr_reg[1] <= nb_tag_addr_reg[0];
+    nb_tag_addr_reg[2] <= nb_tag_addr_reg[1];
   end
 
 endmodule

@@ -1,13 +1,13 @@
 // Tree walk of the peeler. It holds the detector the walk stands on and moves
 // it from the root down the child masks and back up the parent directions,
-// keeping the running defect parity, or along the path from the boundary
-// detector to the root. The walk also counts the depth for the level walks of
-// the fallback search, and it registers every correction edge it emits.
+// keeping the running defect parity. In an odd cluster the boundary detector
+// counts as one more defect, so the same walk emits the boundary path. The
+// walk also counts the depth for the level walks of the fallback search, and it
+// registers every correction edge it emits.
 module mq_peeler_walk (
     clk,
     rst_n,
     state,
-    emit_return,
     walk_start,
     walk_search,
     pending_idle,
@@ -20,6 +20,7 @@ module mq_peeler_walk (
     bound_row,
     bound_slot,
     bound_dir,
+    bound_flip,
     ra_back_self,
     ra_dir,
     ra_mask,
@@ -34,6 +35,10 @@ module mq_peeler_walk (
     cur_row,
     cur_slot,
     cur_dir,
+    up_addr,
+    up_layer,
+    up_row,
+    up_slot,
     cur_children,
     cur_is_root,
     cur_searched,
@@ -59,15 +64,12 @@ module mq_peeler_walk (
   localparam [STATE_W-1:0] ST_NEXT = 5'd13;
   localparam [STATE_W-1:0] ST_LEAVE = 5'd14;
   localparam [STATE_W-1:0] ST_UP_WAIT = 5'd16;
-  localparam [STATE_W-1:0] ST_PATH = 5'd17;
-  localparam [STATE_W-1:0] ST_PATH_WAIT = 5'd18;
   localparam [STATE_W-1:0] ST_BOUND = 5'd19;
   localparam [STATE_W-1:0] ST_EMIT = 5'd20;
 
   input wire clk;
   input wire rst_n;
   input wire [STATE_W-1:0] state;
-  input wire [STATE_W-1:0] emit_return;
   input wire walk_start;
   input wire walk_search;
   input wire pending_idle;
@@ -81,6 +83,7 @@ module mq_peeler_walk (
   input wire [MQ_ROW_W-1:0] bound_row;
   input wire [MQ_SLOT_W-1:0] bound_slot;
   input wire [MQ_DIR_W-1:0] bound_dir;
+  input wire bound_flip;
 
   input wire ra_back_self;
   input wire [MQ_DIR_W-1:0] ra_dir;
@@ -98,6 +101,10 @@ module mq_peeler_walk (
   output wire [MQ_ROW_W-1:0] cur_row;
   output wire [MQ_SLOT_W-1:0] cur_slot;
   output wire [MQ_DIR_W-1:0] cur_dir;
+  output wire [MQ_VADDR_W-1:0] up_addr;
+  output wire [MQ_LAYER_W-1:0] up_layer;
+  output wire [MQ_ROW_W-1:0] up_row;
+  output wire [MQ_SLOT_W-1:0] up_slot;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire cur_searched;
@@ -190,9 +197,6 @@ module mq_peeler_walk (
     emit_dir = cur_dir_reg;
     case (state)
       ST_LEAVE: emit_now = !walk_search && !cur_is_root && (parity_reg != cur_saved_reg);
-      ST_PATH_WAIT: begin
-        emit_now = pending_idle && (cur_dir_reg != MQ_DIR_NONE);
-      end
       ST_BOUND: begin
         emit_now = 1'b1;
         emit_layer = bound_layer;
@@ -239,14 +243,16 @@ module mq_peeler_walk (
     if ((state == ST_NEXT) && (children_left != 0) && !(walk_search && at_level)) depth_reg <= depth_reg + 1'b1;
     if ((state == ST_LEAVE) && !cur_is_root) depth_reg <= depth_reg - 1'b1;
 
-    if ((state == ST_ENTER_WAIT) || (state == ST_UP_WAIT) || (state == ST_PATH_WAIT)) begin
+    // The parent read issued with a clear can come back while an edge waits in
+    // ST_EMIT.
+    if ((state == ST_ENTER_WAIT) || (state == ST_UP_WAIT) || (state == ST_EMIT)) begin
       if (ra_back_self) begin
         cur_dir_reg <= ra_dir;
         cur_children_reg <= ra_children;
         cur_searched_reg <= (ra_dir == MQ_DIR_NONE) || ra_saved;
-        if (state == ST_UP_WAIT) cur_saved_reg <= ra_saved;
+        if (state != ST_ENTER_WAIT) cur_saved_reg <= ra_saved;
       end
-      if (nb_back_engine) cur_defect_reg <= nb_defect;
+      if (nb_back_engine) cur_defect_reg <= nb_defect ^ (bound_flip && (cur_addr_reg == bound_addr));
     end
 
     if ((state == ST_ENTER_WAIT) && pending_idle) begin
@@ -272,21 +278,6 @@ module mq_peeler_walk (
       cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
     end
 
-    // path from the boundary detector to the root
-    if ((state == ST_LEAVE) && cur_is_root && !walk_search) begin
-      cur_addr_reg <= bound_addr;
-      cur_layer_reg <= bound_layer;
-      cur_row_reg <= bound_row;
-      cur_slot_reg <= bound_slot;
-    end
-
-    if ((state == ST_EMIT) && ce_valid_reg && ce_ready && (emit_return == ST_PATH)) begin
-      cur_addr_reg <= nt_far_addr[cur_dir_reg];
-      cur_layer_reg <= nt_far_layer[cur_dir_reg];
-      cur_row_reg <= nt_far_row[cur_dir_reg];
-      cur_slot_reg <= nt_far_slot[cur_dir_reg];
-    end
-
     if (emit_now) begin
       ce_layer_reg <= emit_layer;
       ce_row_reg <= emit_row;
@@ -300,6 +291,10 @@ module mq_peeler_walk (
   assign cur_row = cur_row_reg;
   assign cur_slot = cur_slot_reg;
   assign cur_dir = cur_dir_reg;
+  assign up_addr = nt_far_addr[cur_dir_reg];
+  assign up_layer = nt_far_layer[cur_dir_reg];
+  assign up_row = nt_far_row[cur_dir_reg];
+  assign up_slot = nt_far_slot[cur_dir_reg];
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;

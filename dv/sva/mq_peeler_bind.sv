@@ -1,7 +1,8 @@
 // Checker binding for mq_peeler
 bind mq_peeler mq_peeler_checker #(
     .D_MAX   (D_MAX),
-    .SL_DEPTH(SL_DEPTH)
+    .SL_DEPTH     (SL_DEPTH),
+    .TOUCH_INDEX_W(TOUCH_INDEX_W)
 ) peeler_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -11,6 +12,13 @@ bind mq_peeler mq_peeler_checker #(
     .peel_start   (peel_start),
     .peel_done    (peel_done),
     .peel_fallback(peel_fallback),
+    .dl_count     (dl_count),
+    .dl_overflow  (dl_overflow),
+    .dl_valid     (dl_valid),
+    .dl_index     (dl_index),
+    .dl_rvalid    (dl_rvalid),
+    .rc_valid     (rc_valid),
+    .rc_addr      (rc_addr),
     .nb_valid     (nb_valid),
     .nb_addr      (nb_addr),
     .nb_rvalid    (nb_rvalid),

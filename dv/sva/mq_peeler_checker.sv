@@ -1,7 +1,8 @@
 // Bound checker for mq_peeler
 module mq_peeler_checker #(
     parameter int D_MAX = 17,
-    parameter int SL_DEPTH = 512
+    parameter int SL_DEPTH = 512,
+    parameter int TOUCH_INDEX_W = 10
 ) (
     clk,
     rst_n,
@@ -11,6 +12,13 @@ module mq_peeler_checker #(
     peel_start,
     peel_done,
     peel_fallback,
+    dl_count,
+    dl_overflow,
+    dl_valid,
+    dl_index,
+    dl_rvalid,
+    rc_valid,
+    rc_addr,
     nb_valid,
     nb_addr,
     nb_rvalid,
@@ -40,6 +48,7 @@ module mq_peeler_checker #(
   `include "mq_defs.vh"
 
   localparam int SL_INDEX_W = $clog2(SL_DEPTH);
+  localparam int BANKS = 2;
 
   input logic clk;
   input logic rst_n;
@@ -49,6 +58,13 @@ module mq_peeler_checker #(
   input logic peel_start;
   input logic peel_done;
   input logic peel_fallback;
+  input logic [TOUCH_INDEX_W:0] dl_count;
+  input logic dl_overflow;
+  input logic dl_valid;
+  input logic [TOUCH_INDEX_W-1:0] dl_index;
+  input logic dl_rvalid;
+  input logic rc_valid;
+  input logic [MQ_VADDR_W-1:0] rc_addr;
   input logic nb_valid;
   input logic [MQ_VADDR_W-1:0] nb_addr;
   input logic nb_rvalid;
@@ -58,11 +74,11 @@ module mq_peeler_checker #(
   input logic [1:0] wrd_class;
   input logic [1:0] wrd_class_up;
   input logic wrd_rvalid;
-  input logic ra_valid;
-  input logic ra_write;
-  input logic [MQ_VADDR_W-1:0] ra_addr;
-  input logic [MQ_UF_W-1:0] ra_wdata;
-  input logic ra_rvalid;
+  input logic [BANKS-1:0] ra_valid;
+  input logic [BANKS-1:0] ra_write;
+  input logic [BANKS*MQ_VADDR_W-1:0] ra_addr;
+  input logic [BANKS*MQ_UF_W-1:0] ra_wdata;
+  input logic [BANKS-1:0] ra_rvalid;
   input logic sl_valid;
   input logic sl_write;
   input logic [SL_INDEX_W-1:0] sl_index;
@@ -97,7 +113,7 @@ module mq_peeler_checker #(
 
   a_ports_quiet_outside_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !active |-> !(nb_valid || wrd_valid || ra_valid || sl_valid || ce_valid));
+      !active |-> !(nb_valid || wrd_valid || (|ra_valid) || sl_valid || ce_valid || dl_valid || rc_valid));
 
   a_done_with_nothing_pending :
   assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> !ce_valid);
@@ -109,15 +125,54 @@ module mq_peeler_checker #(
   a_nb_addr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) nb_valid |-> int'(nb_addr) < MQ_VERTS);
 
-  a_ra_addr_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ra_valid |-> int'(ra_addr) < MQ_VERTS);
+  a_rc_addr_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> int'(rc_addr) < MQ_VERTS);
+
+  a_dl_index_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_valid |-> !dl_overflow && int'(dl_index) < int'(dl_count));
+
+  a_dl_answered :
+  assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3) $past(dl_valid, 2) |-> dl_rvalid);
+
+  // The tag pipeline of the raw ports holds one read per cycle.
+  a_ra_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ra_valid[0] && !ra_write[0] && ra_valid[1] && !ra_write[1]));
 
   a_sl_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) sl_valid |-> int'(sl_index) < SL_DEPTH);
 
-  // Vertex words written by the peeler never look like union-find words.
-  a_ra_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) ra_valid && ra_write |-> ra_wdata[15:14] == 2'b11);
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [MQ_VADDR_W-1:0] addr;
+    logic [MQ_UF_W-1:0] wdata;
+
+    assign addr  = ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W];
+    assign wdata = ra_wdata[bank*MQ_UF_W+:MQ_UF_W];
+
+    a_ra_addr_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) ra_valid[bank] |-> int'(addr) < MQ_VERTS);
+
+    a_ra_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) ra_valid[bank] |-> addr[0] == 1'(bank));
+
+    // Tree words never look like union-find words, and a cleared vertex word
+    // goes with the clear of the same detector's radius word.
+    a_ra_marked_or_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ra_valid[bank] && ra_write[bank] |-> wdata[15:14] == 2'b11 || wdata == '0);
+
+    a_ra_clear_with_rc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ra_valid[bank] && ra_write[bank] && wdata == '0 |-> rc_valid && rc_addr == addr);
+
+    a_rc_with_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rc_valid && rc_addr[0] == 1'(bank) |-> ra_valid[bank] && ra_write[bank] && wdata == '0 && addr == rc_addr);
+
+    a_ra_answered :
+    assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3)
+        $past(ra_valid[bank] && !ra_write[bank], 2) |-> ra_rvalid[bank]);
+  end
 
   a_wrd_request_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,10 +186,6 @@ module mq_peeler_checker #(
 
   a_wrd_answered :
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3) $past(wrd_valid, 2) |-> wrd_rvalid);
-
-  a_ra_answered :
-  assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3)
-      $past(ra_valid && !ra_write, 2) |-> ra_rvalid);
 
   a_sl_answered :
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3)
@@ -159,6 +210,6 @@ module mq_peeler_checker #(
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({peel_done, nb_valid, wrd_valid, ra_valid, sl_valid, ce_valid}));
+      !$isunknown({peel_done, nb_valid, wrd_valid, ra_valid, sl_valid, ce_valid, dl_valid, rc_valid}));
 
 endmodule

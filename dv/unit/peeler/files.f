@@ -1,4 +1,10 @@
--f rtl/mq_mem.f
++incdir+rtl
+rtl/mq_fifo.v
+rtl/mq_peeler_scan.v
+rtl/mq_peeler_locate.v
+rtl/mq_peeler_node.v
+rtl/mq_peeler_walk.v
+rtl/mq_peeler.v
 dv/unit/peeler/waivers.vlt
 dv/sva/mq_peeler_checker.sv
 dv/sva/mq_peeler_bind.sv

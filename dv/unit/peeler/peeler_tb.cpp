@@ -23,10 +23,14 @@ constexpr int kNeighbourLatency = 3;
 constexpr int kWeightLatency = 2;
 constexpr int kRawLatency = 2;
 constexpr int kListLatency = 2;
+constexpr int kDefectListLatency = 2;
+constexpr int kBanks = 2;
+constexpr int kTouchedDepth = 768;
 
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
 constexpr int kShortList = 16;
+constexpr int kTimingJobs = 12;
 
 // Windows of one distance
 struct Group {
@@ -66,6 +70,7 @@ struct Job {
   std::string weight_mode;
   double ready_rate = 1.0;
   bool expect_fallback = false;
+  bool list_overflow = false;
 
   int detectors() const { return window.layers * mq::Geometry(window.d).per_layer; }
 
@@ -77,7 +82,8 @@ struct Job {
                        " top_open=" + std::to_string(window.top_open) +
                        " first=" + std::to_string(window.first) +
                        " final=" + std::to_string(window.final) + " weights=" + weight_mode +
-                       " ready=" + std::to_string(ready_rate).substr(0, 4) + " defects {";
+                       " ready=" + std::to_string(ready_rate).substr(0, 4) +
+                       " list_overflow=" + std::to_string(list_overflow) + " defects {";
     bool any = false;
     for (int x = 0; x < detectors(); ++x)
       if (window.events[x]) {
@@ -140,6 +146,152 @@ Job random_job(std::mt19937_64& random, int number, int distance) {
 
   random_weights(random, job);
   job.ready_rate = kReadyRates[random() % (sizeof kReadyRates / sizeof(double))];
+  job.list_overflow = chance(random) < 0.1;
+  job.expected = mq::decode_window(job.window, job.weights);
+  return job;
+}
+
+// Cluster of every detector from the model's grown edges, -1 when free
+std::vector<int> clusters_of(const Job& job) {
+  const mq::Window& window = job.window;
+  const mq::Geometry geometry(window.d);
+  std::vector<int> parent(job.detectors());
+  std::iota(parent.begin(), parent.end(), 0);
+  auto find = [&](int x) {
+    while (parent[x] != x) x = parent[x] = parent[parent[x]];
+    return x;
+  };
+  std::vector<uint8_t> member(window.events.begin(), window.events.end());
+  for (const mq::Edge& edge : job.expected.grown) {
+    const int x = geometry.address(edge.layer, edge.row, edge.slot);
+    member[x] = 1;
+    if (edge.boundary) continue;
+    int fl, fu, fs;
+    bool open;
+    mq::neighbour(window, edge.layer, edge.row, edge.slot, edge.dir, fl, fu, fs, open);
+    const int y = geometry.address(fl, fu, fs);
+    member[y] = 1;
+    parent[find(y)] = find(x);
+  }
+  std::vector<int> cluster(job.detectors(), -1);
+  for (int x = 0; x < job.detectors(); ++x)
+    if (member[x]) cluster[x] = find(x);
+  return cluster;
+}
+
+// Directed windows, each picked as the first of a fixed random sequence that
+// has the shape asked for, so the model decides the shape and not this code.
+enum class Shape { kSpaceBoundaryPath, kOpenTopPath, kPairAfterClear };
+
+const char* shape_name(Shape shape) {
+  switch (shape) {
+    case Shape::kSpaceBoundaryPath: return "lone defect to the space boundary";
+    case Shape::kOpenTopPath: return "lone defect to the open top";
+    default: return "pair met again after its clear";
+  }
+}
+
+bool has_shape(const Job& job, Shape shape) {
+  int inner = 0;
+  int space_boundary = 0;
+  int time_boundary = 0;
+  for (const mq::Edge& edge : job.expected.correction) {
+    if (!edge.boundary) ++inner;
+    else if (edge.dir == mq::kDirUP) ++time_boundary;
+    else ++space_boundary;
+  }
+  if (shape == Shape::kSpaceBoundaryPath) return inner >= 2 && space_boundary == 1 && time_boundary == 0;
+  if (shape == Shape::kOpenTopPath) return inner >= 2 && time_boundary == 1 && space_boundary == 0;
+
+  // Two defects of one cluster with a defect of another cluster between them
+  const std::vector<int> cluster = clusters_of(job);
+  std::vector<int> defects;
+  for (int x = 0; x < job.detectors(); ++x)
+    if (job.window.events[x]) defects.push_back(x);
+  for (size_t first = 0; first < defects.size(); ++first) {
+    const int owner = cluster[defects[first]];
+    int count = 0;
+    size_t second = first;
+    for (size_t index = 0; index < defects.size(); ++index)
+      if (cluster[defects[index]] == owner) {
+        ++count;
+        if (index > first) second = index;
+      }
+    if (count != 2 || second <= first + 1) continue;
+    for (size_t between = first + 1; between < second; ++between)
+      if (cluster[defects[between]] != owner) return inner >= 1;
+  }
+  return false;
+}
+
+Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape) {
+  constexpr int kAttempts = 4000;
+  std::mt19937_64 random(kSeed + 100 * distance + static_cast<int>(shape));
+  std::uniform_int_distribution<int> any_weight(0, 15);
+  for (int attempt = 0; attempt < kAttempts; ++attempt) {
+    Job job;
+    job.number = number;
+    mq::Window& window = job.window;
+    window.d = distance;
+    window.type = static_cast<int>(random() % 2);
+    window.layers = std::uniform_int_distribution<int>(2, std::min(2 * distance, 8))(random);
+    window.top_open = shape == Shape::kOpenTopPath;
+    window.events.assign(job.detectors(), 0);
+    window.erasures.assign(job.detectors(), 0);
+    const int defects = shape == Shape::kPairAfterClear ? 3 : 1;
+    for (int index = 0; index < defects; ++index)
+      window.events[random() % job.detectors()] = 1;
+    for (auto& type : job.weights.w)
+      for (auto& cls : type)
+        for (auto& kind : cls)
+          for (auto& row : kind)
+            for (uint8_t& entry : row) entry = static_cast<uint8_t>(any_weight(random));
+    job.weight_mode = std::string("random, ") + shape_name(shape);
+    job.ready_rate = 0.8;
+    job.expected = mq::decode_window(job.window, job.weights);
+    if (has_shape(job, shape)) return job;
+  }
+  bench.fail(std::string("no window of shape '") + shape_name(shape) + "' at d=" +
+             std::to_string(distance) + " in " + std::to_string(kAttempts) + " attempts");
+  return Job{};
+}
+
+// Windows at d = 17 for the cycle count, with about 70 defects from error
+// chains on random edges and weights drawn from 1 to kTimingWeight
+Job timing_job(std::mt19937_64& random, int number) {
+  constexpr int kDistance = 17;
+  constexpr int kErrors = 40;
+  constexpr int kTimingWeight = 8;
+  Job job;
+  job.number = number;
+  mq::Window& window = job.window;
+  window.d = kDistance;
+  window.type = static_cast<int>(random() % 2);
+  window.layers = 2 * kDistance;
+  window.top_open = random() % 2;
+  window.events.assign(job.detectors(), 0);
+  window.erasures.assign(job.detectors(), 0);
+  const mq::Geometry geometry(kDistance);
+  for (int error = 0; error < kErrors; ++error) {
+    const int x = static_cast<int>(random() % job.detectors());
+    const int l = x / geometry.per_layer;
+    const int u = x % geometry.per_layer / geometry.slots;
+    const int s = x % geometry.slots;
+    int fl, fu, fs;
+    bool boundary;
+    if (!mq::neighbour(window, l, u, s, static_cast<int>(random() % mq::kDirections), fl, fu, fs, boundary))
+      continue;
+    window.events[x] ^= 1;
+    if (!boundary) window.events[geometry.address(fl, fu, fs)] ^= 1;
+  }
+  std::uniform_int_distribution<int> weight(1, kTimingWeight);
+  for (auto& type : job.weights.w)
+    for (auto& cls : type)
+      for (auto& kind : cls)
+        for (auto& row : kind)
+          for (uint8_t& entry : row) entry = static_cast<uint8_t>(weight(random));
+  job.weight_mode = "random 1 to " + std::to_string(kTimingWeight);
+  job.ready_rate = 1.0;
   job.expected = mq::decode_window(job.window, job.weights);
   return job;
 }
@@ -250,6 +402,45 @@ class Memories {
     }
 
     for (uint32_t& word : list_) word = static_cast<uint32_t>(random()) & 0x3ffffff;
+
+    // Radius words, and the load's list of defects and erased detectors. A
+    // forced overflow cuts the list short, as a burst of joins would.
+    radius_words_.assign(count, 0);
+    retired_.assign(count, 0);
+    std::fill(vertex_cleared_.begin(), vertex_cleared_.end(), 0);
+    defect_list_.clear();
+    for (int x = 0; x < count; ++x) {
+      radius_words_[x] = static_cast<uint8_t>(radius_word(x));
+      if (window.events[x] || window.erasures[x]) defect_list_.push_back(hardware(x));
+    }
+    list_overflow_ = job.list_overflow || defect_list_.size() > kTouchedDepth;
+    list_count_ = std::min<int>(static_cast<int>(defect_list_.size()), kTouchedDepth);
+    if (job.list_overflow) list_count_ = static_cast<int>(random() % (list_count_ + 1));
+  }
+
+  // Clear of a radius word on rc_*
+  std::string retire(int address) {
+    const int x = dense(address);
+    if (x < 0) return "radius clear at address " + std::to_string(address) + ", outside the window's detectors";
+    if (retired_[x]) return "second radius clear of detector " + std::to_string(x);
+    if (!member_[x]) return "radius clear of detector " + std::to_string(x) + ", which is in no cluster";
+    retired_[x] = 1;
+    radius_words_[x] = 0;
+    return "";
+  }
+
+  // After peel_done every cluster member is retired with both words zero, and
+  // nothing else was touched.
+  std::string check_retired() const {
+    for (int x = 0; x < job_->detectors(); ++x) {
+      const int address = hardware(x);
+      const std::string name = "detector " + std::to_string(x) + " (address " + std::to_string(address) + ")";
+      if (member_[x] && !retired_[x]) return name + " of a cluster was not retired";
+      if (vertex_words_[address] != 0)
+        return name + " kept vertex word " + std::to_string(vertex_words_[address]);
+      if (!member_[x] && radius_words_[x] != radius_word(x)) return name + " outside every cluster lost its radius word";
+    }
+    return "";
   }
 
   // Live detector of the job at a window address, as a dense model address
@@ -292,14 +483,14 @@ class Memories {
     const int l = x / geometry.per_layer;
     const int u = x % geometry.per_layer / geometry.slots;
     const int s = x % geometry.slots;
-    answer.self = radius_word(x);
+    answer.self = radius_words_[x];
     for (int dir = 0; dir < mq::kDirections; ++dir) {
       int fl, fu, fs;
       bool boundary;
       if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) || boundary) continue;
       const int y = geometry.address(fl, fu, fs);
-      answer.radius |= static_cast<uint64_t>(job_->expected.radius[y]) << (4 * dir);
-      answer.erased |= window.erasures[y] << dir;
+      answer.radius |= static_cast<uint64_t>(radius_words_[y] & 0xf) << (4 * dir);
+      answer.erased |= (radius_words_[y] >> 4 & 1) << dir;
     }
     return answer;
   }
@@ -344,13 +535,24 @@ class Memories {
   }
 
   std::vector<uint16_t>& vertex_words() { return vertex_words_; }
+  std::vector<uint8_t>& vertex_cleared() { return vertex_cleared_; }
   std::vector<uint32_t>& list() { return list_; }
+  const std::vector<int>& defect_list() const { return defect_list_; }
+  int list_count() const { return list_count_; }
+  bool list_overflow() const { return list_overflow_; }
+  int members() const { return static_cast<int>(std::count(member_.begin(), member_.end(), 1)); }
 
  private:
   const Job* job_ = nullptr;
   std::vector<uint8_t> member_;
   std::vector<uint16_t> vertex_words_;
+  std::vector<uint8_t> vertex_cleared_ = std::vector<uint8_t>(kVertices, 0);
   std::vector<uint32_t> list_;
+  std::vector<uint8_t> radius_words_;
+  std::vector<uint8_t> retired_;
+  std::vector<int> defect_list_;
+  int list_count_ = 0;
+  bool list_overflow_ = false;
 };
 
 // A read answer due at a given clock edge
@@ -370,14 +572,18 @@ class Driver {
     Vpeeler_tb& top = top_;
     neighbour_answers_.clear();
     weight_answers_.clear();
-    raw_answers_.clear();
+    for (auto& answers : raw_answers_) answers.clear();
     list_answers_.clear();
+    defect_answers_.clear();
     top.rst_n = 0;
     top.peel_start = 0;
     top.nb_rvalid = 0;
     top.wrd_rvalid = 0;
     top.ra_rvalid = 0;
     top.sl_rvalid = 0;
+    top.dl_rvalid = 0;
+    top.dl_count = 0;
+    top.dl_overflow = 0;
     top.ce_ready = 0;
     for (int cycle = 0; cycle < 4; ++cycle) bench_.step();
     top.rst_n = 1;
@@ -401,6 +607,8 @@ class Driver {
     top.job_top_open = window.top_open;
     top.job_first = window.first;
     top.job_final = window.final;
+    top.dl_count = memories_.list_count();
+    top.dl_overflow = memories_.list_overflow();
     for (int cycle = 0; cycle < 2; ++cycle) idle(random);
 
     std::set<mq::Edge> correction;
@@ -451,7 +659,12 @@ class Driver {
       }
     }
     observed.assign(correction.begin(), correction.end());
-    cycles_ += bench_.cycle() - start;
+    last_cycles_ = bench_.cycle() - start;
+    cycles_ += last_cycles_;
+    if (done && !bench_.failed()) {
+      const std::string retired = memories_.check_retired();
+      if (!retired.empty()) bench_.fail(job.describe() + ": " + retired);
+    }
     if (bench_.failed()) {
       // Assertion and port failures name no window, so the stimulus goes ahead of the result line.
       std::printf("stimulus of the failing peel: %s\n", job.describe().c_str());
@@ -461,6 +674,8 @@ class Driver {
   }
 
   uint64_t cycles() const { return cycles_; }
+  uint64_t last_cycles() const { return last_cycles_; }
+  int last_members() const { return memories_.members(); }
 
  private:
   void idle(std::mt19937_64& random) {
@@ -485,9 +700,19 @@ class Driver {
     top.wrd_weights = top.wrd_rvalid ? weight_answers_.front().data : random() & 0xffffffffffULL;
     if (top.wrd_rvalid) weight_answers_.pop_front();
 
-    top.ra_rvalid = due(raw_answers_, edge);
-    top.ra_rdata = top.ra_rvalid ? raw_answers_.front().data : random() & 0xffff;
-    if (top.ra_rvalid) raw_answers_.pop_front();
+    top.ra_rvalid = 0;
+    top.ra_rdata = 0;
+    for (int bank = 0; bank < kBanks; ++bank) {
+      const bool valid = due(raw_answers_[bank], edge);
+      const uint32_t data = valid ? raw_answers_[bank].front().data : random() & 0xffff;
+      top.ra_rvalid |= valid << bank;
+      top.ra_rdata |= data << (16 * bank);
+      if (valid) raw_answers_[bank].pop_front();
+    }
+
+    top.dl_rvalid = due(defect_answers_, edge);
+    top.dl_addr = top.dl_rvalid ? defect_answers_.front().data : random() & 0x1fff;
+    if (top.dl_rvalid) defect_answers_.pop_front();
 
     top.sl_rvalid = due(list_answers_, edge);
     top.sl_rdata = top.sl_rvalid ? list_answers_.front().data : random() & 0x3ffffff;
@@ -516,16 +741,40 @@ class Driver {
                                                    top.wrd_class, top.wrd_class_up),
                                  0, 0});
     }
-    if (top.ra_valid) {
-      const int address = top.ra_addr;
-      if (address >= kVertices || (top.ra_write && memories_.dense(address) < 0)) {
-        bench_.fail("vertex word " + std::string(top.ra_write ? "write" : "read") +
-                    " at address " + std::to_string(address) +
-                    ", outside the window's detectors");
-      } else if (top.ra_write) {
-        memories_.vertex_words()[address] = top.ra_wdata;
+    if (top.rc_valid) {
+      const std::string error = memories_.retire(top.rc_addr);
+      if (!error.empty()) bench_.fail(error);
+    }
+    for (int bank = 0; bank < kBanks; ++bank) {
+      if (!(top.ra_valid >> bank & 1)) continue;
+      const bool write = top.ra_write >> bank & 1;
+      const int address = top.ra_addr >> (13 * bank) & 0x1fff;
+      const uint16_t data = top.ra_wdata >> (16 * bank) & 0xffff;
+      if (address >= kVertices || (write && memories_.dense(address) < 0)) {
+        bench_.fail("vertex word " + std::string(write ? "write" : "read") + " at address " +
+                    std::to_string(address) + ", outside the window's detectors");
+      } else if ((address & 1) != bank) {
+        bench_.fail("vertex word address " + std::to_string(address) + " on the port of bank " +
+                    std::to_string(bank));
+      } else if (memories_.vertex_cleared()[address]) {
+        bench_.fail("vertex word " + std::string(write ? "write" : "read") + " at address " +
+                    std::to_string(address) + " after the detector was cleared");
+      } else if (write) {
+        memories_.vertex_words()[address] = data;
+        memories_.vertex_cleared()[address] = data == 0;
       } else {
-        raw_answers_.push_back({edge + kRawLatency, memories_.vertex_words()[address], 0, 0});
+        raw_answers_[bank].push_back({edge + kRawLatency, memories_.vertex_words()[address], 0, 0});
+      }
+    }
+    if (top.dl_valid) {
+      const int index = top.dl_index;
+      if (memories_.list_overflow() || index >= memories_.list_count()) {
+        bench_.fail("defect list read at index " + std::to_string(index) + " of " +
+                    std::to_string(memories_.list_count()) +
+                    (memories_.list_overflow() ? " after an overflow" : ""));
+      } else {
+        defect_answers_.push_back(
+            {edge + kDefectListLatency, static_cast<uint64_t>(memories_.defect_list()[index]), 0, 0});
       }
     }
     if (top.sl_valid) {
@@ -547,9 +796,11 @@ class Driver {
   Memories memories_;
   std::deque<Answer> neighbour_answers_;
   std::deque<Answer> weight_answers_;
-  std::deque<Answer> raw_answers_;
+  std::deque<Answer> raw_answers_[kBanks];
   std::deque<Answer> list_answers_;
+  std::deque<Answer> defect_answers_;
   uint64_t cycles_ = 0;
+  uint64_t last_cycles_ = 0;
 };
 
 // Compares one job's result with the model
@@ -647,6 +898,50 @@ int main(int argc, char** argv) {
       }
     }
   }
+
+  // Directed shapes at d = 5 and d = 17
+  for (const int distance : {5, 17}) {
+    for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath, Shape::kPairAfterClear}) {
+      if (bench.failed()) break;
+      const Job job = directed_job(bench, number++, distance, shape);
+      if (bench.failed()) break;
+      std::vector<mq::Edge> observed;
+      bool fallback = false;
+      if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
+      check(bench, job, observed, fallback, list_depth);
+      fallbacks += fallback;
+      edges += static_cast<int>(observed.size());
+    }
+  }
+
+  // Peel cycles of dense windows at d = 17, always ready
+  std::mt19937_64 timing_stimulus(kSeed + 2);
+  uint64_t timed_cycles = 0;
+  uint64_t timed_max = 0;
+  int timed_defects = 0;
+  int timed_members = 0;
+  int timed_jobs = 0;
+  for (int index = 0; index < kTimingJobs && !bench.failed(); ++index) {
+    const Job job = timing_job(timing_stimulus, number++);
+    std::vector<mq::Edge> observed;
+    bool fallback = false;
+    if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
+    check(bench, job, observed, fallback, list_depth);
+    fallbacks += fallback;
+    edges += static_cast<int>(observed.size());
+    timed_cycles += driver.last_cycles();
+    timed_max = std::max(timed_max, driver.last_cycles());
+    timed_defects += static_cast<int>(std::count(job.window.events.begin(), job.window.events.end(), 1));
+    timed_members += driver.last_members();
+    ++timed_jobs;
+  }
+  if (!bench.failed() && timed_jobs > 0)
+    std::printf("d=17 peel: %d windows, %.1f defects and %.1f cluster detectors a window, "
+                "%.1f cycles a window from peel_start to peel_done, at most %llu\n",
+                timed_jobs, static_cast<double>(timed_defects) / timed_jobs,
+                static_cast<double>(timed_members) / timed_jobs,
+                static_cast<double>(timed_cycles) / timed_jobs,
+                static_cast<unsigned long long>(timed_max));
 
   // A short list must overflow on more than the fully grown window.
   if (!bench.failed() && list_depth <= kShortList && fallbacks < 2)
