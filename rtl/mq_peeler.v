@@ -117,7 +117,6 @@ module mq_peeler (
   localparam [STATE_W-1:0] ST_ENTER_WAIT = 5'd12;
   localparam [STATE_W-1:0] ST_NEXT = 5'd13;
   localparam [STATE_W-1:0] ST_LEAVE = 5'd14;
-  localparam [STATE_W-1:0] ST_UP = 5'd15;
   localparam [STATE_W-1:0] ST_UP_WAIT = 5'd16;
   localparam [STATE_W-1:0] ST_BOUND = 5'd19;
   localparam [STATE_W-1:0] ST_EMIT = 5'd20;
@@ -222,8 +221,9 @@ module mq_peeler (
   reg node_prefetched_reg;
   reg prefetch_issue_reg;
   wire cand_valid;
+  wire walk_down;
   wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg ||
-      (state_reg == ST_ENTER) || ((state_reg == ST_SEEK) && cand_valid);
+      (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
 
   // Start points
   wire scan_issue;
@@ -414,6 +414,10 @@ module mq_peeler (
   wire [MQ_LAYER_W-1:0] up_layer;
   wire [MQ_ROW_W-1:0] up_row;
   wire [MQ_SLOT_W-1:0] up_slot;
+  wire [MQ_VADDR_W-1:0] down_addr;
+  wire [MQ_LAYER_W-1:0] down_layer;
+  wire [MQ_ROW_W-1:0] down_row;
+  wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
   wire cur_searched;
   wire children_any;
@@ -422,11 +426,29 @@ module mq_peeler (
   wire parity;
   wire emit_now;
 
-  // Retiring a detector clears its words, and its parent's word is read in the
-  // same cycle when the two sit in different banks.
+  // Moves of the walk read the next detector's words at once
   wire bound_flip = cluster_odd_reg && bound_found_reg;
+  wire walk_up = (state_reg == ST_LEAVE) && !cur_is_root;
+  assign walk_down = (state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level);
+
+  // Leaving a detector retires it. Its clear shares the cycle with the parent
+  // read when the two sit in different banks, and otherwise waits one cycle,
+  // in which the walk only waits for its reads.
   wire retire = (state_reg == ST_LEAVE) && !walk_search_reg;
-  wire leave_merge = retire && !cur_is_root && (up_addr[0] != cur_addr[0]);
+  wire clear_now = retire && (cur_is_root || (up_addr[0] != cur_addr[0]));
+  reg clear_held_reg;
+  reg [MQ_VADDR_W-1:0] clear_held_addr_reg;
+  wire clear_valid = clear_now || clear_held_reg;
+  wire [MQ_VADDR_W-1:0] clear_addr = clear_held_reg ? clear_held_addr_reg : cur_addr;
+
+  always @(posedge clk) begin
+    if (!rst_n) clear_held_reg <= 1'b0;
+    else clear_held_reg <= retire && !clear_now;
+  end
+
+  always @(posedge clk) begin
+    if (retire) clear_held_addr_reg <= cur_addr;
+  end
 
   mq_peeler_walk #(
       .D_MAX(D_MAX)
@@ -465,6 +487,10 @@ module mq_peeler (
       .up_layer(up_layer),
       .up_row(up_row),
       .up_slot(up_slot),
+      .down_addr(down_addr),
+      .down_layer(down_layer),
+      .down_row(down_row),
+      .down_slot(down_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .cur_searched(cur_searched),
@@ -569,12 +595,14 @@ module mq_peeler (
           ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
         end
       end
-      ST_LEAVE: begin
-        ra_valid_next = retire;
-        ra_write_next = 1'b1;
+      ST_NEXT: begin
+        ra_valid_next = walk_down;
+        ra_addr_next = down_addr;
+        if (walk_down) nb_addr_next = down_addr;
       end
-      ST_UP: begin
-        ra_valid_next = 1'b1;
+      ST_LEAVE: begin
+        ra_valid_next = walk_up;
+        ra_addr_next = up_addr;
       end
       default: ;
     endcase
@@ -602,18 +630,14 @@ module mq_peeler (
           pending_set[PEND_WRD] = 1'b1;
         end
       end
-      ST_ENTER: begin
-        pending_set[PEND_NB] = 1'b1;
-        pending_set[PEND_RA] = 1'b1;
-        pending_set[PEND_NT] = 1'b1;
-      end
-      ST_UP: begin
-        pending_set[PEND_RA] = 1'b1;
-        pending_set[PEND_NT] = 1'b1;
-      end
       default: ;
     endcase
-    if (leave_merge) begin
+    if ((state_reg == ST_ENTER) || walk_down) begin
+      pending_set[PEND_NB] = 1'b1;
+      pending_set[PEND_RA] = 1'b1;
+      pending_set[PEND_NT] = 1'b1;
+    end
+    if (walk_up) begin
       pending_set[PEND_RA] = 1'b1;
       pending_set[PEND_NT] = 1'b1;
     end
@@ -630,9 +654,14 @@ module mq_peeler (
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
-    end else if ((state_reg == ST_ENTER) || (state_reg == ST_UP)) begin
+    end else if (state_reg == ST_ENTER) begin
       nt_start = 1'b1;
-    end else if (leave_merge) begin
+    end else if (walk_down) begin
+      nt_start = 1'b1;
+      nt_layer_next = down_layer;
+      nt_row_next = down_row;
+      nt_slot_next = down_slot;
+    end else if (walk_up) begin
       nt_start = 1'b1;
       nt_layer_next = up_layer;
       nt_row_next = up_row;
@@ -754,7 +783,7 @@ module mq_peeler (
         end
 
         ST_NEXT: begin
-          if (children_any && !(walk_search_reg && at_level)) state_reg <= ST_ENTER;
+          if (walk_down) state_reg <= ST_ENTER_WAIT;
           else state_reg <= ST_LEAVE;
         end
 
@@ -766,14 +795,12 @@ module mq_peeler (
             if (bound_flip) state_reg <= ST_BOUND;
             else state_reg <= ST_SEEK;
           end else if (emit_now) begin
-            emit_return_reg <= leave_merge ? ST_UP_WAIT : ST_UP;
+            emit_return_reg <= ST_UP_WAIT;
             state_reg <= ST_EMIT;
           end else begin
-            state_reg <= leave_merge ? ST_UP_WAIT : ST_UP;
+            state_reg <= ST_UP_WAIT;
           end
         end
-
-        ST_UP: state_reg <= ST_UP_WAIT;
 
         ST_UP_WAIT: begin
           if (pending_reg == 5'd0) state_reg <= ST_NEXT;
@@ -856,14 +883,14 @@ module mq_peeler (
       wrd_tag_reg <= 2'b00;
       sl_tag_reg <= 2'b00;
     end else begin
-      ra_tag_valid_reg <= {ra_tag_valid_reg[0], (ra_valid_next && !ra_write_next) || leave_merge};
+      ra_tag_valid_reg <= {ra_tag_valid_reg[0], ra_valid_next && !ra_write_next};
       wrd_tag_reg <= {wrd_tag_reg[0], conv_done};
       sl_tag_reg <= {sl_tag_reg[0], sl_valid_next && !sl_write_next};
     end
   end
 
   always @(posedge clk) begin
-    ra_tag_bank_reg <= {ra_tag_bank_reg[0], leave_merge ? up_addr[0] : ra_addr_next[0]};
+    ra_tag_bank_reg <= {ra_tag_bank_reg[0], ra_addr_next[0]};
     ra_tag_kind_reg[0] <= ra_kind_next;
     ra_tag_kind_reg[1] <= ra_tag_kind_reg[0];
     ra_tag_dir_reg[0] <= ra_tag_dir_next;
@@ -886,17 +913,17 @@ module mq_peeler (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [0:0] BANK = bank;
-      wire own = ra_addr_next[0] == BANK;
-      wire side = leave_merge && (up_addr[0] == BANK);
-      assign ra_valid[bank] = (ra_valid_next && own) || side;
-      assign ra_write[bank] = ra_valid_next && own && ra_write_next;
-      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = side ? up_addr : ra_addr_next;
-      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = ra_wdata_next;
+      wire own = ra_valid_next && (ra_addr_next[0] == BANK);
+      wire clear = clear_valid && (clear_addr[0] == BANK) && !own;
+      assign ra_valid[bank] = own || clear;
+      assign ra_write[bank] = own ? ra_write_next : 1'b1;
+      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = own ? ra_addr_next : clear_addr;
+      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = own ? ra_wdata_next : {MQ_UF_W{1'b0}};
     end
   endgenerate
 
-  assign rc_valid = retire;
-  assign rc_addr = cur_addr;
+  assign rc_valid = clear_valid;
+  assign rc_addr = clear_addr;
 
   assign sl_valid = sl_valid_next;
   assign sl_write = sl_write_next;

@@ -39,6 +39,10 @@ module mq_peeler_walk (
     up_layer,
     up_row,
     up_slot,
+    down_addr,
+    down_layer,
+    down_row,
+    down_slot,
     cur_children,
     cur_is_root,
     cur_searched,
@@ -105,6 +109,10 @@ module mq_peeler_walk (
   output wire [MQ_LAYER_W-1:0] up_layer;
   output wire [MQ_ROW_W-1:0] up_row;
   output wire [MQ_SLOT_W-1:0] up_slot;
+  output wire [MQ_VADDR_W-1:0] down_addr;
+  output wire [MQ_LAYER_W-1:0] down_layer;
+  output wire [MQ_ROW_W-1:0] down_row;
+  output wire [MQ_SLOT_W-1:0] down_slot;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire cur_searched;
@@ -295,6 +303,10 @@ module mq_peeler_walk (
   assign up_layer = nt_far_layer[cur_dir_reg];
   assign up_row = nt_far_row[cur_dir_reg];
   assign up_slot = nt_far_slot[cur_dir_reg];
+  assign down_addr = nt_far_addr[child_dir];
+  assign down_layer = nt_far_layer[child_dir];
+  assign down_row = nt_far_row[child_dir];
+  assign down_slot = nt_far_slot[child_dir];
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;
