@@ -119,8 +119,9 @@ cluster deltas                 out        ``cd_valid``, ``cd_delta`` (signed, -2
                                           count), ``cd_wake`` (a cluster that did not grow is now part of one that
                                           grows)
 idle                           out        ``uf_idle``: no union queued or in flight
-raw access                     in / out   ``ra_valid``, ``ra_write``, ``ra_addr``, ``ra_wdata`` then ``ra_rvalid``,
-                                          ``ra_rdata`` two cycles later, for the peeler and the clear
+raw access, per bank b         in / out   ``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]`` (bit 0 equal to b),
+                                          ``ra_wdata[b]`` then ``ra_rvalid[b]``, ``ra_rdata[b]`` two cycles
+                                          later, for the peeler and the clear
 sweep                          in / out   ``uf_init_start`` / ``uf_init_done``: write every word to zero
 =============================  =========  ===================================================================
 

@@ -199,6 +199,12 @@ module mq_decoder #(
   wire [MQ_UF_W-1:0] ra_wdata;
   wire ra_rvalid;
   wire [MQ_UF_W-1:0] ra_rdata;
+  wire [BANKS-1:0] uf_ra_valid;
+  wire [BANKS-1:0] uf_ra_write;
+  wire [BANKS*MQ_VADDR_W-1:0] uf_ra_addr;
+  wire [BANKS*MQ_UF_W-1:0] uf_ra_wdata;
+  wire [BANKS-1:0] uf_ra_rvalid;
+  wire [BANKS*MQ_UF_W-1:0] uf_ra_rdata;
   wire grow_ra_valid;
   wire grow_ra_write;
   wire [MQ_VADDR_W-1:0] grow_ra_addr;
@@ -279,6 +285,14 @@ module mq_decoder #(
   assign ra_write     = peel_ra_valid ? peel_ra_write : grow_ra_write;
   assign ra_addr      = peel_ra_valid ? peel_ra_addr : grow_ra_addr;
   assign ra_wdata     = peel_ra_valid ? peel_ra_wdata : grow_ra_wdata;
+
+  // Single raw requests go to the union-find port of their bank
+  assign uf_ra_valid  = {ra_valid && ra_addr[0], ra_valid && !ra_addr[0]};
+  assign uf_ra_write  = {BANKS{ra_write}};
+  assign uf_ra_addr   = {BANKS{ra_addr}};
+  assign uf_ra_wdata  = {BANKS{ra_wdata}};
+  assign ra_rvalid    = |uf_ra_rvalid;
+  assign ra_rdata     = uf_ra_rvalid[1] ? uf_ra_rdata[MQ_UF_W+:MQ_UF_W] : uf_ra_rdata[0+:MQ_UF_W];
 
   // Units
   mq_csr #(
@@ -538,12 +552,12 @@ module mq_decoder #(
       .cd_delta     (cd_delta),
       .cd_wake      (cd_wake),
       .uf_idle      (uf_idle),
-      .ra_valid     (ra_valid),
-      .ra_write     (ra_write),
-      .ra_addr      (ra_addr),
-      .ra_wdata     (ra_wdata),
-      .ra_rvalid    (ra_rvalid),
-      .ra_rdata     (ra_rdata),
+      .ra_valid     (uf_ra_valid),
+      .ra_write     (uf_ra_write),
+      .ra_addr      (uf_ra_addr),
+      .ra_wdata     (uf_ra_wdata),
+      .ra_rvalid    (uf_ra_rvalid),
+      .ra_rdata     (uf_ra_rdata),
       .uf_init_start(uf_init_start),
       .uf_init_done (uf_init_done)
   );

@@ -86,13 +86,13 @@ module mq_union_find (
   output wire cd_wake;
   output wire uf_idle;
 
-  // raw access
-  input wire ra_valid;
-  input wire ra_write;
-  input wire [MQ_VADDR_W-1:0] ra_addr;
-  input wire [MQ_UF_W-1:0] ra_wdata;
-  output wire ra_rvalid;
-  output wire [MQ_UF_W-1:0] ra_rdata;
+  // raw access, one port per bank
+  input wire [BANKS-1:0] ra_valid;
+  input wire [BANKS-1:0] ra_write;
+  input wire [BANKS*MQ_VADDR_W-1:0] ra_addr;
+  input wire [BANKS*MQ_UF_W-1:0] ra_wdata;
+  output wire [BANKS-1:0] ra_rvalid;
+  output wire [BANKS*MQ_UF_W-1:0] ra_rdata;
 
   // sweep
   input wire uf_init_start;
@@ -168,31 +168,24 @@ module mq_union_find (
 
   assign uf_init_done = init_done_reg;
 
-  // Raw port
-  wire raw_read = ra_valid && !ra_write;
-  wire raw_write = ra_valid && ra_write;
-  reg  raw_read1_reg;
-  reg  raw_read2_reg;
-  reg  raw_bank1_reg;
-  reg  raw_bank2_reg;
+  // Raw ports
+  wire [BANKS-1:0] raw_read = ra_valid & ~ra_write;
+  wire [BANKS-1:0] raw_write = ra_valid & ra_write;
+  reg  [BANKS-1:0] raw_read1_reg;
+  reg  [BANKS-1:0] raw_read2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      raw_read1_reg <= 1'b0;
-      raw_read2_reg <= 1'b0;
+      raw_read1_reg <= {BANKS{1'b0}};
+      raw_read2_reg <= {BANKS{1'b0}};
     end else begin
       raw_read1_reg <= raw_read;
       raw_read2_reg <= raw_read1_reg;
     end
   end
 
-  always @(posedge clk) begin
-    raw_bank1_reg <= ra_addr[0];
-    raw_bank2_reg <= raw_bank1_reg;
-  end
-
   assign ra_rvalid = raw_read2_reg;
-  assign ra_rdata  = bank_word_reg[raw_bank2_reg];
+  assign ra_rdata  = bank_word;
 
   // Lanes, one read and one write request per lane and bank
   wire [LANES*BANKS-1:0] lane_rd_request;
@@ -238,9 +231,9 @@ module mq_union_find (
     lane_rd_grant   = {LANES * BANKS{1'b0}};
     status_rd_grant = {BANKS{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
-      raw_bank[index] = raw_read && (ra_addr[0] == index[0]);
+      raw_bank[index] = raw_read[index];
       bank_rd_en[index] = raw_bank[index];
-      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[MQ_VADDR_W-1:1];
+      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[index*MQ_VADDR_W+1+:BANK_W];
       read_turn_next[index] = read_turn_reg[index];
       read_taken[index] = 1'b0;
       read_winner[index] = 2'd0;
@@ -317,10 +310,10 @@ module mq_union_find (
         bank_wr_en[index] = 1'b1;
         bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = DEFECT_WORD;
         bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ld_addr;
-      end else if (raw_write && (ra_addr[0] == index[0])) begin
+      end else if (raw_write[index]) begin
         bank_wr_en[index] = 1'b1;
-        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = ra_wdata;
-        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ra_addr;
+        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = ra_wdata[index*MQ_UF_W+:MQ_UF_W];
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ra_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
         bank_wr_raw[index] = 1'b1;
       end else if (|lane_on_bank) begin
         bank_wr_en[index] = 1'b1;

@@ -67,9 +67,9 @@ module mq_union_find_checker (
   input logic [1:0] cd_delta;
   input logic cd_wake;
   input logic uf_idle;
-  input logic ra_valid;
-  input logic ra_write;
-  input logic [VA-1:0] ra_addr;
+  input logic [1:0] ra_valid;
+  input logic [1:0] ra_write;
+  input logic [2*VA-1:0] ra_addr;
   input logic init_busy;
   input logic [1:0] lane_busy;
   input logic [3:0] lane_wr_request;
@@ -258,19 +258,26 @@ module mq_union_find_checker (
 
   // Use rules of the callers
   a_raw_while_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !ra_valid || uf_idle);
-
-  a_load_raw_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(ld_valid && ra_valid && ra_write && ld_addr[0] == ra_addr[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(|ra_valid) || uf_idle);
 
   a_load_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) !ld_valid || int'(ld_addr) < MQ_VERTS);
 
-  a_raw_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !ra_valid || int'(ra_addr) < MQ_VERTS);
-
   a_no_access_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !(init_busy && (ld_valid || ra_valid)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_busy && (ld_valid || (|ra_valid))));
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_raw
+    wire [VA-1:0] raw_addr = ra_addr[bank*VA+:VA];
+
+    a_raw_port_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) !ra_valid[bank] || raw_addr[0] == bank[0]);
+
+    a_load_raw_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(ld_valid && ra_valid[bank] && ra_write[bank] && ld_addr[0] == bank[0]));
+
+    a_raw_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n) !ra_valid[bank] || int'(raw_addr) < MQ_VERTS);
+  end
 
 endmodule

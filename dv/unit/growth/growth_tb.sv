@@ -169,6 +169,13 @@ module growth_tb #(
       .sl_rdata    (sl_rdata)
   );
 
+  // Raw requests go to the port of their bank
+  logic [1:0] uf_ra_rvalid;
+  logic [31:0] uf_ra_rdata;
+
+  assign ra_rvalid = |uf_ra_rvalid;
+  assign ra_rdata  = uf_ra_rvalid[1] ? uf_ra_rdata[31:16] : uf_ra_rdata[15:0];
+
   mq_union_find #(
       .D_MAX(D_MAX)
   ) union_find (
@@ -196,12 +203,12 @@ module growth_tb #(
       .cd_delta     (cd_delta),
       .cd_wake      (cd_wake),
       .uf_idle      (uf_idle),
-      .ra_valid     (ra_valid),
-      .ra_write     (ra_write),
-      .ra_addr      (ra_addr),
-      .ra_wdata     (ra_wdata),
-      .ra_rvalid    (ra_rvalid),
-      .ra_rdata     (ra_rdata),
+      .ra_valid     ({ra_valid && ra_addr[0], ra_valid && !ra_addr[0]}),
+      .ra_write     ({2{ra_write}}),
+      .ra_addr      ({2{ra_addr}}),
+      .ra_wdata     ({2{ra_wdata}}),
+      .ra_rvalid    (uf_ra_rvalid),
+      .ra_rdata     (uf_ra_rdata),
       .uf_init_start(init_start),
       .uf_init_done (uf_init_done)
   );

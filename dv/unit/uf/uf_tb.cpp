@@ -325,9 +325,12 @@ class Tester {
     if (top_.sfr_valid & 1) take_answer(0, top_.sfr_tag_0, top_.sfr_root_0, top_.sfr_grow & 1);
     if (top_.sfr_valid & 2) take_answer(1, top_.sfr_tag_1, top_.sfr_root_1, top_.sfr_grow >> 1 & 1);
 
-    if (top_.ra_rvalid) take_raw(top_.ra_rdata, now);
-    if (top_.ra_valid && !top_.ra_write)
-      raw_reads_.push_back(RawRead{top_.ra_addr, now, raw_expect_});
+    for (int port = 0; port < 2; ++port) {
+      if (top_.ra_rvalid >> port & 1) take_raw(port, port ? top_.ra_rdata_1 : top_.ra_rdata_0, now);
+      if ((top_.ra_valid >> port & 1) && !(top_.ra_write >> port & 1))
+        raw_reads_[port].push_back(
+            RawRead{port ? top_.ra_addr_1 : top_.ra_addr_0, now, raw_expect_[port]});
+    }
 
     idle_ = idle && last_union_cycle_ != now && !lanes_[0].busy && !lanes_[1].busy;
     init_done_ = top_.uf_init_done;
@@ -338,7 +341,27 @@ class Tester {
     top_.ra_valid = 0;
     top_.ra_write = 0;
     top_.uf_init_start = 0;
-    raw_expect_ = -1;
+    raw_expect_[0] = -1;
+    raw_expect_[1] = -1;
+  }
+
+  // A raw request on the port of the address's bank
+  void drive_raw(int addr, bool write, int data) {
+    const int port = addr & 1;
+    top_.ra_valid |= 1 << port;
+    if (write) top_.ra_write |= 1 << port;
+    if (port) {
+      top_.ra_addr_1 = addr;
+      top_.ra_wdata_1 = data;
+    } else {
+      top_.ra_addr_0 = addr;
+      top_.ra_wdata_0 = data;
+    }
+  }
+
+  bool raw_outstanding() const { return !raw_reads_[0].empty() || !raw_reads_[1].empty(); }
+  int raw_first() const {
+    return raw_reads_[0].empty() ? raw_reads_[1].front().addr : raw_reads_[0].front().addr;
   }
 
   void count_union(const Union& job, const Effect& effect) {
@@ -408,13 +431,14 @@ class Tester {
            std::string("grow ") + (grow ? "1" : "0"));
   }
 
-  void take_raw(int word, uint64_t now) {
-    if (raw_reads_.empty()) {
-      fail("raw port", "no read data without a read", "ra_rvalid with data " + word_hex(word));
+  void take_raw(int port, int word, uint64_t now) {
+    const std::string name = "raw port " + std::to_string(port);
+    if (raw_reads_[port].empty()) {
+      fail(name, "no read data without a read", "ra_rvalid with data " + word_hex(word));
       return;
     }
-    const RawRead read = raw_reads_.front();
-    raw_reads_.pop_front();
+    const RawRead read = raw_reads_[port].front();
+    raw_reads_[port].pop_front();
     if (now != read.cycle + 2) {
       fail("raw read of " + std::to_string(read.addr), "read data two cycles after the request",
            "data after " + std::to_string(now - read.cycle) + " cycles");
@@ -435,8 +459,10 @@ class Tester {
     top_.ld_addr = 0;
     top_.ra_valid = 0;
     top_.ra_write = 0;
-    top_.ra_addr = 0;
-    top_.ra_wdata = 0;
+    top_.ra_addr_0 = 0;
+    top_.ra_addr_1 = 0;
+    top_.ra_wdata_0 = 0;
+    top_.ra_wdata_1 = 0;
     top_.uf_init_start = 0;
     for (int index = 0; index < 8; ++index) cycle();
     top_.rst_n = 1;
@@ -472,15 +498,14 @@ class Tester {
   bool dump(const std::string& what) {
     if (!wait_idle(what)) return false;
     dump_.assign(vertices_, -1);
-    for (int addr = 0; addr < vertices_ && !failed(); ++addr) {
-      top_.ra_valid = 1;
-      top_.ra_write = 0;
-      top_.ra_addr = addr;
+    for (int addr = 0; addr < vertices_ && !failed(); addr += 2) {
+      drive_raw(addr, false, 0);
+      if (addr + 1 < vertices_) drive_raw(addr + 1, false, 0);
       cycle();
     }
-    for (int count = 0; count < 8 && !raw_reads_.empty() && !failed(); ++count) cycle();
-    if (!raw_reads_.empty()) {
-      fail(what + ", raw read of " + std::to_string(raw_reads_.front().addr), "read data", "none");
+    for (int count = 0; count < 8 && raw_outstanding() && !failed(); ++count) cycle();
+    if (raw_outstanding()) {
+      fail(what + ", raw read of " + std::to_string(raw_first()), "read data", "none");
       return false;
     }
     return !failed();
@@ -885,24 +910,35 @@ class Tester {
     loose_.clear();
   }
 
-  // Raw writes and reads, with loads into the other bank in the same cycles
+  // Raw writes and reads on both ports, with loads into a bank that no raw
+  // write uses in the same cycle
   void raw_access() {
     if (!dump("raw access")) return;
     std::vector<int> shadow = dump_;
     for (int index = 0; index < kRawCycles && !failed(); ++index) {
-      const int addr = below(vertices_);
-      const bool write = chance() < 0.5;
-      top_.ra_valid = 1;
-      top_.ra_write = write;
-      top_.ra_addr = addr;
-      top_.ra_wdata = static_cast<uint16_t>(random_());
-      if (!write) raw_expect_ = shadow[addr];
+      bool written[2] = {false, false};
+      std::vector<std::pair<int, int>> writes;
+      for (int port = 0; port < 2; ++port) {
+        if (chance() < 0.25) continue;
+        int addr = below(vertices_) & ~1;
+        addr |= port;
+        if (addr >= vertices_) continue;
+        const bool write = chance() < 0.5;
+        const int data = static_cast<uint16_t>(random_());
+        drive_raw(addr, write, data);
+        if (write) {
+          written[port] = true;
+          writes.push_back({addr, data});
+        } else {
+          raw_expect_[port] = shadow[addr];
+        }
+      }
 
       int load = -1;
       if (chance() < 0.3) {
         load = below(vertices_);
-        if (write && (load & 1) == (addr & 1)) load ^= 1;
-        if (load >= vertices_) load = -1;
+        if (written[load & 1]) load ^= 1;
+        if (load >= vertices_ || written[load & 1]) load = -1;
       }
       if (load >= 0) {
         top_.ld_valid = 1;
@@ -910,13 +946,13 @@ class Tester {
       }
 
       // The read sees the word before this cycle's writes
-      if (write) shadow[addr] = top_.ra_wdata;
+      for (const auto& write : writes) shadow[write.first] = write.second;
       if (load >= 0) shadow[load] = kDefectWord;
       cycle();
     }
-    for (int count = 0; count < 8 && !raw_reads_.empty() && !failed(); ++count) cycle();
-    if (!raw_reads_.empty())
-      fail("raw access, raw read of " + std::to_string(raw_reads_.front().addr), "read data", "none");
+    for (int count = 0; count < 8 && raw_outstanding() && !failed(); ++count) cycle();
+    if (raw_outstanding())
+      fail("raw access, raw read of " + std::to_string(raw_first()), "read data", "none");
   }
 
   Unit& bench_;
@@ -929,9 +965,9 @@ class Tester {
   Lane lanes_[2];
   Finder finders_[2];
   std::map<int, Pending> pending_;
-  std::deque<RawRead> raw_reads_;
+  std::deque<RawRead> raw_reads_[2];
   std::vector<int> dump_;
-  int raw_expect_ = -1;
+  int raw_expect_[2] = {-1, -1};
   int next_tag_ = 0;
 
   double jn_ready_chance_ = 1.0;
