@@ -222,6 +222,7 @@ module mq_peeler (
   reg prefetch_issue_reg;
   wire cand_valid;
   wire walk_down;
+  reg [2:0] clear_debt_reg;
   wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg ||
       (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
 
@@ -245,6 +246,7 @@ module mq_peeler (
       .list_overflow(dl_overflow),
       .list_count(dl_count),
       .engine_nb(engine_nb),
+      .scan_hold(clear_debt_reg != 0),
       .scan_issue(scan_issue),
       .scan_addr(scan_addr),
       .scan_idle(scan_idle),
@@ -448,6 +450,13 @@ module mq_peeler (
 
   always @(posedge clk) begin
     if (retire) clear_held_addr_reg <= cur_addr;
+  end
+
+  // The growth engine writes a queued radius clear in a cycle without a
+  // neighbourhood read, so the scan waits until every clear has had one.
+  always @(posedge clk) begin
+    if (!rst_n) clear_debt_reg <= 3'd0;
+    else clear_debt_reg <= clear_debt_reg + {2'b00, clear_valid} - {2'b00, !nb_valid && (clear_debt_reg != 0)};
   end
 
   mq_peeler_walk #(

@@ -14,6 +14,7 @@ module mq_peeler_scan (
     list_overflow,
     list_count,
     engine_nb,
+    scan_hold,
     scan_issue,
     scan_addr,
     scan_idle,
@@ -45,6 +46,7 @@ module mq_peeler_scan (
   input wire list_overflow;
   input wire [TOUCH_INDEX_W:0] list_count;
   input wire engine_nb;
+  input wire scan_hold;
   output wire scan_issue;
   output wire [MQ_VADDR_W-1:0] scan_addr;
   output wire scan_idle;
@@ -91,7 +93,7 @@ module mq_peeler_scan (
   wire room = (cand_count + scan_in_flight + list_in_flight) < CAND_DEPTH;
   wire cand_push = (nb_back_scan && nb_defect) || dl_back;
 
-  assign scan_issue = scan_active_reg && !engine_nb && room && cand_in_ready;
+  assign scan_issue = scan_active_reg && !engine_nb && !scan_hold && room && cand_in_ready;
   assign scan_idle = !scan_active_reg && !list_active_reg && (scan_in_flight == 0) && (list_in_flight == 0);
   assign scan_addr = scan_addr_reg;
   assign dl_valid = list_active_reg && room;

@@ -26,11 +26,14 @@ constexpr int kListLatency = 2;
 constexpr int kDefectListLatency = 2;
 constexpr int kBanks = 2;
 constexpr int kTouchedDepth = 768;
+constexpr int kClearQueueDepth = 16;
 
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
 constexpr int kShortList = 16;
 constexpr int kTimingJobs = 12;
+constexpr int kOverflowTimingJobs = 4;
+constexpr int kScanClusterSize = 40;
 
 // Windows of one distance
 struct Group {
@@ -181,13 +184,14 @@ std::vector<int> clusters_of(const Job& job) {
 
 // Directed windows, each picked as the first of a fixed random sequence that
 // has the shape asked for, so the model decides the shape and not this code.
-enum class Shape { kSpaceBoundaryPath, kOpenTopPath, kPairAfterClear };
+enum class Shape { kSpaceBoundaryPath, kOpenTopPath, kPairAfterClear, kClusterDuringScan };
 
 const char* shape_name(Shape shape) {
   switch (shape) {
     case Shape::kSpaceBoundaryPath: return "lone defect to the space boundary";
     case Shape::kOpenTopPath: return "lone defect to the open top";
-    default: return "pair met again after its clear";
+    case Shape::kPairAfterClear: return "pair met again after its clear";
+    default: return "cluster cleared while the overflow scan runs";
   }
 }
 
@@ -202,6 +206,11 @@ bool has_shape(const Job& job, Shape shape) {
   }
   if (shape == Shape::kSpaceBoundaryPath) return inner >= 2 && space_boundary == 1 && time_boundary == 0;
   if (shape == Shape::kOpenTopPath) return inner >= 2 && time_boundary == 1 && space_boundary == 0;
+  if (shape == Shape::kClusterDuringScan) {
+    const std::vector<int> cluster = clusters_of(job);
+    const int owner = cluster[std::find(job.window.events.begin(), job.window.events.end(), 1) - job.window.events.begin()];
+    return std::count(cluster.begin(), cluster.end(), owner) >= kScanClusterSize;
+  }
 
   // Two defects of one cluster with a defect of another cluster between them
   const std::vector<int> cluster = clusters_of(job);
@@ -235,12 +244,16 @@ Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape
     window.d = distance;
     window.type = static_cast<int>(random() % 2);
     window.layers = std::uniform_int_distribution<int>(2, std::min(2 * distance, 8))(random);
+    if (shape == Shape::kClusterDuringScan) window.layers = 2 * distance;
     window.top_open = shape == Shape::kOpenTopPath;
     window.events.assign(job.detectors(), 0);
     window.erasures.assign(job.detectors(), 0);
+    // The scan case puts its defect in the bottom layer, so the scan still has
+    // most of the window to read while the cluster is cleared.
     const int defects = shape == Shape::kPairAfterClear ? 3 : 1;
-    for (int index = 0; index < defects; ++index)
-      window.events[random() % job.detectors()] = 1;
+    const int spread = shape == Shape::kClusterDuringScan ? mq::Geometry(distance).per_layer : job.detectors();
+    for (int index = 0; index < defects; ++index) window.events[random() % spread] = 1;
+    job.list_overflow = shape == Shape::kClusterDuringScan;
     for (auto& type : job.weights.w)
       for (auto& cls : type)
         for (auto& kind : cls)
@@ -258,7 +271,7 @@ Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape
 
 // Windows at d = 17 for the cycle count, with about 70 defects from error
 // chains on random edges and weights drawn from 1 to kTimingWeight
-Job timing_job(std::mt19937_64& random, int number) {
+Job timing_job(std::mt19937_64& random, int number, bool overflow) {
   constexpr int kDistance = 17;
   constexpr int kErrors = 40;
   constexpr int kTimingWeight = 8;
@@ -292,6 +305,7 @@ Job timing_job(std::mt19937_64& random, int number) {
           for (uint8_t& entry : row) entry = static_cast<uint8_t>(weight(random));
   job.weight_mode = "random 1 to " + std::to_string(kTimingWeight);
   job.ready_rate = 1.0;
+  job.list_overflow = overflow;
   job.expected = mq::decode_window(job.window, job.weights);
   return job;
 }
@@ -575,6 +589,7 @@ class Driver {
     for (auto& answers : raw_answers_) answers.clear();
     list_answers_.clear();
     defect_answers_.clear();
+    clear_queue_ = 0;
     top.rst_n = 0;
     top.peel_start = 0;
     top.nb_rvalid = 0;
@@ -741,10 +756,15 @@ class Driver {
                                                    top.wrd_class, top.wrd_class_up),
                                  0, 0});
     }
+    // The growth engine queues radius clears and writes one in each cycle
+    // without a neighbourhood read.
     if (top.rc_valid) {
       const std::string error = memories_.retire(top.rc_addr);
       if (!error.empty()) bench_.fail(error);
+      if (++clear_queue_ > kClearQueueDepth)
+        bench_.fail("more than " + std::to_string(kClearQueueDepth) + " radius clears waiting for a cycle without a neighbourhood read");
     }
+    if (!top.nb_valid && clear_queue_ > 0) --clear_queue_;
     for (int bank = 0; bank < kBanks; ++bank) {
       if (!(top.ra_valid >> bank & 1)) continue;
       const bool write = top.ra_write >> bank & 1;
@@ -801,6 +821,7 @@ class Driver {
   std::deque<Answer> defect_answers_;
   uint64_t cycles_ = 0;
   uint64_t last_cycles_ = 0;
+  int clear_queue_ = 0;
 };
 
 // Compares one job's result with the model
@@ -901,8 +922,10 @@ int main(int argc, char** argv) {
 
   // Directed shapes at d = 5 and d = 17
   for (const int distance : {5, 17}) {
-    for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath, Shape::kPairAfterClear}) {
+    for (const Shape shape :
+         {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath, Shape::kPairAfterClear, Shape::kClusterDuringScan}) {
       if (bench.failed()) break;
+      if (shape == Shape::kClusterDuringScan && distance < 17) continue;
       const Job job = directed_job(bench, number++, distance, shape);
       if (bench.failed()) break;
       std::vector<mq::Edge> observed;
@@ -914,34 +937,39 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Peel cycles of dense windows at d = 17, always ready
+  // Peel cycles at d = 17, always ready, from the defect list and after an
+  // overflow. The scan of the overflow path also has to leave the growth
+  // engine its cycles for the radius clears of big clusters.
   std::mt19937_64 timing_stimulus(kSeed + 2);
-  uint64_t timed_cycles = 0;
-  uint64_t timed_max = 0;
-  int timed_defects = 0;
-  int timed_members = 0;
-  int timed_jobs = 0;
-  for (int index = 0; index < kTimingJobs && !bench.failed(); ++index) {
-    const Job job = timing_job(timing_stimulus, number++);
-    std::vector<mq::Edge> observed;
-    bool fallback = false;
-    if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
-    check(bench, job, observed, fallback, list_depth);
-    fallbacks += fallback;
-    edges += static_cast<int>(observed.size());
-    timed_cycles += driver.last_cycles();
-    timed_max = std::max(timed_max, driver.last_cycles());
-    timed_defects += static_cast<int>(std::count(job.window.events.begin(), job.window.events.end(), 1));
-    timed_members += driver.last_members();
-    ++timed_jobs;
+  for (const bool overflow : {false, true}) {
+    uint64_t timed_cycles = 0;
+    uint64_t timed_max = 0;
+    int timed_defects = 0;
+    int timed_members = 0;
+    int timed_jobs = 0;
+    for (int index = 0; index < (overflow ? kOverflowTimingJobs : kTimingJobs) && !bench.failed(); ++index) {
+      const Job job = timing_job(timing_stimulus, number++, overflow);
+      std::vector<mq::Edge> observed;
+      bool fallback = false;
+      if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
+      check(bench, job, observed, fallback, list_depth);
+      fallbacks += fallback;
+      edges += static_cast<int>(observed.size());
+      timed_cycles += driver.last_cycles();
+      timed_max = std::max(timed_max, driver.last_cycles());
+      timed_defects += static_cast<int>(std::count(job.window.events.begin(), job.window.events.end(), 1));
+      timed_members += driver.last_members();
+      ++timed_jobs;
+    }
+    if (!bench.failed() && timed_jobs > 0)
+      std::printf("d=17 peel%s: %d windows, %.1f defects and %.1f cluster detectors a window, "
+                  "%.1f cycles a window from peel_start to peel_done, at most %llu\n",
+                  overflow ? " after an overflow" : "", timed_jobs,
+                  static_cast<double>(timed_defects) / timed_jobs,
+                  static_cast<double>(timed_members) / timed_jobs,
+                  static_cast<double>(timed_cycles) / timed_jobs,
+                  static_cast<unsigned long long>(timed_max));
   }
-  if (!bench.failed() && timed_jobs > 0)
-    std::printf("d=17 peel: %d windows, %.1f defects and %.1f cluster detectors a window, "
-                "%.1f cycles a window from peel_start to peel_done, at most %llu\n",
-                timed_jobs, static_cast<double>(timed_defects) / timed_jobs,
-                static_cast<double>(timed_members) / timed_jobs,
-                static_cast<double>(timed_cycles) / timed_jobs,
-                static_cast<unsigned long long>(timed_max));
 
   // A short list must overflow on more than the fully grown window.
   if (!bench.failed() && list_depth <= kShortList && fallbacks < 2)
