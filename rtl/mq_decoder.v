@@ -173,6 +173,19 @@ module mq_decoder #(
   // union-find
   wire ld_valid;
   wire [MQ_VADDR_W-1:0] ld_addr;
+
+  // Defect list and radius clear stay idle until the peeler takes its starts
+  // from the defect list and retires its clusters.
+  wire dl_valid = 1'b0;
+  wire [9:0] dl_index = 10'd0;
+  wire dl_rvalid;
+  wire [MQ_VADDR_W-1:0] dl_addr;
+  wire [10:0] dl_count;
+  wire dl_overflow;
+  wire rc_valid = 1'b0;
+  wire [MQ_VADDR_W-1:0] rc_addr = {MQ_VADDR_W{1'b0}};
+  wire unused_defect_list = ^{dl_rvalid, dl_addr, dl_count, dl_overflow};
+
   wire [BANKS-1:0] sf_valid;
   wire [BANKS-1:0] sf_ready;
   wire [BANKS*MQ_VADDR_W-1:0] sf_addr;
@@ -522,7 +535,15 @@ module mq_decoder #(
       .sl_index    (sl_index),
       .sl_wdata    (sl_wdata),
       .sl_rvalid   (sl_rvalid),
-      .sl_rdata    (sl_rdata)
+      .sl_rdata    (sl_rdata),
+      .dl_valid    (dl_valid),
+      .dl_index    (dl_index),
+      .dl_rvalid   (dl_rvalid),
+      .dl_addr     (dl_addr),
+      .dl_count    (dl_count),
+      .dl_overflow (dl_overflow),
+      .rc_valid    (rc_valid),
+      .rc_addr     (rc_addr)
   );
 
   mq_union_find #(
@@ -735,5 +756,6 @@ module mq_decoder #(
   // occupancy. Until it exists these signals end here.
   wire unused_merge = ^{cfg_merge_xx, frame_x, frame_z, hist_layers_x, hist_layers_z, job_commit_layers};
   wire unused_widths = ^{grow_hrd_layer};
+
 
 endmodule

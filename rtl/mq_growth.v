@@ -79,10 +79,19 @@ module mq_growth (
     sl_index,
     sl_wdata,
     sl_rvalid,
-    sl_rdata
+    sl_rdata,
+    dl_valid,
+    dl_index,
+    dl_rvalid,
+    dl_addr,
+    dl_count,
+    dl_overflow,
+    rc_valid,
+    rc_addr
 );
 
   parameter D_MAX = 17;
+  parameter PEEL_RETIRES = 0;
   `include "mq_defs.vh"
 
   localparam LANES = 2;
@@ -92,6 +101,7 @@ module mq_growth (
   localparam TAG_W = 10;
   localparam LIST_INDEX_W = 9;
   localparam LIST_W = 2 * MQ_VADDR_W;
+  localparam TOUCH_INDEX_W = 10;
 
   // engine states, shared with mq_growth_frontier
   localparam STATE_W = 5;
@@ -200,6 +210,16 @@ module mq_growth (
   output wire sl_rvalid;
   output wire [LIST_W-1:0] sl_rdata;
 
+  input wire dl_valid;
+  input wire [TOUCH_INDEX_W-1:0] dl_index;
+  output wire dl_rvalid;
+  output wire [MQ_VADDR_W-1:0] dl_addr;
+  output wire [TOUCH_INDEX_W:0] dl_count;
+  output wire dl_overflow;
+
+  input wire rc_valid;
+  input wire [MQ_VADDR_W-1:0] rc_addr;
+
   // Live geometry of the job
   wire [MQ_SLOT_W-1:0] last_slot = cfg_distance[MQ_SLOT_W:1] - 1'b1;
   wire [MQ_ROW_W-1:0] last_row = cfg_distance[MQ_ROW_W-1:0];
@@ -210,6 +230,7 @@ module mq_growth (
   reg [STATE_W-1:0] state_next;
   reg [STATE_W-1:0] flush_target_reg;
   reg peel_active_reg;
+  reg peeled_reg;
   reg scan_mode_reg;
   reg wake_seen_reg;
   reg abandon_reg;
@@ -291,6 +312,8 @@ module mq_growth (
   wire [MQ_RADIUS_W-1:0] tracker_next_step;
 
   wire join_take = jn_valid && jn_ready;
+  wire rc_idle;
+  wire rc_full;
 
   // Lists and entry stream
   mq_growth_frontier #(
@@ -334,7 +357,14 @@ module mq_growth (
       .stream_idle(stream_idle),
       .overflow(overflow),
       .frontier_room(frontier_room),
-      .touched_full(touched_full)
+      .touched_full(touched_full),
+      .short_clear(peeled_reg),
+      .dl_valid(dl_valid),
+      .dl_index(dl_index),
+      .dl_rvalid(dl_rvalid),
+      .dl_addr(dl_addr),
+      .dl_count(dl_count),
+      .dl_overflow(dl_overflow)
   );
 
   // Status finds
@@ -536,7 +566,11 @@ module mq_growth (
       .nb_rvalid(nb_rvalid),
       .nb_self(nb_self),
       .nb_radius(nb_radius),
-      .nb_erased(nb_erased)
+      .nb_erased(nb_erased),
+      .rc_valid(rc_valid),
+      .rc_addr(rc_addr),
+      .rc_idle(rc_idle),
+      .rc_full(rc_full)
   );
 
   // Tracker
@@ -570,6 +604,7 @@ module mq_growth (
   );
 
   wire unused_tracker = |growing_count || watchdog_expired;
+  wire unused_clear_queue = rc_full;
 
   // Phase and part sequencing
   wire drained = issue_idle && stream_idle && finds_idle && uf_idle && !jn_valid && !cd_valid;
@@ -620,7 +655,7 @@ module mq_growth (
           else state_next = scan_mode_reg ? S_SCAN_GROW : S_STATUS;
         end
       end
-      S_CLEAR: if (stream_idle && !issue_busy) state_next = S_IDLE;
+      S_CLEAR: if (stream_idle && !issue_busy && rc_idle) state_next = S_IDLE;
       default: state_next = S_IDLE;
     endcase
   end
@@ -636,6 +671,7 @@ module mq_growth (
     if (!rst_n) begin
       state_reg <= S_IDLE;
       peel_active_reg <= 1'b0;
+      peeled_reg <= 1'b0;
       scan_mode_reg <= 1'b0;
       wake_seen_reg <= 1'b0;
       abandon_reg <= 1'b0;
@@ -660,6 +696,10 @@ module mq_growth (
 
       if (peel_start) peel_active_reg <= 1'b1;
       if (peel_done) peel_active_reg <= 1'b0;
+
+      // the peeler retires every cluster, so the clear only has the defect list left
+      if (peel_done) peeled_reg <= (PEEL_RETIRES != 0);
+      if (load_start) peeled_reg <= 1'b0;
       if (grow_abandon) abandon_reg <= 1'b1;
       if (cd_valid && cd_wake) wake_seen_reg <= 1'b1;
 

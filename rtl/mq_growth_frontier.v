@@ -43,7 +43,14 @@ module mq_growth_frontier (
     stream_idle,
     overflow,
     frontier_room,
-    touched_full
+    touched_full,
+    short_clear,
+    dl_valid,
+    dl_index,
+    dl_rvalid,
+    dl_addr,
+    dl_count,
+    dl_overflow
 );
 
   parameter D_MAX = 17;
@@ -125,6 +132,14 @@ module mq_growth_frontier (
   output wire frontier_room;
   output wire touched_full;
 
+  input wire short_clear;
+  input wire dl_valid;
+  input wire [TOUCHED_INDEX_W-1:0] dl_index;
+  output wire dl_rvalid;
+  output wire [MQ_VADDR_W-1:0] dl_addr;
+  output wire [TOUCHED_INDEX_W:0] dl_count;
+  output wire dl_overflow;
+
   // List bounds
   reg overflow_reg;
   reg [LIST_INDEX_W:0] frontier_end_reg;
@@ -178,8 +193,34 @@ module mq_growth_frontier (
       .touched_rd_valid(touched_rd_valid),
       .touched_rd_index(touched_rd_index),
       .touched_rd_out_valid(touched_rd_out_valid),
-      .touched_rd_data(touched_rd_data)
+      .touched_rd_data(touched_rd_data),
+      .dl_valid(dl_valid),
+      .dl_index(dl_index),
+      .dl_rvalid(dl_rvalid)
   );
+
+  // Defect list, the touched entries as the load left them
+  reg load_end_reg;
+  reg [TOUCHED_INDEX_W:0] defect_count_reg;
+  reg defect_overflow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_end_reg <= 1'b0;
+      defect_count_reg <= {(TOUCHED_INDEX_W + 1) {1'b0}};
+      defect_overflow_reg <= 1'b0;
+    end else begin
+      load_end_reg <= (state == S_LOAD) && (state_next != S_LOAD);
+      if (load_end_reg) begin
+        defect_count_reg <= touched_count;
+        defect_overflow_reg <= touched_overflow;
+      end
+    end
+  end
+
+  assign dl_addr = touched_rd_data;
+  assign dl_count = load_end_reg ? touched_count : defect_count_reg;
+  assign dl_overflow = load_end_reg ? touched_overflow : defect_overflow_reg;
 
   // Entry stream
   reg stream_start;
@@ -283,6 +324,14 @@ module mq_growth_frontier (
     end
   endtask
 
+  // After a peel only the defect list is left to clear
+  task start_clear_stream;
+    begin
+      start_scan_stream;
+      if (short_clear && !touched_overflow) stream_start_stop = defect_count_reg[LIST_INDEX_W:0];
+    end
+  endtask
+
   always @(*) begin
     stream_start = 1'b0;
     stream_start_source = SOURCE_LIST_UP;
@@ -306,9 +355,13 @@ module mq_growth_frontier (
           stream_start_index = frontier_end_reg;
           stream_start_stop = frontier_tail_reg;
         end
-        S_SCAN_GROW, S_SCAN_REPORT, S_SCAN_SETTLE, S_CLEAR: begin
+        S_SCAN_GROW, S_SCAN_REPORT, S_SCAN_SETTLE: begin
           stream_start = 1'b1;
           start_scan_stream;
+        end
+        S_CLEAR: begin
+          stream_start = 1'b1;
+          start_clear_stream;
         end
         default:  stream_start = 1'b0;
       endcase

@@ -27,7 +27,10 @@ module mq_growth_lists (
     touched_rd_valid,
     touched_rd_index,
     touched_rd_out_valid,
-    touched_rd_data
+    touched_rd_data,
+    dl_valid,
+    dl_index,
+    dl_rvalid
 );
 
   parameter D_MAX = 17;
@@ -67,6 +70,9 @@ module mq_growth_lists (
   input wire [TOUCHED_INDEX_W-1:0] touched_rd_index;
   output reg touched_rd_out_valid;
   output reg [MQ_VADDR_W-1:0] touched_rd_data;
+  input wire dl_valid;
+  input wire [TOUCHED_INDEX_W-1:0] dl_index;
+  output reg dl_rvalid;
 
   // Frontier and dormant RAM, handed to the peeler in the peel phase
   wire list_read = peel_active ? (sl_valid && !sl_write) : list_rd_valid;
@@ -114,6 +120,12 @@ module mq_growth_lists (
   wire touched_write = touched_valid && (touched_count != TOUCHED_FULL);
   wire [MQ_VADDR_W-1:0] touched_ram_data;
   reg touched_read_reg;
+  reg defect_read_reg;
+
+  // the peeler reads the defect list at the head of the touched list
+  wire defect_read = peel_active && dl_valid;
+  wire touched_read = defect_read || (touched_rd_valid && !peel_active);
+  wire [TOUCHED_INDEX_W-1:0] touched_read_index = peel_active ? dl_index : touched_rd_index;
 
   mq_ram_1r1w #(
       .DEPTH (TOUCHED_DEPTH),
@@ -124,8 +136,8 @@ module mq_growth_lists (
       .wr_en(touched_write),
       .wr_addr(touched_count[TOUCHED_INDEX_W-1:0]),
       .wr_data(touched_addr),
-      .rd_en(touched_rd_valid),
-      .rd_addr(touched_rd_index),
+      .rd_en(touched_read),
+      .rd_addr(touched_read_index),
       .rd_data(touched_ram_data)
   );
 
@@ -135,6 +147,8 @@ module mq_growth_lists (
       touched_overflow <= 1'b0;
       touched_read_reg <= 1'b0;
       touched_rd_out_valid <= 1'b0;
+      defect_read_reg <= 1'b0;
+      dl_rvalid <= 1'b0;
     end else begin
       if (touched_clear) begin
         touched_count <= {(TOUCHED_INDEX_W + 1) {1'b0}};
@@ -143,8 +157,10 @@ module mq_growth_lists (
         if (touched_write) touched_count <= touched_count + 1'b1;
         else touched_overflow <= 1'b1;
       end
-      touched_read_reg <= touched_rd_valid;
+      touched_read_reg <= touched_rd_valid && !peel_active;
       touched_rd_out_valid <= touched_read_reg;
+      defect_read_reg <= defect_read;
+      dl_rvalid <= defect_read_reg;
     end
   end
 

@@ -35,5 +35,7 @@ bind mq_growth mq_growth_checker #(
     .mem_wr_data           (mem_wr_data),
     .scan_mode             (scan_mode_reg),
     .pass_end              (pass_finish),
-    .verdict_valid         (tracker_verdict_valid)
+    .verdict_valid         (tracker_verdict_valid),
+    .rc_valid              (rc_valid),
+    .rc_full               (rc_full)
 );

@@ -33,7 +33,9 @@ module mq_growth_checker (
     mem_wr_data,
     scan_mode,
     pass_end,
-    verdict_valid
+    verdict_valid,
+    rc_valid,
+    rc_full
 );
 
   parameter D_MAX = 17;
@@ -91,6 +93,8 @@ module mq_growth_checker (
   input logic scan_mode;
   input logic pass_end;
   input logic verdict_valid;
+  input logic rc_valid;
+  input logic rc_full;
 
   // Phase order
   logic [PHASE_W-1:0] phase;
@@ -143,6 +147,14 @@ module mq_growth_checker (
 
   a_defects_in_load :
   assert property (@(posedge clk) disable iff (!rst_n) ld_valid |-> phase == PHASE_LOAD);
+
+  // Radius clears come from the peeler, and the queue must never be full when
+  // one arrives, because the port has no ready.
+  a_clear_in_peel :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> phase == PHASE_PEEL);
+
+  a_clear_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> !rc_full);
 
   // Pass verdicts
   logic verdict_owed;

@@ -97,6 +97,10 @@ class Driver {
     top_.sl_write = 0;
     top_.sl_index = 0;
     top_.sl_wdata = 0;
+    top_.dl_valid = 0;
+    top_.dl_index = 0;
+    top_.rc_valid = 0;
+    top_.rc_addr = 0;
     for (int index = 0; index < 4; ++index) tick();
     top_.rst_n = 1;
     tick();
@@ -148,6 +152,8 @@ class Driver {
     std::vector<Readback> observed;
     if (!read_back(observed)) return false;
     if (!check_search_list()) return false;
+    if (!check_defect_list()) return false;
+    if (!check_radius_clear()) return false;
     top_.peel_done = 1;
     tick();
     top_.peel_done = 0;
@@ -372,6 +378,141 @@ class Driver {
         return false;
       }
     return true;
+  }
+
+  // The defect list through dl_*: every defect and erased detector, in address order
+  bool check_defect_list() {
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    std::vector<int> expected;
+    for (int l = 0; l < window.layers; ++l)
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s) {
+          const int x = geometry.address(l, u, s);
+          if (window.events[static_cast<size_t>(x)] || window.erasures[static_cast<size_t>(x)])
+            expected.push_back(hardware_address(l, u, s));
+        }
+    constexpr int kTouchedDepth = 768;
+    const bool overflow = expected.size() > static_cast<size_t>(kTouchedDepth);
+    if (top_.dl_overflow != overflow) {
+      fail_now("dl_overflow: expected " + std::to_string(overflow) + ", observed " + std::to_string(top_.dl_overflow));
+      return false;
+    }
+    const size_t listed = std::min(expected.size(), static_cast<size_t>(kTouchedDepth));
+    if (top_.dl_count != listed) {
+      fail_now("dl_count: expected " + std::to_string(listed) + ", observed " + std::to_string(top_.dl_count));
+      return false;
+    }
+    std::deque<std::pair<uint64_t, size_t>> pending;
+    size_t next = 0;
+    size_t checked = 0;
+    while (checked < listed) {
+      top_.dl_valid = next < listed;
+      top_.dl_index = static_cast<int>(next);
+      if (next < listed) pending.push_back({now_ + kListLatency, next++});
+      tick_defect_list(expected, pending, checked);
+      if (bench_.failed()) return false;
+    }
+    top_.dl_valid = 0;
+    return true;
+  }
+
+  void tick_defect_list(const std::vector<int>& expected, std::deque<std::pair<uint64_t, size_t>>& pending,
+                        size_t& checked) {
+    serve_history();
+    serve_weights();
+    top_.eval();
+    if (top_.dl_rvalid) {
+      if (pending.empty() || pending.front().first != now_) {
+        fail_now("dl_rvalid without a read two cycles earlier");
+        return;
+      }
+      const size_t index = pending.front().second;
+      pending.pop_front();
+      if (static_cast<int>(top_.dl_addr) != expected[index]) {
+        fail_now("defect list entry " + std::to_string(index) + ": expected address " + std::to_string(expected[index]) +
+                 ", observed " + std::to_string(top_.dl_addr));
+        return;
+      }
+      ++checked;
+    } else if (!pending.empty() && pending.front().first == now_) {
+      fail_now("dl_rvalid missing two cycles after the read of entry " + std::to_string(pending.front().second));
+      return;
+    }
+    if (top_.rst_n) sample();
+    clock();
+  }
+
+  // Radius clears of up to eight defects while the read port is busy, so that
+  // the first answers come from the pending-clear mask and the last from the RAM
+  bool check_radius_clear() {
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry(window.d);
+    const int count = window.layers * geometry.per_layer;
+    std::vector<int> chosen;
+    std::vector<uint8_t> cleared(static_cast<size_t>(count), 0);
+    for (int x = 0; x < count && chosen.size() < 8; ++x)
+      if (window.events[static_cast<size_t>(x)]) {
+        chosen.push_back(x);
+        cleared[static_cast<size_t>(x)] = 1;
+      }
+    if (chosen.empty()) return true;
+
+    auto hardware = [&](int x) {
+      const int l = x / geometry.per_layer;
+      const int rest = x % geometry.per_layer;
+      return hardware_address(l, rest / geometry.slots, rest % geometry.slots);
+    };
+    std::vector<Readback> observed(static_cast<size_t>(count), {0, 0, 0});
+    neighbour_seen_.assign(static_cast<size_t>(count), 0);
+    neighbour_out_ = &observed;
+    for (size_t index = 0; index < chosen.size(); ++index) {
+      top_.rc_valid = 1;
+      top_.rc_addr = hardware(chosen[index]);
+      top_.nb_valid = index > 0;
+      top_.nb_addr = index > 0 ? hardware(chosen[index - 1]) : 0;
+      if (index > 0) neighbour_requests_.push_back({now_ + kNeighbourLatency, chosen[index - 1], 0, 0, 0});
+      tick();
+    }
+    top_.rc_valid = 0;
+    for (int round = 0; round < 2; ++round) {
+      for (int x : chosen) {
+        top_.nb_valid = 1;
+        top_.nb_addr = hardware(x);
+        neighbour_requests_.push_back({now_ + kNeighbourLatency, x, 0, 0, 0});
+        tick();
+        if (round == 0) continue;
+        top_.nb_valid = 0;
+        tick();
+      }
+      top_.nb_valid = 0;
+      for (int wait = 0; wait < kNeighbourLatency + 2; ++wait) tick();
+      if (bench_.failed()) return false;
+      for (int x : chosen) {
+        const Readback& seen = observed[static_cast<size_t>(x)];
+        if (seen.self != 0) {
+          fail_now("radius word of cleared address " + std::to_string(x) + ": expected 0, observed " +
+                   std::to_string(seen.self));
+          return false;
+        }
+        const int l = x / geometry.per_layer;
+        const int u = (x % geometry.per_layer) / geometry.slots;
+        const int s = x % geometry.slots;
+        for (int dir = 0; dir < mq::kDirections; ++dir) {
+          int fl = 0, fu = 0, fs = 0;
+          bool boundary = false;
+          if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) || boundary) continue;
+          if (!cleared[static_cast<size_t>(geometry.address(fl, fu, fs))]) continue;
+          if (((seen.radius >> (4 * dir)) & 0xf) != 0 || ((seen.erased >> dir) & 1) != 0) {
+            fail_now("cleared neighbour in direction " + std::to_string(dir) + " of address " + std::to_string(x) +
+                     ": expected radius 0, observed " + std::to_string((seen.radius >> (4 * dir)) & 0xf));
+            return false;
+          }
+        }
+      }
+    }
+    neighbour_out_ = nullptr;
+    return !bench_.failed();
   }
 
   // A few distinct entries written and read back through sl_*

@@ -56,6 +56,14 @@ module growth_tb #(
     output logic [25:0] sl_rdata,
     output logic        ra_rvalid,
     output logic [15:0] ra_rdata,
+    input  logic        dl_valid,
+    input  logic [ 9:0] dl_index,
+    output logic        dl_rvalid,
+    output logic [12:0] dl_addr,
+    output logic [10:0] dl_count,
+    output logic        dl_overflow,
+    input  logic        rc_valid,
+    input  logic [12:0] rc_addr,
     output logic        union_pair
 );
 
@@ -166,7 +174,15 @@ module growth_tb #(
       .sl_index    (sl_index),
       .sl_wdata    (sl_wdata),
       .sl_rvalid   (sl_rvalid),
-      .sl_rdata    (sl_rdata)
+      .sl_rdata    (sl_rdata),
+      .dl_valid    (dl_valid),
+      .dl_index    (dl_index),
+      .dl_rvalid   (dl_rvalid),
+      .dl_addr     (dl_addr),
+      .dl_count    (dl_count),
+      .dl_overflow (dl_overflow),
+      .rc_valid    (rc_valid),
+      .rc_addr     (rc_addr)
   );
 
   // Raw requests go to the port of their bank
