@@ -62,6 +62,7 @@ module mq_decoder #(
   localparam SL_INDEX_W = 9;
   localparam SL_DATA_W = 2 * MQ_VADDR_W;
   localparam NB_SELF_W = 7;
+  localparam TOUCH_INDEX_W = 10;
 
   // Configuration
   wire [MQ_D_W-1:0] cfg_distance;
@@ -174,17 +175,15 @@ module mq_decoder #(
   wire ld_valid;
   wire [MQ_VADDR_W-1:0] ld_addr;
 
-  // Defect list and radius clear stay idle until the peeler takes its starts
-  // from the defect list and retires its clusters.
-  wire dl_valid = 1'b0;
-  wire [9:0] dl_index = 10'd0;
+  // defect list and radius clear
+  wire dl_valid;
+  wire [TOUCH_INDEX_W-1:0] dl_index;
   wire dl_rvalid;
   wire [MQ_VADDR_W-1:0] dl_addr;
-  wire [10:0] dl_count;
+  wire [TOUCH_INDEX_W:0] dl_count;
   wire dl_overflow;
-  wire rc_valid = 1'b0;
-  wire [MQ_VADDR_W-1:0] rc_addr = {MQ_VADDR_W{1'b0}};
-  wire unused_defect_list = ^{dl_rvalid, dl_addr, dl_count, dl_overflow};
+  wire rc_valid;
+  wire [MQ_VADDR_W-1:0] rc_addr;
 
   wire [BANKS-1:0] sf_valid;
   wire [BANKS-1:0] sf_ready;
@@ -206,12 +205,6 @@ module mq_decoder #(
   wire [1:0] cd_delta;
   wire cd_wake;
   wire uf_idle;
-  wire ra_valid;
-  wire ra_write;
-  wire [MQ_VADDR_W-1:0] ra_addr;
-  wire [MQ_UF_W-1:0] ra_wdata;
-  wire ra_rvalid;
-  wire [MQ_UF_W-1:0] ra_rdata;
   wire [BANKS-1:0] uf_ra_valid;
   wire [BANKS-1:0] uf_ra_write;
   wire [BANKS*MQ_VADDR_W-1:0] uf_ra_addr;
@@ -222,10 +215,10 @@ module mq_decoder #(
   wire grow_ra_write;
   wire [MQ_VADDR_W-1:0] grow_ra_addr;
   wire [MQ_UF_W-1:0] grow_ra_wdata;
-  wire peel_ra_valid;
-  wire peel_ra_write;
-  wire [MQ_VADDR_W-1:0] peel_ra_addr;
-  wire [MQ_UF_W-1:0] peel_ra_wdata;
+  wire [BANKS-1:0] peel_ra_valid;
+  wire [BANKS-1:0] peel_ra_write;
+  wire [BANKS*MQ_VADDR_W-1:0] peel_ra_addr;
+  wire [BANKS*MQ_UF_W-1:0] peel_ra_wdata;
 
   // peeler
   wire nb_valid;
@@ -294,18 +287,20 @@ module mq_decoder #(
   assign wrd_slot     = peel_wrd_valid ? peel_wrd_slot : grow_wrd_slot;
   assign wrd_class    = peel_wrd_valid ? peel_wrd_class : grow_wrd_class;
   assign wrd_class_up = peel_wrd_valid ? peel_wrd_class_up : grow_wrd_class_up;
-  assign ra_valid     = grow_ra_valid || peel_ra_valid;
-  assign ra_write     = peel_ra_valid ? peel_ra_write : grow_ra_write;
-  assign ra_addr      = peel_ra_valid ? peel_ra_addr : grow_ra_addr;
-  assign ra_wdata     = peel_ra_valid ? peel_ra_wdata : grow_ra_wdata;
 
-  // Single raw requests go to the union-find port of their bank
-  assign uf_ra_valid  = {ra_valid && ra_addr[0], ra_valid && !ra_addr[0]};
-  assign uf_ra_write  = {BANKS{ra_write}};
-  assign uf_ra_addr   = {BANKS{ra_addr}};
-  assign uf_ra_wdata  = {BANKS{ra_wdata}};
-  assign ra_rvalid    = |uf_ra_rvalid;
-  assign ra_rdata     = uf_ra_rvalid[1] ? uf_ra_rdata[MQ_UF_W+:MQ_UF_W] : uf_ra_rdata[0+:MQ_UF_W];
+  // The peeler drives both raw ports, and the growth engine's clear goes to
+  // the port of its address bank.
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_raw
+      localparam [0:0] BANK = bank;
+      wire peel = peel_ra_valid[bank];
+      assign uf_ra_valid[bank] = peel || (grow_ra_valid && (grow_ra_addr[0] == BANK));
+      assign uf_ra_write[bank] = peel ? peel_ra_write[bank] : grow_ra_write;
+      assign uf_ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = peel ? peel_ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] : grow_ra_addr;
+      assign uf_ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = peel ? peel_ra_wdata[bank*MQ_UF_W+:MQ_UF_W] : grow_ra_wdata;
+    end
+  endgenerate
 
   // Units
   mq_csr #(
@@ -459,7 +454,8 @@ module mq_decoder #(
   );
 
   mq_growth #(
-      .D_MAX(D_MAX)
+      .D_MAX       (D_MAX),
+      .PEEL_RETIRES(1)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -609,12 +605,20 @@ module mq_decoder #(
       .sl_wdata     (sl_wdata),
       .sl_rvalid    (sl_rvalid),
       .sl_rdata     (sl_rdata),
+      .dl_count     (dl_count),
+      .dl_overflow  (dl_overflow),
+      .dl_valid     (dl_valid),
+      .dl_index     (dl_index),
+      .dl_rvalid    (dl_rvalid),
+      .dl_addr      (dl_addr),
+      .rc_valid     (rc_valid),
+      .rc_addr      (rc_addr),
       .ra_valid     (peel_ra_valid),
       .ra_write     (peel_ra_write),
       .ra_addr      (peel_ra_addr),
       .ra_wdata     (peel_ra_wdata),
-      .ra_rvalid    (ra_rvalid),
-      .ra_rdata     (ra_rdata),
+      .ra_rvalid    (uf_ra_rvalid),
+      .ra_rdata     (uf_ra_rdata),
       .wrd_valid    (peel_wrd_valid),
       .wrd_type     (peel_wrd_type),
       .wrd_row      (peel_wrd_row),
