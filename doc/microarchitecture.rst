@@ -202,9 +202,11 @@ Take a lone defect a that grew into a, b, c with a grown boundary edge at c. The
 
 Clearing. A detector is retired when the walk leaves it, which is its last use. The peeler writes its vertex word to zero on the raw port of its bank and sends its address on ``rc_addr``, which zeroes its radius word. The root is retired last. After peel_done the growth engine's clear only restores what no cluster contained.
 
-Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. When the walk leaves a detector, the clear of that detector and the read of its parent are issued in the same cycle if they sit in different banks, and one cycle apart otherwise. The peeler never has more than one read in a cycle.
+Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. The walk reads the next detector's vertex word, and starts its neighbourhood read and its neighbour table, in the cycle that moves to it. When the walk leaves a detector it reads the parent's word at once. The clear of the detector goes out in the same cycle on the other bank, or one cycle later when both sit in the same bank, because the walk then only waits for its reads. The peeler never has more than one read in a cycle.
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
+
+The growth engine queues radius clears (16 entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
 
 =============================  =========  ==============================================================
 port                           direction  meaning

@@ -193,9 +193,17 @@ growth_example                 the growth example of :doc:`decoder` in the latti
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
                                the slow path
 growth_clear                   busy jobs followed by empty and single-defect jobs, nothing left behind
-peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7 and a fully grown window; the XOR of the
-                               emitted edges against the model's correction; the second with a search list
-                               of four words, so every cluster overflows it
+peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them after a touched-list
+                               overflow, and a fully grown window. Directed windows at d = 5 and 17: a lone
+                               defect that reaches a space boundary through two or more detectors, one that
+                               reaches the open top, a two-defect cluster with another cluster's defect
+                               between its two, and at d = 17 a cluster cleared while the overflow scan
+                               runs. Sixteen d = 17 windows of about 70 defects give the peel cycles. The
+                               XOR of the emitted edges must equal the model's correction, every cluster
+                               detector must be retired once with both words zero, no vertex word may be
+                               used after its clear, and at most 16 radius clears may wait for a free
+                               cycle. The second test has a search list of four words, so every cluster
+                               overflows it
 =============================  ===============================================================================
 
 Not covered yet
