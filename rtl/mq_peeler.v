@@ -222,8 +222,9 @@ module mq_peeler (
   reg prefetch_issue_reg;
   wire cand_valid;
   wire walk_down;
+  wire claim_next;
   reg [2:0] clear_debt_reg;
-  wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg ||
+  wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg || claim_next ||
       (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
 
   // Start points
@@ -285,6 +286,9 @@ module mq_peeler (
   wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
   wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
   wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
+  wire [MQ_LAYER_W-1:0] nt_far_layer[0:MQ_DIRS-1];
+  wire [MQ_ROW_W-1:0] nt_far_row[0:MQ_DIRS-1];
+  wire [MQ_SLOT_W-1:0] nt_far_slot[0:MQ_DIRS-1];
 
   mq_peeler_locate #(
       .D_MAX(D_MAX)
@@ -296,6 +300,10 @@ module mq_peeler (
       .job_top_open(job_top_open),
       .conv_start(conv_start),
       .conv_addr(prefetch_issue_reg ? next_addr_reg : x_addr_reg),
+      .conv_load(claim_next),
+      .conv_load_layer(nt_far_layer[claim_dir]),
+      .conv_load_row(nt_far_row[claim_dir]),
+      .conv_load_slot(nt_far_slot[claim_dir]),
       .conv_done(conv_done),
       .conv_layer(conv_layer),
       .conv_row(conv_row),
@@ -319,6 +327,9 @@ module mq_peeler (
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
       assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
+      assign nt_far_layer[direction] = nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W];
+      assign nt_far_row[direction] = nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W];
+      assign nt_far_slot[direction] = nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W];
     end
   endgenerate
 
@@ -397,6 +408,12 @@ module mq_peeler (
   // Once one detector misses the queue, every later one must miss it too, or
   // it would be searched ahead of the first.
   wire queue_open = !walk_search_reg && !tree_overflow_reg && (count_reg < QUEUE_LIMIT);
+
+  // A child claimed while the queue is empty and nothing is prefetched is the
+  // next detector searched. It bypasses the queue, and its reads start at once
+  // with the coordinates the neighbour table already has.
+  reg next_known_reg;
+  assign claim_next = (state_reg == ST_CLAIM) && claim_any && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
   wire head_odd = (state_reg == ST_POP_WAIT) ? head_reg[0] : prefetch_half_reg;
   // Entries are zero-extended window addresses.
@@ -579,7 +596,7 @@ module mq_peeler (
           ra_write_next = 1'b1;
           ra_addr_next = nt_far_addr[claim_dir];
           ra_wdata_next = {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}};
-          sl_valid_next = queue_open;
+          sl_valid_next = queue_open && !claim_next;
           sl_write_next = 1'b1;
           sl_index_next = tail_reg[QUEUE_W-1:1];
           sl_wdata_next = tail_reg[0] ? {claim_entry, pending_entry_reg} : {{ENTRY_W{1'b0}}, claim_entry};
@@ -616,6 +633,7 @@ module mq_peeler (
       default: ;
     endcase
     if (prefetch_issue_reg) nb_addr_next = next_addr_reg;
+    if (claim_next) nb_addr_next = claim_entry[MQ_VADDR_W-1:0];
   end
 
   // Outstanding reads of the current detector
@@ -624,7 +642,7 @@ module mq_peeler (
 
   always @(*) begin
     pending_set = 5'd0;
-    if (prefetch_issue_reg) begin
+    if (prefetch_issue_reg || claim_next) begin
       pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
       pending_set[PEND_WRD] = 1'b1;
@@ -696,7 +714,7 @@ module mq_peeler (
     end else begin
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
       prefetch_issue_reg <= sl_back && (state_reg != ST_POP_WAIT);
-      if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_ready_reg <= 1'b1;
+      if ((sl_back && (state_reg != ST_POP_WAIT)) || claim_next) prefetch_ready_reg <= 1'b1;
       if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= 1'b0;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
@@ -760,7 +778,7 @@ module mq_peeler (
         ST_CLAIM: begin
           if (claim_any) begin
             if (queue_open) begin
-              count_reg <= count_reg + 1'b1;
+              if (!claim_next) count_reg <= count_reg + 1'b1;
             end else if (!walk_search_reg) begin
               tree_overflow_reg <= 1'b1;
               fallback_reg <= 1'b1;
@@ -854,9 +872,12 @@ module mq_peeler (
       prefetch_half_reg <= head_reg[0];
     end
     if (sl_back && (state_reg != ST_POP_WAIT)) next_addr_reg <= head_entry[MQ_VADDR_W-1:0];
+    if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
+    if (state_reg == ST_EVAL) next_known_reg <= prefetch_read;
+    if (claim_next) next_known_reg <= 1'b1;
     if ((state_reg == ST_CLOSE) && prefetch_ready_reg) x_addr_reg <= next_addr_reg;
 
-    if ((state_reg == ST_CLAIM) && claim_any && queue_open) begin
+    if ((state_reg == ST_CLAIM) && claim_any && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
       pending_entry_reg <= claim_entry;
     end

@@ -1,6 +1,7 @@
 // Detector geometry of the peeler. A window address is turned into layer, row
-// and slot in three cycles by reciprocal multiplication, and the result is held
-// for a prefetched detector that waits for its turn. The neighbour table then
+// and slot in three cycles by reciprocal multiplication, or coordinates that
+// are already known are loaded in one, and the result is held for a
+// prefetched detector that waits for its turn. The neighbour table then
 // gives, two cycles after its start, the existence, boundary flag and far-end
 // coordinates and address of every direction of the current detector.
 module mq_peeler_locate (
@@ -11,6 +12,10 @@ module mq_peeler_locate (
     job_top_open,
     conv_start,
     conv_addr,
+    conv_load,
+    conv_load_layer,
+    conv_load_row,
+    conv_load_slot,
     conv_done,
     conv_layer,
     conv_row,
@@ -58,6 +63,10 @@ module mq_peeler_locate (
 
   input wire conv_start;
   input wire [MQ_VADDR_W-1:0] conv_addr;
+  input wire conv_load;
+  input wire [MQ_LAYER_W-1:0] conv_load_layer;
+  input wire [MQ_ROW_W-1:0] conv_load_row;
+  input wire [MQ_SLOT_W-1:0] conv_load_slot;
   output wire conv_done;
   output wire [MQ_LAYER_W-1:0] conv_layer;
   output wire [MQ_ROW_W-1:0] conv_row;
@@ -103,7 +112,7 @@ module mq_peeler_locate (
 
   always @(posedge clk) begin
     if (!rst_n) conv_valid_reg <= 3'b000;
-    else conv_valid_reg <= {conv_valid_reg[1:0], conv_start};
+    else conv_valid_reg <= {conv_valid_reg[1] || conv_load, conv_valid_reg[0], conv_start};
   end
 
   always @(posedge clk) begin
@@ -119,6 +128,11 @@ module mq_peeler_locate (
       conv_layer_reg[1] <= conv_layer_reg[0];
       conv_row_reg <= row_quotient;
       conv_slot_reg <= slot_rem[MQ_SLOT_W-1:0];
+    end
+    if (conv_load) begin
+      conv_layer_reg[1] <= conv_load_layer;
+      conv_row_reg <= conv_load_row;
+      conv_slot_reg <= conv_load_slot;
     end
   end
 
