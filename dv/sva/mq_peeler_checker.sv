@@ -208,6 +208,38 @@ module mq_peeler_checker #(
       ce_valid |-> ce_layer < job_layers && int'(ce_row) <= int'(cfg_distance) &&
       int'(ce_slot) <= (int'(cfg_distance) - 3) / 2);
 
+  // Peel lengths from peel_start to peel_done, printed at the end of the run
+  int unsigned peel_length;
+  int unsigned peel_count;
+  int unsigned peel_longest;
+  longint unsigned peel_total;
+
+  initial begin
+    peel_count = 0;
+    peel_longest = 0;
+    peel_total = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) peel_length <= 0;
+    else if (peel_start) peel_length <= 1;
+    else if (active) peel_length <= peel_length + 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && active && peel_done) begin
+      peel_count <= peel_count + 1;
+      peel_total <= peel_total + longint'(peel_length);
+      if (peel_length > peel_longest) peel_longest <= peel_length;
+    end
+  end
+
+  final begin
+    if (peel_count != 0)
+      $display("INFO peeler: %0d peels, %0d cycles from peel_start to peel_done on average, at most %0d", peel_count,
+               peel_total / longint'(peel_count), peel_longest);
+  end
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({peel_done, nb_valid, wrd_valid, ra_valid, sl_valid, ce_valid, dl_valid, rc_valid}));
