@@ -111,7 +111,6 @@ module mq_peeler (
   localparam [STATE_W-1:0] ST_NODE_WAIT = 5'd6;
   localparam [STATE_W-1:0] ST_EVAL = 5'd7;
   localparam [STATE_W-1:0] ST_PROBE = 5'd8;
-  localparam [STATE_W-1:0] ST_CLAIM = 5'd9;
   localparam [STATE_W-1:0] ST_CLOSE = 5'd10;
   localparam [STATE_W-1:0] ST_ENTER = 5'd11;
   localparam [STATE_W-1:0] ST_ENTER_WAIT = 5'd12;
@@ -342,8 +341,9 @@ module mq_peeler (
   wire x_defect;
   wire probe_any;
   wire [MQ_DIR_W-1:0] probe_dir;
-  wire claim_any;
+  wire claim_now;
   wire [MQ_DIR_W-1:0] claim_dir;
+  wire probe_issue;
   wire [MQ_DIRS-1:0] child_mask;
   wire bound_any;
   wire [MQ_DIR_W-1:0] bound_first_dir;
@@ -354,7 +354,7 @@ module mq_peeler (
   ) node (
       .clk(clk),
       .state(state_reg),
-      .probe_idle(ra_tag_valid_reg == 2'b00),
+      .probe_issue(probe_issue),
       .nb_back_engine(nb_back_engine),
       .nb_self(nb_self),
       .nb_radius(nb_radius),
@@ -372,7 +372,7 @@ module mq_peeler (
       .x_defect(x_defect),
       .probe_any(probe_any),
       .probe_dir(probe_dir),
-      .claim_any(claim_any),
+      .claim_now(claim_now),
       .claim_dir(claim_dir),
       .child_mask(child_mask),
       .bound_any(bound_any),
@@ -413,8 +413,13 @@ module mq_peeler (
   // next detector searched. It bypasses the queue, and its reads start at once
   // with the coordinates the neighbour table already has.
   reg next_known_reg;
-  assign claim_next = (state_reg == ST_CLAIM) && claim_any && queue_open && (count_reg == 0) && !next_known_reg;
+  assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
+
+  // A claim writes its child's word in the cycle the probe answer arrives, so a
+  // probe read for the same bank waits a cycle.
+  assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
+      !(claim_now && (nt_far_addr[probe_dir][0] == claim_entry[0]));
   wire head_odd = (state_reg == ST_POP_WAIT) ? head_reg[0] : prefetch_half_reg;
   // Entries are zero-extended window addresses.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -459,6 +464,12 @@ module mq_peeler (
   reg [MQ_VADDR_W-1:0] clear_held_addr_reg;
   wire clear_valid = clear_now || clear_held_reg;
   wire [MQ_VADDR_W-1:0] clear_addr = clear_held_reg ? clear_held_addr_reg : cur_addr;
+
+  // second raw request of a cycle, a clear in the walk or a claim in the search
+  wire second_valid = clear_valid || claim_now;
+  wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : clear_addr;
+  wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
+      {MQ_UF_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) clear_held_reg <= 1'b0;
@@ -586,16 +597,10 @@ module mq_peeler (
         if (!node_prefetched_reg) nb_addr_next = x_addr_reg;
       end
       ST_PROBE: begin
-        ra_valid_next = probe_any;
+        ra_valid_next = probe_issue;
         ra_kind_next = TAG_PROBE;
         ra_addr_next = nt_far_addr[probe_dir];
-      end
-      ST_CLAIM: begin
-        if (claim_any) begin
-          ra_valid_next = 1'b1;
-          ra_write_next = 1'b1;
-          ra_addr_next = nt_far_addr[claim_dir];
-          ra_wdata_next = {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}};
+        if (claim_now) begin
           sl_valid_next = queue_open && !claim_next;
           sl_write_next = 1'b1;
           sl_index_next = tail_reg[QUEUE_W-1:1];
@@ -676,7 +681,10 @@ module mq_peeler (
     nt_layer_next = cur_layer;
     nt_row_next = cur_row;
     nt_slot_next = cur_slot;
-    if ((state_reg == ST_NODE_WAIT) && !pending_reg[PEND_CONV] && !nt_loaded_reg) begin
+    // A prefetched detector whose coordinates are ready starts its neighbour
+    // table together with its vertex word read.
+    if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg) || ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) &&
+        !pending_reg[PEND_CONV]) begin
       nt_start = 1'b1;
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
@@ -715,7 +723,7 @@ module mq_peeler (
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
       prefetch_issue_reg <= sl_back && (state_reg != ST_POP_WAIT);
       if ((sl_back && (state_reg != ST_POP_WAIT)) || claim_next) prefetch_ready_reg <= 1'b1;
-      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= 1'b0;
+      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
       case (state_reg)
@@ -772,20 +780,18 @@ module mq_peeler (
         end
 
         ST_PROBE: begin
-          if (!probe_any && (ra_tag_valid_reg == 2'b00)) state_reg <= ST_CLAIM;
-        end
-
-        ST_CLAIM: begin
-          if (claim_any) begin
+          if (claim_now) begin
             if (queue_open) begin
               if (!claim_next) count_reg <= count_reg + 1'b1;
             end else if (!walk_search_reg) begin
               tree_overflow_reg <= 1'b1;
               fallback_reg <= 1'b1;
             end
-          end else begin
-            state_reg <= ST_CLOSE;
           end
+          // A prefetch read of the queue head must be back before ST_CLOSE
+          // decides where to go next.
+          if (!probe_any && (ra_tag_valid_reg == 2'b00) && (prefetch_ready_reg || !next_known_reg))
+            state_reg <= ST_CLOSE;
         end
 
         ST_CLOSE: begin
@@ -877,7 +883,7 @@ module mq_peeler (
     if (claim_next) next_known_reg <= 1'b1;
     if ((state_reg == ST_CLOSE) && prefetch_ready_reg) x_addr_reg <= next_addr_reg;
 
-    if ((state_reg == ST_CLAIM) && claim_any && queue_open && !claim_next) begin
+    if (claim_now && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
       pending_entry_reg <= claim_entry;
     end
@@ -944,11 +950,11 @@ module mq_peeler (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [0:0] BANK = bank;
       wire own = ra_valid_next && (ra_addr_next[0] == BANK);
-      wire clear = clear_valid && (clear_addr[0] == BANK) && !own;
-      assign ra_valid[bank] = own || clear;
+      wire second = second_valid && (second_addr[0] == BANK) && !own;
+      assign ra_valid[bank] = own || second;
       assign ra_write[bank] = own ? ra_write_next : 1'b1;
-      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = own ? ra_addr_next : clear_addr;
-      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = own ? ra_wdata_next : {MQ_UF_W{1'b0}};
+      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = own ? ra_addr_next : second_addr;
+      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = own ? ra_wdata_next : second_wdata;
     end
   endgenerate
 

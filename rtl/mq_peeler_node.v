@@ -1,12 +1,12 @@
 // Detector under search in the peeler. It captures the detector's own radius
 // and erasure flag, its neighbours' radii and its edge weights, and finds the
-// grown edges and the grown boundary edges. The probe step then checks the far
-// end of every grown edge for a mark, lowest direction first, and the claim
-// step takes the unmarked far ends as children in the same order.
+// grown edges and the grown boundary edges. The probe step then reads the far
+// end of every grown edge, lowest direction first, and each far end that comes
+// back unmarked is claimed as a child in the cycle its word arrives.
 module mq_peeler_node (
     clk,
     state,
-    probe_idle,
+    probe_issue,
     nb_back_engine,
     nb_self,
     nb_radius,
@@ -24,7 +24,7 @@ module mq_peeler_node (
     x_defect,
     probe_any,
     probe_dir,
-    claim_any,
+    claim_now,
     claim_dir,
     child_mask,
     bound_any,
@@ -43,12 +43,10 @@ module mq_peeler_node (
   localparam STATE_W = 5;
   localparam [STATE_W-1:0] ST_NODE_WAIT = 5'd6;
   localparam [STATE_W-1:0] ST_EVAL = 5'd7;
-  localparam [STATE_W-1:0] ST_PROBE = 5'd8;
-  localparam [STATE_W-1:0] ST_CLAIM = 5'd9;
 
   input wire clk;
   input wire [STATE_W-1:0] state;
-  input wire probe_idle;
+  input wire probe_issue;
 
   input wire nb_back_engine;
   input wire [SELF_W-1:0] nb_self;
@@ -68,7 +66,7 @@ module mq_peeler_node (
   output wire x_defect;
   output wire probe_any;
   output wire [MQ_DIR_W-1:0] probe_dir;
-  output wire claim_any;
+  output wire claim_now;
   output wire [MQ_DIR_W-1:0] claim_dir;
   output wire [MQ_DIRS-1:0] child_mask;
   output wire bound_any;
@@ -82,19 +80,15 @@ module mq_peeler_node (
   reg [MQ_DIRS*MQ_RADIUS_W-1:0] x_radius_reg;
   reg [MQ_DIRS-1:0] x_erased_reg;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] x_weights_reg;
-  reg [MQ_DIRS-1:0] grown_mask_reg;
   reg [MQ_DIRS-1:0] bound_mask_reg;
   reg [MQ_DIRS-1:0] probe_mask_reg;
-  reg [MQ_DIRS-1:0] seen_mask_reg;
-  reg [MQ_DIRS-1:0] claim_mask_reg;
   reg [MQ_DIRS-1:0] child_mask_reg;
   wire [MQ_DIRS-1:0] probe_dir_mask = mq_dir_bit(probe_dir);
-  wire [MQ_DIRS-1:0] claim_dir_mask = mq_dir_bit(claim_dir);
   wire [MQ_DIRS-1:0] x_dir_mask = mq_dir_bit(x_dir_reg);
-  wire [MQ_DIRS-1:0] seen_dir_mask = mq_dir_bit(ra_tag_dir);
 
   assign probe_dir = mq_first_dir(probe_mask_reg);
-  assign claim_dir = mq_first_dir(claim_mask_reg);
+  assign claim_now = ra_back_probe && !ra_back_mark;
+  assign claim_dir = ra_tag_dir;
   assign bound_dir = mq_first_dir(bound_mask_reg);
 
   // Grown edges of the detector
@@ -128,27 +122,18 @@ module mq_peeler_node (
 
     // the parent is known to be visited, so it is not probed
     if (state == ST_EVAL) begin
-      grown_mask_reg <= grown_next & ~x_dir_mask;
       bound_mask_reg <= bound_next;
       probe_mask_reg <= grown_next & ~x_dir_mask;
-      seen_mask_reg <= {MQ_DIRS{1'b0}};
+      child_mask_reg <= {MQ_DIRS{1'b0}};
     end
 
-    if ((state == ST_PROBE) && (probe_mask_reg != 0)) probe_mask_reg <= probe_mask_reg & ~probe_dir_mask;
-    if (ra_back_probe && ra_back_mark) seen_mask_reg <= seen_mask_reg | seen_dir_mask;
-
-    if ((state == ST_PROBE) && (probe_mask_reg == 0) && probe_idle) begin
-      claim_mask_reg <= grown_mask_reg & ~seen_mask_reg;
-      child_mask_reg <= grown_mask_reg & ~seen_mask_reg;
-    end
-
-    if ((state == ST_CLAIM) && (claim_mask_reg != 0)) claim_mask_reg <= claim_mask_reg & ~claim_dir_mask;
+    if (probe_issue) probe_mask_reg <= probe_mask_reg & ~probe_dir_mask;
+    if (claim_now) child_mask_reg <= child_mask_reg | mq_dir_bit(claim_dir);
   end
 
   assign x_dir = x_dir_reg;
   assign x_defect = x_self_reg[SELF_DEFECT_BIT];
   assign probe_any = probe_mask_reg != 0;
-  assign claim_any = claim_mask_reg != 0;
   assign child_mask = child_mask_reg;
   assign bound_any = bound_mask_reg != 0;
 
