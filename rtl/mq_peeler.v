@@ -221,7 +221,10 @@ module mq_peeler (
   reg prefetch_issue_reg;
   wire cand_valid;
   wire walk_down;
+  wire claim_now;
+  wire [MQ_DIR_W-1:0] claim_dir;
   wire claim_next;
+  wire probe_issue;
   reg [2:0] clear_debt_reg;
   wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg || claim_next ||
       (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
@@ -341,9 +344,7 @@ module mq_peeler (
   wire x_defect;
   wire probe_any;
   wire [MQ_DIR_W-1:0] probe_dir;
-  wire claim_now;
-  wire [MQ_DIR_W-1:0] claim_dir;
-  wire probe_issue;
+
   wire [MQ_DIRS-1:0] child_mask;
   wire bound_any;
   wire [MQ_DIR_W-1:0] bound_first_dir;
