@@ -451,8 +451,9 @@ module mq_peeler (
   wire parity;
   wire emit_now;
 
-  // Moves of the walk read the next detector's words at once
   wire bound_flip = cluster_odd_reg && bound_found_reg;
+
+  // Walk moves, which read the next detector's words at once
   wire walk_up = (state_reg == ST_LEAVE) && !cur_is_root;
   assign walk_down = (state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level);
 
@@ -466,7 +467,7 @@ module mq_peeler (
   wire clear_valid = clear_now || clear_held_reg;
   wire [MQ_VADDR_W-1:0] clear_addr = clear_held_reg ? clear_held_addr_reg : cur_addr;
 
-  // second raw request of a cycle, a clear in the walk or a claim in the search
+  // Second raw request, a clear or a claim
   wire second_valid = clear_valid || claim_now;
   wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : clear_addr;
   wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
