@@ -427,8 +427,10 @@ module mq_peeler (
   wire [ENTRY_W-1:0] head_entry = head_odd ? sl_rdata[SL_W-1-:ENTRY_W] : sl_rdata[ENTRY_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire answers_in;
+  wire enter_ready;
+
   // Tree walk
-  wire pending_idle = (pending_reg == 5'd0);
   wire [MQ_VADDR_W-1:0] cur_addr;
   wire [MQ_LAYER_W-1:0] cur_layer;
   wire [MQ_ROW_W-1:0] cur_row;
@@ -497,7 +499,7 @@ module mq_peeler (
       .state(state_reg),
       .walk_start((state_reg == ST_POP) && (count_reg == 0)),
       .walk_search(walk_search_reg),
-      .pending_idle(pending_idle),
+      .enter_ready(enter_ready),
       .root_addr(root_addr_reg),
       .root_layer(root_layer_reg),
       .root_row(root_row_reg),
@@ -622,7 +624,7 @@ module mq_peeler (
       ST_ENTER_WAIT: begin
         // The running parity on entry is kept in the child-mask bit of the
         // parent direction, which is never a child.
-        if ((pending_reg == 5'd0) && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
+        if (enter_ready && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
           ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
@@ -646,6 +648,14 @@ module mq_peeler (
   // Outstanding reads of the current detector
   reg [4:0] pending_set;
   wire [4:0] pending_clear = {nt_done, conv_done, wrd_back, ra_back_self, nb_back_engine};
+
+  // Answers are registered as they arrive, so a wait can end in the cycle of
+  // its last answer. ST_ENTER_WAIT acts in that cycle itself, so there only the
+  // neighbourhood answer may still be arriving, and its defect bit is taken
+  // straight from the port.
+  wire [4:0] pending_left = pending_reg & ~pending_clear;
+  assign answers_in = pending_left == 5'd0;
+  assign enter_ready = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
 
   always @(*) begin
     pending_set = 5'd0;
@@ -773,7 +783,7 @@ module mq_peeler (
         ST_NODE_ISSUE: state_reg <= ST_NODE_WAIT;
 
         ST_NODE_WAIT: begin
-          if (pending_reg == 5'd0) state_reg <= ST_EVAL;
+          if (answers_in) state_reg <= ST_EVAL;
         end
 
         ST_EVAL: begin
@@ -790,10 +800,9 @@ module mq_peeler (
               fallback_reg <= 1'b1;
             end
           end
-          // A prefetch read of the queue head must be back before ST_CLOSE
-          // decides where to go next.
-          if (!probe_any && (ra_tag_valid_reg == 2'b00) && (prefetch_ready_reg || !next_known_reg))
-            state_reg <= ST_CLOSE;
+          // The last probe answer may claim in this cycle. A prefetch read of
+          // the queue head must be back before ST_CLOSE decides where to go.
+          if (!probe_any && !ra_tag_valid_reg[0] && (prefetch_ready_reg || !next_known_reg)) state_reg <= ST_CLOSE;
         end
 
         ST_CLOSE: begin
@@ -807,7 +816,7 @@ module mq_peeler (
         ST_ENTER: state_reg <= ST_ENTER_WAIT;
 
         ST_ENTER_WAIT: begin
-          if (pending_reg == 5'd0) begin
+          if (enter_ready) begin
             if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
             else if (cur_searched) state_reg <= ST_LEAVE;
             else begin
@@ -838,7 +847,7 @@ module mq_peeler (
         end
 
         ST_UP_WAIT: begin
-          if (pending_reg == 5'd0) state_reg <= ST_NEXT;
+          if (answers_in) state_reg <= ST_NEXT;
         end
 
         ST_BOUND: begin
@@ -910,7 +919,7 @@ module mq_peeler (
     end
 
     // a level walk searches the detectors at its level that are not yet searched
-    if ((state_reg == ST_ENTER_WAIT) && (pending_reg == 5'd0) && walk_search_reg && at_level && !cur_searched)
+    if ((state_reg == ST_ENTER_WAIT) && enter_ready && walk_search_reg && at_level && !cur_searched)
       x_addr_reg <= cur_addr;
   end
 

@@ -10,7 +10,7 @@ module mq_peeler_walk (
     state,
     walk_start,
     walk_search,
-    pending_idle,
+    enter_ready,
     root_addr,
     root_layer,
     root_row,
@@ -76,7 +76,7 @@ module mq_peeler_walk (
   input wire [STATE_W-1:0] state;
   input wire walk_start;
   input wire walk_search;
-  input wire pending_idle;
+  input wire enter_ready;
 
   input wire [MQ_VADDR_W-1:0] root_addr;
   input wire [MQ_LAYER_W-1:0] root_layer;
@@ -176,6 +176,7 @@ module mq_peeler_walk (
   reg [MQ_DIR_W:0] cur_position_reg;
   reg cur_saved_reg;
   reg cur_defect_reg;
+  wire defect_in = nb_defect ^ (bound_flip && (cur_addr_reg == bound_addr));
   reg parity_reg;
   wire [MQ_DIR_W-1:0] cur_back_dir = mq_reverse_dir(cur_dir_reg);
   wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(cur_position_reg);
@@ -246,7 +247,7 @@ module mq_peeler_walk (
       level_seen_reg <= 1'b0;
     end
 
-    if ((state == ST_ENTER_WAIT) && pending_idle && walk_search && at_level) level_seen_reg <= 1'b1;
+    if ((state == ST_ENTER_WAIT) && enter_ready && walk_search && at_level) level_seen_reg <= 1'b1;
 
     if ((state == ST_NEXT) && (children_left != 0) && !(walk_search && at_level)) depth_reg <= depth_reg + 1'b1;
     if ((state == ST_LEAVE) && !cur_is_root) depth_reg <= depth_reg - 1'b1;
@@ -260,14 +261,14 @@ module mq_peeler_walk (
         cur_searched_reg <= (ra_dir == MQ_DIR_NONE) || ra_saved;
         if (state != ST_ENTER_WAIT) cur_saved_reg <= ra_saved;
       end
-      if (nb_back_engine) cur_defect_reg <= nb_defect ^ (bound_flip && (cur_addr_reg == bound_addr));
+      if (nb_back_engine) cur_defect_reg <= defect_in;
     end
 
-    if ((state == ST_ENTER_WAIT) && pending_idle) begin
+    if ((state == ST_ENTER_WAIT) && enter_ready) begin
       cur_position_reg <= {(MQ_DIR_W + 1) {1'b0}};
       if (!walk_search) begin
         cur_saved_reg <= parity_reg;
-        parity_reg <= parity_reg ^ cur_defect_reg;
+        parity_reg <= parity_reg ^ (nb_back_engine ? defect_in : cur_defect_reg);
       end
     end
 
