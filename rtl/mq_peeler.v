@@ -817,7 +817,8 @@ module mq_peeler (
 
         ST_ENTER_WAIT: begin
           if (enter_ready) begin
-            if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
+            if (!walk_search_reg && (cur_children == 0)) state_reg <= ST_LEAVE;
+            else if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
             else if (cur_searched) state_reg <= ST_LEAVE;
             else begin
               node_prefetched_reg <= 1'b0;
