@@ -583,10 +583,6 @@ module mq_peeler (
           ra_write_next = 1'b1;
           ra_addr_next = root_addr_reg;
           ra_wdata_next = {WORD_MARK, MQ_DIR_NONE, {MQ_DIRS{1'b0}}};
-          sl_valid_next = 1'b1;
-          sl_write_next = 1'b1;
-          sl_index_next = {SL_INDEX_W{1'b0}};
-          sl_wdata_next = {{ENTRY_W{1'b0}}, root_addr_reg};
         end
       end
       ST_POP: begin
@@ -755,8 +751,9 @@ module mq_peeler (
           tree_overflow_reg <= 1'b0;
           if (nb_back_engine) begin
             if (nb_self[SELF_DEFECT_BIT]) begin
-              count_reg <= {{QUEUE_W{1'b0}}, 1'b1};
-              state_reg <= ST_POP;
+              count_reg <= {(QUEUE_W + 1) {1'b0}};
+              node_prefetched_reg <= 1'b0;
+              state_reg <= ST_NODE_ISSUE;
             end else begin
               state_reg <= ST_SEEK;
             end
@@ -869,10 +866,11 @@ module mq_peeler (
   always @(posedge clk) begin
     if (state_reg == ST_SEEK) root_addr_reg <= cand_addr;
 
+    // the root is searched first and never queued
     if (state_reg == ST_SEEK_WAIT) begin
+      x_addr_reg <= root_addr_reg;
       head_reg <= {QUEUE_W{1'b0}};
-      tail_reg <= {{(QUEUE_W - 1) {1'b0}}, 1'b1};
-      pending_entry_reg <= root_addr_reg;
+      tail_reg <= {QUEUE_W{1'b0}};
       root_located_reg <= 1'b0;
       bound_found_reg <= 1'b0;
       cluster_odd_reg <= 1'b0;
