@@ -218,7 +218,8 @@ module mq_peeler (
 
   // Engine requests
   reg node_prefetched_reg;
-  reg prefetch_issue_reg;
+  reg prefetch_back_reg;
+  wire prefetch_issue;
   wire cand_valid;
   wire walk_down;
   wire claim_now;
@@ -226,7 +227,7 @@ module mq_peeler (
   wire claim_next;
   wire probe_issue;
   reg [2:0] clear_debt_reg;
-  wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg || claim_next ||
+  wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue || claim_next ||
       (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
 
   // Start points
@@ -272,7 +273,7 @@ module mq_peeler (
   reg [MQ_SLOT_W-1:0] nt_slot_next;
   reg [MQ_VADDR_W-1:0] x_addr_reg;
   reg [MQ_VADDR_W-1:0] next_addr_reg;
-  wire conv_start = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg;
+  wire conv_start = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue;
   wire conv_done;
   wire [MQ_LAYER_W-1:0] conv_layer;
   wire [MQ_ROW_W-1:0] conv_row;
@@ -301,7 +302,7 @@ module mq_peeler (
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .conv_start(conv_start),
-      .conv_addr(prefetch_issue_reg ? next_addr_reg : x_addr_reg),
+      .conv_addr(prefetch_issue ? next_addr_reg : x_addr_reg),
       .conv_load(claim_next),
       .conv_load_layer(nt_far_layer[claim_dir]),
       .conv_load_row(nt_far_row[claim_dir]),
@@ -403,8 +404,10 @@ module mq_peeler (
   reg [QUEUE_W:0] count_reg;
   reg [ENTRY_W-1:0] pending_entry_reg;
 
-  // The next queued detector is read while the current one is searched.
-  wire prefetch_read = (state_reg == ST_EVAL) && !walk_search_reg && (count_reg != 0);
+  // The next queued detector is read while the current one is issued, and its
+  // own reads start once the current one has taken its answers in ST_EVAL.
+  wire prefetch_read = (state_reg == ST_NODE_ISSUE) && !walk_search_reg && (count_reg != 0);
+  assign prefetch_issue = prefetch_back_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
 
   // Once one detector misses the queue, every later one must miss it too, or
   // it would be searched ahead of the first.
@@ -588,10 +591,8 @@ module mq_peeler (
       ST_POP: begin
         sl_valid_next = count_reg != 0;
       end
-      ST_EVAL: begin
-        sl_valid_next = prefetch_read;
-      end
       ST_NODE_ISSUE: begin
+        sl_valid_next = prefetch_read;
         ra_valid_next = 1'b1;
         ra_addr_next = x_addr_reg;
         if (!node_prefetched_reg) nb_addr_next = x_addr_reg;
@@ -637,7 +638,7 @@ module mq_peeler (
       end
       default: ;
     endcase
-    if (prefetch_issue_reg) nb_addr_next = next_addr_reg;
+    if (prefetch_issue) nb_addr_next = next_addr_reg;
     if (claim_next) nb_addr_next = claim_entry[MQ_VADDR_W-1:0];
   end
 
@@ -655,7 +656,7 @@ module mq_peeler (
 
   always @(*) begin
     pending_set = 5'd0;
-    if (prefetch_issue_reg || claim_next) begin
+    if (prefetch_issue || claim_next) begin
       pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
       pending_set[PEND_WRD] = 1'b1;
@@ -723,14 +724,15 @@ module mq_peeler (
       walk_search_reg <= 1'b0;
       tree_overflow_reg <= 1'b0;
       node_prefetched_reg <= 1'b0;
-      prefetch_issue_reg <= 1'b0;
+      prefetch_back_reg <= 1'b0;
       prefetch_ready_reg <= 1'b0;
       nt_loaded_reg <= 1'b0;
       count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
-      prefetch_issue_reg <= sl_back && (state_reg != ST_POP_WAIT);
-      if ((sl_back && (state_reg != ST_POP_WAIT)) || claim_next) prefetch_ready_reg <= 1'b1;
+      if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_back_reg <= 1'b1;
+      if (prefetch_issue) prefetch_back_reg <= 1'b0;
+      if (prefetch_issue || claim_next) prefetch_ready_reg <= 1'b1;
       if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
@@ -777,14 +779,16 @@ module mq_peeler (
           end
         end
 
-        ST_NODE_ISSUE: state_reg <= ST_NODE_WAIT;
+        ST_NODE_ISSUE: begin
+          if (prefetch_read) count_reg <= count_reg - 1'b1;
+          state_reg <= ST_NODE_WAIT;
+        end
 
         ST_NODE_WAIT: begin
           if (answers_in) state_reg <= ST_EVAL;
         end
 
         ST_EVAL: begin
-          if (prefetch_read) count_reg <= count_reg - 1'b1;
           state_reg <= ST_PROBE;
         end
 
@@ -797,8 +801,8 @@ module mq_peeler (
               fallback_reg <= 1'b1;
             end
           end
-          // The last probe answer may claim in this cycle. A prefetch read of
-          // the queue head must be back before ST_CLOSE decides where to go.
+          // The last probe answer may claim in this cycle. A prefetch must be
+          // issued before ST_CLOSE decides where to go.
           if (!probe_any && !ra_tag_valid_reg[0] && (prefetch_ready_reg || !next_known_reg)) state_reg <= ST_CLOSE;
         end
 
@@ -889,7 +893,7 @@ module mq_peeler (
     end
     if (sl_back && (state_reg != ST_POP_WAIT)) next_addr_reg <= head_entry[MQ_VADDR_W-1:0];
     if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
-    if (state_reg == ST_EVAL) next_known_reg <= prefetch_read;
+    if (state_reg == ST_NODE_ISSUE) next_known_reg <= prefetch_read;
     if (claim_next) next_known_reg <= 1'b1;
     if ((state_reg == ST_CLOSE) && prefetch_ready_reg) x_addr_reg <= next_addr_reg;
 
