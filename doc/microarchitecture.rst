@@ -196,7 +196,9 @@ Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` 
 
 Search. The breadth-first search order is unchanged. The tree is kept in the vertex words, the search frontier in the search list, and a full list falls back to the level walks. The search now keeps the parity of the defects it has met, from the defect bit of each detector's neighbourhood read, and it remembers the first boundary detector and its lowest boundary direction as before.
 
-The probe reads the far end of each grown edge in direction order, and a far end that comes back unmarked is claimed in the cycle its word arrives. The claim write goes on the other bank's port, and a probe read for the same bank waits one cycle. A child claimed while the queue is empty and no queue entry is prefetched is the next detector in search order anyway, so it skips the queue, and its reads start at once with the coordinates from the neighbour table.
+The root is searched straight after its start-point check and never enters the queue. While a detector is issued, the next queue entry is read, and its neighbourhood, coordinate and weight reads start as soon as the current detector has evaluated its own answers. The probe reads the far end of each grown edge in direction order, and a far end that comes back unmarked is claimed in the cycle its word arrives. The claim write goes on the other bank's port, and a probe read for the same bank waits one cycle. A child claimed while the queue is empty and no queue entry is prefetched is the next detector in search order anyway, so it skips the queue, and its reads start at once with the coordinates from the neighbour table.
+
+Every answer is registered as it arrives, so a wait ends in the cycle of its last answer. The walk takes the defect bit straight from the arriving neighbourhood answer, and it leaves a detector without children in the cycle after entering it.
 
 Parity fix-up and walk. If the cluster is odd, the walk counts the remembered boundary detector's defect bit as flipped. Every subtree then holds an even number of defects except those on the path from the boundary detector to the root, so the usual post-order rule (emit the edge to the parent of every subtree with odd parity) emits the tree edges and the boundary path together, and the root ends even. The boundary edge itself is emitted from registers after the root. This gives the same sum modulo two as :doc:`decoder`, and nothing is read after it has been cleared.
 
