@@ -204,11 +204,13 @@ bool has_shape(const Job& job, Shape shape) {
     else if (edge.dir == mq::kDirUP) ++time_boundary;
     else ++space_boundary;
   }
-  if (shape == Shape::kSpaceBoundaryPath) return inner >= 2 && space_boundary == 1 && time_boundary == 0;
+  if (shape == Shape::kSpaceBoundaryPath)
+    return inner >= 2 && space_boundary == 1 && time_boundary == 0;
   if (shape == Shape::kOpenTopPath) return inner >= 2 && time_boundary == 1 && space_boundary == 0;
   if (shape == Shape::kClusterDuringScan) {
     const std::vector<int> cluster = clusters_of(job);
-    const int owner = cluster[std::find(job.window.events.begin(), job.window.events.end(), 1) - job.window.events.begin()];
+    const auto& events = job.window.events;
+    const int owner = cluster[std::find(events.begin(), events.end(), 1) - events.begin()];
     return std::count(cluster.begin(), cluster.end(), owner) >= kScanClusterSize;
   }
 
@@ -251,7 +253,8 @@ Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape
     // The scan case puts its defect in the bottom layer, so the scan still has
     // most of the window to read while the cluster is cleared.
     const int defects = shape == Shape::kPairAfterClear ? 3 : 1;
-    const int spread = shape == Shape::kClusterDuringScan ? mq::Geometry(distance).per_layer : job.detectors();
+    const int spread =
+        shape == Shape::kClusterDuringScan ? mq::Geometry(distance).per_layer : job.detectors();
     for (int index = 0; index < defects; ++index) window.events[random() % spread] = 1;
     job.list_overflow = shape == Shape::kClusterDuringScan;
     for (auto& type : job.weights.w)
@@ -292,8 +295,8 @@ Job timing_job(std::mt19937_64& random, int number, bool overflow) {
     const int s = x % geometry.slots;
     int fl, fu, fs;
     bool boundary;
-    if (!mq::neighbour(window, l, u, s, static_cast<int>(random() % mq::kDirections), fl, fu, fs, boundary))
-      continue;
+    const int dir = static_cast<int>(random() % mq::kDirections);
+    if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) continue;
     window.events[x] ^= 1;
     if (!boundary) window.events[geometry.address(fl, fu, fs)] ^= 1;
   }
@@ -435,9 +438,12 @@ class Memories {
   // Clear of a radius word on rc_*
   std::string retire(int address) {
     const int x = dense(address);
-    if (x < 0) return "radius clear at address " + std::to_string(address) + ", outside the window's detectors";
+    if (x < 0)
+      return "radius clear at address " + std::to_string(address) +
+             ", outside the window's detectors";
     if (retired_[x]) return "second radius clear of detector " + std::to_string(x);
-    if (!member_[x]) return "radius clear of detector " + std::to_string(x) + ", which is in no cluster";
+    if (!member_[x])
+      return "radius clear of detector " + std::to_string(x) + ", which is in no cluster";
     retired_[x] = 1;
     radius_words_[x] = 0;
     return "";
@@ -448,11 +454,13 @@ class Memories {
   std::string check_retired() const {
     for (int x = 0; x < job_->detectors(); ++x) {
       const int address = hardware(x);
-      const std::string name = "detector " + std::to_string(x) + " (address " + std::to_string(address) + ")";
+      const std::string name =
+          "detector " + std::to_string(x) + " (address " + std::to_string(address) + ")";
       if (member_[x] && !retired_[x]) return name + " of a cluster was not retired";
       if (vertex_words_[address] != 0)
         return name + " kept vertex word " + std::to_string(vertex_words_[address]);
-      if (!member_[x] && radius_words_[x] != radius_word(x)) return name + " outside every cluster lost its radius word";
+      if (!member_[x] && radius_words_[x] != radius_word(x))
+        return name + " outside every cluster lost its radius word";
     }
     return "";
   }
@@ -762,7 +770,8 @@ class Driver {
       const std::string error = memories_.retire(top.rc_addr);
       if (!error.empty()) bench_.fail(error);
       if (++clear_queue_ > kClearQueueDepth)
-        bench_.fail("more than " + std::to_string(kClearQueueDepth) + " radius clears waiting for a cycle without a neighbourhood read");
+        bench_.fail("more than " + std::to_string(kClearQueueDepth) +
+                    " radius clears waiting for a cycle without a neighbourhood read");
     }
     if (!top.nb_valid && clear_queue_ > 0) --clear_queue_;
     for (int bank = 0; bank < kBanks; ++bank) {
@@ -793,8 +802,8 @@ class Driver {
                     std::to_string(memories_.list_count()) +
                     (memories_.list_overflow() ? " after an overflow" : ""));
       } else {
-        defect_answers_.push_back(
-            {edge + kDefectListLatency, static_cast<uint64_t>(memories_.defect_list()[index]), 0, 0});
+        const uint64_t entry = static_cast<uint64_t>(memories_.defect_list()[index]);
+        defect_answers_.push_back({edge + kDefectListLatency, entry, 0, 0});
       }
     }
     if (top.sl_valid) {
@@ -922,8 +931,8 @@ int main(int argc, char** argv) {
 
   // Directed shapes at d = 5 and d = 17
   for (const int distance : {5, 17}) {
-    for (const Shape shape :
-         {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath, Shape::kPairAfterClear, Shape::kClusterDuringScan}) {
+    for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath,
+                              Shape::kPairAfterClear, Shape::kClusterDuringScan}) {
       if (bench.failed()) break;
       if (shape == Shape::kClusterDuringScan && distance < 17) continue;
       const Job job = directed_job(bench, number++, distance, shape);
@@ -947,7 +956,8 @@ int main(int argc, char** argv) {
     int timed_defects = 0;
     int timed_members = 0;
     int timed_jobs = 0;
-    for (int index = 0; index < (overflow ? kOverflowTimingJobs : kTimingJobs) && !bench.failed(); ++index) {
+    const int jobs = overflow ? kOverflowTimingJobs : kTimingJobs;
+    for (int index = 0; index < jobs && !bench.failed(); ++index) {
       const Job job = timing_job(timing_stimulus, number++, overflow);
       std::vector<mq::Edge> observed;
       bool fallback = false;
@@ -957,7 +967,8 @@ int main(int argc, char** argv) {
       edges += static_cast<int>(observed.size());
       timed_cycles += driver.last_cycles();
       timed_max = std::max(timed_max, driver.last_cycles());
-      timed_defects += static_cast<int>(std::count(job.window.events.begin(), job.window.events.end(), 1));
+      const auto& events = job.window.events;
+      timed_defects += static_cast<int>(std::count(events.begin(), events.end(), 1));
       timed_members += driver.last_members();
       ++timed_jobs;
     }
