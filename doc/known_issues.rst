@@ -35,7 +35,7 @@ Targets not yet met or measured
    * - throughput at d = 17, p = 0.1 %
      - Missed. make perf measured a worst window of 164,271 cycles against 9,061. The growth lanes complete 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handles one union at a time (about ten cycles a union) and each pass has about 60 cycles of sequencing.
    * - reaction time at d = 17
-     - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. After the peeler change it measured 7,318 to 11,392 cycles (mean 8,827), and the peels took 3,363 cycles a job on average (48 jobs, at most 19,203) against a budget of 500. In peeler_sl512, d = 17 windows of 70 defects and 366 cluster detectors took 8,197 cycles on average. The peeler no longer scans the window, but each detector still waits on chains of dependent reads of two or three cycles (neighbourhood, coordinates, vertex word and probes in the search, vertex word and neighbourhood in the walk), about 22 cycles a detector in all. Meeting the budget needs several detectors in flight at once. Review finding 21 is not fixed.
+     - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. After the peeler change it measured 6,645 to 9,983 cycles (mean 7,901), and the peels took 2,644 cycles a job on average (48 jobs, at most 15,787) against a budget of 500. In peeler_sl512, d = 17 windows of 70 defects and 366 cluster detectors took 6,140 cycles on average. The peeler no longer scans the window, but each detector still waits on chains of dependent reads of two or three cycles (neighbourhood, coordinates, vertex word and probes in the search, vertex word and neighbourhood in the walk), about 17 cycles a detector in all. Meeting the budget needs several detectors in flight at once. Review finding 21 is not fixed.
    * - accuracy at d = 9
      - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The ratio grows with distance, from about 1.1 at d = 5, and the cause is not known yet. The coarse weight steps (excited edges use only 0 to about 8) and the radius limit of 15 are the first suspects.
    * - 533 MHz in ASAP7
