@@ -424,16 +424,16 @@ module mq_peeler (
   // probe read for the same bank waits a cycle.
   assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
       !(claim_now && (nt_far_addr[probe_dir][0] == claim_entry[0]));
+
   wire head_odd = (state_reg == ST_POP_WAIT) ? head_reg[0] : prefetch_half_reg;
   // Entries are zero-extended window addresses.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] head_entry = head_odd ? sl_rdata[SL_W-1-:ENTRY_W] : sl_rdata[ENTRY_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Tree walk
   wire answers_in;
   wire enter_ready;
-
-  // Tree walk
   wire [MQ_VADDR_W-1:0] cur_addr;
   wire [MQ_LAYER_W-1:0] cur_layer;
   wire [MQ_ROW_W-1:0] cur_row;
