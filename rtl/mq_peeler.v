@@ -1,10 +1,10 @@
-// Peeler. A scan reads the window's detectors in address order ahead of the
-// search and queues the defects. From every defect that no earlier search has
-// reached we run a breadth-first search over the grown edges, keeping only the
-// frontier in the search list and the tree (parent direction and child mask)
-// in the vertex words. A post-order walk of that tree then emits every edge
-// whose subtree holds an odd number of defects, which equals peeling in
-// reverse search order, and an odd root adds the path to its boundary edge.
+// Peeler. Start points come from the load's defect list, and a listed detector
+// starts a breadth-first search over the grown edges only while its radius
+// word still holds the defect bit. The search keeps the frontier in the search
+// list and the tree in the vertex words, and counts the cluster's defects. A
+// post-order walk then emits every edge whose subtree holds an odd number of
+// defects, with the boundary detector of an odd cluster counted as one more
+// defect, and clears each detector's vertex and radius words as it leaves it.
 // If the frontier outgrows the search list, we finish the search level by
 // level with walks down the tree links, which keeps the search order.
 module mq_peeler (
@@ -19,6 +19,14 @@ module mq_peeler (
     peel_start,
     peel_done,
     peel_fallback,
+    dl_count,
+    dl_overflow,
+    dl_valid,
+    dl_index,
+    dl_rvalid,
+    dl_addr,
+    rc_valid,
+    rc_addr,
     nb_valid,
     nb_addr,
     nb_rvalid,
@@ -55,7 +63,11 @@ module mq_peeler (
 
   parameter D_MAX = 17;
   parameter SL_DEPTH = 512;
+  parameter TOUCH_INDEX_W = 10;
   `include "mq_defs.vh"
+
+  // union-find banks by address bit 0
+  localparam BANKS = 2;
 
   // neighbourhood entry
   localparam SELF_W = 7;
@@ -76,9 +88,6 @@ module mq_peeler (
   localparam ENTRY_W = SL_W / 2;
   localparam QUEUE_W = SL_INDEX_W + 1;
   localparam [QUEUE_W:0] QUEUE_LIMIT = 2 * SL_DEPTH - 2;
-
-  // defect candidates from the scan
-  localparam CAND_W = MQ_VADDR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W;
 
   // read tags
   localparam [1:0] TAG_SELF = 2'd0;
@@ -102,16 +111,12 @@ module mq_peeler (
   localparam [STATE_W-1:0] ST_NODE_WAIT = 5'd6;
   localparam [STATE_W-1:0] ST_EVAL = 5'd7;
   localparam [STATE_W-1:0] ST_PROBE = 5'd8;
-  localparam [STATE_W-1:0] ST_CLAIM = 5'd9;
   localparam [STATE_W-1:0] ST_CLOSE = 5'd10;
   localparam [STATE_W-1:0] ST_ENTER = 5'd11;
   localparam [STATE_W-1:0] ST_ENTER_WAIT = 5'd12;
   localparam [STATE_W-1:0] ST_NEXT = 5'd13;
   localparam [STATE_W-1:0] ST_LEAVE = 5'd14;
-  localparam [STATE_W-1:0] ST_UP = 5'd15;
   localparam [STATE_W-1:0] ST_UP_WAIT = 5'd16;
-  localparam [STATE_W-1:0] ST_PATH = 5'd17;
-  localparam [STATE_W-1:0] ST_PATH_WAIT = 5'd18;
   localparam [STATE_W-1:0] ST_BOUND = 5'd19;
   localparam [STATE_W-1:0] ST_EMIT = 5'd20;
   localparam [STATE_W-1:0] ST_DONE = 5'd21;
@@ -127,6 +132,16 @@ module mq_peeler (
   input wire peel_start;
   output wire peel_done;
   output wire peel_fallback;
+
+  input wire [TOUCH_INDEX_W:0] dl_count;
+  input wire dl_overflow;
+  output wire dl_valid;
+  output wire [TOUCH_INDEX_W-1:0] dl_index;
+  input wire dl_rvalid;
+  input wire [MQ_VADDR_W-1:0] dl_addr;
+
+  output wire rc_valid;
+  output wire [MQ_VADDR_W-1:0] rc_addr;
 
   output wire nb_valid;
   output wire [MQ_VADDR_W-1:0] nb_addr;
@@ -144,12 +159,12 @@ module mq_peeler (
   input wire wrd_rvalid;
   input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights;
 
-  output wire ra_valid;
-  output wire ra_write;
-  output wire [MQ_VADDR_W-1:0] ra_addr;
-  output wire [MQ_UF_W-1:0] ra_wdata;
-  input wire ra_rvalid;
-  input wire [MQ_UF_W-1:0] ra_rdata;
+  output wire [BANKS-1:0] ra_valid;
+  output wire [BANKS-1:0] ra_write;
+  output wire [BANKS*MQ_VADDR_W-1:0] ra_addr;
+  output wire [BANKS*MQ_UF_W-1:0] ra_wdata;
+  input wire [BANKS-1:0] ra_rvalid;
+  input wire [BANKS*MQ_UF_W-1:0] ra_rdata;
 
   output wire sl_valid;
   output wire sl_write;
@@ -166,6 +181,7 @@ module mq_peeler (
   output wire [MQ_DIR_W-1:0] ce_dir;
 
   genvar direction;
+  genvar bank;
 
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
@@ -184,35 +200,46 @@ module mq_peeler (
 
   // Read tags, one stage per cycle of latency
   reg [1:0] ra_tag_valid_reg;
+  reg [1:0] ra_tag_bank_reg;
   reg [1:0] ra_tag_kind_reg[0:1];
   reg [MQ_DIR_W-1:0] ra_tag_dir_reg[0:1];
   reg [1:0] wrd_tag_reg;
   reg [1:0] sl_tag_reg;
 
   wire nb_back_engine;
-  wire ra_back = ra_tag_valid_reg[1] && ra_rvalid;
+  wire ra_answer_bank = ra_tag_bank_reg[1];
+  wire [MQ_UF_W-1:0] ra_answer = ra_rdata[ra_answer_bank*MQ_UF_W+:MQ_UF_W];
+  wire ra_back = ra_tag_valid_reg[1] && ra_rvalid[ra_answer_bank];
   wire ra_back_self = ra_back && (ra_tag_kind_reg[1] == TAG_SELF);
   wire ra_back_probe = ra_back && (ra_tag_kind_reg[1] == TAG_PROBE);
   wire wrd_back = wrd_tag_reg[1] && wrd_rvalid;
   wire sl_back = sl_tag_reg[1] && sl_rvalid;
-  wire ra_back_mark = ra_rdata[WORD_MARK_LSB+:2] == WORD_MARK;
+  wire ra_back_mark = ra_answer[WORD_MARK_LSB+:2] == WORD_MARK;
 
   // Engine requests
   reg node_prefetched_reg;
-  reg prefetch_issue_reg;
-  wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg ||
-      (state_reg == ST_ENTER);
+  reg prefetch_back_reg;
+  wire prefetch_issue;
+  wire cand_valid;
+  wire walk_down;
+  wire claim_now;
+  wire [MQ_DIR_W-1:0] claim_dir;
+  wire claim_next;
+  wire probe_issue;
+  reg [2:0] clear_debt_reg;
+  wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue || claim_next ||
+      (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
 
-  // Defect scan
+  // Start points
   wire scan_issue;
   wire [MQ_VADDR_W-1:0] scan_addr;
   wire scan_idle;
-  wire cand_valid;
   wire cand_pop;
-  wire [CAND_W-1:0] cand_data;
+  wire [MQ_VADDR_W-1:0] cand_addr;
 
   mq_peeler_scan #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .TOUCH_INDEX_W(TOUCH_INDEX_W)
   ) scan (
       .clk(clk),
       .rst_n(rst_n),
@@ -220,16 +247,23 @@ module mq_peeler (
       .last_row(cfg_distance[MQ_ROW_W-1:0]),
       .top_layer(top_layer),
       .start((state_reg == ST_IDLE) && peel_start),
+      .list_overflow(dl_overflow),
+      .list_count(dl_count),
       .engine_nb(engine_nb),
+      .scan_hold(clear_debt_reg != 0),
       .scan_issue(scan_issue),
       .scan_addr(scan_addr),
       .scan_idle(scan_idle),
       .nb_rvalid(nb_rvalid),
       .nb_defect(nb_self[SELF_DEFECT_BIT]),
       .nb_back_engine(nb_back_engine),
+      .dl_valid(dl_valid),
+      .dl_index(dl_index),
+      .dl_rvalid(dl_rvalid),
+      .dl_addr(dl_addr),
       .cand_valid(cand_valid),
       .cand_ready(cand_pop),
-      .cand_data(cand_data)
+      .cand_addr(cand_addr)
   );
 
   // Geometry of the current detector
@@ -239,7 +273,7 @@ module mq_peeler (
   reg [MQ_SLOT_W-1:0] nt_slot_next;
   reg [MQ_VADDR_W-1:0] x_addr_reg;
   reg [MQ_VADDR_W-1:0] next_addr_reg;
-  wire conv_start = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue_reg;
+  wire conv_start = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue;
   wire conv_done;
   wire [MQ_LAYER_W-1:0] conv_layer;
   wire [MQ_ROW_W-1:0] conv_row;
@@ -255,6 +289,9 @@ module mq_peeler (
   wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
   wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
   wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
+  wire [MQ_LAYER_W-1:0] nt_far_layer[0:MQ_DIRS-1];
+  wire [MQ_ROW_W-1:0] nt_far_row[0:MQ_DIRS-1];
+  wire [MQ_SLOT_W-1:0] nt_far_slot[0:MQ_DIRS-1];
 
   mq_peeler_locate #(
       .D_MAX(D_MAX)
@@ -265,7 +302,11 @@ module mq_peeler (
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .conv_start(conv_start),
-      .conv_addr(prefetch_issue_reg ? next_addr_reg : x_addr_reg),
+      .conv_addr(prefetch_issue ? next_addr_reg : x_addr_reg),
+      .conv_load(claim_next),
+      .conv_load_layer(nt_far_layer[claim_dir]),
+      .conv_load_row(nt_far_row[claim_dir]),
+      .conv_load_slot(nt_far_slot[claim_dir]),
       .conv_done(conv_done),
       .conv_layer(conv_layer),
       .conv_row(conv_row),
@@ -289,6 +330,9 @@ module mq_peeler (
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
       assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
+      assign nt_far_layer[direction] = nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W];
+      assign nt_far_row[direction] = nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W];
+      assign nt_far_slot[direction] = nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W];
     end
   endgenerate
 
@@ -298,21 +342,21 @@ module mq_peeler (
   reg prefetch_ready_reg;
   reg prefetch_half_reg;
   wire [MQ_DIR_W-1:0] x_dir;
+  wire x_defect;
   wire probe_any;
   wire [MQ_DIR_W-1:0] probe_dir;
-  wire claim_any;
-  wire [MQ_DIR_W-1:0] claim_dir;
+
   wire [MQ_DIRS-1:0] child_mask;
   wire bound_any;
   wire [MQ_DIR_W-1:0] bound_first_dir;
-  wire [MQ_DIR_W-1:0] ra_dir = ra_rdata[WORD_DIR_LSB+:MQ_DIR_W];
+  wire [MQ_DIR_W-1:0] ra_dir = ra_answer[WORD_DIR_LSB+:MQ_DIR_W];
 
   mq_peeler_node #(
       .D_MAX(D_MAX)
   ) node (
       .clk(clk),
       .state(state_reg),
-      .probe_idle(ra_tag_valid_reg == 2'b00),
+      .probe_issue(probe_issue),
       .nb_back_engine(nb_back_engine),
       .nb_self(nb_self),
       .nb_radius(nb_radius),
@@ -327,9 +371,10 @@ module mq_peeler (
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
       .x_dir(x_dir),
+      .x_defect(x_defect),
       .probe_any(probe_any),
       .probe_dir(probe_dir),
-      .claim_any(claim_any),
+      .claim_now(claim_now),
       .claim_dir(claim_dir),
       .child_mask(child_mask),
       .bound_any(bound_any),
@@ -341,7 +386,9 @@ module mq_peeler (
   reg [MQ_LAYER_W-1:0] root_layer_reg;
   reg [MQ_ROW_W-1:0] root_row_reg;
   reg [MQ_SLOT_W-1:0] root_slot_reg;
+  reg root_located_reg;
   reg bound_found_reg;
+  reg cluster_odd_reg;
   reg [MQ_VADDR_W-1:0] bound_addr_reg;
   reg [MQ_LAYER_W-1:0] bound_layer_reg;
   reg [MQ_ROW_W-1:0] bound_row_reg;
@@ -357,13 +404,27 @@ module mq_peeler (
   reg [QUEUE_W:0] count_reg;
   reg [ENTRY_W-1:0] pending_entry_reg;
 
-  // The next queued detector is read while the current one is searched.
-  wire prefetch_read = (state_reg == ST_EVAL) && !walk_search_reg && (count_reg != 0);
+  // The next queued detector is read while the current one is issued, and its
+  // own reads start once the current one has taken its answers in ST_EVAL.
+  wire prefetch_read = (state_reg == ST_NODE_ISSUE) && !walk_search_reg && (count_reg != 0);
+  assign prefetch_issue = prefetch_back_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
 
   // Once one detector misses the queue, every later one must miss it too, or
   // it would be searched ahead of the first.
   wire queue_open = !walk_search_reg && !tree_overflow_reg && (count_reg < QUEUE_LIMIT);
+
+  // A child claimed while the queue is empty and nothing is prefetched is the
+  // next detector searched. It bypasses the queue, and its reads start at once
+  // with the coordinates the neighbour table already has.
+  reg next_known_reg;
+  assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
+
+  // A claim writes its child's word in the cycle the probe answer arrives, so a
+  // probe read for the same bank waits a cycle.
+  assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
+      !(claim_now && (nt_far_addr[probe_dir][0] == claim_entry[0]));
+
   wire head_odd = (state_reg == ST_POP_WAIT) ? head_reg[0] : prefetch_half_reg;
   // Entries are zero-extended window addresses.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -371,13 +432,22 @@ module mq_peeler (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tree walk
-  wire pending_idle = (pending_reg == 5'd0);
+  wire answers_in;
+  wire enter_ready;
   wire [MQ_VADDR_W-1:0] cur_addr;
   wire [MQ_LAYER_W-1:0] cur_layer;
   wire [MQ_ROW_W-1:0] cur_row;
   wire [MQ_SLOT_W-1:0] cur_slot;
   wire [MQ_DIR_W-1:0] cur_dir;
   wire [MQ_DIRS-1:0] cur_children;
+  wire [MQ_VADDR_W-1:0] up_addr;
+  wire [MQ_LAYER_W-1:0] up_layer;
+  wire [MQ_ROW_W-1:0] up_row;
+  wire [MQ_SLOT_W-1:0] up_slot;
+  wire [MQ_VADDR_W-1:0] down_addr;
+  wire [MQ_LAYER_W-1:0] down_layer;
+  wire [MQ_ROW_W-1:0] down_row;
+  wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
   wire cur_searched;
   wire children_any;
@@ -386,16 +456,53 @@ module mq_peeler (
   wire parity;
   wire emit_now;
 
+  wire bound_flip = cluster_odd_reg && bound_found_reg;
+
+  // Walk moves, which read the next detector's words at once
+  wire walk_up = (state_reg == ST_LEAVE) && !cur_is_root;
+  assign walk_down = (state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level);
+
+  // Leaving a detector retires it. Its clear shares the cycle with the parent
+  // read when the two sit in different banks, and otherwise waits one cycle,
+  // in which the walk only waits for its reads.
+  wire retire = (state_reg == ST_LEAVE) && !walk_search_reg;
+  wire clear_now = retire && (cur_is_root || (up_addr[0] != cur_addr[0]));
+  reg clear_held_reg;
+  reg [MQ_VADDR_W-1:0] clear_held_addr_reg;
+  wire clear_valid = clear_now || clear_held_reg;
+  wire [MQ_VADDR_W-1:0] clear_addr = clear_held_reg ? clear_held_addr_reg : cur_addr;
+
+  // Second raw request, a clear or a claim
+  wire second_valid = clear_valid || claim_now;
+  wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : clear_addr;
+  wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
+      {MQ_UF_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) clear_held_reg <= 1'b0;
+    else clear_held_reg <= retire && !clear_now;
+  end
+
+  always @(posedge clk) begin
+    if (retire) clear_held_addr_reg <= cur_addr;
+  end
+
+  // The growth engine writes a queued radius clear in a cycle without a
+  // neighbourhood read, so the scan waits until every clear has had one.
+  always @(posedge clk) begin
+    if (!rst_n) clear_debt_reg <= 3'd0;
+    else clear_debt_reg <= clear_debt_reg + {2'b00, clear_valid} - {2'b00, !nb_valid && (clear_debt_reg != 0)};
+  end
+
   mq_peeler_walk #(
       .D_MAX(D_MAX)
   ) walk (
       .clk(clk),
       .rst_n(rst_n),
       .state(state_reg),
-      .emit_return(emit_return_reg),
       .walk_start((state_reg == ST_POP) && (count_reg == 0)),
       .walk_search(walk_search_reg),
-      .pending_idle(pending_idle),
+      .enter_ready(enter_ready),
       .root_addr(root_addr_reg),
       .root_layer(root_layer_reg),
       .root_row(root_row_reg),
@@ -405,9 +512,10 @@ module mq_peeler (
       .bound_row(bound_row_reg),
       .bound_slot(bound_slot_reg),
       .bound_dir(bound_dir_reg),
+      .bound_flip(bound_flip),
       .ra_back_self(ra_back_self),
       .ra_dir(ra_dir),
-      .ra_mask(ra_rdata[MQ_DIRS-1:0]),
+      .ra_mask(ra_answer[MQ_DIRS-1:0]),
       .nb_back_engine(nb_back_engine),
       .nb_defect(nb_self[SELF_DEFECT_BIT]),
       .nt_far_layers(nt_far_layers),
@@ -419,6 +527,14 @@ module mq_peeler (
       .cur_row(cur_row),
       .cur_slot(cur_slot),
       .cur_dir(cur_dir),
+      .up_addr(up_addr),
+      .up_layer(up_layer),
+      .up_row(up_row),
+      .up_slot(up_slot),
+      .down_addr(down_addr),
+      .down_layer(down_layer),
+      .down_row(down_row),
+      .down_slot(down_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .cur_searched(cur_searched),
@@ -462,44 +578,31 @@ module mq_peeler (
     nb_addr_next = scan_addr;
     case (state_reg)
       ST_SEEK: begin
-        ra_valid_next = cand_valid;
-        ra_addr_next = cand_data[CAND_W-1-:MQ_VADDR_W];
+        if (cand_valid) nb_addr_next = cand_addr;
       end
       ST_SEEK_WAIT: begin
-        if (ra_back_self && !ra_back_mark) begin
+        if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
           ra_addr_next = root_addr_reg;
           ra_wdata_next = {WORD_MARK, MQ_DIR_NONE, {MQ_DIRS{1'b0}}};
-          sl_valid_next = 1'b1;
-          sl_write_next = 1'b1;
-          sl_index_next = {SL_INDEX_W{1'b0}};
-          sl_wdata_next = {{ENTRY_W{1'b0}}, root_addr_reg};
         end
       end
       ST_POP: begin
         sl_valid_next = count_reg != 0;
       end
-      ST_EVAL: begin
-        sl_valid_next = prefetch_read;
-      end
       ST_NODE_ISSUE: begin
+        sl_valid_next = prefetch_read;
         ra_valid_next = 1'b1;
         ra_addr_next = x_addr_reg;
         if (!node_prefetched_reg) nb_addr_next = x_addr_reg;
       end
       ST_PROBE: begin
-        ra_valid_next = probe_any;
+        ra_valid_next = probe_issue;
         ra_kind_next = TAG_PROBE;
         ra_addr_next = nt_far_addr[probe_dir];
-      end
-      ST_CLAIM: begin
-        if (claim_any) begin
-          ra_valid_next = 1'b1;
-          ra_write_next = 1'b1;
-          ra_addr_next = nt_far_addr[claim_dir];
-          ra_wdata_next = {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}};
-          sl_valid_next = queue_open;
+        if (claim_now) begin
+          sl_valid_next = queue_open && !claim_next;
           sl_write_next = 1'b1;
           sl_index_next = tail_reg[QUEUE_W-1:1];
           sl_wdata_next = tail_reg[0] ? {claim_entry, pending_entry_reg} : {{ENTRY_W{1'b0}}, claim_entry};
@@ -518,27 +621,42 @@ module mq_peeler (
       ST_ENTER_WAIT: begin
         // The running parity on entry is kept in the child-mask bit of the
         // parent direction, which is never a child.
-        if ((pending_reg == 5'd0) && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
+        if (enter_ready && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
           ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
         end
       end
-      ST_UP, ST_PATH: begin
-        ra_valid_next = 1'b1;
+      ST_NEXT: begin
+        ra_valid_next = walk_down;
+        ra_addr_next = down_addr;
+        if (walk_down) nb_addr_next = down_addr;
+      end
+      ST_LEAVE: begin
+        ra_valid_next = walk_up;
+        ra_addr_next = up_addr;
       end
       default: ;
     endcase
-    if (prefetch_issue_reg) nb_addr_next = next_addr_reg;
+    if (prefetch_issue) nb_addr_next = next_addr_reg;
+    if (claim_next) nb_addr_next = claim_entry[MQ_VADDR_W-1:0];
   end
 
   // Outstanding reads of the current detector
   reg [4:0] pending_set;
   wire [4:0] pending_clear = {nt_done, conv_done, wrd_back, ra_back_self, nb_back_engine};
 
+  // Answers are registered as they arrive, so a wait can end in the cycle of
+  // its last answer. ST_ENTER_WAIT acts in that cycle itself, so there only the
+  // neighbourhood answer may still be arriving, and its defect bit is taken
+  // straight from the port.
+  wire [4:0] pending_left = pending_reg & ~pending_clear;
+  assign answers_in = pending_left == 5'd0;
+  assign enter_ready = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
+
   always @(*) begin
     pending_set = 5'd0;
-    if (prefetch_issue_reg) begin
+    if (prefetch_issue || claim_next) begin
       pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
       pending_set[PEND_WRD] = 1'b1;
@@ -553,17 +671,17 @@ module mq_peeler (
           pending_set[PEND_WRD] = 1'b1;
         end
       end
-      ST_ENTER: begin
-        pending_set[PEND_NB] = 1'b1;
-        pending_set[PEND_RA] = 1'b1;
-        pending_set[PEND_NT] = 1'b1;
-      end
-      ST_UP, ST_PATH: begin
-        pending_set[PEND_RA] = 1'b1;
-        pending_set[PEND_NT] = 1'b1;
-      end
       default: ;
     endcase
+    if ((state_reg == ST_ENTER) || walk_down) begin
+      pending_set[PEND_NB] = 1'b1;
+      pending_set[PEND_RA] = 1'b1;
+      pending_set[PEND_NT] = 1'b1;
+    end
+    if (walk_up) begin
+      pending_set[PEND_RA] = 1'b1;
+      pending_set[PEND_NT] = 1'b1;
+    end
   end
 
   // Main sequence
@@ -572,13 +690,26 @@ module mq_peeler (
     nt_layer_next = cur_layer;
     nt_row_next = cur_row;
     nt_slot_next = cur_slot;
-    if ((state_reg == ST_NODE_WAIT) && !pending_reg[PEND_CONV] && !nt_loaded_reg) begin
+    // A prefetched detector whose coordinates are ready starts its neighbour
+    // table together with its vertex word read.
+    if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg) || ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) &&
+        !pending_reg[PEND_CONV]) begin
       nt_start = 1'b1;
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
-    end else if ((state_reg == ST_ENTER) || (state_reg == ST_UP) || (state_reg == ST_PATH)) begin
+    end else if (state_reg == ST_ENTER) begin
       nt_start = 1'b1;
+    end else if (walk_down) begin
+      nt_start = 1'b1;
+      nt_layer_next = down_layer;
+      nt_row_next = down_row;
+      nt_slot_next = down_slot;
+    end else if (walk_up) begin
+      nt_start = 1'b1;
+      nt_layer_next = up_layer;
+      nt_row_next = up_row;
+      nt_slot_next = up_slot;
     end
   end
 
@@ -593,15 +724,16 @@ module mq_peeler (
       walk_search_reg <= 1'b0;
       tree_overflow_reg <= 1'b0;
       node_prefetched_reg <= 1'b0;
-      prefetch_issue_reg <= 1'b0;
+      prefetch_back_reg <= 1'b0;
       prefetch_ready_reg <= 1'b0;
       nt_loaded_reg <= 1'b0;
       count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
-      prefetch_issue_reg <= sl_back && (state_reg != ST_POP_WAIT);
-      if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_ready_reg <= 1'b1;
-      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= 1'b0;
+      if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_back_reg <= 1'b1;
+      if (prefetch_issue) prefetch_back_reg <= 1'b0;
+      if (prefetch_issue || claim_next) prefetch_ready_reg <= 1'b1;
+      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
       case (state_reg)
@@ -619,12 +751,13 @@ module mq_peeler (
 
         ST_SEEK_WAIT: begin
           tree_overflow_reg <= 1'b0;
-          if (ra_back_self) begin
-            if (ra_back_mark) begin
-              state_reg <= ST_SEEK;
+          if (nb_back_engine) begin
+            if (nb_self[SELF_DEFECT_BIT]) begin
+              count_reg <= {(QUEUE_W + 1) {1'b0}};
+              node_prefetched_reg <= 1'b0;
+              state_reg <= ST_NODE_ISSUE;
             end else begin
-              count_reg <= {{QUEUE_W{1'b0}}, 1'b1};
-              state_reg <= ST_POP;
+              state_reg <= ST_SEEK;
             end
           end
         end
@@ -646,32 +779,31 @@ module mq_peeler (
           end
         end
 
-        ST_NODE_ISSUE: state_reg <= ST_NODE_WAIT;
+        ST_NODE_ISSUE: begin
+          if (prefetch_read) count_reg <= count_reg - 1'b1;
+          state_reg <= ST_NODE_WAIT;
+        end
 
         ST_NODE_WAIT: begin
-          if (pending_reg == 5'd0) state_reg <= ST_EVAL;
+          if (answers_in) state_reg <= ST_EVAL;
         end
 
         ST_EVAL: begin
-          if (prefetch_read) count_reg <= count_reg - 1'b1;
           state_reg <= ST_PROBE;
         end
 
         ST_PROBE: begin
-          if (!probe_any && (ra_tag_valid_reg == 2'b00)) state_reg <= ST_CLAIM;
-        end
-
-        ST_CLAIM: begin
-          if (claim_any) begin
+          if (claim_now) begin
             if (queue_open) begin
-              count_reg <= count_reg + 1'b1;
+              if (!claim_next) count_reg <= count_reg + 1'b1;
             end else if (!walk_search_reg) begin
               tree_overflow_reg <= 1'b1;
               fallback_reg <= 1'b1;
             end
-          end else begin
-            state_reg <= ST_CLOSE;
           end
+          // The last probe answer may claim in this cycle. A prefetch must be
+          // issued before ST_CLOSE decides where to go.
+          if (!probe_any && !ra_tag_valid_reg[0] && (prefetch_ready_reg || !next_known_reg)) state_reg <= ST_CLOSE;
         end
 
         ST_CLOSE: begin
@@ -685,8 +817,9 @@ module mq_peeler (
         ST_ENTER: state_reg <= ST_ENTER_WAIT;
 
         ST_ENTER_WAIT: begin
-          if (pending_reg == 5'd0) begin
-            if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
+          if (enter_ready) begin
+            if (!walk_search_reg && (cur_children == 0)) state_reg <= ST_LEAVE;
+            else if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
             else if (cur_searched) state_reg <= ST_LEAVE;
             else begin
               node_prefetched_reg <= 1'b0;
@@ -696,7 +829,7 @@ module mq_peeler (
         end
 
         ST_NEXT: begin
-          if (children_any && !(walk_search_reg && at_level)) state_reg <= ST_ENTER;
+          if (walk_down) state_reg <= ST_ENTER_WAIT;
           else state_reg <= ST_LEAVE;
         end
 
@@ -705,33 +838,18 @@ module mq_peeler (
             if (!level_seen) walk_search_reg <= 1'b0;
             state_reg <= ST_ENTER;
           end else if (cur_is_root) begin
-            if (parity && bound_found_reg) state_reg <= ST_PATH;
+            if (bound_flip) state_reg <= ST_BOUND;
             else state_reg <= ST_SEEK;
           end else if (emit_now) begin
-            emit_return_reg <= ST_UP;
+            emit_return_reg <= ST_UP_WAIT;
             state_reg <= ST_EMIT;
           end else begin
-            state_reg <= ST_UP;
+            state_reg <= ST_UP_WAIT;
           end
         end
-
-        ST_UP: state_reg <= ST_UP_WAIT;
 
         ST_UP_WAIT: begin
-          if (pending_reg == 5'd0) state_reg <= ST_NEXT;
-        end
-
-        ST_PATH: state_reg <= ST_PATH_WAIT;
-
-        ST_PATH_WAIT: begin
-          if (pending_reg == 5'd0) begin
-            if (emit_now) begin
-              emit_return_reg <= ST_PATH;
-              state_reg <= ST_EMIT;
-            end else begin
-              state_reg <= ST_BOUND;
-            end
-          end
+          if (answers_in) state_reg <= ST_NEXT;
         end
 
         ST_BOUND: begin
@@ -750,19 +868,19 @@ module mq_peeler (
 
   // Search registers
   always @(posedge clk) begin
-    if (state_reg == ST_SEEK) begin
-      root_addr_reg <= cand_data[CAND_W-1-:MQ_VADDR_W];
-      root_layer_reg <= cand_data[MQ_ROW_W+MQ_SLOT_W+:MQ_LAYER_W];
-      root_row_reg <= cand_data[MQ_SLOT_W+:MQ_ROW_W];
-      root_slot_reg <= cand_data[0+:MQ_SLOT_W];
+    if (state_reg == ST_SEEK) root_addr_reg <= cand_addr;
+
+    // the root is searched first and never queued
+    if (state_reg == ST_SEEK_WAIT) begin
+      x_addr_reg <= root_addr_reg;
+      head_reg <= {QUEUE_W{1'b0}};
+      tail_reg <= {QUEUE_W{1'b0}};
+      root_located_reg <= 1'b0;
+      bound_found_reg <= 1'b0;
+      cluster_odd_reg <= 1'b0;
     end
 
-    if (state_reg == ST_SEEK_WAIT) begin
-      head_reg <= {QUEUE_W{1'b0}};
-      tail_reg <= {{(QUEUE_W - 1) {1'b0}}, 1'b1};
-      pending_entry_reg <= root_addr_reg;
-      bound_found_reg <= 1'b0;
-    end
+    if ((state_reg == ST_EVAL) && x_defect) cluster_odd_reg <= !cluster_odd_reg;
 
     if ((state_reg == ST_POP_WAIT) && sl_back) begin
       x_addr_reg <= head_entry[MQ_VADDR_W-1:0];
@@ -774,11 +892,22 @@ module mq_peeler (
       prefetch_half_reg <= head_reg[0];
     end
     if (sl_back && (state_reg != ST_POP_WAIT)) next_addr_reg <= head_entry[MQ_VADDR_W-1:0];
+    if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
+    if (state_reg == ST_NODE_ISSUE) next_known_reg <= prefetch_read;
+    if (claim_next) next_known_reg <= 1'b1;
     if ((state_reg == ST_CLOSE) && prefetch_ready_reg) x_addr_reg <= next_addr_reg;
 
-    if ((state_reg == ST_CLAIM) && claim_any && queue_open) begin
+    if (claim_now && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
       pending_entry_reg <= claim_entry;
+    end
+
+    // the root is the first detector searched
+    if ((state_reg == ST_CLOSE) && !root_located_reg) begin
+      root_located_reg <= 1'b1;
+      root_layer_reg <= nt_layer;
+      root_row_reg <= nt_row;
+      root_slot_reg <= nt_slot;
     end
 
     if (state_reg == ST_CLOSE) begin
@@ -793,7 +922,7 @@ module mq_peeler (
     end
 
     // a level walk searches the detectors at its level that are not yet searched
-    if ((state_reg == ST_ENTER_WAIT) && (pending_reg == 5'd0) && walk_search_reg && at_level && !cur_searched)
+    if ((state_reg == ST_ENTER_WAIT) && enter_ready && walk_search_reg && at_level && !cur_searched)
       x_addr_reg <= cur_addr;
   end
 
@@ -811,6 +940,7 @@ module mq_peeler (
   end
 
   always @(posedge clk) begin
+    ra_tag_bank_reg <= {ra_tag_bank_reg[0], ra_addr_next[0]};
     ra_tag_kind_reg[0] <= ra_kind_next;
     ra_tag_kind_reg[1] <= ra_tag_kind_reg[0];
     ra_tag_dir_reg[0] <= ra_tag_dir_next;
@@ -830,10 +960,20 @@ module mq_peeler (
   assign wrd_class = layer_class(conv_layer);
   assign wrd_class_up = (conv_layer == top_layer) ? MQ_CLASS_BULK : layer_class(conv_layer + 1'b1);
 
-  assign ra_valid = ra_valid_next;
-  assign ra_write = ra_write_next;
-  assign ra_addr = ra_addr_next;
-  assign ra_wdata = ra_wdata_next;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [0:0] BANK = bank;
+      wire own = ra_valid_next && (ra_addr_next[0] == BANK);
+      wire second = second_valid && (second_addr[0] == BANK) && !own;
+      assign ra_valid[bank] = own || second;
+      assign ra_write[bank] = own ? ra_write_next : 1'b1;
+      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = own ? ra_addr_next : second_addr;
+      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = own ? ra_wdata_next : second_wdata;
+    end
+  endgenerate
+
+  assign rc_valid = clear_valid;
+  assign rc_addr = clear_addr;
 
   assign sl_valid = sl_valid_next;
   assign sl_write = sl_write_next;

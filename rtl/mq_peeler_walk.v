@@ -1,16 +1,16 @@
 // Tree walk of the peeler. It holds the detector the walk stands on and moves
 // it from the root down the child masks and back up the parent directions,
-// keeping the running defect parity, or along the path from the boundary
-// detector to the root. The walk also counts the depth for the level walks of
-// the fallback search, and it registers every correction edge it emits.
+// keeping the running defect parity. In an odd cluster the boundary detector
+// counts as one more defect, so the same walk emits the boundary path. The
+// walk also counts the depth for the level walks of the fallback search, and it
+// registers every correction edge it emits.
 module mq_peeler_walk (
     clk,
     rst_n,
     state,
-    emit_return,
     walk_start,
     walk_search,
-    pending_idle,
+    enter_ready,
     root_addr,
     root_layer,
     root_row,
@@ -20,6 +20,7 @@ module mq_peeler_walk (
     bound_row,
     bound_slot,
     bound_dir,
+    bound_flip,
     ra_back_self,
     ra_dir,
     ra_mask,
@@ -34,6 +35,14 @@ module mq_peeler_walk (
     cur_row,
     cur_slot,
     cur_dir,
+    up_addr,
+    up_layer,
+    up_row,
+    up_slot,
+    down_addr,
+    down_layer,
+    down_row,
+    down_slot,
     cur_children,
     cur_is_root,
     cur_searched,
@@ -59,18 +68,15 @@ module mq_peeler_walk (
   localparam [STATE_W-1:0] ST_NEXT = 5'd13;
   localparam [STATE_W-1:0] ST_LEAVE = 5'd14;
   localparam [STATE_W-1:0] ST_UP_WAIT = 5'd16;
-  localparam [STATE_W-1:0] ST_PATH = 5'd17;
-  localparam [STATE_W-1:0] ST_PATH_WAIT = 5'd18;
   localparam [STATE_W-1:0] ST_BOUND = 5'd19;
   localparam [STATE_W-1:0] ST_EMIT = 5'd20;
 
   input wire clk;
   input wire rst_n;
   input wire [STATE_W-1:0] state;
-  input wire [STATE_W-1:0] emit_return;
   input wire walk_start;
   input wire walk_search;
-  input wire pending_idle;
+  input wire enter_ready;
 
   input wire [MQ_VADDR_W-1:0] root_addr;
   input wire [MQ_LAYER_W-1:0] root_layer;
@@ -81,6 +87,7 @@ module mq_peeler_walk (
   input wire [MQ_ROW_W-1:0] bound_row;
   input wire [MQ_SLOT_W-1:0] bound_slot;
   input wire [MQ_DIR_W-1:0] bound_dir;
+  input wire bound_flip;
 
   input wire ra_back_self;
   input wire [MQ_DIR_W-1:0] ra_dir;
@@ -98,6 +105,14 @@ module mq_peeler_walk (
   output wire [MQ_ROW_W-1:0] cur_row;
   output wire [MQ_SLOT_W-1:0] cur_slot;
   output wire [MQ_DIR_W-1:0] cur_dir;
+  output wire [MQ_VADDR_W-1:0] up_addr;
+  output wire [MQ_LAYER_W-1:0] up_layer;
+  output wire [MQ_ROW_W-1:0] up_row;
+  output wire [MQ_SLOT_W-1:0] up_slot;
+  output wire [MQ_VADDR_W-1:0] down_addr;
+  output wire [MQ_LAYER_W-1:0] down_layer;
+  output wire [MQ_ROW_W-1:0] down_row;
+  output wire [MQ_SLOT_W-1:0] down_slot;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire cur_searched;
@@ -161,6 +176,7 @@ module mq_peeler_walk (
   reg [MQ_DIR_W:0] cur_position_reg;
   reg cur_saved_reg;
   reg cur_defect_reg;
+  wire defect_in = nb_defect ^ (bound_flip && (cur_addr_reg == bound_addr));
   reg parity_reg;
   wire [MQ_DIR_W-1:0] cur_back_dir = mq_reverse_dir(cur_dir_reg);
   wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(cur_position_reg);
@@ -190,9 +206,6 @@ module mq_peeler_walk (
     emit_dir = cur_dir_reg;
     case (state)
       ST_LEAVE: emit_now = !walk_search && !cur_is_root && (parity_reg != cur_saved_reg);
-      ST_PATH_WAIT: begin
-        emit_now = pending_idle && (cur_dir_reg != MQ_DIR_NONE);
-      end
       ST_BOUND: begin
         emit_now = 1'b1;
         emit_layer = bound_layer;
@@ -234,26 +247,28 @@ module mq_peeler_walk (
       level_seen_reg <= 1'b0;
     end
 
-    if ((state == ST_ENTER_WAIT) && pending_idle && walk_search && at_level) level_seen_reg <= 1'b1;
+    if ((state == ST_ENTER_WAIT) && enter_ready && walk_search && at_level) level_seen_reg <= 1'b1;
 
     if ((state == ST_NEXT) && (children_left != 0) && !(walk_search && at_level)) depth_reg <= depth_reg + 1'b1;
     if ((state == ST_LEAVE) && !cur_is_root) depth_reg <= depth_reg - 1'b1;
 
-    if ((state == ST_ENTER_WAIT) || (state == ST_UP_WAIT) || (state == ST_PATH_WAIT)) begin
+    // The parent read issued with a clear can come back while an edge waits in
+    // ST_EMIT.
+    if ((state == ST_ENTER_WAIT) || (state == ST_UP_WAIT) || (state == ST_EMIT)) begin
       if (ra_back_self) begin
         cur_dir_reg <= ra_dir;
         cur_children_reg <= ra_children;
         cur_searched_reg <= (ra_dir == MQ_DIR_NONE) || ra_saved;
-        if (state == ST_UP_WAIT) cur_saved_reg <= ra_saved;
+        if (state != ST_ENTER_WAIT) cur_saved_reg <= ra_saved;
       end
-      if (nb_back_engine) cur_defect_reg <= nb_defect;
+      if (nb_back_engine) cur_defect_reg <= defect_in;
     end
 
-    if ((state == ST_ENTER_WAIT) && pending_idle) begin
+    if ((state == ST_ENTER_WAIT) && enter_ready) begin
       cur_position_reg <= {(MQ_DIR_W + 1) {1'b0}};
       if (!walk_search) begin
         cur_saved_reg <= parity_reg;
-        parity_reg <= parity_reg ^ cur_defect_reg;
+        parity_reg <= parity_reg ^ (nb_back_engine ? defect_in : cur_defect_reg);
       end
     end
 
@@ -272,21 +287,6 @@ module mq_peeler_walk (
       cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
     end
 
-    // path from the boundary detector to the root
-    if ((state == ST_LEAVE) && cur_is_root && !walk_search) begin
-      cur_addr_reg <= bound_addr;
-      cur_layer_reg <= bound_layer;
-      cur_row_reg <= bound_row;
-      cur_slot_reg <= bound_slot;
-    end
-
-    if ((state == ST_EMIT) && ce_valid_reg && ce_ready && (emit_return == ST_PATH)) begin
-      cur_addr_reg <= nt_far_addr[cur_dir_reg];
-      cur_layer_reg <= nt_far_layer[cur_dir_reg];
-      cur_row_reg <= nt_far_row[cur_dir_reg];
-      cur_slot_reg <= nt_far_slot[cur_dir_reg];
-    end
-
     if (emit_now) begin
       ce_layer_reg <= emit_layer;
       ce_row_reg <= emit_row;
@@ -300,6 +300,14 @@ module mq_peeler_walk (
   assign cur_row = cur_row_reg;
   assign cur_slot = cur_slot_reg;
   assign cur_dir = cur_dir_reg;
+  assign up_addr = nt_far_addr[cur_dir_reg];
+  assign up_layer = nt_far_layer[cur_dir_reg];
+  assign up_row = nt_far_row[cur_dir_reg];
+  assign up_slot = nt_far_slot[cur_dir_reg];
+  assign down_addr = nt_far_addr[child_dir];
+  assign down_layer = nt_far_layer[child_dir];
+  assign down_row = nt_far_row[child_dir];
+  assign down_slot = nt_far_slot[child_dir];
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;
