@@ -183,6 +183,7 @@ module mq_decoder #(
   wire dl_overflow;
   wire rc_valid;
   wire [MQ_VADDR_W-1:0] rc_addr;
+  wire rc_idle;
 
   wire [BANKS-1:0] sf_valid;
   wire [BANKS-1:0] sf_ready;
@@ -534,7 +535,8 @@ module mq_decoder #(
       .dl_count    (dl_count),
       .dl_overflow (dl_overflow),
       .rc_valid    (rc_valid),
-      .rc_addr     (rc_addr)
+      .rc_addr     (rc_addr),
+      .rc_idle     (rc_idle)
   );
 
   mq_union_find #(
@@ -608,6 +610,7 @@ module mq_decoder #(
       .dl_addr      (dl_addr),
       .rc_valid     (rc_valid),
       .rc_addr      (rc_addr),
+      .rc_idle      (rc_idle),
       .ra_valid     (peel_ra_valid),
       .ra_write     (peel_ra_write),
       .ra_addr      (peel_ra_addr),

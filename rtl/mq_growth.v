@@ -86,7 +86,8 @@ module mq_growth (
     dl_count,
     dl_overflow,
     rc_valid,
-    rc_addr
+    rc_addr,
+    rc_idle
 );
 
   parameter D_MAX = 17;
@@ -216,6 +217,7 @@ module mq_growth (
 
   input wire rc_valid;
   input wire [MQ_VADDR_W-1:0] rc_addr;
+  output wire rc_idle;
 
   // Live geometry of the job
   wire [MQ_SLOT_W-1:0] last_slot = cfg_distance[MQ_SLOT_W:1] - 1'b1;
@@ -318,7 +320,6 @@ module mq_growth (
   wire [MQ_VADDR_W-1:0] probe_addr;
   wire [MQ_VADDR_W-1:0] probe_root;
   wire probes_idle;
-  wire rc_idle;
   wire rc_full;
 
   // Lists and entry stream

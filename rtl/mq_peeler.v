@@ -27,6 +27,7 @@ module mq_peeler (
     dl_addr,
     rc_valid,
     rc_addr,
+    rc_idle,
     nb_valid,
     nb_addr,
     nb_rvalid,
@@ -142,6 +143,7 @@ module mq_peeler (
 
   output wire rc_valid;
   output wire [MQ_VADDR_W-1:0] rc_addr;
+  input wire rc_idle;
 
   output wire nb_valid;
   output wire [MQ_VADDR_W-1:0] nb_addr;
@@ -744,9 +746,12 @@ module mq_peeler (
           end
         end
 
+        // The clear phase writes whole radius rows. A queued radius clear that
+        // read its row before such a write would put the old word back, so we
+        // hold peel_done until the last clear has landed.
         ST_SEEK: begin
           if (cand_valid) state_reg <= ST_SEEK_WAIT;
-          else if (scan_idle) state_reg <= ST_DONE;
+          else if (scan_idle && rc_idle) state_reg <= ST_DONE;
         end
 
         ST_SEEK_WAIT: begin

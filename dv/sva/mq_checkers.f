@@ -9,6 +9,7 @@ dv/sva/mq_growth_checker.sv
 dv/sva/mq_union_find_checker.sv
 dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_peeler_checker.sv
+dv/sva/mq_radius_clean_checker.sv
 dv/sva/mq_window_manager_checker.sv
 dv/sva/mq_job_queue_checker.sv
 dv/sva/mq_frame_checker.sv
@@ -21,6 +22,7 @@ dv/sva/mq_growth_bind.sv
 dv/sva/mq_union_find_bind.sv
 dv/sva/mq_uf_lock_table_bind.sv
 dv/sva/mq_peeler_bind.sv
+dv/sva/mq_radius_clean_bind.sv
 dv/sva/mq_window_manager_bind.sv
 dv/sva/mq_job_queue_bind.sv
 dv/sva/mq_frame_bind.sv

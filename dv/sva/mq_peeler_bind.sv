@@ -19,6 +19,7 @@ bind mq_peeler mq_peeler_checker #(
     .dl_rvalid    (dl_rvalid),
     .rc_valid     (rc_valid),
     .rc_addr      (rc_addr),
+    .rc_idle      (rc_idle),
     .nb_valid     (nb_valid),
     .nb_addr      (nb_addr),
     .nb_rvalid    (nb_rvalid),

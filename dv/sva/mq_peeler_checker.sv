@@ -19,6 +19,7 @@ module mq_peeler_checker #(
     dl_rvalid,
     rc_valid,
     rc_addr,
+    rc_idle,
     nb_valid,
     nb_addr,
     nb_rvalid,
@@ -65,6 +66,7 @@ module mq_peeler_checker #(
   input logic dl_rvalid;
   input logic rc_valid;
   input logic [MQ_VADDR_W-1:0] rc_addr;
+  input logic rc_idle;
   input logic nb_valid;
   input logic [MQ_VADDR_W-1:0] nb_addr;
   input logic nb_rvalid;
@@ -124,6 +126,10 @@ module mq_peeler_checker #(
   // Addresses
   a_nb_addr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) nb_valid |-> int'(nb_addr) < MQ_VERTS);
+
+  // the clear phase must not race a radius clear still on its way
+  a_done_after_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> rc_idle && !rc_valid);
 
   a_rc_addr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> int'(rc_addr) < MQ_VERTS);

@@ -63,6 +63,7 @@ module growth_tb #(
     output logic        dl_overflow,
     input  logic        rc_valid,
     input  logic [12:0] rc_addr,
+    output logic        rc_idle,
     output logic        union_pair
 );
 
@@ -180,7 +181,8 @@ module growth_tb #(
       .dl_count    (dl_count),
       .dl_overflow (dl_overflow),
       .rc_valid    (rc_valid),
-      .rc_addr     (rc_addr)
+      .rc_addr     (rc_addr),
+      .rc_idle     (rc_idle)
   );
 
   // Raw requests go to the port of their bank

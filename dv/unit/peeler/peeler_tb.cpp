@@ -26,7 +26,8 @@ constexpr int kListLatency = 2;
 constexpr int kDefectListLatency = 2;
 constexpr int kBanks = 2;
 constexpr int kTouchedDepth = 768;
-constexpr int kClearQueueDepth = 16;
+constexpr int kClearQueueDepth = 8;
+constexpr int kClearFlight = 3;
 
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
@@ -184,13 +185,20 @@ std::vector<int> clusters_of(const Job& job) {
 
 // Directed windows, each picked as the first of a fixed random sequence that
 // has the shape asked for, so the model decides the shape and not this code.
-enum class Shape { kSpaceBoundaryPath, kOpenTopPath, kPairAfterClear, kClusterDuringScan };
+enum class Shape {
+  kSpaceBoundaryPath,
+  kOpenTopPath,
+  kPairAfterClear,
+  kClusterDuringScan,
+  kLastRootErasedRow
+};
 
 const char* shape_name(Shape shape) {
   switch (shape) {
     case Shape::kSpaceBoundaryPath: return "lone defect to the space boundary";
     case Shape::kOpenTopPath: return "lone defect to the open top";
     case Shape::kPairAfterClear: return "pair met again after its clear";
+    case Shape::kLastRootErasedRow: return "last root shares its radius row with a free erased detector";
     default: return "cluster cleared while the overflow scan runs";
   }
 }
@@ -207,6 +215,25 @@ bool has_shape(const Job& job, Shape shape) {
   if (shape == Shape::kSpaceBoundaryPath)
     return inner >= 2 && space_boundary == 1 && time_boundary == 0;
   if (shape == Shape::kOpenTopPath) return inner >= 2 && time_boundary == 1 && space_boundary == 0;
+  // The last listed detector is the root retired last, and an erased detector
+  // outside every cluster sits in its radius row, so a radius clear that lands
+  // after the clear phase has written that row would bring the erased bit back.
+  if (shape == Shape::kLastRootErasedRow) {
+    const std::vector<int> cluster = clusters_of(job);
+    const mq::Geometry geometry(job.window.d);
+    int last = -1;
+    for (int x = 0; x < job.detectors(); ++x)
+      if (job.window.events[x] || job.window.erasures[x]) last = x;
+    if (last < 0 || !job.window.events[last] || cluster[last] < 0 || inner < 1)
+      return false;
+    for (int x = 0; x < job.detectors(); ++x)
+      if (job.window.events[x] && cluster[x] == cluster[last] && x != last) return false;
+    for (int x = 0; x < job.detectors(); ++x)
+      if (job.window.erasures[x] && cluster[x] < 0 &&
+          x / geometry.slots == last / geometry.slots)
+        return true;
+    return false;
+  }
   if (shape == Shape::kClusterDuringScan) {
     const std::vector<int> cluster = clusters_of(job);
     const auto& events = job.window.events;
@@ -256,6 +283,12 @@ Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape
     const int spread =
         shape == Shape::kClusterDuringScan ? mq::Geometry(distance).per_layer : job.detectors();
     for (int index = 0; index < defects; ++index) window.events[random() % spread] = 1;
+    if (shape == Shape::kLastRootErasedRow) {
+      const int slots = mq::Geometry(distance).slots;
+      const int defect = static_cast<int>(std::find(window.events.begin(), window.events.end(), 1) -
+                                          window.events.begin());
+      window.erasures[defect - defect % slots + static_cast<int>(random() % slots)] = 1;
+    }
     job.list_overflow = shape == Shape::kClusterDuringScan;
     for (auto& type : job.weights.w)
       for (auto& cls : type)
@@ -598,6 +631,8 @@ class Driver {
     list_answers_.clear();
     defect_answers_.clear();
     clear_queue_ = 0;
+    clear_flight_ = 0;
+    clear_hold_ = 0;
     top.rst_n = 0;
     top.peel_start = 0;
     top.nb_rvalid = 0;
@@ -664,6 +699,8 @@ class Driver {
         if (!correction.erase(canonical)) correction.insert(canonical);
       }
       if (top.peel_done) {
+        if (!top.rc_idle)
+          bench_.fail(job.describe() + ": peel_done while a radius clear has not landed");
         done = true;
         fallback = top.peel_fallback;
       }
@@ -713,6 +750,7 @@ class Driver {
   // Answers due at this edge, and junk on the data lines of every idle answer port
   void drive_answers(std::mt19937_64& random, uint64_t edge) {
     Vpeeler_tb& top = top_;
+    top.rc_idle = clear_queue_ == 0 && clear_flight_ == 0 && clear_hold_ == 0;
     top.nb_rvalid = due(neighbour_answers_, edge);
     top.nb_self = top.nb_rvalid ? neighbour_answers_.front().self : random() & 0x7f;
     top.nb_radius = top.nb_rvalid ? neighbour_answers_.front().data : random() & 0xffffffffffULL;
@@ -764,8 +802,16 @@ class Driver {
                                                    top.wrd_class, top.wrd_class_up),
                                  0, 0});
     }
-    // The growth engine queues radius clears and writes one in each cycle
-    // without a neighbourhood read.
+    // The growth engine queues radius clears, reads the row of the oldest one
+    // in a cycle without a neighbourhood read and writes it back
+    // kClearFlight cycles later. We sometimes hold rc_idle low for a few more
+    // cycles, so that peel_done must follow the port and not a count of its own.
+    const bool clear_issue = clear_queue_ > 0 && !top.nb_valid;
+    if (clear_issue) --clear_queue_;
+    const bool clear_lands = clear_flight_ >> (kClearFlight - 1) & 1;
+    clear_flight_ = (clear_flight_ << 1 | clear_issue) & ((1 << kClearFlight) - 1);
+    if (clear_hold_ > 0) --clear_hold_;
+    if (clear_lands && hold_random_() % 2) clear_hold_ = 1 + static_cast<int>(hold_random_() % 6);
     if (top.rc_valid) {
       const std::string error = memories_.retire(top.rc_addr);
       if (!error.empty()) bench_.fail(error);
@@ -773,7 +819,6 @@ class Driver {
         bench_.fail("more than " + std::to_string(kClearQueueDepth) +
                     " radius clears waiting for a cycle without a neighbourhood read");
     }
-    if (!top.nb_valid && clear_queue_ > 0) --clear_queue_;
     for (int bank = 0; bank < kBanks; ++bank) {
       if (!(top.ra_valid >> bank & 1)) continue;
       const bool write = top.ra_write >> bank & 1;
@@ -831,6 +876,9 @@ class Driver {
   uint64_t cycles_ = 0;
   uint64_t last_cycles_ = 0;
   int clear_queue_ = 0;
+  int clear_flight_ = 0;
+  int clear_hold_ = 0;
+  std::mt19937_64 hold_random_{0x5eed2};
 };
 
 // Compares one job's result with the model
@@ -932,7 +980,8 @@ int main(int argc, char** argv) {
   // Directed shapes at d = 5 and d = 17
   for (const int distance : {5, 17}) {
     for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath,
-                              Shape::kPairAfterClear, Shape::kClusterDuringScan}) {
+                              Shape::kPairAfterClear, Shape::kClusterDuringScan,
+                              Shape::kLastRootErasedRow}) {
       if (bench.failed()) break;
       if (shape == Shape::kClusterDuringScan && distance < 17) continue;
       const Job job = directed_job(bench, number++, distance, shape);

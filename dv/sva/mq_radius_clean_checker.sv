@@ -1,0 +1,63 @@
+// Radius memory is clean at every load
+module mq_radius_clean_checker #(
+    parameter int D_MAX = 17
+) (
+    clk,
+    rst_n,
+    load_start,
+    mem_wr_valid,
+    mem_wr_layer_quotient,
+    mem_wr_layer_remainder,
+    mem_wr_row_quotient,
+    mem_wr_row_remainder,
+    mem_wr_data
+);
+
+  `include "mq_defs.vh"
+
+  localparam int ENTRY_W = 7;
+  localparam int WORD_W = MQ_SLOTS * ENTRY_W;
+  localparam int ROW_WORDS = MQ_LAYERS * MQ_ROWS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic load_start;
+  input logic mem_wr_valid;
+  input logic [MQ_LAYER_W-1:0] mem_wr_layer_quotient;
+  input logic [1:0] mem_wr_layer_remainder;
+  input logic [MQ_ROW_W-1:0] mem_wr_row_quotient;
+  input logic [1:0] mem_wr_row_remainder;
+  input logic [WORD_W-1:0] mem_wr_data;
+
+  // Shadow of every row word written since rst_n
+  logic [WORD_W-1:0] shadow[ROW_WORDS];
+  bit written[ROW_WORDS];
+  int unsigned row_word;
+
+  always_comb begin
+    row_word = (int'(mem_wr_layer_quotient) * 3 + int'(mem_wr_layer_remainder)) * MQ_ROWS
+             + int'(mem_wr_row_quotient) * 3 + int'(mem_wr_row_remainder);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int row = 0; row < ROW_WORDS; row++) written[row] <= 1'b0;
+    end else if (mem_wr_valid && row_word < ROW_WORDS) begin
+      shadow[row_word]  <= mem_wr_data;
+      written[row_word] <= 1'b1;
+    end
+  end
+
+  // A word left behind by the last job, such as an erased bit brought back by
+  // a late radius clear, would change the next job's growth.
+  always_ff @(posedge clk) begin
+    if (rst_n && load_start) begin
+      for (int row = 0; row < ROW_WORDS; row++) begin
+        a_clean_at_load :
+        assert (!written[row] || shadow[row] == '0)
+        else $error("radius row word %0d is %h at load_start", row, shadow[row]);
+      end
+    end
+  end
+
+endmodule
