@@ -425,7 +425,9 @@ Both banks. Each union-find bank (address bit 0) has its own raw port, and every
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
-The growth engine queues radius clears (16 entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
+The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
+
+End of the peel. A queued clear reads its radius row and writes it back three cycles later with one entry zeroed. The clear phase that follows writes whole rows to zero, and a row write that landed between that read and that write-back would be undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase zeroed the row of e while rc(r) was still in flight, the write-back of rc(r) would restore the erased bit of e, and the next job would see weight 0 on the edges of e. The peeler therefore raises peel_done only once ``rc_idle`` is high, which means the queue is empty and the last write-back has been written. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear, so the same rule covers it. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
 
 =============================  =========  ==============================================================
 port                           direction  meaning
@@ -434,6 +436,7 @@ port                           direction  meaning
 ``dl_valid``, ``dl_index``     out        read of one defect list entry, two cycles of latency
 ``dl_rvalid``, ``dl_addr``     in         the entry's window address
 ``rc_valid``, ``rc_addr``      out        clear the whole radius word of this detector
+``rc_idle``                    in         no radius clear is queued or waiting for its write-back
 ``ra_*[b]``                    out / in   raw access of union-find bank b, request address bit 0 = b
 =============================  =========  ==============================================================
 
