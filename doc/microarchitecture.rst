@@ -376,6 +376,7 @@ signal              direction  meaning
 ``dl_addr``         out        window address of the entry
 ``rc_valid``        in         write the radius word of ``rc_addr`` to zero, one per cycle, no ready
 ``rc_addr``         in         window address, MQ_VADDR_W bits
+``rc_idle``         out        no radius clear is queued or waiting for its write-back
 ==================  =========  ======================================================================
 
 The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear needs a read of the detector's row, so the growth engine queues it (eight entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. An answer to a read issued up to three cycles before the clear can show it cleared as well, as with any other write to the radius memory. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
@@ -428,6 +429,16 @@ Overflow. If the touched list overflowed during the load (``dl_overflow``), the 
 The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
 
 End of the peel. A queued clear reads its radius row and writes it back three cycles later with one entry zeroed. The clear phase that follows writes whole rows to zero, and a row write that landed between that read and that write-back would be undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase zeroed the row of e while rc(r) was still in flight, the write-back of rc(r) would restore the erased bit of e, and the next job would see weight 0 on the edges of e. The peeler therefore raises peel_done only once ``rc_idle`` is high, which means the queue is empty and the last write-back has been written. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear, so the same rule covers it. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
+
+The wait costs one or two cycles a job. Peel cycles per job at d = 17 without it and with it:
+
+======================================  ================  =============
+run                                     without the wait  with the wait
+======================================  ================  =============
+``dv/unit/peeler/run.sh 512``, mean     6,140.2           6,141.8
+``make perf``, mean                     2,382.8           2,383.7
+``make perf``, 99th percentile          8,553             8,555
+======================================  ================  =============
 
 =============================  =========  ==============================================================
 port                           direction  meaning
