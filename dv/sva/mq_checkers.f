@@ -6,6 +6,7 @@ dv/sva/mq_ingress_checker.sv
 dv/sva/mq_history_checker.sv
 dv/sva/mq_weight_table_checker.sv
 dv/sva/mq_growth_checker.sv
+dv/sva/mq_growth_lane_checker.sv
 dv/sva/mq_union_find_checker.sv
 dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_peeler_checker.sv

@@ -45,3 +45,17 @@ bind mq_growth mq_growth_checker #(
     .engine_state          (state_reg),
     .credit_stall          (issue.source_valid && !issue.source_admit)
 );
+
+// Checker binding for mq_growth_lane
+bind mq_growth_lane mq_growth_lane_checker #(
+    .RECHECK_DEPTH  (RECHECK_DEPTH),
+    .RECHECK_COUNT_W(RECHECK_COUNT_W)
+) lane_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .recheck_push (emit_step && emit_recheck),
+    .recheck_space(recheck_space),
+    .emit_recheck (emit_recheck),
+    .emit_have    (emit_have),
+    .recheck_count(recheck_count)
+);

@@ -180,6 +180,7 @@ module mq_growth_checker (
   int unsigned stat_state[32];
   int unsigned stat_union_wait;
   int unsigned stat_credit_stall;
+  int unsigned stat_unions;
 
   initial stats_on = $test$plusargs("growth_stats");
 
@@ -195,6 +196,7 @@ module mq_growth_checker (
       for (int index = 0; index < 32; index++) stat_state[index] <= 0;
       stat_union_wait <= 0;
       stat_credit_stall <= 0;
+      stat_unions <= 0;
     end else if (phase == PHASE_GROW) begin
       stat_state[engine_state] <= stat_state[engine_state] + 1;
       stat_cycles <= stat_cycles + 1;
@@ -203,16 +205,17 @@ module mq_growth_checker (
       if (grow_part && visit_read) stat_grow_visits <= stat_grow_visits + 1;
       if (grow_part && |(un_valid & ~un_ready)) stat_union_wait <= stat_union_wait + 1;
       if (grow_part && credit_stall) stat_credit_stall <= stat_credit_stall + 1;
+      stat_unions <= stat_unions + $countones(un_valid & un_ready);
       if (visit_read) stat_visits <= stat_visits + 1;
       if (int'(frontier_size) > stat_frontier_peak) stat_frontier_peak <= int'(frontier_size);
       if (int'(touched_size) > stat_touched_peak) stat_touched_peak <= int'(touched_size);
     end
     if (rst_n && stats_on && grow_done)
-      $display("GROWTH cycles=%0d passes=%0d grow_part_cycles=%0d grow_part_visits=%0d visits=%0d frontier_peak=%0d touched_peak=%0d status=%0d drain=%0d rewake=%0d settle=%0d verdict=%0d scan=%0d union_wait=%0d credit_stall=%0d",
+      $display("GROWTH cycles=%0d passes=%0d grow_part_cycles=%0d grow_part_visits=%0d visits=%0d frontier_peak=%0d touched_peak=%0d status=%0d drain=%0d rewake=%0d settle=%0d verdict=%0d scan=%0d union_wait=%0d credit_stall=%0d unions=%0d",
                stat_cycles + 1, stat_passes, stat_grow_cycles, stat_grow_visits, stat_visits, stat_frontier_peak,
                stat_touched_peak, stat_state[3], stat_state[5], stat_state[6], stat_state[7],
                stat_state[8], stat_state[9] + stat_state[10] + stat_state[11] + stat_state[12] + stat_state[13],
-               stat_union_wait, stat_credit_stall);
+               stat_union_wait, stat_credit_stall, stat_unions);
   end
 
   // Pass verdicts

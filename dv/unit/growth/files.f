@@ -1,5 +1,6 @@
 -f rtl/mq_mem.f
 dv/sva/mq_growth_checker.sv
+dv/sva/mq_growth_lane_checker.sv
 dv/sva/mq_growth_bind.sv
 dv/sva/mq_union_find_checker.sv
 dv/sva/mq_union_find_bind.sv

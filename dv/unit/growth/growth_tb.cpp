@@ -169,6 +169,7 @@ class Driver {
   uint64_t fallback_cycles() const { return fallback_cycles_; }
   uint64_t cycles() const { return now_; }
   uint64_t union_pairs() const { return union_pairs_; }
+  uint64_t recheck_full_cycles() const { return recheck_full_cycles_; }
 
  private:
   struct Request {
@@ -234,6 +235,7 @@ class Driver {
     if (top_.clear_done) clear_done_ = true;
     if (top_.fallback) ++fallback_cycles_;
     if (top_.union_pair) ++union_pairs_;
+    if (top_.recheck_full) ++recheck_full_cycles_;
     if (trace_)
       std::fprintf(stderr, "%llu:%s%s%s%s%s%s%s%s%s%s%s\n", static_cast<unsigned long long>(now_),
                    top_.load_start ? " load_start" : "", top_.load_done ? " load_done" : "",
@@ -657,6 +659,7 @@ class Driver {
   uint64_t fallback_cycles_ = 0;
   uint64_t last_list_write_ = 0;
   uint64_t union_pairs_ = 0;
+  uint64_t recheck_full_cycles_ = 0;
 };
 
 // Stimulus
@@ -732,6 +735,31 @@ Job example_job(int type, int layers, int l) {
   job.window.events[geometry.address(l, 0, 0)] = 1;
   job.weights_label = "document example";
   return job;
+}
+
+// Every slot of rows 4 and 5 in layers 10 and 11 at d = 17. Each visit of the first pass grows five edges
+// to active far ends, so two visits in flight in a lane can offer ten rechecks to its queue of eight.
+Job block_job(int type, int weight) {
+  Job job = empty_job(17, type, 34);
+  job.window.top_open = true;
+  const mq::Geometry geometry(17);
+  for (int l : {10, 11})
+    for (int u : {4, 5})
+      for (int s = 0; s < geometry.slots; ++s) job.window.events[geometry.address(l, u, s)] = 1;
+  if (weight != 1) {
+    std::memset(job.weights.w, weight, sizeof job.weights.w);
+    job.weights_label = "uniform " + std::to_string(weight);
+  }
+  return job;
+}
+
+bool run_block(Driver& driver, Growth& bench) {
+  for (int type = 0; type < 2; ++type)
+    for (int weight : {1, 2})
+      if (!driver.run(block_job(type, weight),
+                      "dense block type " + std::to_string(type) + " weight " + std::to_string(weight)))
+        return false;
+  return !bench.failed();
 }
 
 // Set by +job=N to rerun one job of each random scenario after a fresh reset
@@ -817,12 +845,15 @@ int main(int argc, char** argv) {
                  std::to_string(driver.union_pairs()));
   }
   if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
+  if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
 
   const std::vector<std::string> known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
-                                          "growth_example", "growth_dense",     "growth_clear"};
+                                          "growth_example", "growth_dense",     "growth_clear",
+                                          "growth_block"};
   if (std::find(known.begin(), known.end(), name) == known.end()) bench.fail("unknown test " + name);
-  std::printf("%llu cycles, fallback high for %llu, unions on both lanes in %llu\n",
+  std::printf("%llu cycles, fallback high for %llu, unions on both lanes in %llu, recheck held at a full queue in %llu\n",
               static_cast<unsigned long long>(driver.cycles()), static_cast<unsigned long long>(driver.fallback_cycles()),
-              static_cast<unsigned long long>(driver.union_pairs()));
+              static_cast<unsigned long long>(driver.union_pairs()),
+              static_cast<unsigned long long>(driver.recheck_full_cycles()));
   return bench.finish();
 }

@@ -63,7 +63,8 @@ module growth_tb #(
     output logic        dl_overflow,
     input  logic        rc_valid,
     input  logic [12:0] rc_addr,
-    output logic        union_pair
+    output logic        union_pair,
+    output logic        recheck_full
 );
 
   // growth to union-find
@@ -95,6 +96,13 @@ module growth_tb #(
 
   // coverage of both lanes offering a union in one cycle
   assign union_pair = &un_valid;
+
+  // coverage of a lane holding a recheck at its full queue
+  assign recheck_full =
+      (growth.issue.g_lane[0].lane.emit_have && growth.issue.g_lane[0].lane.emit_recheck &&
+       !growth.issue.g_lane[0].lane.recheck_space) ||
+      (growth.issue.g_lane[1].lane.emit_have && growth.issue.g_lane[1].lane.emit_recheck &&
+       !growth.issue.g_lane[1].lane.recheck_space);
 
   mq_growth #(
       .D_MAX(D_MAX)
