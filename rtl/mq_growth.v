@@ -290,6 +290,7 @@ module mq_growth (
   wire [LANES*MQ_RADIUS_W-1:0] lane_share_value;
   wire issue_busy;
   wire issue_idle;
+  wire marks_issued;
   wire join_touch_valid;
   wire [MQ_VADDR_W-1:0] join_touch_addr;
 
@@ -333,7 +334,7 @@ module mq_growth (
       .state(state_reg),
       .state_next(state_next),
       .pass_finish(pass_finish),
-      .issue_idle(issue_idle),
+      .marks_issued(marks_issued),
       .load_start(load_start),
       .peel_active(peel_active_reg),
       .scan_mode(scan_mode_reg),
@@ -490,6 +491,7 @@ module mq_growth (
       .un_boundary(un_boundary),
       .busy(issue_busy),
       .idle(issue_idle),
+      .marks_issued(marks_issued),
       .probes_idle(probes_idle)
   );
 

@@ -13,7 +13,7 @@ module mq_growth_frontier (
     state,
     state_next,
     pass_finish,
-    issue_idle,
+    marks_issued,
     load_start,
     peel_active,
     scan_mode,
@@ -96,7 +96,7 @@ module mq_growth_frontier (
   input wire [STATE_W-1:0] state;
   input wire [STATE_W-1:0] state_next;
   input wire pass_finish;
-  input wire issue_idle;
+  input wire marks_issued;
   input wire load_start;
   input wire peel_active;
   input wire scan_mode;
@@ -338,9 +338,11 @@ module mq_growth_frontier (
   endtask
 
   // While the union-find unit drains, the settle part already runs on the
-  // joins listed so far. We start it only with the issue idle, so that every
-  // mark visit has written its flag before the settle visit reads it.
-  wire settle_follow = (state == S_DRAIN) && (state_next == S_DRAIN) && !scan_mode && stream_idle && issue_idle &&
+  // joins listed so far. We start a run only when the issue has taken the mark
+  // visits of all of them. The stream needs three cycles to its first entry,
+  // so a settle visit always reads the memory after the mark visit of the same
+  // detector has written its flag.
+  wire settle_follow = (state == S_DRAIN) && (state_next == S_DRAIN) && !scan_mode && stream_idle && marks_issued &&
                        (settle_next_reg != frontier_tail_reg);
 
   always @(*) begin

@@ -89,6 +89,7 @@ module mq_growth_issue (
     un_boundary,
     busy,
     idle,
+    marks_issued,
     probes_idle
 );
 
@@ -210,6 +211,7 @@ module mq_growth_issue (
 
   output wire busy;
   output wire idle;
+  output wire marks_issued;
   output wire probes_idle;
 
   integer direction;
@@ -685,6 +687,7 @@ module mq_growth_issue (
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
                 !join_touch_valid && !probe_valid;
   assign busy = p1_valid_reg || p2_valid_reg;
+  assign marks_issued = !join_valid;
 
   // Joins
   wire join_space;
