@@ -350,7 +350,9 @@ Growth engine
 
 The first build kept every detector of a growing cluster on the frontier. We now keep only the detectors that still have an edge to grow, so the frontier holds the rim of each cluster instead of its whole body. Bit 6 of the radius word becomes the active flag. The load sets it for every defect and a mark visit sets it for every detector that joins a cluster. A lane clears it when it finds that every edge of the detector, boundary edges included, is grown, and from then on the radius of that detector is left alone (:doc:`decoder`, growth).
 
-A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
+
+The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. In practice the queue never fills, because the emitter adds at most one entry per cycle and the issue takes one per cycle. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types), where each first-pass visit grows five edges to active far ends. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
 The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
 
@@ -358,9 +360,22 @@ In scan mode the touched list is walked instead. The scan grow visit grows only 
 
 The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane reads its neighbourhood three cycles after issue and writes the row one cycle after the data arrives. The radius memory merges writes into reads in flight, the lanes snoop writes that come later, and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
-A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far, starting a new run whenever the issue is idle, so that every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
+A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
 
 The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
+
+Grow phase at d = 17. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one line per job with the cycles of each part, the visits, the unions and the cycles in which a union port waited. Over the 1,080 jobs of the run a job takes 6.8 passes on average. Its grow phase of 1,105 cycles splits into status parts of 416 cycles, grow parts of 524 cycles for 380 grow visits, drains of 99, rewake parts of 53 and settle parts of 12. The slowest job (18,145 cycles) runs 47 passes over a frontier of up to 349 detectors, with status parts of 6,847 cycles, grow parts of 9,192 cycles for 7,634 grow visits and a union port waiting in 6,880 of them. Both the mean and the tail are therefore set by the two streams of each pass, status and grow, which each walk the frontier at one entry per cycle, plus about 60 cycles of pipeline latency per pass. The grow budget of 800 cycles per job needs the frontier walked at two entries per cycle, or a pass without a status stream when no cluster stopped growing in the pass before.
+
+=====================================  ========  ========
+figure (make perf)                     before    after
+=====================================  ========  ========
+grow, mean cycles per job              1,106.0   1,104.7
+grow, 99th percentile                  8,059     8,043
+grow, worst job                        18,161    18,145
+worst window, ready to second job end  72,331    72,315
+=====================================  ========  ========
+
+The change between the two columns is the earlier start of the settle runs in the drain. Two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
