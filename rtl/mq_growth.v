@@ -90,6 +90,7 @@ module mq_growth (
 );
 
   parameter D_MAX = 17;
+  parameter RECHECK_DEPTH = 8;
   parameter PEEL_RETIRES = 0;
   `include "mq_defs.vh"
 
@@ -406,7 +407,8 @@ module mq_growth (
 
   // Visit issue and lanes
   mq_growth_issue #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .RECHECK_DEPTH(RECHECK_DEPTH)
   ) issue (
       .clk(clk),
       .rst_n(rst_n),

@@ -94,6 +94,7 @@ module mq_growth_issue (
 );
 
   parameter D_MAX = 17;
+  parameter RECHECK_DEPTH = 8;
   `include "mq_defs.vh"
 
   localparam LANES = 2;
@@ -576,7 +577,8 @@ module mq_growth_issue (
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
       mq_growth_lane #(
-          .D_MAX(D_MAX)
+          .D_MAX(D_MAX),
+          .RECHECK_DEPTH(RECHECK_DEPTH)
       ) lane (
           .clk(clk),
           .rst_n(rst_n),

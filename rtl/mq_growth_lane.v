@@ -53,6 +53,7 @@ module mq_growth_lane (
 );
 
   parameter D_MAX = 17;
+  parameter RECHECK_DEPTH = 8;
   `include "mq_defs.vh"
 
   localparam ENTRY_W = 7;
@@ -72,8 +73,7 @@ module mq_growth_lane (
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_W = 4;
   localparam QUEUE_W = MQ_VADDR_W + 1 + 3 * MQ_DIRS;
-  localparam RECHECK_DEPTH = 8;
-  localparam RECHECK_COUNT_W = 4;
+  localparam RECHECK_COUNT_W = $clog2(RECHECK_DEPTH + 1);
   localparam RESERVE_W = 4;
   localparam [MQ_RADIUS_W-1:0] NO_SHARE = MQ_RADIUS_MAX;
 

@@ -846,10 +846,16 @@ int main(int argc, char** argv) {
   }
   if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
   if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
+  // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
+  if (ok && name == "growth_recheck_hold") {
+    ok = run_block(driver, bench) && run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
+         run_random(driver, bench, 903, {7, 60, 0.35, 0.1, 3, true}, name);
+    if (ok && driver.recheck_full_cycles() == 0) bench.fail("expected a recheck held at a full queue, observed none");
+  }
 
   const std::vector<std::string> known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
                                           "growth_example", "growth_dense",     "growth_clear",
-                                          "growth_block"};
+                                          "growth_block",   "growth_recheck_hold"};
   if (std::find(known.begin(), known.end(), name) == known.end()) bench.fail("unknown test " + name);
   std::printf("%llu cycles, fallback high for %llu, unions on both lanes in %llu, recheck held at a full queue in %llu\n",
               static_cast<unsigned long long>(driver.cycles()), static_cast<unsigned long long>(driver.fallback_cycles()),

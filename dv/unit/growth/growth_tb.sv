@@ -1,7 +1,8 @@
 // Growth engine and union-find testbench top, driven from growth_tb.cpp
 // The C++ driver uses the window address strides of D_MAX = 17.
 module growth_tb #(
-    parameter integer D_MAX = 17
+    parameter integer D_MAX = 17,
+    parameter integer RECHECK_DEPTH = 8
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -105,7 +106,8 @@ module growth_tb #(
        !growth.issue.g_lane[1].lane.recheck_space);
 
   mq_growth #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .RECHECK_DEPTH(RECHECK_DEPTH)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -5,13 +5,19 @@ name=${1:?test name}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 out=${BUILD:-build}/ut_growth
+options=
+# The small-queue test builds its own binary with a recheck queue of two
+if [ "$name" = growth_recheck_hold ]; then
+  out=${BUILD:-build}/ut_growth_recheck
+  options=-GRECHECK_DEPTH=2
+fi
 mkdir -p "$out"
 
 # Same flags as the Makefile's unit builds. The unit-% rule cannot take the
 # nested -f of files.f as a prerequisite, so we build here.
 verilator --cc --exe --build -j 0 --assert -Wall -O2 -CFLAGS -O2 \
   -CFLAGS "-I$root/dv/unit" --x-assign unique --x-initial unique \
-  --Mdir "$out" --top-module growth_tb -o tb ${MQ_VERILATOR_FLAGS:-} \
+  --Mdir "$out" --top-module growth_tb -o tb $options ${MQ_VERILATOR_FLAGS:-} \
   lint/waivers.vlt -f dv/unit/growth/files.f > "$out/build.log" 2>&1 ||
   { cat "$out/build.log"; echo "FAIL $name: build failed, log in $out/build.log"; exit 1; }
 
