@@ -91,6 +91,7 @@ module mq_growth (
 );
 
   parameter D_MAX = 17;
+  parameter RECHECK_DEPTH = 8;
   parameter PEEL_RETIRES = 0;
   `include "mq_defs.vh"
 
@@ -292,6 +293,7 @@ module mq_growth (
   wire [LANES*MQ_RADIUS_W-1:0] lane_share_value;
   wire issue_busy;
   wire issue_idle;
+  wire marks_issued;
   wire join_touch_valid;
   wire [MQ_VADDR_W-1:0] join_touch_addr;
 
@@ -334,7 +336,7 @@ module mq_growth (
       .state(state_reg),
       .state_next(state_next),
       .pass_finish(pass_finish),
-      .issue_idle(issue_idle),
+      .marks_issued(marks_issued),
       .load_start(load_start),
       .peel_active(peel_active_reg),
       .scan_mode(scan_mode_reg),
@@ -406,7 +408,8 @@ module mq_growth (
 
   // Visit issue and lanes
   mq_growth_issue #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .RECHECK_DEPTH(RECHECK_DEPTH)
   ) issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -491,6 +494,7 @@ module mq_growth (
       .un_boundary(un_boundary),
       .busy(issue_busy),
       .idle(issue_idle),
+      .marks_issued(marks_issued),
       .probes_idle(probes_idle)
   );
 

@@ -89,10 +89,12 @@ module mq_growth_issue (
     un_boundary,
     busy,
     idle,
+    marks_issued,
     probes_idle
 );
 
   parameter D_MAX = 17;
+  parameter RECHECK_DEPTH = 8;
   `include "mq_defs.vh"
 
   localparam LANES = 2;
@@ -210,6 +212,7 @@ module mq_growth_issue (
 
   output wire busy;
   output wire idle;
+  output wire marks_issued;
   output wire probes_idle;
 
   integer direction;
@@ -574,7 +577,8 @@ module mq_growth_issue (
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
       mq_growth_lane #(
-          .D_MAX(D_MAX)
+          .D_MAX(D_MAX),
+          .RECHECK_DEPTH(RECHECK_DEPTH)
       ) lane (
           .clk(clk),
           .rst_n(rst_n),
@@ -685,6 +689,7 @@ module mq_growth_issue (
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
                 !join_touch_valid && !probe_valid;
   assign busy = p1_valid_reg || p2_valid_reg;
+  assign marks_issued = !join_valid;
 
   // Joins
   wire join_space;

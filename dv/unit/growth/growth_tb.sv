@@ -1,7 +1,8 @@
 // Growth engine and union-find testbench top, driven from growth_tb.cpp
 // The C++ driver uses the window address strides of D_MAX = 17.
 module growth_tb #(
-    parameter integer D_MAX = 17
+    parameter integer D_MAX = 17,
+    parameter integer RECHECK_DEPTH = 8
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -64,7 +65,8 @@ module growth_tb #(
     input  logic        rc_valid,
     input  logic [12:0] rc_addr,
     output logic        rc_idle,
-    output logic        union_pair
+    output logic        union_pair,
+    output logic        recheck_full
 );
 
   // growth to union-find
@@ -97,8 +99,16 @@ module growth_tb #(
   // coverage of both lanes offering a union in one cycle
   assign union_pair = &un_valid;
 
+  // coverage of a lane holding a recheck at its full queue
+  assign recheck_full =
+      (growth.issue.g_lane[0].lane.emit_have && growth.issue.g_lane[0].lane.emit_recheck &&
+       !growth.issue.g_lane[0].lane.recheck_space) ||
+      (growth.issue.g_lane[1].lane.emit_have && growth.issue.g_lane[1].lane.emit_recheck &&
+       !growth.issue.g_lane[1].lane.recheck_space);
+
   mq_growth #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .RECHECK_DEPTH(RECHECK_DEPTH)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
