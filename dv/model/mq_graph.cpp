@@ -119,9 +119,11 @@ bool neighbour(const Window &window, int l, int u, int s, int dir, int &fl, int 
       fl = l - 1;
       fu = u;
       fs = s;
+      boundary = l == 1 && window.bottom_open;
       return true;
     case kDirUP:
       if (l + 1 < window.layers) {
+        if (l == 0 && window.bottom_open) return false;
         fl = l + 1;
         fu = u;
         fs = s;
@@ -136,11 +138,13 @@ bool neighbour(const Window &window, int l, int u, int s, int dir, int &fl, int 
       const bool down = dir == kDirDNW || dir == kDirDNE;
       const int space_dir = dir - 6;
       if (down ? l == 0 : l + 1 >= window.layers) return false;
+      if (!down && l == 0 && window.bottom_open) return false;
       if (!space_far(space_dir, su, sv)) return false;
       if (sv < 1 || sv > d - 1) return false;
       fl = down ? l - 1 : l + 1;
       fu = su;
       fs = geometry.slot(su, sv);
+      boundary = down && l == 1 && window.bottom_open;
       return true;
     }
   }
@@ -161,9 +165,10 @@ auto table_weight(const Window &window, const Table &weights, int l, int u, int 
   int fl = 0, fu = 0, fs = 0;
   bool boundary = false;
   if (!neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) return -1;
+  const bool bottom = boundary && (dir == kDirDN || dir == kDirDNW || dir == kDirDNE);
   if (!window.erasures.empty()) {
     if (window.erasures[geometry.address(l, u, s)]) return 0;
-    if (!boundary && window.erasures[geometry.address(fl, fu, fs)]) return 0;
+    if ((!boundary || bottom) && window.erasures[geometry.address(fl, fu, fs)]) return 0;
   }
   const auto &table = weights.w[window.type];
   int a = 0, b = 0;

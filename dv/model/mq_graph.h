@@ -56,6 +56,7 @@ struct Window {
   int type = 0;
   int layers = 1;         // window height, 1 to 2d
   bool top_open = true;   // time-boundary edges at the top layer
+  bool bottom_open = false;  // layer-1 DN, DNW and DNE go to the boundary, not to layer 0
   bool first = false;     // window layer 0 is experiment layer 0 (class FIRST)
   bool final = false;     // the top layer is the basis type's final layer (class FINAL)
   std::vector<uint8_t> events;
@@ -64,7 +65,7 @@ struct Window {
 
 // An edge named from one end detector (window layer, row, slot) and a direction code.
 // Boundary edges have no far end. Canonical names start at the lower window address
-// (codes 2, 3, 5, 8 and 9), except space-boundary edges, which keep their own code.
+// (codes 2, 3, 5, 8 and 9), except boundary edges, which keep their own code.
 struct Edge {
   int layer;
   int row;
@@ -100,7 +101,8 @@ int edge_weight(const Window &window, const WeightTable &weights, int l, int u, 
 int layer_class(const Window &window, int l);
 
 // Far end of direction dir from (l, u, s): true and the far detector, or false for no edge.
-// A boundary edge returns true with boundary set.
+// A boundary edge returns true with boundary set. A bottom-boundary edge of an open-bottom window
+// also returns the layer-0 detector it replaces, whose erasure flag still counts for its weight.
 bool neighbour(const Window &window, int l, int u, int s, int dir, int &fl, int &fu, int &fs, bool &boundary);
 
 // Canonical name of an edge named from either end

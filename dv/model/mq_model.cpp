@@ -312,6 +312,7 @@ void Model::State::run_job(int type, int lo, int top, bool last) {
   window.layers = top - lo + 1;
   window.top_open = !(last && basis);
   window.first = lo == 0;
+  window.bottom_open = lo == 0 && !basis;
   window.final = last && basis;
   for (int l = 0; l < window.layers; ++l) {
     const auto &events = type_history.events[lo + l];
@@ -343,6 +344,12 @@ void Model::State::run_job(int type, int lo, int top, bool last) {
       case kDirUP:
         if (!edge.boundary && lower + 1 == commit_end)
           type_history.events[commit_end][edge.row * geometry.slots + edge.slot] ^= 1;
+        break;
+      case kDirDNW: case kDirDNE:
+        // Only bottom-boundary edges keep these codes, and their lower layer is window layer 0
+        geometry.data_qubit(edge.row, edge.slot, edge.dir, a, b);
+        flips[lower - 1 - lo][geometry.raster(type, a, b)] ^= 1;
+        if (basis && b == 0) corr_parity ^= 1;
         break;
       case kDirUSW: case kDirUSE: {
         geometry.data_qubit(edge.row, edge.slot, edge.dir, a, b);

@@ -34,6 +34,12 @@ int main() {
       window.erasures.push_back(static_cast<uint8_t>(chance(erased)));
     }
 
+    // Half of the first windows are the other type's, with an open bottom and a quiet layer 0
+    if (window.first && !window.final && trial % 2 == 1) {
+      window.bottom_open = true;
+      std::fill(window.events.begin(), window.events.begin() + geometry.per_layer, 0);
+    }
+
     WeightTable weights;
     FloatWeightTable real;
     const bool unit = chance(0.2);
@@ -62,6 +68,11 @@ int main() {
     if (by_passes.steps > result.steps) check.fail(format("window ", trial, ": more passes than steps"));
     passes += by_passes.steps;
     steps += result.steps;
+
+    // Nothing reaches layer 0 under an open bottom
+    if (window.bottom_open)
+      for (int x = 0; x < geometry.per_layer && x < count; ++x)
+        if (result.radius[x] != 0) check.fail(format("window ", trial, ": layer 0 joined a cluster under an open bottom"));
 
     // Naming an edge from its other end and back gives the canonical name
     for (const Edge &edge : result.grown) {

@@ -13,6 +13,17 @@ void check_shot(Check &check, int d, int basis, int rounds, const std::vector<Fa
   int next_round[2] = {0, 0};
   int logicals = 0;
 
+  // A measurement error away from the space boundary must not flip any qubit of the other type. Next to
+  // the boundary the tie goes to the space edge, whose code is lower than DN and UP.
+  const Geometry geometry(d);
+  bool measurement_only = !faults.empty();
+  for (const Fault &fault : faults) {
+    int type = -1, u = 0, s = 0;
+    if (fault.kind == Fault::Measure) geometry.ancilla(fault.index, type, u, s);
+    const int v = geometry.column(u, s);
+    measurement_only = measurement_only && type == 1 - basis && v != 1 && v != d - 1;
+  }
+
   for (const Record &record : records) {
     const RecordHeader header = decode_header(record[0]);
     if (static_cast<uint32_t>(header.seq) != (seq & 0xFFFF)) check.fail(format(label, ": SEQ ", header.seq));
@@ -30,7 +41,12 @@ void check_shot(Check &check, int d, int basis, int rounds, const std::vector<Fa
     if (header.round != next_round[header.type]) check.fail(format(label, ": FRAME round out of order"));
     next_round[header.type] = header.round + 1;
     if (static_cast<int>(record.size()) != 1 + frame_payload_beats(d)) check.fail(format(label, ": FRAME length"));
-    if (header.type != basis) continue;
+    if (header.type != basis) {
+      if (measurement_only)
+        for (int beat = 1; beat < static_cast<int>(record.size()); ++beat)
+          if (record[beat]) check.fail(format(label, ": other type's FRAME flip in round ", header.round));
+      continue;
+    }
     for (int q = 0; q < d * d; ++q) residual[q] ^= static_cast<uint8_t>((record[1 + q / 64] >> (q % 64)) & 1);
   }
   if (logicals != 1) check.fail(format(label, ": ", logicals, " LOGICAL records"));
