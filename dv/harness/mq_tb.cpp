@@ -302,6 +302,7 @@ void Testbench::record_received(const Record &record) {
   if (opt_.verbose) printf("  %8llu  %s\n", (unsigned long long)cycle_, describe_record(record).c_str());
   std::string error = board_.observe(record);
   if (!error.empty()) fail(error);
+  if (record_watcher_) record_watcher_(record);
   if (record_kind(record[0]) == kRecordLogical) {
     logical_records_++;
     int seq = record_seq(record[0]);

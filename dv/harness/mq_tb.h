@@ -155,6 +155,8 @@ class Testbench {
   bool sink_mid_record() const { return !sink_record_.empty(); }
   bool sink_stalled() const { return sink_stall_; }
   long records_received() const { return records_received_; }
+  // Called with every record after the scoreboard has accepted it
+  void watch_records(const std::function<void(const Record &)> &watcher) { record_watcher_ = watcher; }
   uint64_t last_record_cycle() const { return last_record_cycle_; }
 
   // scoreboard control
@@ -224,6 +226,7 @@ class Testbench {
   bool sink_header_seen_ = false;
   long records_received_ = 0;
   uint64_t last_record_cycle_ = 0;
+  std::function<void(const Record &)> record_watcher_;
 
   // model
   Config cfg_;

@@ -657,6 +657,62 @@ int test_last_window_open(Testbench &tb) {
   return 0;
 }
 
+// one round-0 measurement error of the other type, away from the space boundary
+int test_first_layer_other(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  if (d < 5) tb.fail("first-layer test needs d >= 5");
+  int other = 1 - opt.basis;
+  Lattice lattice(d);
+  start(tb, d, 2, opt.basis);
+
+  // The shots carry no data error, so every FRAME payload must be zero and
+  // every LOGICAL outcome the prepared value.
+  int logical = 0;
+  long other_frames = 0;
+  long expected_frames = 0;
+  tb.watch_records([&](const Record &record) {
+    int kind = record_kind(record[0]);
+    if (kind == kRecordLogical && record_outcome(record[0]) != logical)
+      tb.fail("LOGICAL outcome differs from the prepared value");
+    if (kind != kRecordFrame) return;
+    if (record_type(record[0]) == other) other_frames++;
+    for (size_t beat = 1; beat < record.size(); beat++)
+      if (record[beat] != 0) {
+        char text[96];
+        snprintf(text, sizeof text, "FRAME flip of type %d in round %d, where the true frame is empty",
+                 record_type(record[0]), record_round(record[0]));
+        tb.fail(text);
+      }
+  });
+
+  for (int weighted = 0; weighted < 2; weighted++) {
+    if (weighted) {
+      tb.wait_idle();
+      tb.load_weights(integer_weights(edge_probabilities(d, opt.basis, noise_of(opt.noise), opt.p), d));
+    }
+    for (int rounds : {2, 2 * d, 3 * d}) {
+      set_rounds(tb, rounds);
+      for (int u = 0; u <= d; u++)
+        for (int s = 0; s < lattice.slots(); s++) {
+          int v = lattice.slot_v(u, s);
+          if (v < 2 || v > d - 2) continue;
+          int n = lattice.detector_ancilla(other, u, s);
+          if (n < 0) tb.fail("detector outside the lattice");
+          logical = (logical + 1) % 2;
+          Shot shot = shot_from_faults(d, opt.basis, rounds, {{Fault::Measure, 0, n}}, logical);
+          tb.send_shot(shot.outcome, shot.erasure, shot.readout, logical);
+          tb.drain("records of the shot");
+          expected_frames += rounds;
+        }
+    }
+  }
+  tb.check(expected_frames > 0, "no detector of the other type is two steps from the space boundary");
+  tb.check(other_frames == expected_frames, "FRAME record count of the other type differs from the rounds sent");
+  tb.watch_records(nullptr);
+  return 0;
+}
+
 // erasures in one type, defects in the other, so a leaked erased flag changes a later job
 int test_erasure_leak(Testbench &tb) {
   const Options &opt = tb.options();
@@ -785,6 +841,7 @@ int run_test(Testbench &tb) {
   if (test == "pass_step") return test_pass_step(tb, false);
   if (test == "pass_step_erased") return test_pass_step(tb, true);
   if (test == "last_window_open") return test_last_window_open(tb);
+  if (test == "first_layer_other") return test_first_layer_other(tb);
   if (test == "erasure_leak") return test_erasure_leak(tb);
   if (test == "abort_phases") return test_abort_phases(tb);
   if (test == "preempt") return test_preempt(tb);
