@@ -90,7 +90,13 @@ A diagonal edge (codes 6 to 9) exists when the matching space edge goes to a det
 
 In slot terms, the space neighbours of (u, s) in rows u - 1 and u + 1 are at slot s (west) and s + 1 (east) when u is even, and at s - 1 (west) and s (east) when u is odd. A neighbour slot outside 0 to (d - 3) / 2 is the space boundary.
 
-The bottom layer of every window is closed: it has no DN, DNW or DNE edges. At the top layer of an open window every detector has a time-boundary edge in direction UP. A detector therefore has at most three boundary edges (two space edges and the time boundary).
+The bottom layer of a window is closed: it has no DN, DNW or DNE edges. At the top layer of an open window every detector has a time-boundary edge in direction UP.
+
+The other type's first window (the window whose layer 0 is experiment layer 0, for the type that is not the basis type) has an open bottom instead. Its layer 0 carries no events, so we use it as the time boundary. The DN, DNW and DNE edges of every layer-1 detector go to the boundary instead of to layer 0. They exist where they would exist in a closed window, so DNW and DNE still need their space edge to go to a detector. DN is then a time-boundary edge, and DNW and DNE are diagonal boundary edges with the data qubit of their direction. No edge joins layer 0 to layer 1 in that window, so the layer-0 detectors always stay free.
+
+For example, a measurement error in round 0 of the other type gives a lone defect in layer 1. With the open bottom it is matched through its DN edge and no qubit is flipped. A closed bottom would let it grow until it reached a space boundary and commit flips for an error that never touched a data qubit.
+
+A detector has at most five boundary edges: two space edges, DN, one diagonal and UP. All five occur only when the other type's first window is also its last and is two layers high.
 
 Weights
 ~~~~~~~
@@ -106,7 +112,9 @@ diagonal edge between L - 1 and L      class of L         DIAG, its data qubit (
 time boundary at the top layer         BULK               TIME, detector (u, s)
 =====================================  =================  ============================================
 
-An edge that touches an erased detector in the erased layer has weight 0. That covers the detector's space and space-boundary edges in that layer, both time edges, the time boundary and the four diagonal edges that end on it.
+The bottom-boundary edges of an open bottom keep the weights of the edges they replace, from the class of layer 1 with the TIME entry for DN and the DIAG entry for DNW and DNE.
+
+An edge that touches an erased detector in the erased layer has weight 0. That covers the detector's space and space-boundary edges in that layer, both time edges, the time boundary and the four diagonal edges that end on it. A bottom-boundary edge also has weight 0 when the layer-0 detector it replaces is erased, as the edge to that detector would.
 
 Growth
 ------
@@ -124,7 +132,7 @@ Example. Take a lone defect a with w(a, b) = 2, w(b, c) = 1, a boundary edge of 
 Peeling
 -------
 
-Peeling works on the detectors of the window ordered by window address (window layer L - lo first, then row u, then slot s). It takes the defects in this order and starts a breadth-first search at every defect that no earlier search has reached. A search visits the neighbours of each detector over grown edges in direction order 0 to 9 and records each newly reached detector's search parent. While it runs, it remembers the first detector in search order that has a grown boundary edge, and that detector's grown boundary edge with the lowest direction code (the time boundary counts as code 5).
+Peeling works on the detectors of the window ordered by window address (window layer L - lo first, then row u, then slot s). It takes the defects in this order and starts a breadth-first search at every defect that no earlier search has reached. A search visits the neighbours of each detector over grown edges in direction order 0 to 9 and records each newly reached detector's search parent. While it runs, it remembers the first detector in search order that has a grown boundary edge, and that detector's grown boundary edge with the lowest direction code (the top time boundary counts as code 5, the bottom one as code 4). Note that a space-boundary edge wins a tie against DN, so a round-0 measurement error next to the space boundary can still be corrected with a flip when both edges grow in the same step.
 
 Every detector starts with the parity of its defect bit. Detectors other than the root are then taken in reverse search order. A detector with odd parity adds the edge to its search parent to the correction and flips its parent's parity. If the root is left odd, the tree path from the remembered boundary detector to the root is added, and so is the remembered boundary edge. The correction is the sum modulo two of all added edges, so an edge added twice cancels. An odd root always has a remembered boundary detector.
 
@@ -133,7 +141,7 @@ Windows and commit
 
 Window k of a type covers layers kd to kd + 2d - 1 and commits layers kd to kd + d - 1. It is an ordinary window when its top layer is at most R - 1, and it becomes ready when that round has been received. Both types have the same ordinary windows.
 
-When the final readout arrives, each type decodes one last window from its commit line c (the first layer not committed) up to its last layer: R for the basis type and R - 1 for the other type. The last window commits all its layers. The basis type's last window is closed at the top, and the other type's keeps the open time boundary. A last window holds at most 2d layers.
+When the final readout arrives, each type decodes one last window from its commit line c (the first layer not committed) up to its last layer: R for the basis type and R - 1 for the other type. The last window commits all its layers. The basis type's last window is closed at the top, and the other type's keeps the open time boundary. A last window holds at most 2d layers. Every window is closed at the bottom except the other type's first, which has the open bottom described under "Edges". In an experiment of fewer than 2d rounds that window is also the other type's last, and it is open at both ends.
 
 The observable (basis) type's job of a window runs before the other type's job. Both types' commit lines move independently, and each round of each type is committed exactly once, in order.
 
@@ -145,8 +153,9 @@ edge                                       action
 space or space-boundary edge, L < cm       flip its data qubit in round L
 diagonal edge, L_lo < cm                   flip its data qubit in round L_lo, and if L_lo + 1 = cm, toggle the
                                            event of its upper detector
+diagonal bottom-boundary edge              flip its data qubit in round 0
 time edge, L_lo < cm                       if L_lo + 1 = cm, toggle the event of the upper detector
-time-boundary edge                         none
+time-boundary edge (UP or bottom DN)       none
 any edge with L_lo >= cm                   dropped
 =========================================  ====================================================================
 
