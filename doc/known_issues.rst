@@ -57,6 +57,6 @@ Weaknesses
    * - frontier list at d 13 and above
      - The frontier holds every member of a growing cluster, so its 512 entries overflow often in weighted windows at d = 13 and above. The slow path is correct but costs about 15,000 cycles per pass at d = 17, and dense jobs come close to the default watchdog of 262,144 cycles.
    * - other type's first layer
-     - A measurement error in round 0 of the non-basis type leaves a lone defect in layer 1, because layer 0 carries no events and the window bottom is closed. The cluster then reaches a space boundary and writes spurious flips into that type's FRAME records. The logical outcome is not affected. An open time boundary below the other type's layer 0 would fix it.
+     - A measurement error in round 0 of the non-basis type leaves a lone defect in layer 1, because layer 0 carries no events and the RTL closes the window bottom. The cluster then reaches a space boundary and writes spurious flips into that type's FRAME records. The logical outcome is not affected. :doc:`decoder` now opens the bottom of that window and the reference model follows it, but the RTL does not yet. top_first_layer_other_x and top_first_layer_other_z fail until it does, and so do the random top-level tests whose shots put a defect in that type's layer 1 (top_random_d5_x_phen, top_random_d5_x_bp90, top_weighted_random_d3, top_weighted_noise, top_preempt, top_reset, top_lsx_random_d5).
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
