@@ -122,6 +122,11 @@ top_corners                Defects at the four corner detectors of both types, (
 top_corners_d5_weighted    The same at d = 5 with a random weight table.
 top_last_window_open       One measurement error in the last stabilizer round, on detectors of the other type
                            (corners and centre) and of the basis type, for R = 1, 2, d, 2d, 2d + 1 and 3d.
+top_first_layer_other_x    One measurement error in round 0 of the other type, at each of its detectors two steps or
+                           more from the space boundary, for R = 2, 2d and 3d at d = 5, first with unit weights and
+                           then with the circuit-noise table. The shots carry no data error, so besides the model
+                           comparison every FRAME payload must be zero and every LOGICAL outcome the prepared value.
+top_first_layer_other_z    The same in the Z basis.
 top_erasure_leak           Erasures (30 %) on one type with no defects in that type, noise on the other type, so
                            that an erased flag left in the work memory would change the next job at the same
                            address. The erased type alternates between shots.
