@@ -35,6 +35,8 @@ const int kPointCount = sizeof(kPoints) / sizeof(kPoints[0]);
 
 int rounds_of(int d) { return 3 * d; }
 
+// Chunk k of a point draws its shots with this seed. A chunk offset gives a disjoint set of shots
+// for checking a result on data it was not measured on.
 uint64_t chunk_seed(int d, int basis, int chunk) { return 1000000ull * d + 100000ull * basis + chunk + 1; }
 
 struct Tally {
@@ -55,6 +57,7 @@ struct Job {
   int point;
   int chunk;
   int shots;
+  int offset;
 };
 
 bool decode_error(Model &model, int d, const Shot &shot, bool &missing) {
@@ -74,7 +77,8 @@ Tally run_job(const Point &point, const Tables &tables, const Job &job) {
   config.basis = point.basis;
   config.weights = tables.integer;
   Model model(config);
-  Sampler sampler(point.d, point.basis, Noise::Circuit, kPhysicalRate, chunk_seed(point.d, point.basis, job.chunk));
+  Sampler sampler(point.d, point.basis, Noise::Circuit, kPhysicalRate,
+                  chunk_seed(point.d, point.basis, job.chunk + job.offset));
 
   Tally tally;
   long prefix_errors = 0;
@@ -95,7 +99,7 @@ Tally run_job(const Point &point, const Tables &tables, const Job &job) {
     tally.missing += missing;
     if (index < kRtlShots) prefix_errors += integer_error;
   }
-  if (job.chunk == 0 && job.shots >= kRtlShots) tally.rtl_errors = prefix_errors;
+  if (job.chunk + job.offset == 0 && job.shots >= kRtlShots) tally.rtl_errors = prefix_errors;
   return tally;
 }
 
@@ -146,14 +150,16 @@ int main(int argc, char **argv) {
   Check check("accuracy");
   unsigned threads = std::min(8u, std::max(1u, std::thread::hardware_concurrency()));
   double scale = 1.0;
+  int offset = 0;
   bool usage = argc % 2 == 0;
   for (int k = 1; k + 1 < argc; k += 2) {
     if (!std::strcmp(argv[k], "--threads")) threads = static_cast<unsigned>(std::max(1, std::atoi(argv[k + 1])));
     else if (!std::strcmp(argv[k], "--scale")) scale = std::atof(argv[k + 1]);
+    else if (!std::strcmp(argv[k], "--chunk-offset")) offset = std::atoi(argv[k + 1]);
     else usage = true;
   }
-  if (usage || scale <= 0.0) {
-    std::fprintf(stderr, "usage: accuracy [--threads N] [--scale FACTOR]\n");
+  if (usage || scale <= 0.0 || offset < 0 || offset >= 90000) {
+    std::fprintf(stderr, "usage: accuracy [--threads N] [--scale FACTOR] [--chunk-offset K]\n");
     return 2;
   }
 
@@ -167,7 +173,7 @@ int main(int argc, char **argv) {
     tables[point].real = float_weights(probabilities, at.d);
     const int shots = std::max(1, static_cast<int>(at.shots * scale));
     for (int chunk = 0; chunk * kChunkShots < shots; ++chunk)
-      jobs.push_back(Job{point, chunk, std::min(kChunkShots, shots - chunk * kChunkShots)});
+      jobs.push_back(Job{point, chunk, std::min(kChunkShots, shots - chunk * kChunkShots), offset});
   }
   std::stable_sort(jobs.begin(), jobs.end(), [](const Job &a, const Job &b) { return a.chunk < b.chunk; });
   std::stable_sort(jobs.begin(), jobs.end(),
@@ -198,8 +204,8 @@ int main(int argc, char **argv) {
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
   // Ratio table, by distance
-  std::printf("circuit-level noise p = %.2f %%, R = 3d rounds, %u threads, %.0f s\n\n", 100 * kPhysicalRate, threads,
-              seconds);
+  std::printf("circuit-level noise p = %.2f %%, R = 3d rounds, chunk offset %d, %u threads, %.0f s\n\n",
+              100 * kPhysicalRate, offset, threads, seconds);
   std::printf("%2s %5s %3s %7s %6s %6s  %-30s %-10s %-22s %s\n", "d", "basis", "R", "shots", "err4", "errR",
               "per round 4-bit [95 %]", "real", "ratio [95 %]", "ratio <= 1.25");
   std::vector<double> integer_round(kPointCount), integer_low(kPointCount), integer_high(kPointCount);
