@@ -13,6 +13,7 @@ module mq_commit_filter #(
     job_type,
     job_layers,
     job_top_open,
+    job_bottom_open,
     job_commit_layers,
     discard,
     filter_empty,
@@ -45,6 +46,7 @@ module mq_commit_filter #(
   input wire job_type;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
+  input wire job_bottom_open;
   input wire [MQ_LAYER_W-1:0] job_commit_layers;
   input wire discard;
   output wire filter_empty;
@@ -110,7 +112,7 @@ module mq_commit_filter #(
 
   // Edge class
   wire [MQ_NBR_W-1:0] neighbour = mq_neighbour(
-      cfg_distance, job_layers, job_top_open, edge_layer_reg, edge_row_reg, edge_slot_reg, edge_dir_reg
+      cfg_distance, job_layers, job_top_open, job_bottom_open, edge_layer_reg, edge_row_reg, edge_slot_reg, edge_dir_reg
   );
   wire neighbour_boundary = neighbour[MQ_NBR_W-2];
   wire [MQ_ROW_W-1:0] far_row = neighbour[MQ_SLOT_W+:MQ_ROW_W];
@@ -122,7 +124,7 @@ module mq_commit_filter #(
   wire is_diagonal = (edge_dir_reg >= MQ_DIR_DNW) && (edge_dir_reg <= MQ_DIR_USE);
   wire is_west = (edge_dir_reg == MQ_DIR_NW) || (edge_dir_reg == MQ_DIR_SW) ||
       (edge_dir_reg == MQ_DIR_DNW) || (edge_dir_reg == MQ_DIR_USW);
-  wire is_time_boundary = (edge_dir_reg == MQ_DIR_UP) && neighbour_boundary;
+  wire is_time_boundary = is_time && neighbour_boundary;
 
   // lower layer of the edge, and whether it lies in the commit region
   wire [MQ_LAYER_W-1:0] lower_layer = is_down ? edge_layer_reg - 1'b1 : edge_layer_reg;

@@ -152,6 +152,7 @@ module mq_decoder #(
   wire job_type;
   wire [MQ_LAYER_W-1:0] job_layers;
   wire job_top_open;
+  wire job_bottom_open;
   wire job_first;
   wire job_final;
   wire [MQ_LAYER_W-1:0] job_commit_layers;
@@ -441,6 +442,7 @@ module mq_decoder #(
       .job_type    (job_type),
       .job_layers  (job_layers),
       .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
       .job_first   (job_first),
       .job_final   (job_final),
       .load_start  (load_start),
@@ -557,6 +559,7 @@ module mq_decoder #(
       .job_type     (job_type),
       .job_layers   (job_layers),
       .job_top_open (job_top_open),
+      .job_bottom_open(job_bottom_open),
       .job_first    (job_first),
       .job_final    (job_final),
       .peel_start   (peel_start),
@@ -624,6 +627,7 @@ module mq_decoder #(
       .job_type              (job_type),
       .job_layers            (job_layers),
       .job_top_open          (job_top_open),
+      .job_bottom_open       (job_bottom_open),
       .job_first             (job_first),
       .job_final             (job_final),
       .job_commit_layers     (job_commit_layers),

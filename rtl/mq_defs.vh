@@ -110,7 +110,9 @@ function automatic [MQ_VADDR_W-1:0] mq_vaddr;
 endfunction
 
 // Neighbour of (row, slot) in direction dir, with existence flags. The
-// caller supplies the live distance, window height and open top. Result
+// caller supplies the live distance, window height, open top and open bottom.
+// With an open bottom, layer 0 is the time boundary and the downward edges of
+// layer 1 are boundary edges. Result
 // fields: {exists, boundary, layer step (2'b11 down, 2'b00 same, 2'b01 up),
 // far row, far slot}. A missing edge has exists = 0.
 localparam MQ_NBR_W = 2 + 2 + MQ_ROW_W + MQ_SLOT_W;
@@ -122,6 +124,7 @@ function automatic [MQ_NBR_W-1:0] mq_neighbour;
   input [MQ_D_W-1:0] f_distance;
   input [MQ_LAYER_W-1:0] f_layers;
   input f_top_open;
+  input f_bottom_open;
   input [MQ_LAYER_W-1:0] f_layer;
   input [MQ_ROW_W-1:0] f_row;
   input [MQ_SLOT_W-1:0] f_slot;
@@ -184,6 +187,9 @@ function automatic [MQ_NBR_W-1:0] mq_neighbour;
       end
       if ((f_step == MQ_STEP_DOWN) && (f_layer == {MQ_LAYER_W{1'b0}})) f_exists = 1'b0;
       if ((f_step == MQ_STEP_UP) && f_top) f_exists = 1'b0;
+    end
+    if (f_bottom_open && (f_step == MQ_STEP_DOWN) && (f_layer == {{(MQ_LAYER_W - 1) {1'b0}}, 1'b1})) begin
+      f_boundary = f_exists;
     end
     if (f_dir >= MQ_DIRS) f_exists = 1'b0;
     mq_neighbour = {f_exists, f_boundary, f_step, f_far_row, f_far_slot};

@@ -12,6 +12,7 @@ module mq_growth (
     job_type,
     job_layers,
     job_top_open,
+    job_bottom_open,
     job_first,
     job_final,
     init_start,
@@ -120,6 +121,7 @@ module mq_growth (
   input wire job_type;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
+  input wire job_bottom_open;
   input wire job_first;
   input wire job_final;
 
@@ -375,6 +377,7 @@ module mq_growth (
       .job_type(job_type),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
       .job_first(job_first),
       .job_final(job_final),
       .step(step_reg),
@@ -494,6 +497,7 @@ module mq_growth (
       .cfg_distance(cfg_distance),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
       .peel_active(peel_active_reg),
       .fill_select((state_reg == S_INIT) || (state_reg == S_LOAD)),
       .fill_valid(fill_valid),

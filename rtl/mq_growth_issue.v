@@ -10,6 +10,7 @@ module mq_growth_issue (
     job_type,
     job_layers,
     job_top_open,
+    job_bottom_open,
     job_first,
     job_final,
     step,
@@ -108,6 +109,7 @@ module mq_growth_issue (
   input wire job_type;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
+  input wire job_bottom_open;
   input wire job_first;
   input wire job_final;
   input wire [MQ_RADIUS_W-1:0] step;
@@ -383,6 +385,7 @@ module mq_growth_issue (
         cfg_distance,
         job_layers,
         job_top_open,
+        job_bottom_open,
         p1_layer_reg,
         p1_row_reg,
         p1_slot_reg,

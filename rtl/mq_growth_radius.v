@@ -9,6 +9,7 @@ module mq_growth_radius (
     cfg_distance,
     job_layers,
     job_top_open,
+    job_bottom_open,
     peel_active,
     fill_select,
     fill_valid,
@@ -67,6 +68,7 @@ module mq_growth_radius (
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
+  input wire job_bottom_open;
   input wire peel_active;
 
   input wire fill_select;
@@ -239,6 +241,7 @@ module mq_growth_radius (
         cfg_distance,
         job_layers,
         job_top_open,
+        job_bottom_open,
         peel_layer_reg,
         peel_row_reg,
         peel_slot_reg,

@@ -14,6 +14,7 @@ module mq_peeler (
     job_type,
     job_layers,
     job_top_open,
+    job_bottom_open,
     job_first,
     job_final,
     peel_start,
@@ -122,6 +123,7 @@ module mq_peeler (
   input wire job_type;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
+  input wire job_bottom_open;
   input wire job_first;
   input wire job_final;
   input wire peel_start;
@@ -264,6 +266,7 @@ module mq_peeler (
       .cfg_distance(cfg_distance),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
       .conv_start(conv_start),
       .conv_addr(prefetch_issue_reg ? next_addr_reg : x_addr_reg),
       .conv_done(conv_done),

@@ -9,6 +9,7 @@ module mq_peeler_locate (
     cfg_distance,
     job_layers,
     job_top_open,
+    job_bottom_open,
     conv_start,
     conv_addr,
     conv_done,
@@ -55,6 +56,7 @@ module mq_peeler_locate (
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
+  input wire job_bottom_open;
 
   input wire conv_start;
   input wire [MQ_VADDR_W-1:0] conv_addr;
@@ -160,7 +162,7 @@ module mq_peeler_locate (
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_nt
       localparam [MQ_DIR_W-1:0] DIR = direction;
-      wire [MQ_NBR_W-1:0] info = mq_neighbour(cfg_distance, job_layers, job_top_open, nt_layer_reg, nt_row_reg,
+      wire [MQ_NBR_W-1:0] info = mq_neighbour(cfg_distance, job_layers, job_top_open, job_bottom_open, nt_layer_reg, nt_row_reg,
                                               nt_slot_reg, DIR);
       wire [1:0] step = info[MQ_ROW_W+MQ_SLOT_W+:2];
       wire [MQ_LAYER_W-1:0] far_layer = (step == MQ_STEP_DOWN) ? nt_layer_reg - 1'b1 :

@@ -33,6 +33,7 @@ module mq_window_manager #(
     job_type,
     job_layers,
     job_top_open,
+    job_bottom_open,
     job_first,
     job_final,
     job_commit_layers,
@@ -119,6 +120,7 @@ module mq_window_manager #(
   output wire job_type;
   output wire [MQ_LAYER_W-1:0] job_layers;
   output wire job_top_open;
+  output wire job_bottom_open;
   output wire job_first;
   output wire job_final;
   output wire [MQ_LAYER_W-1:0] job_commit_layers;
@@ -209,6 +211,7 @@ module mq_window_manager #(
   reg  [    LINE_W-1:0] job_line_reg;
   reg  [MQ_LAYER_W-1:0] job_layers_reg;
   reg                   job_top_open_reg;
+  reg                   job_bottom_open_reg;
   reg                   job_first_reg;
   reg                   job_final_reg;
   reg                   job_last_reg;
@@ -272,6 +275,7 @@ module mq_window_manager #(
       job_line_reg          <= {LINE_W{1'b0}};
       job_layers_reg        <= {MQ_LAYER_W{1'b0}};
       job_top_open_reg      <= 1'b0;
+      job_bottom_open_reg   <= 1'b0;
       job_first_reg         <= 1'b0;
       job_final_reg         <= 1'b0;
       job_last_reg          <= 1'b0;
@@ -324,6 +328,7 @@ module mq_window_manager #(
             job_line_reg          <= choose_line;
             job_layers_reg        <= choose_layers;
             job_top_open_reg      <= !choose_final;
+            job_bottom_open_reg   <= (choose_line == 0) && (choose_type != basis);
             job_first_reg         <= (choose_line == 0);
             job_final_reg         <= choose_final;
             job_last_reg          <= choose_last;
@@ -611,6 +616,7 @@ module mq_window_manager #(
       .job_type         (job_type_reg),
       .job_layers       (job_layers_reg),
       .job_top_open     (job_top_open_reg),
+      .job_bottom_open  (job_bottom_open_reg),
       .job_commit_layers(job_commit_layers_reg),
       .discard          (stopping),
       .filter_empty     (filter_empty),
@@ -638,6 +644,7 @@ module mq_window_manager #(
   assign job_type          = job_type_reg;
   assign job_layers        = job_layers_reg;
   assign job_top_open      = job_top_open_reg;
+  assign job_bottom_open   = job_bottom_open_reg;
   assign job_first         = job_first_reg;
   assign job_final         = job_final_reg;
   assign job_commit_layers = job_commit_layers_reg;

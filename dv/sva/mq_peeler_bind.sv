@@ -8,6 +8,7 @@ bind mq_peeler mq_peeler_checker #(
     .cfg_distance (cfg_distance),
     .job_layers   (job_layers),
     .job_top_open (job_top_open),
+    .job_bottom_open(job_bottom_open),
     .peel_start   (peel_start),
     .peel_done    (peel_done),
     .peel_fallback(peel_fallback),

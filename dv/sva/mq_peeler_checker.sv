@@ -8,6 +8,7 @@ module mq_peeler_checker #(
     cfg_distance,
     job_layers,
     job_top_open,
+    job_bottom_open,
     peel_start,
     peel_done,
     peel_fallback,
@@ -46,6 +47,7 @@ module mq_peeler_checker #(
   input logic [MQ_D_W-1:0] cfg_distance;
   input logic [MQ_LAYER_W-1:0] job_layers;
   input logic job_top_open;
+  input logic job_bottom_open;
   input logic peel_start;
   input logic peel_done;
   input logic peel_fallback;
@@ -143,7 +145,7 @@ module mq_peeler_checker #(
   // Correction edges
   logic [MQ_NBR_W-1:0] ce_edge;
 
-  always_comb ce_edge = mq_neighbour(cfg_distance, job_layers, job_top_open, ce_layer, ce_row, ce_slot, ce_dir);
+  always_comb ce_edge = mq_neighbour(cfg_distance, job_layers, job_top_open, job_bottom_open, ce_layer, ce_row, ce_slot, ce_dir);
 
   a_ce_held :
   assert property (@(posedge clk) disable iff (!rst_n)

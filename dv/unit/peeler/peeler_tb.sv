@@ -69,6 +69,7 @@ module peeler_tb #(
       .job_type     (job_type),
       .job_layers   (job_layers),
       .job_top_open (job_top_open),
+      .job_bottom_open(1'b0),
       .job_first    (job_first),
       .job_final    (job_final),
       .peel_start   (peel_start),
