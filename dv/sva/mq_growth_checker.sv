@@ -44,7 +44,8 @@ module mq_growth_checker (
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam ROW_WORDS = MQ_LAYERS * MQ_ROWS;
-  localparam MAX_BOUNDARY_EDGES = 3;
+  // two space edges, the open top, and the open bottom with one diagonal to it
+  localparam MAX_BOUNDARY_EDGES = 5;
 
   // job phases as seen from the start and done pulses
   localparam PHASE_W = 3;
