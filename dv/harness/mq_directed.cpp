@@ -341,8 +341,10 @@ int test_lone_boundary(Testbench &tb) {
   tb.model().trace_jobs(true);
 
   // Space boundary. At d = 5 a weighted chain (3, 1), (2, 0), (1, 0) leads to the boundary, and
-  // at d = 17 uniform weights put row 8, slot 1 four detectors from it.
+  // at d = 17 uniform weights put row 8, slot 1 four detectors from it. The defects sit in layer
+  // d - 2 because the other type's open bottom would be the nearest boundary in the low layers.
   int u = 3, s = 1;
+  int layer = d - 2;
   if (d == 5) {
     for (int type = 0; type < 2; type++) {
       fill_type(tb, type, 10);
@@ -358,7 +360,7 @@ int test_lone_boundary(Testbench &tb) {
     s = 1;
   }
   Layers outcome = zeros(rounds, ancillas);
-  for (int type = 0; type < 2; type++) step(tb, outcome, type, 2, u, s);
+  for (int type = 0; type < 2; type++) step(tb, outcome, type, layer, u, s);
   tb.send_shot(outcome, zeros(rounds, ancillas), std::vector<uint8_t>(d * d, 0), -1);
   tb.drain("records of the space-boundary case");
   std::vector<JobTrace> jobs = tb.model().take_jobs();
@@ -372,8 +374,10 @@ int test_lone_boundary(Testbench &tb) {
   }
 
   // Open top. Only the detector's own time edges are cheap, so the defect just below the commit
-  // line climbs to the top of window 0 and is carried into every later window.
+  // line of window 1 climbs to its top and is carried into the last window. Window 0 would not
+  // do, because there the other type's defect goes down to the open bottom.
   tb.wait_idle();
+  layer = 2 * d - 2;
   u = d / 2;
   s = (d - 3) / 4;
   for (int type = 0; type < 2; type++) {
@@ -381,13 +385,13 @@ int test_lone_boundary(Testbench &tb) {
     set_every_class(tb, type, kKindTime, u, s, 1);
   }
   outcome = zeros(rounds, ancillas);
-  for (int type = 0; type < 2; type++) step(tb, outcome, type, d - 2, u, s);
+  for (int type = 0; type < 2; type++) step(tb, outcome, type, layer, u, s);
   tb.send_shot(outcome, zeros(rounds, ancillas), std::vector<uint8_t>(d * d, 0), -1);
   tb.drain("records of the open-top case");
   check_commit_lines(tb);
   jobs = tb.model().take_jobs();
   for (int type = 0; type < 2; type++) {
-    const JobTrace &job = job_of(tb, jobs, type, 0);
+    const JobTrace &job = job_of(tb, jobs, type, d);
     int top = count_if_edges(job, [](const Edge &edge) { return edge.boundary && edge.dir == kDirUP; });
     int links = int(job.correction.size());
     cover(tb, top == 1 && links >= 3,
