@@ -45,12 +45,14 @@ struct Tally {
   long real_errors = 0;
   long both_errors = 0;
   long rtl_errors = -1;  // 4-bit errors in the first kRtlShots shots of chunk 0
+  long split_errors = 0;  // 4-bit values decoded by the real-weight growth
   long missing = 0;      // shots without a LOGICAL record
 };
 
 struct Tables {
   WeightTable integer;
   FloatWeightTable real;
+  FloatWeightTable integer_as_real;
 };
 
 struct Job {
@@ -58,6 +60,7 @@ struct Job {
   int chunk;
   int shots;
   int offset;
+  bool split;
 };
 
 bool decode_error(Model &model, int d, const Shot &shot, bool &missing) {
@@ -91,6 +94,12 @@ Tally run_job(const Point &point, const Tables &tables, const Job &job) {
 
     model.use_float_weights(tables.real);
     const bool real_error = decode_error(model, point.d, shot, missing);
+
+    // Same table, growth without whole steps: separates rounding from step size
+    if (job.split) {
+      model.use_float_weights(tables.integer_as_real);
+      tally.split_errors += decode_error(model, point.d, shot, missing);
+    }
 
     ++tally.shots;
     tally.integer_errors += integer_error;
@@ -151,15 +160,17 @@ int main(int argc, char **argv) {
   unsigned threads = std::min(8u, std::max(1u, std::thread::hardware_concurrency()));
   double scale = 1.0;
   int offset = 0;
+  bool split = false;
   bool usage = argc % 2 == 0;
   for (int k = 1; k + 1 < argc; k += 2) {
     if (!std::strcmp(argv[k], "--threads")) threads = static_cast<unsigned>(std::max(1, std::atoi(argv[k + 1])));
     else if (!std::strcmp(argv[k], "--scale")) scale = std::atof(argv[k + 1]);
     else if (!std::strcmp(argv[k], "--chunk-offset")) offset = std::atoi(argv[k + 1]);
+    else if (!std::strcmp(argv[k], "--split")) split = std::atoi(argv[k + 1]) != 0;
     else usage = true;
   }
   if (usage || scale <= 0.0 || offset < 0 || offset >= 90000) {
-    std::fprintf(stderr, "usage: accuracy [--threads N] [--scale FACTOR] [--chunk-offset K]\n");
+    std::fprintf(stderr, "usage: accuracy [--threads N] [--scale FACTOR] [--chunk-offset K] [--split 0|1]\n");
     return 2;
   }
 
@@ -171,9 +182,16 @@ int main(int argc, char **argv) {
     const EdgeProbabilities probabilities = edge_probabilities(at.d, at.basis, Noise::Circuit, kPhysicalRate);
     tables[point].integer = integer_weights(probabilities, at.d);
     tables[point].real = float_weights(probabilities, at.d);
+    for (int type = 0; type < 2; ++type)
+      for (int cls = 0; cls < 3; ++cls)
+        for (int kind = 0; kind < 3; ++kind)
+          for (int i = 0; i < 32; ++i)
+            for (int j = 0; j < 32; ++j)
+              tables[point].integer_as_real.w[type][cls][kind][i][j] =
+                  std::max(1, static_cast<int>(tables[point].integer.w[type][cls][kind][i][j]));
     const int shots = std::max(1, static_cast<int>(at.shots * scale));
     for (int chunk = 0; chunk * kChunkShots < shots; ++chunk)
-      jobs.push_back(Job{point, chunk, std::min(kChunkShots, shots - chunk * kChunkShots), offset});
+      jobs.push_back(Job{point, chunk, std::min(kChunkShots, shots - chunk * kChunkShots), offset, split});
   }
   std::stable_sort(jobs.begin(), jobs.end(), [](const Job &a, const Job &b) { return a.chunk < b.chunk; });
   std::stable_sort(jobs.begin(), jobs.end(),
@@ -197,6 +215,7 @@ int main(int argc, char **argv) {
         total.real_errors += result.real_errors;
         total.both_errors += result.both_errors;
         total.missing += result.missing;
+        total.split_errors += result.split_errors;
         if (result.rtl_errors >= 0) total.rtl_errors = result.rtl_errors;
       }
     });
@@ -254,6 +273,14 @@ int main(int argc, char **argv) {
       std::printf("basis %s, 4-bit rate per round falls from d = %d to d = %d: %.3e -> %.3e  %s\n",
                   basis ? "Z" : "X", d - 2, d, integer_round[smaller], integer_round[larger], verdict(pass));
     }
+
+  // Rounding against step size
+  if (split) {
+    std::printf("\n4-bit errors, then the 4-bit table under real-weight growth, then real weights:\n");
+    for (int point = 0; point < kPointCount; ++point)
+      std::printf("d = %d, basis %s: %ld, %ld, %ld\n", kPoints[point].d, kPoints[point].basis ? "Z" : "X",
+                  tallies[point].integer_errors, tallies[point].split_errors, tallies[point].real_errors);
+  }
 
   // Reference counts for the RTL run of the same shots
   std::printf("\n");
