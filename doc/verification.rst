@@ -78,7 +78,7 @@ Weights
 
 ``edge_probabilities()`` gives the flip probability of every weight table entry. The code-capacity and phenomenological tables follow directly from the noise. Diagonal edges are never excited there, and neither are the other type's FIRST space edges, because that type cannot see errors before its first round. The circuit table is built from every single fault of a four-round experiment, with FIRST, BULK and FINAL read from layers 0, 2 and 4. A fault that flips one detector is placed on the space-boundary edge of its data qubit. A fault that flips two detectors is placed on the edge between them, and we leave out the weight-two hook errors, which flip two detectors two rows apart in consecutive layers and are a chain of two edges.
 
-``integer_weights()`` turns each probability into ``ln((1 - p) / p)``. An entry that is never excited counts as twice the largest excited value. One scale for the whole table maps the largest value that a growable edge reads to 15, and the result is rounded and clamped to 0 to 15. A growable edge is one that a cluster can reach, which leaves out the other type's layer 0 under the open bottom. Under circuit noise every growable edge is excited, so the excited edges spread over the whole range (11 to 15 at p = 0.3 %) and the never-excited entries, which no growable edge reads, clamp to 15. Under phenomenological and code-capacity noise the diagonal edges are growable but never excited, so they take 15 and the excited edges land near 8. ``float_weights()`` gives the same values unscaled for the real-weight decoder.
+``integer_weights()`` turns each probability into ``ln((1 - p) / p)``. An entry that is never excited counts as twice the largest excited value, and one scale for the whole table maps that value to 15. The result is rounded and clamped to 0 to 15, so excited edges land between 0 and about 8 and impossible ones cost more. ``float_weights()`` gives the same values unscaled for the real-weight decoder.
 
 Self-tests
 ----------

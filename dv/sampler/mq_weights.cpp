@@ -145,47 +145,6 @@ void circuit_probabilities(EdgeProbabilities &table, int d, int basis, double p)
   }
 }
 
-// Entries read by an edge that a cluster can grow over, from a three-layer window of each type
-// (FIRST, BULK, then FINAL or an open top). The other type's layer 0 is left out, because its
-// detectors stay free under the open bottom.
-using EntryFlags = std::vector<uint8_t>;
-
-int entry_index(int type, int cls, int kind, int i, int j) { return (((type * 3 + cls) * 3 + kind) * 32 + i) * 32 + j; }
-
-EntryFlags growable_entries(int d, int basis) {
-  const Geometry geometry(d);
-  EntryFlags used(2 * 3 * 3 * 32 * 32, 0);
-  for (int type = 0; type < 2; ++type) {
-    Window window;
-    window.d = d;
-    window.type = type;
-    window.layers = 3;
-    window.first = true;
-    window.final = type == basis;
-    window.top_open = type != basis;
-    window.bottom_open = type != basis;
-    for (int l = window.bottom_open ? 1 : 0; l < window.layers; ++l)
-      for (int u = 0; u < geometry.rows; ++u)
-        for (int s = 0; s < geometry.slots; ++s)
-          for (int dir = 0; dir < kDirections; ++dir) {
-            int fl, fu, fs;
-            bool boundary;
-            if (!neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) continue;
-            const bool upward = dir == kDirUP || dir == kDirUSW || dir == kDirUSE;
-            const int cls = !upward ? layer_class(window, l) : boundary ? kClassBulk : layer_class(window, l + 1);
-            int kind = dir >= kDirDNW ? kKindDiag : kKindSpace;
-            int a = u;
-            int b = s;
-            if (dir == kDirDN || dir == kDirUP)
-              kind = kKindTime;
-            else
-              geometry.data_qubit(u, s, dir, a, b);
-            used[entry_index(type, cls, kind, a, b)] = 1;
-          }
-  }
-  return used;
-}
-
 // Raw weights with never-excited entries at twice the largest excited weight
 template <typename Apply>
 void raw_weights(const EdgeProbabilities &probabilities, int d, Apply apply) {
@@ -215,7 +174,6 @@ void raw_weights(const EdgeProbabilities &probabilities, int d, Apply apply) {
 
 EdgeProbabilities edge_probabilities(int d, int basis, Noise noise, double p) {
   EdgeProbabilities table;
-  table.basis = basis;
   const int other = 1 - basis;
   switch (noise) {
     case Noise::CodeCapacity:
@@ -239,16 +197,12 @@ EdgeProbabilities edge_probabilities(int d, int basis, Noise noise, double p) {
   return table;
 }
 
-// Under circuit noise every growable edge is excited, so the most expensive excited edge maps to
-// 15. Under phenomenological noise the diagonal edges are growable and never excited, so the
-// never-excited value of twice the largest excited weight sets the scale.
+// The scale maps the never-excited weight (twice the largest excited one) to 15, so the
+// most expensive real edge lands near 8 and the table keeps its order with some headroom.
 double integer_weight_scale(const EdgeProbabilities &probabilities, int d) {
-  const EntryFlags used = growable_entries(d, probabilities.basis);
-  double largest = 0.0;
-  raw_weights(probabilities, d, [&](int type, int cls, int kind, int i, int j, double raw, double) {
-    if (used[entry_index(type, cls, kind, i, j)]) largest = std::max(largest, raw);
-  });
-  return largest > 0.0 ? kRadiusMax / largest : 1.0;
+  double scale = 1.0;
+  raw_weights(probabilities, d, [&](int, int, int, int, int, double, double never) { scale = kRadiusMax / never; });
+  return scale;
 }
 
 WeightTable integer_weights(const EdgeProbabilities &probabilities, int d) {

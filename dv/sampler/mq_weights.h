@@ -11,15 +11,14 @@ namespace mq {
 // never excites are 0.
 struct EdgeProbabilities {
   double p[2][3][3][32][32];
-  int basis = 0;
   EdgeProbabilities();
 };
 
 EdgeProbabilities edge_probabilities(int d, int basis, Noise noise, double p);
 
-// 4-bit weights: round(scale * ln((1 - p) / p)) clamped to 0..15. Entries that the noise never
-// excites count as twice the largest excited weight. One scale for the whole table maps the
-// largest weight that a growable edge reads to 15, and entries no such edge reads are ignored.
+// 4-bit weights: round(scale * ln((1 - p) / p)) clamped to 0..15. Edges that the noise never
+// excites count as twice the largest excited weight, and one scale for the whole table maps
+// that value to 15. Excited edges therefore land between 0 and about 8.
 WeightTable integer_weights(const EdgeProbabilities &probabilities, int d);
 double integer_weight_scale(const EdgeProbabilities &probabilities, int d);
 
