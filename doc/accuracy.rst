@@ -6,7 +6,7 @@ The weight table holds 4-bit integers, which are the log-likelihood weights ln((
 Method
 ------
 
-``make accuracy`` builds ``dv/model/tests/accuracy.cpp`` with the model and sampler sources and runs it on eight threads. The run below took 828 s on a shared eight-core machine. ``make accuracy ACCURACY_ARGS="--scale 0.1"`` runs a tenth of the shots for a quick check.
+``make accuracy`` builds ``dv/model/tests/accuracy.cpp`` with the model and sampler sources and runs it on eight threads. The run below took 360 s on a shared eight-core machine. ``make accuracy ACCURACY_ARGS="--scale 0.1"`` runs a tenth of the shots for a quick check.
 
 ===========  =====================================================================================
 item         setting
@@ -26,10 +26,12 @@ We chose p = 0.3 % to stay well below threshold. In a short trial of 200 shots a
 
 The interval of each rate is the 95 % Wilson interval of the shot rate, converted to a rate per round. The two decoders see the same shots, so the interval of their ratio is taken from the paired counts. With a shots failed by both decoders, b by the 4-bit decoder only and c by the real one only, the logarithm of the ratio has the variance (b + c) / ((a + b)(a + c)). This interval is much narrower than the one of two independent rates. A criterion passes on the measured value, and the interval shows how firm the result is.
 
+Two options help to find where the difference comes from. ``--split 1`` decodes every shot a third time with the values of the 4-bit table as real weights, so the growth no longer moves in whole steps. ``--chunk-offset K`` draws chunk k with the seed of chunk k + K, which gives shots that were not part of the measurement.
+
 Results
 -------
 
-Rates are logical errors per round in units of 1e-4.
+Rates are logical errors per round in units of 1e-4, measured by ``make accuracy ACCURACY_ARGS="--split 1"``.
 
 =  =====  ======  ============  ===========  =================  =========  ===================  =============
 d  basis  shots   4-bit errors  real errors  4-bit rate (95 %)  real rate  ratio (95 %)         ratio <= 1.25
@@ -42,9 +44,44 @@ d  basis  shots   4-bit errors  real errors  4-bit rate (95 %)  real rate  ratio
 9  Z      80,000  292           231          1.36 (1.21-1.52)   1.07       1.265 (1.158-1.382)  fail
 =  =====  ======  ============  ===========  =================  =========  ===================  =============
 
-The 4-bit rate per round falls with each step of distance in both bases, from 9.17 to 3.28 to 1.41 (X) and from 8.68 to 3.75 to 1.36 (Z), and the intervals do not overlap.
+The 4-bit rate per round falls with each step of distance in both bases, from 9.17 to 3.28 to 1.41 (X) and from 8.68 to 3.75 to 1.36 (Z), and the intervals do not overlap. The ratio target is met everywhere except at d = 9 in the Z basis.
 
-The ratio target is met at d = 5 and 7 and missed at d = 9 in the Z basis. In the X basis at d = 9 it passes on the measured value, but its interval reaches 1.30. The ratio grows with distance in both bases, from about 1.1 at d = 5 to about 1.2 at d = 9, so the 4-bit table costs more as the error chains get longer. We have not found the cause yet. Two candidates are the coarse steps of the table (excited edges use only the values 0 to about 8) and the radius limit of 15.
+Cause of the gap at d = 9
+-------------------------
+
+The split run separates the two ways in which the 4-bit decoder differs from the real one. The rounding of the weights is one, and growth in whole radius steps is the other, because a whole step can grow several edges at once where the real-weight decoder stops after the first.
+
+=  =====  ============  ==========================  ===========
+d  basis  4-bit errors  4-bit values, real growth   real errors
+=  =====  ============  ==========================  ===========
+5  X      679           711                         625
+5  Z      643           619                         564
+7  X      342           329                         311
+7  Z      391           361                         333
+9  X      304           271                         254
+9  Z      292           252                         231
+=  =====  ============  ==========================  ===========
+
+At d = 9 about two thirds of the extra errors come from the whole steps and one third from the rounding. The growth rule is fixed by :doc:`decoder`, so we looked for the rest in the table and tried two changes.
+
+The first was a finer scale. The table maps twice the largest excited weight to 15, to keep the entries that the noise never excites above every excited one, so the excited edges use only the values 5 to 8. Under circuit noise no edge that a cluster can reach reads a never-excited entry, once the other type's first window has an open bottom (:doc:`decoder`, "Edges"). We therefore mapped the most expensive reachable edge to 15 instead, which put the excited edges on 11 to 15 and halved the size of a growth step. ``make accuracy`` measured these ratios with the two scales, on the measured chunks and on disjoint shots (``ACCURACY_ARGS="--chunk-offset 1000"``):
+
+=  =====  ==========  ==========  ================  ================
+d  basis  5 to 8      11 to 15    5 to 8, offset    11 to 15, offset
+=  =====  ==========  ==========  ================  ================
+5  X      1.088       1.101       1.142             1.142
+5  Z      1.142       1.158       1.111             1.125
+7  X      1.100       1.201       1.082             1.152
+7  Z      1.175       1.154       1.223             1.200
+9  X      1.198       1.154       1.189             1.197
+9  Z      1.265       1.269       1.168             1.176
+=  =====  ==========  ==========  ================  ================
+
+The finer scale did not improve the ratio anywhere beyond the spread of the runs, and it costs the growth engine more passes because fewer edges share a threshold. We kept the original scale.
+
+The second was the weight-two hook errors, which the circuit derivation leaves out. We placed each on its two chains of two edges, half of its probability on each. On d = 9 Z-basis shots outside the measured chunks it raised the error count of both decoders and did not lower their ratio, so it was not kept either. The radius limit of 15 plays no part, because no weight exceeds 15 and a detector at radius 15 has grown every edge. The sampler has no idle noise, and the derivation already covers every fault location of the sampler's circuit.
+
+On the disjoint shots every criterion passes, and the ratio at d = 9 is 1.17 (Z) and 1.19 (X) with intervals that reach up to 1.26 and 1.28. So both runs put the ratio at d = 9 close to the limit, and the measured chunks sit at the upper end in the Z basis. We have not found a change of the table that moves it reliably below 1.25.
 
 Confirmation on the RTL
 -----------------------
@@ -54,7 +91,7 @@ The RTL is bit-exact with the model, so on the same shots it must report the sam
     dv/harness/run_top.sh mem --name acc_d5 --test random --seed 5000001 --d 5 --basis 0 \
         --noise circuit --p 0.003 --shots 300 --rounds 15 --bp 0 --gap 0 --weights noise
 
-The STAT line of the testbench gives the logical errors, and ``accuracy`` prints the model's count for the first 300 shots of every chunk 0.
+The STAT line of the testbench gives the logical errors, and ``accuracy`` prints the model's count for the first 300 shots of every chunk 0. The RTL does not open the bottom of the other type's first window yet, so for these runs the testbench was built against a copy of the model with that bottom closed (``MQ_MODEL_DIR``). The logical outcome comes from the basis type alone, which the bottom rule does not touch.
 
 ===  =====  =========  ======  =====  ============  ===========
 d    basis  seed       rounds  shots  model errors  RTL errors
@@ -62,7 +99,9 @@ d    basis  seed       rounds  shots  model errors  RTL errors
 5    X      5000001    15      300    3             3
 5    Z      5100001    15      300    3             3
 7    X      7000001    21      300    3             3
+7    Z      7100001    21      300    0             0
 9    X      9000001    27      300    2             2
+9    Z      9100001    27      300    1             1
 ===  =====  =========  ======  =====  ============  ===========
 
-Every run passed the testbench's record-by-record comparison with the model as well.
+Every run also passed the record-by-record comparison with that copy of the model.

@@ -21,7 +21,7 @@ Features not built
    * - top_watchdog input
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the growth engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
-     - The sampler's weight derivation leaves out weight-two hook errors and has no idle noise.
+     - The sampler's weight derivation leaves out weight-two hook errors. Placing them on their two-edge chains did not improve decoding (:doc:`accuracy`). The sampler has no idle noise.
 
 Targets not yet met or measured
 -------------------------------
@@ -37,7 +37,7 @@ Targets not yet met or measured
    * - reaction time at d = 17
      - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
    * - accuracy at d = 9
-     - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The ratio grows with distance, from about 1.1 at d = 5, and the cause is not known yet. The coarse weight steps (excited edges use only 0 to about 8) and the radius limit of 15 are the first suspects.
+     - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The split mode of make accuracy puts about two thirds of the extra errors at d = 9 on growth in whole radius steps, which the specification fixes, and one third on rounding. A finer scale and the hook errors did not lower the ratio, and the radius limit plays no part (:doc:`accuracy`). On disjoint shots the ratio at d = 9 is 1.17 (Z) and 1.19 (X), so the measured chunks sit at the upper end of the spread.
    * - 533 MHz in ASAP7
      - No layout has been run. make floorplan gives +235 ps of setup slack at the slow corner before placement, with an ideal clock and no wires, which is not a sign-off. s_axis_tready depends on apb_write_active and the header kind through logic, not from a register.
    * - area (45,000 cells)
