@@ -44,9 +44,9 @@ struct Tally {
   long integer_errors = 0;
   long real_errors = 0;
   long both_errors = 0;
-  long rtl_errors = -1;  // 4-bit errors in the first kRtlShots shots of chunk 0
+  long rtl_errors = -1;   // 4-bit errors in the first kRtlShots shots of chunk 0
   long split_errors = 0;  // 4-bit values decoded by the real-weight growth
-  long missing = 0;      // shots without a LOGICAL record
+  long missing = 0;       // shots without a LOGICAL record
 };
 
 struct Tables {
