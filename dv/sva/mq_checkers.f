@@ -7,9 +7,12 @@ dv/sva/mq_history_checker.sv
 dv/sva/mq_weight_table_checker.sv
 dv/sva/mq_growth_checker.sv
 dv/sva/mq_union_find_checker.sv
+dv/sva/mq_uf_forest_checker.sv
 dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_peeler_checker.sv
 dv/sva/mq_window_manager_checker.sv
+dv/sva/mq_round_commit_checker.sv
+dv/sva/mq_commit_boundary_checker.sv
 dv/sva/mq_job_queue_checker.sv
 dv/sva/mq_frame_checker.sv
 dv/sva/mq_csr_checker.sv
@@ -18,10 +21,13 @@ dv/sva/mq_fifo_bind.sv
 dv/sva/mq_weight_table_bind.sv
 dv/sva/mq_growth_bind.sv
 dv/sva/mq_union_find_bind.sv
+dv/sva/mq_uf_forest_bind.sv
 dv/sva/mq_uf_lock_table_bind.sv
 dv/sva/mq_peeler_bind.sv
 dv/sva/mq_window_manager_bind.sv
+dv/sva/mq_round_commit_bind.sv
 dv/sva/mq_job_queue_bind.sv
 dv/sva/mq_frame_bind.sv
 dv/sva/mq_csr_bind.sv
 dv/sva/mq_decoder_bind.sv
+dv/sva/mq_commit_boundary_bind.sv

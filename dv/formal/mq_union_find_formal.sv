@@ -1,0 +1,208 @@
+// Formal harness for the union-find forest, driven as the growth engine drives it
+module mq_union_find_formal (
+    clk,
+    rst_n,
+    ld_valid,
+    ld_addr,
+    sf_valid,
+    sf_addr,
+    sf_tag,
+    un_valid,
+    un_a,
+    un_b,
+    un_boundary,
+    jn_ready
+);
+
+  parameter D_MAX = 3;
+  `include "mq_defs.vh"
+
+  localparam TAG_W = 10;
+  localparam VA = MQ_VADDR_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ld_valid;
+  input logic [VA-1:0] ld_addr;
+  input logic [1:0] sf_valid;
+  input logic [2*VA-1:0] sf_addr;
+  input logic [2*TAG_W-1:0] sf_tag;
+  input logic [1:0] un_valid;
+  input logic [2*VA-1:0] un_a;
+  input logic [2*VA-1:0] un_b;
+  input logic [1:0] un_boundary;
+  input logic jn_ready;
+
+  logic [1:0] sf_ready;
+  logic [1:0] sfr_valid;
+  logic [2*TAG_W-1:0] sfr_tag;
+  logic [2*VA-1:0] sfr_root;
+  logic [1:0] sfr_grow;
+  logic [1:0] un_ready;
+  logic jn_valid;
+  logic [VA-1:0] jn_addr;
+  logic cd_valid;
+  logic [1:0] cd_delta;
+  logic cd_wake;
+  logic uf_idle;
+  logic ra_rvalid;
+  logic [MQ_UF_W-1:0] ra_rdata;
+  logic uf_init_done;
+
+  // Reset in the first cycle. The solver starts every trace from this
+  // initial value, which is how the first cycle is found.
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  logic swept = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // The trace starts from swept memory, which saves the sweep's cycles of
+  // depth. The checker starts tracking with the first cycle out of reset.
+  logic ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ready <= 1'b0;
+    else ready <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      for (int word = 0; word < MQ_VERTS / 2; word++) begin
+        assume (dut.g_bank[0].words.mem_reg[word] == '0);
+        assume (dut.g_bank[1].words.mem_reg[word] == '0);
+      end
+    end
+  end
+
+  mq_union_find #(
+      .D_MAX(D_MAX)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ld_valid     (ld_valid),
+      .ld_addr      (ld_addr),
+      .sf_valid     (sf_valid),
+      .sf_ready     (sf_ready),
+      .sf_addr      (sf_addr),
+      .sf_tag       (sf_tag),
+      .sfr_valid    (sfr_valid),
+      .sfr_tag      (sfr_tag),
+      .sfr_root     (sfr_root),
+      .sfr_grow     (sfr_grow),
+      .un_valid     (un_valid),
+      .un_ready     (un_ready),
+      .un_a         (un_a),
+      .un_b         (un_b),
+      .un_boundary  (un_boundary),
+      .jn_valid     (jn_valid),
+      .jn_ready     (jn_ready),
+      .jn_addr      (jn_addr),
+      .cd_valid     (cd_valid),
+      .cd_delta     (cd_delta),
+      .cd_wake      (cd_wake),
+      .uf_idle      (uf_idle),
+      .ra_valid     (1'b0),
+      .ra_write     (1'b0),
+      .ra_addr      ('0),
+      .ra_wdata     ('0),
+      .ra_rvalid    (ra_rvalid),
+      .ra_rdata     (ra_rdata),
+      .uf_init_start(1'b0),
+      .uf_init_done (uf_init_done)
+  );
+
+  wire unused = ^{uf_init_done, sfr_valid, sfr_tag, sfr_root, sfr_grow, jn_addr, cd_delta, cd_wake, ra_rvalid, ra_rdata};
+
+  mq_uf_forest_checker #(
+      .D_MAX  (D_MAX),
+      .STAMP_W(6)
+  ) forest_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .uf_init_done  (rst_n && !ready),
+      .uf_idle       (uf_idle),
+      .bank_wr_en    (dut.bank_wr_en),
+      .bank_wr_raw   (dut.bank_wr_raw),
+      .bank_wr_vertex(dut.bank_wr_vertex),
+      .bank_wr_data  (dut.bank_wr_data)
+  );
+
+  // Defects are loaded before the first union, each detector once
+  logic [MQ_VERTS-1:0] loaded;
+  logic unions_begun;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded       <= '0;
+      unions_begun <= 1'b0;
+    end else begin
+      if (ld_valid) loaded[ld_addr] <= 1'b1;
+      if (|un_valid) unions_begun <= 1'b1;
+    end
+  end
+
+  // Held requests
+  logic [1:0] un_wait;
+  logic [1:0] sf_wait;
+  logic [2*VA-1:0] un_a_last;
+  logic [2*VA-1:0] un_b_last;
+  logic [1:0] un_boundary_last;
+  logic [2*VA-1:0] sf_addr_last;
+  logic [2*TAG_W-1:0] sf_tag_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      un_wait <= '0;
+      sf_wait <= '0;
+    end else begin
+      un_wait <= un_valid & ~un_ready;
+      sf_wait <= sf_valid & ~sf_ready;
+    end
+    un_a_last        <= un_a;
+    un_b_last        <= un_b;
+    un_boundary_last <= un_boundary;
+    sf_addr_last     <= sf_addr;
+    sf_tag_last      <= sf_tag;
+  end
+
+  // Growth engine contract
+  always_comb begin
+    if (started) begin
+      assume (!(ld_valid && (!ready || unions_begun || loaded[ld_addr] || int'(ld_addr) >= MQ_VERTS)));
+      for (int lane = 0; lane < 2; lane++) begin
+        assume (!(un_valid[lane] && (!ready || ld_valid)));
+        assume (!un_valid[lane] || (int'(un_a[lane*VA+:VA]) < MQ_VERTS && loaded[un_a[lane*VA+:VA]]));
+        assume (!un_valid[lane] || (int'(un_b[lane*VA+:VA]) < MQ_VERTS && un_b[lane*VA+:VA] != un_a[lane*VA+:VA]));
+        assume (!un_wait[lane] || (un_valid[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
+                                   un_b[lane*VA+:VA] == un_b_last[lane*VA+:VA] &&
+                                   un_boundary[lane] == un_boundary_last[lane]));
+        assume (!(sf_valid[lane] && (!ready || ld_valid)));
+        assume (!sf_valid[lane] || (int'(sf_addr[lane*VA+:VA]) < MQ_VERTS && sf_addr[lane*VA] == lane[0]));
+        assume (!sf_wait[lane] || (sf_valid[lane] && sf_addr[lane*VA+:VA] == sf_addr_last[lane*VA+:VA] &&
+                                   sf_tag[lane*TAG_W+:TAG_W] == sf_tag_last[lane*TAG_W+:TAG_W]));
+      end
+    end
+  end
+
+  // Reachability
+  logic [1:0] links_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) links_seen <= '0;
+    else if (forest_checker.link[0] || forest_checker.link[1]) links_seen <= {links_seen[0], 1'b1};
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (forest_checker.roots_checked && links_seen[0]);
+      cover (forest_checker.roots_checked && links_seen[1]);
+    end
+  end
+
+endmodule

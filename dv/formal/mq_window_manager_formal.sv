@@ -1,0 +1,338 @@
+// Formal harness for the window manager with an abstract engine, ingress and frame
+module mq_window_manager_formal (
+    clk,
+    rst_n,
+    cfg_rounds,
+    cfg_basis,
+    cfg_watchdog,
+    soft_request,
+    wt_init_busy,
+    ing_first,
+    ing_round_done,
+    ing_final_done,
+    ing_raw_parity,
+    ing_abort,
+    ing_error_code,
+    ing_error_round,
+    load_done,
+    grow_done,
+    grow_error,
+    peel_done,
+    clear_done,
+    init_done,
+    uf_init_done,
+    ce_valid,
+    ce_layer,
+    ce_row,
+    ce_slot,
+    ce_dir,
+    fl_ready,
+    htg_ready,
+    rq_ready,
+    fr_idle
+);
+
+  parameter D_MAX = 3;
+  parameter ROUNDS_MAX = 8;
+  `include "mq_defs.vh"
+
+  localparam LINE_W = MQ_ROUND_W + 1;
+  localparam [MQ_D_W-1:0] DISTANCE = D_MAX;
+  localparam [LINE_W-1:0] RING_LINE = 3 * D_MAX + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [MQ_ROUND_W-1:0] cfg_rounds;
+  input logic cfg_basis;
+  input logic [MQ_CYCLE_W-1:0] cfg_watchdog;
+  input logic soft_request;
+  input logic wt_init_busy;
+  input logic ing_first;
+  input logic ing_round_done;
+  input logic ing_final_done;
+  input logic ing_raw_parity;
+  input logic ing_abort;
+  input logic [7:0] ing_error_code;
+  input logic [MQ_ROUND_W-1:0] ing_error_round;
+  input logic load_done;
+  input logic grow_done;
+  input logic grow_error;
+  input logic peel_done;
+  input logic clear_done;
+  input logic init_done;
+  input logic uf_init_done;
+  input logic ce_valid;
+  input logic [MQ_LAYER_W-1:0] ce_layer;
+  input logic [MQ_ROW_W-1:0] ce_row;
+  input logic [MQ_SLOT_W-1:0] ce_slot;
+  input logic [MQ_DIR_W-1:0] ce_dir;
+  input logic fl_ready;
+  input logic htg_ready;
+  input logic rq_ready;
+  input logic fr_idle;
+
+  logic soft_reset_req;
+  logic soft_reset_done;
+  logic ing_hold;
+  logic hcm_valid;
+  logic hcm_type;
+  logic [MQ_LAYER_W-1:0] hcm_layers;
+  logic hist_flush;
+  logic job_type;
+  logic [MQ_LAYER_W-1:0] job_layers;
+  logic job_top_open;
+  logic job_first;
+  logic job_final;
+  logic [MQ_LAYER_W-1:0] job_commit_layers;
+  logic load_start;
+  logic grow_start;
+  logic grow_abandon;
+  logic peel_start;
+  logic clear_start;
+  logic init_start;
+  logic uf_init_start;
+  logic ce_ready;
+  logic fl_valid;
+  logic fl_type;
+  logic [MQ_LAYER_W-1:0] fl_round;
+  logic [MQ_QADDR_W-1:0] fl_qubit;
+  logic fl_cut;
+  logic htg_valid;
+  logic htg_type;
+  logic [MQ_LAYER_W-1:0] htg_layer;
+  logic [MQ_ROW_W-1:0] htg_row;
+  logic [MQ_SLOT_W-1:0] htg_slot;
+  logic rq_valid;
+  logic [3:0] rq_kind;
+  logic rq_type;
+  logic [MQ_ROUND_W-1:0] rq_round;
+  logic [MQ_LAYER_W-1:0] rq_count;
+  logic [7:0] rq_code;
+  logic rq_raw_parity;
+  logic [MQ_SEQ_W-1:0] rq_seq;
+  logic fr_start;
+  logic fr_drop;
+  logic st_busy;
+  logic st_backlog_high;
+  logic st_aborting;
+  logic st_init_busy;
+  logic ev_backlog;
+  logic ev_window;
+  logic ev_window_cycles;
+  logic [31:0] ev_window_cycles_value;
+  logic ev_error;
+  logic ev_abort;
+
+  mq_window_manager #(
+      .D_MAX(D_MAX)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_distance          (DISTANCE),
+      .cfg_rounds            (cfg_rounds),
+      .cfg_basis             (cfg_basis),
+      .cfg_backlog_limit     (DISTANCE),
+      .cfg_watchdog          (cfg_watchdog),
+      .soft_reset_req        (soft_reset_req),
+      .soft_reset_done       (soft_reset_done),
+      .wt_init_busy          (wt_init_busy),
+      .ing_first             (ing_first),
+      .ing_round_done        (ing_round_done),
+      .ing_final_done        (ing_final_done),
+      .ing_raw_parity        (ing_raw_parity),
+      .ing_abort             (ing_abort),
+      .ing_error_code        (ing_error_code),
+      .ing_error_round       (ing_error_round),
+      .ing_hold              (ing_hold),
+      .hcm_valid             (hcm_valid),
+      .hcm_type              (hcm_type),
+      .hcm_layers            (hcm_layers),
+      .hist_flush            (hist_flush),
+      .job_type              (job_type),
+      .job_layers            (job_layers),
+      .job_top_open          (job_top_open),
+      .job_first             (job_first),
+      .job_final             (job_final),
+      .job_commit_layers     (job_commit_layers),
+      .load_start            (load_start),
+      .load_done             (load_done),
+      .grow_start            (grow_start),
+      .grow_done             (grow_done),
+      .grow_abandon          (grow_abandon),
+      .grow_error            (grow_error),
+      .peel_start            (peel_start),
+      .peel_done             (peel_done),
+      .clear_start           (clear_start),
+      .clear_done            (clear_done),
+      .init_start            (init_start),
+      .init_done             (init_done),
+      .uf_init_start         (uf_init_start),
+      .uf_init_done          (uf_init_done),
+      .ce_valid              (ce_valid),
+      .ce_ready              (ce_ready),
+      .ce_layer              (ce_layer),
+      .ce_row                (ce_row),
+      .ce_slot               (ce_slot),
+      .ce_dir                (ce_dir),
+      .fl_valid              (fl_valid),
+      .fl_ready              (fl_ready),
+      .fl_type               (fl_type),
+      .fl_round              (fl_round),
+      .fl_qubit              (fl_qubit),
+      .fl_cut                (fl_cut),
+      .htg_valid             (htg_valid),
+      .htg_ready             (htg_ready),
+      .htg_type              (htg_type),
+      .htg_layer             (htg_layer),
+      .htg_row               (htg_row),
+      .htg_slot              (htg_slot),
+      .rq_valid              (rq_valid),
+      .rq_ready              (rq_ready),
+      .rq_kind               (rq_kind),
+      .rq_type               (rq_type),
+      .rq_round              (rq_round),
+      .rq_count              (rq_count),
+      .rq_code               (rq_code),
+      .rq_raw_parity         (rq_raw_parity),
+      .rq_seq                (rq_seq),
+      .fr_start              (fr_start),
+      .fr_drop               (fr_drop),
+      .fr_idle               (fr_idle),
+      .st_busy               (st_busy),
+      .st_backlog_high       (st_backlog_high),
+      .st_aborting           (st_aborting),
+      .st_init_busy          (st_init_busy),
+      .ev_backlog            (ev_backlog),
+      .ev_window             (ev_window),
+      .ev_window_cycles      (ev_window_cycles),
+      .ev_window_cycles_value(ev_window_cycles_value),
+      .ev_error              (ev_error),
+      .ev_abort              (ev_abort)
+  );
+
+  wire unused = ^{hist_flush, job_layers, job_top_open, job_first, job_final, job_commit_layers, grow_abandon,
+      ce_ready, fl_valid, fl_type, fl_round, fl_qubit, fl_cut, htg_valid, htg_type, htg_layer, htg_row, htg_slot,
+      rq_code, rq_raw_parity, rq_seq, fr_start, fr_drop, st_backlog_high, st_aborting, st_init_busy, ev_backlog,
+      ev_window, ev_window_cycles, ev_window_cycles_value, ev_error, ev_abort, uf_init_start};
+
+  // Reset in the first cycle. The solver starts every trace from this
+  // initial value, which is how the first cycle is found.
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Soft reset is a level from the register until the window manager answers
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset_done) soft_reset_req <= 1'b0;
+    else if (soft_request) soft_reset_req <= 1'b1;
+  end
+
+  // Phases of the abstract engine, each answered once
+  logic load_busy;
+  logic grow_busy;
+  logic peel_busy;
+  logic clear_busy;
+  logic init_busy;
+  logic uf_init_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_busy    <= 1'b0;
+      grow_busy    <= 1'b0;
+      peel_busy    <= 1'b0;
+      clear_busy   <= 1'b0;
+      init_busy    <= 1'b0;
+      uf_init_busy <= 1'b0;
+    end else begin
+      load_busy    <= load_start || (load_busy && !load_done);
+      grow_busy    <= grow_start || (grow_busy && !grow_done);
+      peel_busy    <= peel_start || (peel_busy && !peel_done);
+      clear_busy   <= clear_start || (clear_busy && !clear_done);
+      init_busy    <= init_start || (init_busy && !init_done);
+      uf_init_busy <= init_start || (uf_init_busy && !uf_init_done);
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      assume (!load_done || load_busy);
+      assume (!grow_done || grow_busy);
+      assume (!grow_error || grow_done);
+      assume (!peel_done || peel_busy);
+      assume (!clear_done || clear_busy);
+      assume (!init_done || init_busy);
+      assume (!uf_init_done || uf_init_busy);
+    end
+  end
+
+  // Ingress, which sends nothing while held and keeps R rounds and the
+  // history ring
+  logic [LINE_W-1:0] rounds_in;
+  logic [LINE_W-1:0] committed_x;
+  logic [LINE_W-1:0] committed_z;
+  logic [MQ_ROUND_W-1:0] rounds_hold;
+  logic basis_hold;
+  logic [MQ_CYCLE_W-1:0] watchdog_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ing_first) begin
+      rounds_in   <= '0;
+      committed_x <= '0;
+      committed_z <= '0;
+    end else begin
+      if (ing_round_done) rounds_in <= rounds_in + 1'b1;
+      if (hcm_valid && hcm_type == MQ_TYPE_X) committed_x <= committed_x + LINE_W'(hcm_layers);
+      if (hcm_valid && hcm_type == MQ_TYPE_Z) committed_z <= committed_z + LINE_W'(hcm_layers);
+    end
+    rounds_hold   <= cfg_rounds;
+    basis_hold    <= cfg_basis;
+    watchdog_hold <= cfg_watchdog;
+  end
+
+  wire [LINE_W-1:0] held_x = rounds_in - committed_x;
+  wire [LINE_W-1:0] held_z = rounds_in - committed_z;
+  wire [LINE_W-1:0] held_basis = cfg_basis ? held_z : held_x;
+  wire any_packet = ing_first || ing_round_done || ing_final_done || ing_abort;
+
+  always_comb begin
+    assume (cfg_rounds != 0 && int'(cfg_rounds) <= ROUNDS_MAX);
+    if (started) begin
+      assume (cfg_watchdog == watchdog_hold && cfg_watchdog < 24'd16);
+      if (st_busy || ing_first) assume (cfg_rounds == rounds_hold && cfg_basis == basis_hold);
+    end
+    if (started && rst_n) begin
+      assume (!(any_packet && ing_hold));
+      assume (int'(ing_first) + int'(ing_round_done) + int'(ing_final_done) + int'(ing_abort) <= 1);
+      assume (!ing_first || !st_busy);
+      assume (!(ing_round_done || ing_final_done) || st_busy);
+      assume (!ing_round_done || (rounds_in < LINE_W'(cfg_rounds) && held_x < RING_LINE && held_z < RING_LINE));
+      assume (!ing_final_done || (rounds_in == LINE_W'(cfg_rounds) && held_basis < RING_LINE));
+    end
+  end
+
+  // Reachability
+  logic ended;
+  logic busy_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy_last <= 1'b0;
+    else busy_last <= st_busy;
+  end
+
+  assign ended = busy_last && !st_busy && !st_aborting && !soft_reset_req;
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (ended && cfg_rounds == 4);
+      cover (rq_valid && rq_ready && rq_kind == MQ_REC_FRAME && rq_round == 3);
+      cover (rq_valid && rq_ready && rq_kind == MQ_REC_LOGICAL);
+    end
+  end
+
+endmodule

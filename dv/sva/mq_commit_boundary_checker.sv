@@ -1,0 +1,190 @@
+// Boundary of each job's committed correction against its defects
+module mq_commit_boundary_checker (
+    clk,
+    rst_n,
+    cfg_distance,
+    job_type,
+    job_layers,
+    job_top_open,
+    job_commit_layers,
+    load_start,
+    ld_valid,
+    ld_addr,
+    peel_done,
+    ce_valid,
+    ce_ready,
+    ce_layer,
+    ce_row,
+    ce_slot,
+    ce_dir,
+    fl_valid,
+    fl_ready,
+    fl_type,
+    fl_round,
+    fl_qubit,
+    htg_valid,
+    htg_ready,
+    htg_layer,
+    htg_row,
+    htg_slot,
+    hcm_valid
+);
+
+  parameter D_MAX = 17;
+  `include "mq_defs.vh"
+
+  localparam FLIPS = MQ_LAYERS * MQ_QUBITS;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [MQ_D_W-1:0] cfg_distance;
+  input logic job_type;
+  input logic [MQ_LAYER_W-1:0] job_layers;
+  input logic job_top_open;
+  input logic [MQ_LAYER_W-1:0] job_commit_layers;
+  input logic load_start;
+  input logic ld_valid;
+  input logic [MQ_VADDR_W-1:0] ld_addr;
+  input logic peel_done;
+  input logic ce_valid;
+  input logic ce_ready;
+  input logic [MQ_LAYER_W-1:0] ce_layer;
+  input logic [MQ_ROW_W-1:0] ce_row;
+  input logic [MQ_SLOT_W-1:0] ce_slot;
+  input logic [MQ_DIR_W-1:0] ce_dir;
+  input logic fl_valid;
+  input logic fl_ready;
+  input logic fl_type;
+  input logic [MQ_LAYER_W-1:0] fl_round;
+  input logic [MQ_QADDR_W-1:0] fl_qubit;
+  input logic htg_valid;
+  input logic htg_ready;
+  input logic [MQ_LAYER_W-1:0] htg_layer;
+  input logic [MQ_ROW_W-1:0] htg_row;
+  input logic [MQ_SLOT_W-1:0] htg_slot;
+  input logic hcm_valid;
+
+  function automatic int address(input int layer, input int row, input int slot);
+    address = layer * MQ_VPL + row * MQ_SLOTS + slot;
+  endfunction
+
+  // Edge taken from the peeler, its far end and whether it is committed
+  wire edge_taken = ce_valid && ce_ready;
+  wire [MQ_NBR_W-1:0] far = mq_neighbour(cfg_distance, job_layers, job_top_open, ce_layer, ce_row, ce_slot, ce_dir);
+  wire far_exists = far[MQ_NBR_W-1];
+  wire far_boundary = far[MQ_NBR_W-2];
+  wire [1:0] far_step = far[MQ_SLOT_W+MQ_ROW_W+:2];
+  wire [MQ_ROW_W-1:0] far_row = far[MQ_SLOT_W+:MQ_ROW_W];
+  wire [MQ_SLOT_W-1:0] far_slot = far[MQ_SLOT_W-1:0];
+  wire [MQ_LAYER_W-1:0] far_layer = far_step == MQ_STEP_DOWN ? ce_layer - 1'b1 :
+      far_step == MQ_STEP_UP ? ce_layer + 1'b1 : ce_layer;
+  wire [MQ_LAYER_W-1:0] lower_layer = far_step == MQ_STEP_DOWN ? far_layer : ce_layer;
+  wire committed = lower_layer < job_commit_layers;
+  wire data_edge = ce_dir <= MQ_DIR_SE || (ce_dir >= MQ_DIR_DNW && ce_dir <= MQ_DIR_USE);
+  wire [MQ_QADDR_W-1:0] edge_qubit = mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
+  wire [MQ_VADDR_W-1:0] near_vertex = MQ_VADDR_W'(address(int'(ce_layer), int'(ce_row), int'(ce_slot)));
+  wire [MQ_VADDR_W-1:0] far_vertex = MQ_VADDR_W'(address(int'(far_layer), int'(far_row), int'(far_slot)));
+  wire [MQ_VADDR_W-1:0] toggle_vertex = MQ_VADDR_W'(address(int'(htg_layer), int'(htg_row), int'(htg_slot)));
+  wire [$clog2(FLIPS)-1:0] edge_flip = $clog2(FLIPS)'(int'(lower_layer) * MQ_QUBITS + int'(edge_qubit));
+  wire [$clog2(FLIPS)-1:0] frame_flip = $clog2(FLIPS)'(int'(fl_round) * MQ_QUBITS + int'(fl_qubit));
+
+  // Parities per detector and per flip of the job
+  logic defect[MQ_VERTS];
+  logic whole[MQ_VERTS];
+  logic kept[MQ_VERTS];
+  logic toggled[MQ_VERTS];
+  logic flip_due[FLIPS];
+  logic flip_sent[FLIPS];
+  logic peeled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_start) begin
+      peeled <= 1'b0;
+      for (int v = 0; v < MQ_VERTS; v++) begin
+        defect[v]  <= 1'b0;
+        whole[v]   <= 1'b0;
+        kept[v]    <= 1'b0;
+        toggled[v] <= 1'b0;
+      end
+      for (int f = 0; f < FLIPS; f++) begin
+        flip_due[f]  <= 1'b0;
+        flip_sent[f] <= 1'b0;
+      end
+    end else begin
+      if (peel_done) peeled <= 1'b1;
+      if (ld_valid) defect[ld_addr] <= 1'b1;
+
+      if (edge_taken && far_exists) begin
+        whole[near_vertex] <= !whole[near_vertex];
+        if (committed) kept[near_vertex] <= !kept[near_vertex];
+        if (!far_boundary) begin
+          whole[far_vertex] <= !whole[far_vertex];
+          if (committed) kept[far_vertex] <= !kept[far_vertex];
+        end
+        if (committed && data_edge) flip_due[edge_flip] <= !flip_due[edge_flip];
+      end
+
+      if (htg_valid && htg_ready) toggled[toggle_vertex] <= !toggled[toggle_vertex];
+      if (fl_valid && fl_ready) flip_sent[frame_flip] <= !flip_sent[frame_flip];
+    end
+  end
+
+  // Comparison at the commit pulse, when the filter has drained. A job ended
+  // by the watchdog commits without a peel, so it is left out.
+  logic checked;
+  logic peel_match;
+  logic commit_match;
+  logic carry_match;
+  logic flips_match;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked      <= 1'b0;
+      peel_match   <= 1'b1;
+      commit_match <= 1'b1;
+      carry_match  <= 1'b1;
+      flips_match  <= 1'b1;
+    end else begin
+      checked <= 1'b0;
+      if (hcm_valid && peeled) begin
+        checked      <= 1'b1;
+        peel_match   <= 1'b1;
+        commit_match <= 1'b1;
+        carry_match  <= 1'b1;
+        flips_match  <= 1'b1;
+        for (int v = 0; v < MQ_VERTS; v++) begin
+          if (v < int'(job_layers) * MQ_VPL && whole[v] != defect[v]) peel_match <= 1'b0;
+          if (v < int'(job_commit_layers) * MQ_VPL && kept[v] != defect[v]) commit_match <= 1'b0;
+          if (v >= int'(job_commit_layers) * MQ_VPL && v < (int'(job_commit_layers) + 1) * MQ_VPL &&
+              v < int'(job_layers) * MQ_VPL && kept[v] != toggled[v])
+            carry_match <= 1'b0;
+        end
+        for (int f = 0; f < FLIPS; f++) begin
+          if (flip_due[f] != flip_sent[f]) flips_match <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_edge_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) !edge_taken || (far_exists && ce_layer < job_layers));
+
+  a_frame_type :
+  assert property (@(posedge clk) disable iff (!rst_n) !fl_valid || fl_type == job_type);
+
+  a_toggle_on_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !htg_valid || htg_layer == job_commit_layers);
+
+  a_peel_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) !checked || peel_match);
+
+  a_commit_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) !checked || commit_match);
+
+  a_commit_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) !checked || carry_match);
+
+  a_commit_flips :
+  assert property (@(posedge clk) disable iff (!rst_n) !checked || flips_match);
+
+endmodule
