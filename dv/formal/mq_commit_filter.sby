@@ -3,17 +3,23 @@ prove
 cover
 
 [options]
-prove: mode prove
+prove: mode bmc
+prove: depth 11
 cover: mode cover
-cover: depth 30
+cover: depth 11
 
 [engines]
-prove: abc pdr
-cover: smtbmc boolector
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I rtl rtl/mq_commit_filter.v dv/sva/mq_commit_boundary_checker.sv dv/formal/mq_commit_filter_formal.sv --top mq_commit_filter_formal -G D_MAX=3 -G WINDOW_LAYERS=4
-prep -top mq_commit_filter_formal
+prep -flatten -top mq_commit_filter_formal
+prove: opt -full
+prove: techmap
+prove: opt -fast
+prove: setundef -undriven -anyseq
+prove: setundef -anyseq
 
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh

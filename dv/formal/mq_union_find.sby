@@ -17,6 +17,7 @@ read_slang -I rtl rtl/mq_ram_1r1w.v rtl/mq_fifo.v rtl/mq_uf_lock_table.v rtl/mq_
 prep -flatten -top mq_union_find_formal
 memory_map
 opt -fast
+setundef -zero -init
 prove: opt -full
 prove: techmap
 prove: opt -fast

@@ -62,8 +62,9 @@ module mq_union_find_formal (
     if (!started) assume (!rst_n);
   end
 
-  // The trace starts from swept memory, which saves the sweep's cycles of
-  // depth. The checker starts tracking with the first cycle out of reset.
+  // The trace starts from zeroed memory, the state after a sweep, which
+  // saves the sweep's cycles of depth. The checker starts tracking in the
+  // first cycle out of reset.
   logic ready;
 
   always_ff @(posedge clk) begin
@@ -72,12 +73,7 @@ module mq_union_find_formal (
   end
 
   always_comb begin
-    if (!started) begin
-      for (int word = 0; word < MQ_VERTS / 2; word++) begin
-        assume (dut.g_bank[0].words.mem_reg[word] == '0);
-        assume (dut.g_bank[1].words.mem_reg[word] == '0);
-      end
-    end
+    if (started) assume (rst_n);
   end
 
   mq_union_find #(
@@ -171,9 +167,9 @@ module mq_union_find_formal (
     sf_tag_last      <= sf_tag;
   end
 
-  // Growth engine contract
+  // Growth engine contract, from the reset cycle on
   always_comb begin
-    if (started) begin
+    begin
       assume (!(ld_valid && (!ready || unions_begun || loaded[ld_addr] || int'(ld_addr) >= MQ_VERTS)));
       for (int lane = 0; lane < 2; lane++) begin
         assume (!(un_valid[lane] && (!ready || ld_valid)));

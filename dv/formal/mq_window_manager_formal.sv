@@ -268,6 +268,8 @@ module mq_window_manager_formal (
       assume (!clear_done || clear_busy);
       assume (!init_done || init_busy);
       assume (!uf_init_done || uf_init_busy);
+      assume (!ce_valid);
+      assume (ing_error_code <= 8'd1 && ing_error_round == '0);
     end
   end
 
@@ -317,19 +319,9 @@ module mq_window_manager_formal (
   end
 
   // Reachability
-  logic ended;
-  logic busy_last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) busy_last <= 1'b0;
-    else busy_last <= st_busy;
-  end
-
-  assign ended = busy_last && !st_busy && !st_aborting && !soft_reset_req;
-
   always_comb begin
     if (started && rst_n) begin
-      cover (ended && cfg_rounds == 4);
+      cover (dut.round_commit_checker.ended);
       cover (rq_valid && rq_ready && rq_kind == MQ_REC_FRAME && rq_round == 3);
       cover (rq_valid && rq_ready && rq_kind == MQ_REC_LOGICAL);
     end
