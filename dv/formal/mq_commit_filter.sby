@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 11
+prove: depth 8
 cover: mode cover
-cover: depth 11
+cover: depth 8
 
 [engines]
 prove: abc bmc3

@@ -90,7 +90,7 @@ module mq_commit_filter_formal (
       .htg_slot         (htg_slot)
   );
 
-  wire unused = ^{fl_cut, htg_type};
+  wire  unused = ^{fl_cut, htg_type};
 
   // Reset in the first cycle. The solver starts every trace from this
   // initial value, which is how the first cycle is found.

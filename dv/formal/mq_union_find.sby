@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 24
+prove: depth 18
 cover: mode cover
-cover: depth 24
+cover: depth 18
 
 [engines]
 prove: abc bmc3

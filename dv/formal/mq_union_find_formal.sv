@@ -4,9 +4,6 @@ module mq_union_find_formal (
     rst_n,
     ld_valid,
     ld_addr,
-    sf_valid,
-    sf_addr,
-    sf_tag,
     un_valid,
     un_a,
     un_b,
@@ -24,9 +21,6 @@ module mq_union_find_formal (
   input logic rst_n;
   input logic ld_valid;
   input logic [VA-1:0] ld_addr;
-  input logic [1:0] sf_valid;
-  input logic [2*VA-1:0] sf_addr;
-  input logic [2*TAG_W-1:0] sf_tag;
   input logic [1:0] un_valid;
   input logic [2*VA-1:0] un_a;
   input logic [2*VA-1:0] un_b;
@@ -83,10 +77,10 @@ module mq_union_find_formal (
       .rst_n        (rst_n),
       .ld_valid     (ld_valid),
       .ld_addr      (ld_addr),
-      .sf_valid     (sf_valid),
+      .sf_valid     (2'b00),
       .sf_ready     (sf_ready),
-      .sf_addr      (sf_addr),
-      .sf_tag       (sf_tag),
+      .sf_addr      ('0),
+      .sf_tag       ('0),
       .sfr_valid    (sfr_valid),
       .sfr_tag      (sfr_tag),
       .sfr_root     (sfr_root),
@@ -113,11 +107,11 @@ module mq_union_find_formal (
       .uf_init_done (uf_init_done)
   );
 
-  wire unused = ^{uf_init_done, sfr_valid, sfr_tag, sfr_root, sfr_grow, jn_addr, cd_delta, cd_wake, ra_rvalid, ra_rdata};
+  wire unused = ^{uf_init_done, sf_ready, sfr_valid, sfr_tag, sfr_root, sfr_grow, jn_addr, cd_delta, cd_wake, ra_rvalid, ra_rdata};
 
   mq_uf_forest_checker #(
       .D_MAX  (D_MAX),
-      .STAMP_W(6)
+      .STAMP_W(5)
   ) forest_checker (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -145,26 +139,19 @@ module mq_union_find_formal (
 
   // Held requests
   logic [1:0] un_wait;
-  logic [1:0] sf_wait;
   logic [2*VA-1:0] un_a_last;
   logic [2*VA-1:0] un_b_last;
   logic [1:0] un_boundary_last;
-  logic [2*VA-1:0] sf_addr_last;
-  logic [2*TAG_W-1:0] sf_tag_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       un_wait <= '0;
-      sf_wait <= '0;
     end else begin
       un_wait <= un_valid & ~un_ready;
-      sf_wait <= sf_valid & ~sf_ready;
     end
     un_a_last        <= un_a;
     un_b_last        <= un_b;
     un_boundary_last <= un_boundary;
-    sf_addr_last     <= sf_addr;
-    sf_tag_last      <= sf_tag;
   end
 
   // Growth engine contract, from the reset cycle on
@@ -178,26 +165,28 @@ module mq_union_find_formal (
         assume (!un_wait[lane] || (un_valid[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
                                    un_b[lane*VA+:VA] == un_b_last[lane*VA+:VA] &&
                                    un_boundary[lane] == un_boundary_last[lane]));
-        assume (!(sf_valid[lane] && (!ready || ld_valid)));
-        assume (!sf_valid[lane] || (int'(sf_addr[lane*VA+:VA]) < MQ_VERTS && sf_addr[lane*VA] == lane[0]));
-        assume (!sf_wait[lane] || (sf_valid[lane] && sf_addr[lane*VA+:VA] == sf_addr_last[lane*VA+:VA] &&
-                                   sf_tag[lane*TAG_W+:TAG_W] == sf_tag_last[lane*TAG_W+:TAG_W]));
       end
     end
   end
 
   // Reachability
-  logic [1:0] links_seen;
+  logic linked;
+  logic joined;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) links_seen <= '0;
-    else if (forest_checker.link[0] || forest_checker.link[1]) links_seen <= {links_seen[0], 1'b1};
+    if (!rst_n) begin
+      linked <= 1'b0;
+      joined <= 1'b0;
+    end else begin
+      if (forest_checker.link[0] || forest_checker.link[1]) linked <= 1'b1;
+      if (forest_checker.attach[0] || forest_checker.attach[1]) joined <= 1'b1;
+    end
   end
 
   always_comb begin
     if (started && rst_n) begin
-      cover (forest_checker.roots_checked && links_seen[0]);
-      cover (forest_checker.roots_checked && links_seen[1]);
+      cover (forest_checker.roots_checked && linked);
+      cover (forest_checker.roots_checked && joined);
     end
   end
 

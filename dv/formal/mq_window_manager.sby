@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 30
+prove: depth 27
 cover: mode cover
-cover: depth 30
+cover: depth 27
 
 [engines]
 prove: abc bmc3

@@ -64,13 +64,21 @@ module mq_commit_boundary_checker (
   input logic [MQ_SLOT_W-1:0] htg_slot;
   input logic hcm_valid;
 
-  function automatic int address(input int layer, input int row, input int slot);
-    address = layer * MQ_VPL + row * MQ_SLOTS + slot;
+  localparam FLIP_W = $clog2(FLIPS);
+
+  function automatic [MQ_VADDR_W-1:0] address(input [MQ_LAYER_W-1:0] layer,
+                                              input [MQ_ROW_W-1:0] row, input [MQ_SLOT_W-1:0] slot);
+    address = MQ_VADDR_W'(int'(layer) * MQ_VPL + int'(row) * MQ_SLOTS + int'(slot));
+  endfunction
+
+  function automatic [FLIP_W-1:0] flip_index(input [MQ_LAYER_W-1:0] round,
+                                             input [MQ_QADDR_W-1:0] qubit);
+    flip_index = FLIP_W'(int'(round) * MQ_QUBITS + int'(qubit));
   endfunction
 
   // Edge taken from the peeler, its far end and whether it is committed
   wire edge_taken = ce_valid && ce_ready;
-  wire [MQ_NBR_W-1:0] far = mq_neighbour(cfg_distance, job_layers, job_top_open, ce_layer, ce_row, ce_slot, ce_dir);
+  wire [MQ_NBR_W-1:0] far;
   wire far_exists = far[MQ_NBR_W-1];
   wire far_boundary = far[MQ_NBR_W-2];
   wire [1:0] far_step = far[MQ_SLOT_W+MQ_ROW_W+:2];
@@ -81,12 +89,17 @@ module mq_commit_boundary_checker (
   wire [MQ_LAYER_W-1:0] lower_layer = far_step == MQ_STEP_DOWN ? far_layer : ce_layer;
   wire committed = lower_layer < job_commit_layers;
   wire data_edge = ce_dir <= MQ_DIR_SE || (ce_dir >= MQ_DIR_DNW && ce_dir <= MQ_DIR_USE);
-  wire [MQ_QADDR_W-1:0] edge_qubit = mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
-  wire [MQ_VADDR_W-1:0] near_vertex = MQ_VADDR_W'(address(int'(ce_layer), int'(ce_row), int'(ce_slot)));
-  wire [MQ_VADDR_W-1:0] far_vertex = MQ_VADDR_W'(address(int'(far_layer), int'(far_row), int'(far_slot)));
-  wire [MQ_VADDR_W-1:0] toggle_vertex = MQ_VADDR_W'(address(int'(htg_layer), int'(htg_row), int'(htg_slot)));
-  wire [$clog2(FLIPS)-1:0] edge_flip = $clog2(FLIPS)'(int'(lower_layer) * MQ_QUBITS + int'(edge_qubit));
-  wire [$clog2(FLIPS)-1:0] frame_flip = $clog2(FLIPS)'(int'(fl_round) * MQ_QUBITS + int'(fl_qubit));
+  wire [MQ_QADDR_W-1:0] edge_qubit;
+  wire [MQ_VADDR_W-1:0] near_vertex = address(ce_layer, ce_row, ce_slot);
+  wire [MQ_VADDR_W-1:0] far_vertex = address(far_layer, far_row, far_slot);
+  wire [MQ_VADDR_W-1:0] toggle_vertex = address(htg_layer, htg_row, htg_slot);
+  wire [FLIP_W-1:0] edge_flip = flip_index(lower_layer, edge_qubit);
+  wire [FLIP_W-1:0] frame_flip = flip_index(fl_round, fl_qubit);
+
+  assign far = mq_neighbour(
+      cfg_distance, job_layers, job_top_open, ce_layer, ce_row, ce_slot, ce_dir
+  );
+  assign edge_qubit = mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
 
   // Parities per detector and per flip of the job
   logic defect[MQ_VERTS];

@@ -149,6 +149,11 @@ module mq_uf_forest_checker (
   end
 
   // Root words against their members, each time the unit goes idle
+  function automatic logic sums_differ(input [VA-1:0] v);
+    sums_differ = word[v][SIZE_W-1:0] != members[v] || word[v][MQ_UF_PARITY_BIT] != odd[v] ||
+        root_of[v] != v;
+  endfunction
+
   logic idle_last;
   logic roots_checked;
   logic roots_match;
@@ -165,9 +170,7 @@ module mq_uf_forest_checker (
         roots_checked <= 1'b1;
         roots_match   <= 1'b1;
         for (int v = 0; v < MQ_VERTS; v++) begin
-          if (!peeled[v] && is_root(word[v]) && (word[v][SIZE_W-1:0] != members[v] ||
-              word[v][MQ_UF_PARITY_BIT] != odd[v] || root_of[v] != VA'(v)))
-            roots_match <= 1'b0;
+          if (!peeled[v] && is_root(word[v]) && sums_differ(VA'(v))) roots_match <= 1'b0;
         end
       end
     end
