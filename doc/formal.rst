@@ -7,6 +7,8 @@ Seven proofs run with SymbiYosys. Four of them cover single units: the FIFO, the
 2. Each round of each type is committed exactly once, in order (window manager, with an abstract engine).
 3. The forest stays acyclic, and each root's size and parity equal its members' (union-find unit).
 
+All three run on the d = 3 lattice. The window height is an input of the commit filter, so its proof takes a 4-layer window from the wrapper parameter WINDOW_LAYERS, and no parameter was added to the RTL.
+
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
 ``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed.
@@ -32,12 +34,12 @@ mq_uf_lock_table       mq_uf_lock_table             D_MAX 3               unboun
 mq_job_queue           mq_job_queue                 D_MAX 3, d 3,         unbounded
                                                     R from 1 to 10
 mq_history             mq_history, mq_ram_1r1w      D_MAX 3, d 3          unbounded
-mq_union_find          mq_union_find and its lanes  D_MAX 3 (24           24 cycles
+mq_union_find          mq_union_find and its lanes  D_MAX 3 (24           18 cycles
                                                     detectors)
-mq_window_manager      mq_window_manager,           D_MAX 3, d 3,         30 cycles
+mq_window_manager      mq_window_manager,           D_MAX 3, d 3,         27 cycles
                        mq_job_queue,                R from 1 to 8
                        mq_commit_filter
-mq_commit_filter       mq_commit_filter             D_MAX 3, d 3,         11 cycles
+mq_commit_filter       mq_commit_filter             D_MAX 3, d 3,         8 cycles
                                                     4-layer window
 =====================  ===========================  ====================  ==================
 
@@ -160,7 +162,7 @@ sizes, parities    each time the unit goes idle, every root's size field equals 
 
 Together the first two show that the forest is acyclic: a parent pointer either ends at a root or leads to a vertex with a later stamp. Sizes and parities are checked when ``uf_idle`` rises, because a union writes its child and its root word in separate cycles.
 
-The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds run freely on both banks and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself. The proof is bounded at 24 cycles, which is enough for two unions to finish and be checked at idle (the cover reaches that in 17 cycles). It does not cover the long chains of a busy window, which ``uf_d17``, ``uf_d11`` and the top-level tests check with the same checker.
+The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself. The proof is bounded at 18 cycles. That is just enough for a first union to finish and be checked at idle: the covers reach the check after a join in 16 cycles and after a link of two roots in 17. Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by the proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
 
 Round commits
 -------------
@@ -182,7 +184,7 @@ whole experiment      a normal end has committed and framed R + 1 layers of the 
 
 A FRAME or LOGICAL request may be taken in the same cycle as its commit pulse, so the checker compares it with the count after that commit.
 
-The proof runs the window manager with its job queue and commit filter at d = 3 and R from 1 to 8. The engine is abstract: every phase command is answered by its done pulse at any later time, and ``grow_error`` comes only with ``grow_done``. The ingress sends nothing while ``ing_hold`` is high, starts an experiment only while none runs, gives at most R rounds and then the final readout, and keeps both types below 3d + 1 held layers. Aborts, soft resets, the frame's ``fr_idle`` and ``rq_ready`` are free, and the watchdog limit is any value below 16. The peeler sends no edges, because the edges only delay the drain. The proof is bounded at 30 cycles. That is enough for a complete experiment with R = 1 or 2, a LOGICAL record and the second FRAME run of a type in a longer one (the covers reach these within 25 cycles), but longer experiments are only checked up to their 30th cycle. The job queue proof above holds for all time and covers the order of the windows themselves.
+The proof runs the window manager with its job queue and commit filter at d = 3 and R from 1 to 8. The engine is abstract: every phase command is answered by its done pulse at any later time, and ``grow_error`` comes only with ``grow_done``. The ingress sends nothing while ``ing_hold`` is high, starts an experiment only while none runs, gives at most R rounds and then the final readout, and keeps both types below 3d + 1 held layers. Aborts (with error code 0 or 1), soft resets, the frame's ``fr_idle`` and ``rq_ready`` are free, and the watchdog limit is any value below 16. The peeler sends no edges, because the edges only delay the drain. The proof is bounded at 27 cycles. The covers reach a LOGICAL record in 11 cycles, the second FRAME run of a type in 25 and the normal end of a short experiment in 26, so longer experiments are only checked up to their 27th cycle. The job queue proof above holds for all time and covers the order of the windows themselves.
 
 Commit boundary
 ---------------
@@ -208,4 +210,4 @@ toggles               every toggle lies on the commit line, every flip has the j
 
 For example, in a window with d = 3, a time edge from layer 2 up to layer 3 is committed and carried: its lower end counts against the defect in layer 2 and its upper end must come back as a toggle of layer 3. A space edge in layer 3 is not committed and sends nothing.
 
-The proof puts the commit filter alone in a 4-layer window at d = 3 (the wrapper's WINDOW_LAYERS), with the basis and job type, the open top and a commit line from 1 to 4 held over the trace. An abstract peeler sends any sequence of existing edges of the window, held until taken, and ends only when the boundary of its edges equals the loaded defects, which is the peel property above taken as an assumption. ``fl_ready`` and ``htg_ready`` are free. So the proof covers the filter's classing, its queueing and its drain, and leaves the peeler's own result to simulation, where ``a_peel_boundary`` checks it on every job. The proof is bounded at 11 cycles, which holds a load, four edges, the drain and the check (the covers reach a toggle and a flip in 7 cycles).
+The proof puts the commit filter alone in a 4-layer window at d = 3 (the wrapper's WINDOW_LAYERS), with the basis and job type, the open top and a commit line from 1 to 4 held over the trace. An abstract peeler sends any sequence of existing edges of the window, held until taken, and ends only when the boundary of its edges equals the loaded defects, which is the peel property above taken as an assumption. ``fl_ready`` and ``htg_ready`` are free. So the proof covers the filter's classing, its queueing and its drain, and leaves the peeler's own result to simulation, where ``a_peel_boundary`` checks it on every job. The proof is bounded at 8 cycles, which holds a load, a few edges, the drain and the check (the covers reach a checked toggle and a checked flip in 7 cycles).

@@ -47,13 +47,14 @@ module mq_union_find_formal (
   // initial value, which is how the first cycle is found.
   /* verilator lint_off PROCASSINIT */
   logic started = 1'b0;
-  logic swept = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) started <= 1'b1;
 
   always_comb begin
-    if (!started) assume (!rst_n);
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // The trace starts from zeroed memory, the state after a sweep, which
@@ -64,10 +65,6 @@ module mq_union_find_formal (
   always_ff @(posedge clk) begin
     if (!rst_n) ready <= 1'b0;
     else ready <= 1'b1;
-  end
-
-  always_comb begin
-    if (started) assume (rst_n);
   end
 
   mq_union_find #(
@@ -156,16 +153,14 @@ module mq_union_find_formal (
 
   // Growth engine contract, from the reset cycle on
   always_comb begin
-    begin
-      assume (!(ld_valid && (!ready || unions_begun || loaded[ld_addr] || int'(ld_addr) >= MQ_VERTS)));
-      for (int lane = 0; lane < 2; lane++) begin
-        assume (!(un_valid[lane] && (!ready || ld_valid)));
-        assume (!un_valid[lane] || (int'(un_a[lane*VA+:VA]) < MQ_VERTS && loaded[un_a[lane*VA+:VA]]));
-        assume (!un_valid[lane] || (int'(un_b[lane*VA+:VA]) < MQ_VERTS && un_b[lane*VA+:VA] != un_a[lane*VA+:VA]));
-        assume (!un_wait[lane] || (un_valid[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
+    assume (!(ld_valid && (!ready || unions_begun || loaded[ld_addr] || int'(ld_addr) >= MQ_VERTS)));
+    for (int lane = 0; lane < 2; lane++) begin
+      assume (!(un_valid[lane] && (!ready || ld_valid)));
+      assume (!un_valid[lane] || (int'(un_a[lane*VA+:VA]) < MQ_VERTS && loaded[un_a[lane*VA+:VA]]));
+      assume (!un_valid[lane] || (int'(un_b[lane*VA+:VA]) < MQ_VERTS && un_b[lane*VA+:VA] != un_a[lane*VA+:VA]));
+      assume (!un_wait[lane] || (un_valid[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
                                    un_b[lane*VA+:VA] == un_b_last[lane*VA+:VA] &&
                                    un_boundary[lane] == un_boundary_last[lane]));
-      end
     end
   end
 

@@ -98,11 +98,16 @@ module mq_round_commit_checker (
 
   // The configuration may be written again once the experiment ends.
   always_ff @(posedge clk) begin
-    if (!rst_n) busy_last <= 1'b0;
-    else busy_last <= st_busy;
-    if (ing_first) begin
-      rounds <= cfg_rounds;
-      basis  <= cfg_basis;
+    if (!rst_n) begin
+      busy_last <= 1'b0;
+      rounds    <= '0;
+      basis     <= MQ_TYPE_X;
+    end else begin
+      busy_last <= st_busy;
+      if (ing_first) begin
+        rounds <= cfg_rounds;
+        basis  <= cfg_basis;
+      end
     end
   end
 
