@@ -10,7 +10,7 @@ cover: depth 8
 
 [engines]
 prove: abc bmc3
-cover: smtbmc yices
+cover: smtbmc boolector
 
 [script]
 read_slang -I rtl rtl/mq_commit_filter.v dv/sva/mq_commit_boundary_checker.sv dv/formal/mq_commit_filter_formal.sv --top mq_commit_filter_formal -G D_MAX=3 -G WINDOW_LAYERS=4
