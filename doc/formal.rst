@@ -150,7 +150,7 @@ A load over a word in use leaves the forest undefined, so tracking stops until t
 property           statement                                                           assertion
 =================  ==================================================================  ==========================
 no cycle           a link never puts a root under a vertex of its own tree             ``a_forest_no_cycle``
-stamps rise        a halving write points at a vertex of the same tree that is a      ``a_forest_halving_up``
+stamps rise        a halving write points at a vertex of the same tree that is a       ``a_forest_halving_up``
                    root or has a later stamp, so stamps rise along every path
 link to a root     a join or link points at a root                                     ``a_forest_link_to_root``
 parent in use      a child word points at a vertex of the window that is not free      ``a_forest_parent_in_window``

@@ -15,7 +15,7 @@ Features not built
    * - patch merge controller (lsx)
      - Not built. The lsx build decodes one patch of d up to 11 and rejects MERGE and SPLIT headers with BAD_KIND. The merged-parity and split rules of :doc:`decoder` are specified but not implemented.
    * - proofs of the three invariants
-     - make formal proves the FIFO, the root lock table, the job queue's order and the history occupancy. The three invariants of the block (the boundary of the committed correction equals the committed defects, each round committed once and in order, an acyclic forest with correct root sizes and parities) are checked in simulation by the bound checkers and the testbenches, but not yet proved on a d = 3 lattice with 4-round windows.
+     - The three invariants are proved at d = 3 only to a bounded depth (:doc:`formal`): the union-find forest for 18 cycles, which holds one finished union and no path halving, the round commits for 27 cycles, which hold one short experiment, and the commit filter for 8 cycles in a 4-layer window. The peeler's own result (the boundary of its edges equals the window's defects) is taken as an assumption there and checked in simulation only.
    * - mutation survivors
      - make mutants kills 22 of 29 rows and waives 2 proved equivalent. Five survive (m17, m23, m26, m27, m29, see :doc:`mutation`), so the target fails and is not in CI yet.
    * - top_watchdog input
