@@ -11,7 +11,7 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. One run of ``make formal`` took 256 s on the shared build machine, of which the union-find proof took 130 s and the window manager proof 84 s.
 
 Method
 ------
