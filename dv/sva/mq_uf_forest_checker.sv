@@ -119,7 +119,8 @@ module mq_uf_forest_checker (
         end
       end
 
-      // counts at the receiving roots
+      // Counts at the receiving roots. When both banks feed one root in the
+      // same cycle, each write adds both shares so either one is right.
       for (int b = 0; b < 2; b++) begin
         if (attach[b] || link[b]) begin
           members[target[b]] <= members[target[b]] + (attach[b] ? SIZE_W'(1) : members[vertex[b]]) +
