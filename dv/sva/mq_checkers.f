@@ -8,10 +8,13 @@ dv/sva/mq_weight_table_checker.sv
 dv/sva/mq_growth_checker.sv
 dv/sva/mq_growth_lane_checker.sv
 dv/sva/mq_union_find_checker.sv
+dv/sva/mq_uf_forest_checker.sv
 dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_peeler_checker.sv
 dv/sva/mq_radius_clean_checker.sv
 dv/sva/mq_window_manager_checker.sv
+dv/sva/mq_round_commit_checker.sv
+dv/sva/mq_commit_boundary_checker.sv
 dv/sva/mq_job_queue_checker.sv
 dv/sva/mq_frame_checker.sv
 dv/sva/mq_csr_checker.sv
@@ -21,12 +24,15 @@ dv/sva/mq_fifo_bind.sv
 dv/sva/mq_weight_table_bind.sv
 dv/sva/mq_growth_bind.sv
 dv/sva/mq_union_find_bind.sv
+dv/sva/mq_uf_forest_bind.sv
 dv/sva/mq_uf_lock_table_bind.sv
 dv/sva/mq_peeler_bind.sv
 dv/sva/mq_radius_clean_bind.sv
 dv/sva/mq_window_manager_bind.sv
+dv/sva/mq_round_commit_bind.sv
 dv/sva/mq_job_queue_bind.sv
 dv/sva/mq_frame_bind.sv
 dv/sva/mq_csr_bind.sv
 dv/sva/mq_decoder_bind.sv
 dv/sva/mq_phase_monitor_bind.sv
+dv/sva/mq_commit_boundary_bind.sv

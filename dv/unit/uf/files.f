@@ -3,5 +3,7 @@ dv/sva/mq_union_find_checker.sv
 dv/sva/mq_union_find_bind.sv
 dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_uf_lock_table_bind.sv
+dv/sva/mq_uf_forest_checker.sv
+dv/sva/mq_uf_forest_bind.sv
 dv/unit/uf/uf_tb.sv
 dv/unit/uf/uf_tb.cpp
