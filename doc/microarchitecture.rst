@@ -26,7 +26,7 @@ Parameters and addressing
 
 Every unit takes the parameter D_MAX (17 in the mem build, 11 in the lsx build) and includes ``mq_defs.vh``. Work memories are addressed by window address ``l * MQ_VPL + u * MQ_SLOTS + s`` with the strides of D_MAX, so window layer l, row u and slot s need no multiply by the live d. At d = 17 this is dense (4,896 detectors in 34 layers).
 
-The live distance, the window height ``layers`` (1 to 2d), the open-top flag and the type travel with each job. ``mq_neighbour`` gives the far end of any direction, and ``mq_data_qubit`` the data qubit of a space or diagonal direction, both as in :doc:`decoder`.
+The live distance, the window height ``layers`` (1 to 2d), the open-top and open-bottom flags and the type travel with each job. ``mq_neighbour`` gives the far end of any direction, and ``mq_data_qubit`` the data qubit of a space or diagonal direction, both as in :doc:`decoder`.
 
 Memories
 --------
@@ -34,12 +34,9 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       per type 52 layers x 18 rows, words of 8 events    30.0 k        8.2 k
-                                        and 8 erasures, one 1R1W RAM per type
-weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
 detection history      mq_history       per type 52 words of one layer each, 144 events    30.0 k        8.2 k
-                                        and 144 erasures, one 1R1W RAM per type
-weight table           mq_weight_table  six row-word RAMs of 18 x 192, see below           20.7 k        8.6 k
+                                        and 144 erasures, one masked 1R1W RAM per type
+weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         active flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
@@ -99,7 +96,7 @@ Fixed latency of two cycles, one request per cycle. In: ``wrd_valid``, ``wrd_typ
 Window manager to engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Job descriptor, held for the whole job: ``job_type``, ``job_layers`` (window height), ``job_top_open``, ``job_first`` (window layer 0 is layer 0 of the experiment), ``job_final`` (the top layer is the final layer), ``job_commit_layers`` (d, or the window height for a last window). Phase commands are pulses, each answered by a done pulse: ``load_start`` / ``load_done``, ``grow_start`` / ``grow_done``, ``peel_start`` / ``peel_done``, ``clear_start`` / ``clear_done``. ``grow_abandon`` asks the growth engine to stop at its next pass boundary and answer ``grow_done``. ``init_start`` / ``init_done`` run the sweep that initializes the work memories after reset and soft reset. ``grow_error`` (pulse with ``grow_done``) reports a watchdog end.
+Job descriptor, held for the whole job: ``job_type``, ``job_layers`` (window height), ``job_top_open``, ``job_bottom_open`` (the other type's first window, whose layer 0 is the time boundary), ``job_first`` (window layer 0 is layer 0 of the experiment), ``job_final`` (the top layer is the final layer), ``job_commit_layers`` (d, or the window height for a last window). Phase commands are pulses, each answered by a done pulse: ``load_start`` / ``load_done``, ``grow_start`` / ``grow_done``, ``peel_start`` / ``peel_done``, ``clear_start`` / ``clear_done``. ``grow_abandon`` asks the growth engine to stop at its next pass boundary and answer ``grow_done``. ``init_start`` / ``init_done`` run the sweep that initializes the work memories after reset and soft reset. ``grow_error`` (pulse with ``grow_done``) reports a watchdog end.
 
 Growth engine and union-find
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,7 +133,7 @@ Pass rule. A pass adds s to the radius of every detector of a growing cluster th
 Peeler access
 ~~~~~~~~~~~~~
 
-The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
+The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
 
 Peeler to window manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -183,9 +180,7 @@ A few choices made while building differ from the text above.
 * The radius word is {active flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order. An odd cluster counts its boundary detector as one more defect, so the same walk emits the boundary path, and the walk clears each detector as it leaves it (see "Revised units").
-* Each union lane handles one union at a time, and status finds read without halving the path.
-* Each union lane keeps four unions in flight and completes them in order (see Revised units below), and status finds read without halving the path.
-* Each union lane keeps two unions in flight and completes them in order (see Revised units below), and status finds read without halving the path.
+* Each union lane keeps two unions in flight and completes them in order (see "Revised units"), and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
 

@@ -452,8 +452,7 @@ module mq_decoder #(
   );
 
   mq_growth #(
-      .D_MAX       (D_MAX),
-      .PEEL_RETIRES(1)
+      .D_MAX(D_MAX)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -93,7 +93,8 @@ module mq_growth (
 
   parameter D_MAX = 17;
   parameter RECHECK_DEPTH = 8;
-  parameter PEEL_RETIRES = 0;
+  // 0 only in the growth testbench, which has no peeler to retire clusters
+  parameter PEEL_RETIRES = 1;
   `include "mq_defs.vh"
 
   localparam LANES = 2;

@@ -5,6 +5,7 @@ module mq_commit_filter_formal (
     cfg_basis,
     job_type,
     job_top_open,
+    job_bottom_open,
     job_commit_layers,
     discard,
     ld_valid,
@@ -31,6 +32,7 @@ module mq_commit_filter_formal (
   input logic cfg_basis;
   input logic job_type;
   input logic job_top_open;
+  input logic job_bottom_open;
   input logic [MQ_LAYER_W-1:0] job_commit_layers;
   input logic discard;
   input logic ld_valid;
@@ -67,6 +69,7 @@ module mq_commit_filter_formal (
       .job_type         (job_type),
       .job_layers       (LAYERS),
       .job_top_open     (job_top_open),
+      .job_bottom_open  (job_bottom_open),
       .job_commit_layers(job_commit_layers),
       .discard          (discard),
       .filter_empty     (filter_empty),
@@ -137,12 +140,14 @@ module mq_commit_filter_formal (
   logic basis_hold;
   logic type_hold;
   logic top_open_hold;
+  logic bottom_open_hold;
   logic [MQ_LAYER_W-1:0] commit_hold;
 
   always_ff @(posedge clk) begin
     basis_hold    <= cfg_basis;
     type_hold     <= job_type;
     top_open_hold <= job_top_open;
+    bottom_open_hold <= job_bottom_open;
     commit_hold   <= job_commit_layers;
   end
 
@@ -177,6 +182,7 @@ module mq_commit_filter_formal (
     assume (!discard);
     if (started) begin
       assume (cfg_basis == basis_hold && job_type == type_hold && job_top_open == top_open_hold &&
+              job_bottom_open == bottom_open_hold &&
               job_commit_layers == commit_hold);
     end
     if (started && rst_n) begin
@@ -200,6 +206,7 @@ module mq_commit_filter_formal (
       .job_type         (job_type),
       .job_layers       (LAYERS),
       .job_top_open     (job_top_open),
+      .job_bottom_open  (job_bottom_open),
       .job_commit_layers(job_commit_layers),
       .load_start       (load_start),
       .ld_valid         (ld_valid),

@@ -8,6 +8,7 @@ bind mq_decoder mq_commit_boundary_checker #(
     .job_type         (job_type),
     .job_layers       (job_layers),
     .job_top_open     (job_top_open),
+    .job_bottom_open  (job_bottom_open),
     .job_commit_layers(job_commit_layers),
     .load_start       (load_start),
     .ld_valid         (ld_valid),

@@ -6,6 +6,7 @@ module mq_commit_boundary_checker (
     job_type,
     job_layers,
     job_top_open,
+    job_bottom_open,
     job_commit_layers,
     load_start,
     ld_valid,
@@ -41,6 +42,7 @@ module mq_commit_boundary_checker (
   input logic job_type;
   input logic [MQ_LAYER_W-1:0] job_layers;
   input logic job_top_open;
+  input logic job_bottom_open;
   input logic [MQ_LAYER_W-1:0] job_commit_layers;
   input logic load_start;
   input logic ld_valid;
@@ -97,7 +99,7 @@ module mq_commit_boundary_checker (
   wire [FLIP_W-1:0] frame_flip = flip_index(fl_round, fl_qubit);
 
   assign far = mq_neighbour(
-      cfg_distance, job_layers, job_top_open, ce_layer, ce_row, ce_slot, ce_dir
+      cfg_distance, job_layers, job_top_open, job_bottom_open, ce_layer, ce_row, ce_slot, ce_dir
   );
   assign edge_qubit = mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
 

@@ -108,7 +108,8 @@ module growth_tb #(
 
   mq_growth #(
       .D_MAX(D_MAX),
-      .RECHECK_DEPTH(RECHECK_DEPTH)
+      .RECHECK_DEPTH(RECHECK_DEPTH),
+      .PEEL_RETIRES(0)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
