@@ -458,6 +458,59 @@ int test_touched_overflow(Testbench &tb) {
   return 0;
 }
 
+// erased round 0 under a layer-1 defect of the other type
+int test_bottom_erasure(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  if (d < 5) tb.fail("bottom-erasure test needs d >= 5");
+  int other = 1 - opt.basis;
+  int ancillas = Lattice(d).ancillas();
+  Geometry geometry(d);
+
+  // The defect's own TIME entry is 15 and every other edge costs 6, so without the erasure it
+  // leaves through DNW at radius 6. An erased far end turns DN or DNE into a weight-0 edge that
+  // grows at radius 1 and decides the match.
+  int u = 2, s = 0;
+  int east = u % 2 == 0 ? s + 1 : s;
+  struct Case {
+    int dir, erased_u, erased_s;
+  } cases[2] = {{kDirDN, u, s}, {kDirDNE, u - 1, east}};
+  for (int rounds : {3 * d + 1, 2}) {
+    if (rounds == 3 * d + 1) {
+      start(tb, d, rounds, opt.basis);
+      tb.model().trace_jobs(true);
+      for (int type = 0; type < 2; type++) {
+        fill_type(tb, type, 6);
+        set_every_class(tb, type, kKindTime, u, s, 15);
+      }
+    } else {
+      tb.wait_idle();
+      set_rounds(tb, rounds);
+    }
+    for (const Case &item : cases) {
+      Layers outcome = zeros(rounds, ancillas);
+      Layers erasure = zeros(rounds, ancillas);
+      int n = Lattice(d).detector_ancilla(other, u, s);
+      int erased = Lattice(d).detector_ancilla(other, item.erased_u, item.erased_s);
+      if (n < 0 || erased < 0) tb.fail("stimulus names a detector outside the lattice");
+      outcome[0][n] = 1;
+      erasure[0][erased] = 1;
+      tb.send_shot(outcome, erasure, std::vector<uint8_t>(d * d, 0), -1);
+      tb.drain("records of the bottom-erasure shot");
+
+      std::vector<JobTrace> jobs = tb.model().take_jobs();
+      const JobTrace &job = job_of(tb, jobs, other, 0);
+      bool matched = job.window.bottom_open && job.window.erasures[geometry.address(0, item.erased_u, item.erased_s)] &&
+                     job.correction.size() == 1 && job.correction[0].boundary && job.correction[0].dir == item.dir &&
+                     job.correction[0].layer == 1;
+      cover(tb, matched,
+            std::string(item.dir == kDirDN ? "DN" : "DNE") + " to an erased round 0 matches the defect in " +
+                std::to_string(rounds) + " rounds");
+    }
+  }
+  return 0;
+}
+
 }  // namespace
 
 bool run_directed(Testbench &tb, const std::string &test, int &result) {
@@ -467,6 +520,7 @@ bool run_directed(Testbench &tb, const std::string &test, int &result) {
   else if (test == "first_cycle_access") result = test_first_cycle_access(tb);
   else if (test == "lone_boundary") result = test_lone_boundary(tb);
   else if (test == "touched_overflow") result = test_touched_overflow(tb);
+  else if (test == "bottom_erasure") result = test_bottom_erasure(tb);
   else return false;
   return true;
 }

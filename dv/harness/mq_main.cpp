@@ -16,7 +16,7 @@ void usage() {
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
           "       abort_stall truncated overlong malformed reset_state truncated_final registers\n"
           "       weight_table watchdog perf carry_chain time_space_corner backlog_burst\n"
-          "       first_cycle_access lone_boundary touched_overflow\n");
+          "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n");
 }
 
 }  // namespace
