@@ -188,6 +188,9 @@ module mq_growth_lane (
   localparam [MQ_DIRS-1:0] UPWARD = (1 << MQ_DIR_SW) | (1 << MQ_DIR_SE) | (1 << MQ_DIR_UP) |
       (1 << MQ_DIR_USW) | (1 << MQ_DIR_USE);
 
+  // Directions whose far end is in the layer below
+  localparam [MQ_DIRS-1:0] LAYER_BELOW = (1 << MQ_DIR_DN) | (1 << MQ_DIR_DNW) | (1 << MQ_DIR_DNE);
+
   // Stage A, effective radii and thresholds
   reg a_valid_reg;
   reg [KIND_W-1:0] a_kind_reg;
@@ -230,9 +233,11 @@ module mq_growth_lane (
       if (in_adjust[direction]) far_radius = saturated_sum(far_radius, in_step);
       far_radius_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = far_radius;
       far_flag_next[direction] = in_near[direction*ENTRY_W+FLAG_BIT] || in_adjust[direction];
-      // Erasure puts the weight to 0, which grows at the first unit of radius.
+      // Erasure puts the weight to 0, which grows at the first unit of radius. A
+      // bottom-boundary edge takes the erasure of the layer-0 detector it replaces.
       weight = in_weights[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-      if (in_self[ERASED_BIT] || (!in_boundary[direction] && in_near[direction*ENTRY_W+ERASED_BIT]))
+      if (in_self[ERASED_BIT] || ((!in_boundary[direction] || LAYER_BELOW[direction]) &&
+                                  in_near[direction*ENTRY_W+ERASED_BIT]))
         weight = {MQ_WEIGHT_W{1'b0}};
       threshold_next[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W] = (weight == 0) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;
     end

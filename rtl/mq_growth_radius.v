@@ -66,6 +66,7 @@ module mq_growth_radius (
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam ERASED_BIT = 4;
+  localparam [MQ_DIRS-1:0] LAYER_BELOW = (1 << MQ_DIR_DN) | (1 << MQ_DIR_DNW) | (1 << MQ_DIR_DNE);
 
   input wire clk;
   input wire rst_n;
@@ -393,8 +394,10 @@ module mq_growth_radius (
   reg [MQ_ROW_W-1:0] peel_row_reg;
   reg [MQ_SLOT_W-1:0] peel_slot_reg;
   reg [MQ_DIRS-1:0] peel_mask_reg[0:1];
+  reg [MQ_DIRS-1:0] peel_erased_mask_reg[0:1];
   reg [MQ_NBR_W-1:0] peel_neighbour;
   reg [MQ_DIRS-1:0] peel_mask_next;
+  reg [MQ_DIRS-1:0] peel_erased_mask_next;
 
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
@@ -409,6 +412,9 @@ module mq_growth_radius (
         direction[MQ_DIR_W-1:0]
       );
       peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
+      // bottom-boundary edges keep the erased bit of their layer-0 far end
+      peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
+          (!peel_neighbour[MQ_NBR_W-2] || LAYER_BELOW[direction]);
     end
   end
 
@@ -418,6 +424,8 @@ module mq_growth_radius (
     peel_slot_reg <= peel_slot;
     peel_mask_reg[0] <= peel_mask_next;
     peel_mask_reg[1] <= peel_mask_reg[0];
+    peel_erased_mask_reg[0] <= peel_erased_mask_next;
+    peel_erased_mask_reg[1] <= peel_erased_mask_reg[0];
   end
 
   assign nb_rvalid = mem_out_valid && peel_active && !clear_flight_reg[CLEAR_FLIGHT-1];
@@ -427,7 +435,8 @@ module mq_growth_radius (
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       nb_radius[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = (peel_mask_reg[1][direction] && !cleared[direction]) ?
           mem_near[direction*ENTRY_W+:MQ_RADIUS_W] : {MQ_RADIUS_W{1'b0}};
-      nb_erased[direction] = peel_mask_reg[1][direction] && !cleared[direction] && mem_near[direction*ENTRY_W+ERASED_BIT];
+      nb_erased[direction] = peel_erased_mask_reg[1][direction] && !cleared[direction] &&
+          mem_near[direction*ENTRY_W+ERASED_BIT];
     end
   end
 
