@@ -136,7 +136,7 @@ Pass rule. A pass adds s to the radius of every detector of a growing cluster th
 Peeler access
 ~~~~~~~~~~~~~
 
-The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
+The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
 
 Peeler to window manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
