@@ -179,6 +179,8 @@ module mq_commit_filter_formal (
 
   always_comb begin
     assume (job_commit_layers != 0 && job_commit_layers <= LAYERS);
+    // An open bottom has layer 1, and every window that holds layer 1 commits at least two layers.
+    assume (!job_bottom_open || job_commit_layers >= 2);
     assume (!discard);
     if (started) begin
       assume (cfg_basis == basis_hold && job_type == type_hold && job_top_open == top_open_hold &&
