@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported only the faults they could show. Every finding below changed the design. The last column names the test or run that covers it, and "planned" means that the test or run is written down in :doc:`test_plan` but does not pass yet, or cannot run yet. The state of each is kept in :doc:`known_issues`.
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases through it and reported only the faults they could show. Every finding below changed the design. The last column names the test or run that covers it, or says why it cannot run yet. A run that measures a missed target is listed in :doc:`known_issues` with its figure.
 
 First review
 ------------
@@ -29,17 +29,17 @@ First review
      - A burst grows one odd cluster past the touched list. Its outer detectors are on no list, so it stays odd with nothing to grow and passes repeat forever.
      - serious
      - After a touched-list overflow, the status part and the clear sweep the radius memory's flag bits. A job watchdog ends any job past its limit with an error record.
-     - growth_dense (unit test of the slow path), top_watchdog (both jobs of a window end by the watchdog, with empty FRAME records and ERROR records). Planned: top_burst_overflow
+     - growth_dense (unit test of the slow path), top_watchdog (both jobs of a window end by the watchdog, with empty FRAME records and ERROR records), top_touched_overflow_d17 (a burst of 1,022 cluster detectors overflows the touched list). No top-level test aims at a frontier overflow.
    * - 4
      - A window completed by the final layer was decoded as an ordinary window plus a d-layer job (about 2,460 cycles), and a final readout just after an other-type job started waited a whole job.
      - serious
      - The window holding the final layer is the last window. An other-type job that has not begun its peel is preempted and requeued. The logical record goes out before the last job's FRAME records.
-     - top_preempt, top_final_phase. Planned: the reaction-time run over all final phases at d = 17 (make perf)
+     - top_preempt, top_final_phase, make perf (the final readout at every phase of the window at d = 17)
    * - 5
      - One union-find read port for both lanes had to serve 1,100 to 2,600 reads per job inside an 800-cycle grow budget.
      - serious
      - Two banks by address parity, a last-root hint per frontier entry, grow budget of 1,100 cycles.
-     - uf_d17 and uf_d11 (both lanes and status finds colliding). Planned: per-phase cycle counts from make perf
+     - uf_d17 and uf_d11 (both lanes and status finds colliding), make perf (cycles per phase)
    * - 6
      - A soft reset during a stalled five-beat record dropped TVALID without TLAST, and one during an incoming round made the ingress read a data beat as a header.
      - serious
@@ -59,12 +59,12 @@ First review
      - Shares halved for boundary edges and edges to free detectors made passes of 4, 2, 1, 1 where one pass of 8 would do.
      - minor
      - Full remaining weight where the far side cannot grow.
-     - model_random_windows (the pass rule against unit steps). Planned: pass counts from make perf
+     - model_random_windows (the pass rule against unit steps), make perf with ``PERF_ARGS=+growth_stats`` (passes per job)
    * - 10
      - 300 touched entries through one port take at least 300 cycles, not 200.
      - minor
      - Clear budget of 300 cycles.
-     - growth_clear (clear leaves nothing behind). Planned: per-phase cycle counts from make perf
+     - growth_clear (clear leaves nothing behind), make perf (cycles per phase)
    * - 11
      - An erased detector that no cluster reaches kept its flag into the next job at the same address.
      - minor
@@ -109,12 +109,12 @@ A second reading of the plan found six more cases. Each held for the plan as it 
      - lsx, ZZ merge at round m. An X error on a qubit of patch A's column d - 1, five rounds earlier, was matched to the seam-side boundary and recorded in the frame. The qubit stays flipped, so the raw merged parity is inverted, and the controller added only corrections crossing into the merged layer.
      - serious
      - The merged parity also adds the measured type's flips committed before the merge on the seam columns d - 1 and d + 1 (:doc:`decoder`, lattice-surgery build).
-     - planned: lsx merge test with a pre-merge error on the seam (merge controller not built)
+     - cannot run yet, because the merge controller is not built. The test is in :doc:`test_plan`.
    * - 17
      - lsx split. The weight-two seam plaquettes were weight four while merged. Their strip qubits are read out at random at the split, and XOR with the previous raw round alone gives false defects, about five per split at d = 11. A Pauli-frame sampler shows zeros there and hides it.
      - serious
      - The strip readout travels in the split round and enters the seam plaquettes' events and the logical operators that crossed the strip. The sampler draws random values for such outcomes.
-     - planned: lsx split test with random strip readout (merge controller not built)
+     - cannot run yet, because the merge controller is not built. The test is in :doc:`test_plan`.
    * - 18
      - An abort during a stalled six-beat record: stopping at once drops TVALID before its handshake or ends the record without TLAST, and flips of the aborted job stay in the commit buffer for the next experiment.
      - serious
@@ -124,7 +124,7 @@ A second reading of the plan found six more cases. Each held for the plan as it 
      - At d = 17 a burst joins 2,000 detectors into one cluster, and the peeler had no memory for its search order within the SRAM budget.
      - serious
      - The peeler borrows the frontier RAM as its search list (1,024 detectors). A cluster that overflows it is searched again with links kept in the vertex words.
-     - peeler_sl4 (search list cut to four words, so every cluster overflows it). Planned: top_burst_overflow at d = 17
+     - peeler_sl4 (search list cut to four words, so every cluster overflows it), top_touched_overflow_d17 (a cluster of 1,022 detectors at d = 17)
    * - 20
      - A FIRST header 533 cycles after a final readout, while the last jobs still run. Clearing the one frame and accumulator at the header corrupts the old outcome, and clearing later mixes a short new experiment into the old accumulators.
      - serious
@@ -133,5 +133,90 @@ A second reading of the plan found six more cases. Each held for the plan as it 
    * - 21
      - At d = 17 a final readout one round after a window became ready meets a running observable job with about 1,400 cycles left, and with defect-count spread more than 1% of shots miss the 2,665-cycle reaction target.
      - serious
-     - Not built yet: the peel should clear each detector's work-memory entries as it retires it, which removes most of the clear before the last job. The case is in the reaction-time budget.
-     - not fixed. Planned: reaction-time run at d = 17 with this phase forced (make perf)
+     - The peel clears each detector's work-memory entries as it retires it, and the clear after a peel walks only the defect list (:doc:`microarchitecture`, revised units).
+     - make perf, whose shots put the final readout at every phase of the window (the target is still missed, see :doc:`known_issues`)
+
+Review of the revision for throughput
+-------------------------------------
+
+After the first build missed its cycle and area targets, a reviewer read the requirements and the revised budgets and changes, and showed five more faults. Each changed the revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 22
+     - A lone defect a grows into a, b and c with the boundary edge at c. A walk that clears as it retires has already cleared c and b when a turns out odd, so the path c, b, a would be read from cleared words. Clearing also erases the reached mark, so a second defect of a peeled cluster would start a new search.
+     - serious
+     - The search counts the cluster's defects, and an odd cluster flips the parity of its boundary detector before the walk. A defect whose radius word is already cleared starts no search.
+     - top_lone_boundary_d5 and top_lone_boundary_d17 (a space boundary through three or four detectors, the open top through 7 or 19), the peeler unit cases for both and for a second defect met after the first cluster's clearing started
+   * - 23
+     - Every lane visit reads seven of the nine radius banks, so two visits go together only when they read the same rows, and the weight table takes one request per cycle. The grow budget had assumed two visits per cycle.
+     - serious
+     - Grow budget of 800 cycles with at least one visit per cycle. The reaction case was recomputed with the last window of d + j layers.
+     - make perf (cycles per phase). One visit per cycle is built, two are not.
+   * - 24
+     - The area budget named a mechanism only for the ingress, which left about 57 k cells.
+     - serious
+     - A mechanism and a budget per unit, 42 k in all.
+     - make synth (cells by unit)
+   * - 25
+     - About 300 detectors each need a tree write, a walk read and a clear write through one raw port, so a 300-cycle peel with clearing is out of reach.
+     - minor
+     - The peeler uses both union-find banks, and the peel budget is 500 cycles.
+     - make perf (peel cycles per job)
+   * - 26
+     - A burst that overflows the touched list leaves later defects off the defect list, and a peel that starts only from the list never corrects them.
+     - serious
+     - After a touched-list overflow during the load, that job's peel takes its start points from a scan of the radius memory's defect bits.
+     - top_touched_overflow_d17 (1,022 cluster detectors and a later pair), the peeler unit windows marked as overflowed
+
+Review of the revised units
+---------------------------
+
+The revised organization of every changed unit was written into :doc:`microarchitecture` and read, together with the requirements, by a reviewer who had no part in it. Six cases were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 27
+     - Dense first pass at d = 17 with every slot of rows 4 and 5 in layers 10 and 11 loaded: two visits of one lane queue ten rechecks for eight places, so a dropped recheck leaves a complete detector growing, and a held lane deadlocks.
+     - serious
+     - Not a fault of the design as built. The lane's edge emitter fills the recheck queue, one entry with each edge, and holds the edge while the queue is full. The queue drains through the issue, which needs no credit for it.
+     - growth_block (the dense block, weights 1 and 2, radii and grown edges against the model), growth_recheck_hold (a queue of two entries, which must hold a recheck), the lane checker's assertions
+   * - 28
+     - Both lanes join root 40 (size 5). If the lock were released with the last write and the other lane decided from a word that missed that write, the root would end at size 6 with 7 members.
+     - serious
+     - The commit stage's new root word is forwarded into the oldest slot's decision in the cycle it is written, so the next grant builds on it.
+     - uf_d17 and uf_d11 (joins into one cluster from both lanes in the same cycle and in consecutive cycles), the union-find checker (root sizes never shrink, links land on roots), the forest checker
+   * - 29
+     - After a touched-list overflow, the scan takes every free neighbourhood-read cycle, so queued radius clears never get their read, and a lost clear leaves a peeled defect that starts a second search.
+     - serious
+     - The scan holds while any queued clear has not had its free cycle.
+     - peeler_sl512 (a cluster cleared while the overflow scan runs), the growth checker's queue-overflow assertion
+   * - 30
+     - The last root r and an erased detector e outside every cluster share a radius row. The clear phase zeroes the row while the write-back of rc(r) is in flight, and the write-back restores e's erased bit for the next job.
+     - serious
+     - peel_done waits for ``rc_idle`` (the clear queue is empty and its last write-back has landed). A clear after an abort also waits for peel_done.
+     - peeler_sl512 (windows with a delayed ``rc_idle``, and the last root in the row of an erased detector), the peeler checker, and a checker in every top-level test that every radius row is zero when a load starts. No test times an abort into the walk.
+   * - 31
+     - X basis at d = 3, first experiment after reset: the final walk takes data row -1 from a shift register that was never cleared.
+     - serious
+     - Not a fault of the design as built. Every walk start clears the shift register and the kept columns. The text was fixed.
+     - top_reset_state_d3_x, top_reset_state_d5_x, top_truncated_final, the ingress checker's assertion that row -1 reads zero
+   * - 32
+     - The 2d boundary DIAG entries of a type at d = 17 do not fit in the north fields of row 0.
+     - minor
+     - Not a fault of the layout as built. Only d entries per type go to row 0, because a detector owns the other d in its DNW or DNE field.
+     - top_weight_table and top_lsx_weight_table (every WEIGHT_ADDR entry written and read back at d = 17 and d = 11)

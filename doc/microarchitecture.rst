@@ -133,8 +133,7 @@ Pass rule. A pass adds s to the radius of every detector of a growing cluster th
 Peeler access
 ~~~~~~~~~~~~~
 
-The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
-The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
+The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
 
 Peeler to window manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -188,6 +187,8 @@ A few choices made while building differ from the text above.
 Revised units
 -------------
 
+The units below were rebuilt after the first build missed its cycle and area targets. Each subsection gives the organization as built, and :doc:`design_review` keeps the review of this text.
+
 Ingress
 ~~~~~~~
 
@@ -226,7 +227,8 @@ Final round. The FINAL packet runs the same walk, with the data readout as eleme
 
 At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 19 rows after the walk, and the FINAL packet the 162 steps and at most 18 rows. Both fit in the 533 cycles of a syndrome round.
 
-TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header is taken during an APB write access phase or in the cycle after it, of any kind. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
+TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next with no row waiting, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header of any kind is taken during an APB write access phase or in the cycle after it. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
+
 Weight table
 ~~~~~~~~~~~~
 
@@ -272,11 +274,12 @@ After rst_n the table writes weight 1 to every field of all twelve banks in para
 Frame unit
 ~~~~~~~~~~
 
-Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing reads the frame until the merge controller is built, and that controller will need a read port of its own.
+Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing in the block reads the frame yet.
 
 The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
 
 On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+
 History and load
 ~~~~~~~~~~~~~~~~
 
@@ -304,6 +307,18 @@ The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (
 Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or held at a time) and a few cycles to start and drain. The head register holds 2 x MQ_VPL bits.
 
 The signals between the load and the rest of the growth engine (``load_touch``, ``load_defect``, ``pending_addr``, ``load_finished``, ``ld_*`` and ``fill_*``) keep their meaning. Only ``hrd_row`` is gone and the widths of ``hrd_events`` and ``hrd_erasures`` change.
+
+The generic cell counts below are the module's own cells at D_MAX = 17, without the RAMs, from ``yosys -p "read_slang -f rtl/mq_mem.f --top MODULE -G D_MAX=17 --keep-hierarchy; synth -top MODULE; stat"``.
+
+==============  =====  ===========
+module          cells  flip-flops
+==============  =====  ===========
+mq_history      1,485  81
+mq_growth_load  3,134  427
+==============  =====  ===========
+
+A load takes 100 cycles per job on average and 128 at most over the 36 jobs of the ``make perf`` test run with ``--shots 4`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
+
 Union-find unit
 ~~~~~~~~~~~~~~~
 
@@ -340,7 +355,17 @@ Root-to-root unions, boundary unions and unions inside one cluster run through t
 
 Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
 
-Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. Until the peeler and the growth engine drive both ports, ``mq_decoder`` steers their single requests to the port named by address bit 0.
+Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. The peeler drives both ports, and the growth engine's clear goes to the port of its address bank.
+
+Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
+
+==================  ==============================  ==============================
+stream              one union at a time per lane    two slots per lane
+==================  ==============================  ==============================
+joins per cycle     0.12                            0.50
+merges per cycle    0.11                            0.32
+==================  ==============================  ==============================
+
 Growth engine
 ~~~~~~~~~~~~~
 
@@ -362,16 +387,7 @@ The status part cannot start the grow visits early. A union from a grow visit wo
 
 Grow phase at d = 17. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one line per job with the cycles of each part, the visits, the unions and the cycles in which a union port waited. Over the 1,080 jobs of the run a job takes 6.8 passes on average. Its grow phase of 1,105 cycles splits into status parts of 416 cycles, grow parts of 524 cycles for 380 grow visits, drains of 99, rewake parts of 53 and settle parts of 12. The slowest job (18,145 cycles) runs 47 passes over a frontier of up to 349 detectors, with status parts of 6,847 cycles, grow parts of 9,192 cycles for 7,634 grow visits and a union port waiting in 6,880 of them. Both the mean and the tail are therefore set by the two streams of each pass, status and grow, which each walk the frontier at one entry per cycle, plus about 60 cycles of pipeline latency per pass. The grow budget of 800 cycles per job needs the frontier walked at two entries per cycle, or a pass without a status stream when no cluster stopped growing in the pass before.
 
-=====================================  ========  ========
-figure (make perf)                     before    after
-=====================================  ========  ========
-grow, mean cycles per job              1,106.0   1,104.7
-grow, 99th percentile                  8,059     8,043
-grow, worst job                        18,161    18,145
-worst window, ready to second job end  72,331    72,315
-=====================================  ========  ========
-
-The change between the two columns is the earlier start of the settle runs in the drain. Two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
+Starting the settle runs of the drain as soon as the issue has taken every listed mark visit saved about 0.1 % of the grow cycles. Two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -392,28 +408,9 @@ signal              direction  meaning
 
 The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear needs a read of the detector's row, so the growth engine queues it (eight entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. An answer to a read issued up to three cycles before the clear can show it cleared as well, as with any other write to the radius memory. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
 
-After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The parameter ``PEEL_RETIRES`` of mq_growth enables the short clear, and it stays 0 until the peeler retires its detectors.
+After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The growth testbench has no peeler to retire clusters, so it sets the parameter ``PEEL_RETIRES`` of mq_growth to 0 and keeps the full clear.
 
-Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
 
-==================  ==============================  ==============================
-stream              one union at a time per lane    two slots per lane
-==================  ==============================  ==============================
-joins per cycle     0.12                            0.50
-merges per cycle    0.11                            0.32
-==================  ==============================  ==============================
-TREADY. ``s_axis_tready`` comes from a register whose input is computed from the state the ingress will have in the next cycle. Inside a packet it is 1 when the beat register will be empty (a header is used up in the cycle after it is taken). At a header it is 1 only when the ingress is idle in this cycle and the next with no row waiting, ``hist_space`` is 1, ``ing_hold`` and ``soft_reset_req`` are 0 and no APB write is in its setup or access phase. ``apb_write_active`` is therefore PSEL and PWRITE, so that a write's access phase is known one cycle ahead. No header of any kind is taken during an APB write access phase or in the cycle after it. The second idle cycle gives ``ing_hold`` and ``hist_space`` time to show the ingress's own done and abort pulses before the register can rise again.
-
-The generic cell counts below are the module's own cells at D_MAX = 17, without the RAMs, from ``yosys -p "read_slang -f rtl/mq_mem.f --top MODULE -G D_MAX=17 --keep-hierarchy; synth -top MODULE; stat"``.
-
-==============  =====  ===========
-module          cells  flip-flops
-==============  =====  ===========
-mq_history      1,485  81
-mq_growth_load  3,134  427
-==============  =====  ===========
-
-A load takes 100 cycles per job on average and 128 at most over the 36 jobs of the ``make perf`` test run with ``--shots 4`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
 Peeler
 ~~~~~~
 
@@ -441,15 +438,7 @@ The growth engine queues radius clears (eight entries) and writes one only in a 
 
 End of the peel. A queued clear reads its radius row and writes it back three cycles later with one entry zeroed. The clear phase that follows writes whole rows to zero, and a row write that landed between that read and that write-back would be undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase zeroed the row of e while rc(r) was still in flight, the write-back of rc(r) would restore the erased bit of e, and the next job would see weight 0 on the edges of e. The peeler therefore raises peel_done only once ``rc_idle`` is high, which means the queue is empty and the last write-back has been written. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear, so the same rule covers it. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
 
-The wait costs one or two cycles a job. Peel cycles per job at d = 17 without it and with it:
-
-======================================  ================  =============
-run                                     without the wait  with the wait
-======================================  ================  =============
-``dv/unit/peeler/run.sh 512``, mean     6,140.2           6,141.8
-``make perf``, mean                     2,382.8           2,383.7
-``make perf``, 99th percentile          8,553             8,555
-======================================  ================  =============
+The wait costs one or two cycles a job (``make perf``: 2,383.7 cycles of peel per job against 2,382.8 without it).
 
 =============================  =========  ==============================================================
 port                           direction  meaning
