@@ -26,8 +26,10 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 - Rotated surface code of odd distance d set at run time: 3 to 17 in the mem build (`mq_decoder_mem`), 3 to 11 in the lsx build (`mq_decoder_lsx`).
 - Ingress of FIRST, BULK, FINAL and ABORT round packets in the controller's ancilla order, with per-stabilizer erasure flags and the final layer recomputed from the data readout. Malformed packets are discarded through TLAST and reported.
 - Weighted union-find with 4-bit weights per edge for space, time and diagonal edges, per type and for first, bulk and final layers, written over APB.
-- Growth by passes that give exactly the results of unit steps, union by size with path halving on two union lanes with a root lock table, and peeling in the fixed order of the specification.
-- Sliding windows of 2d layers committing d, carry across the commit line, an open top for the last window of the non-basis type, preemption of the other type's job by a final readout.
+- Growth by passes that give exactly the results of unit steps, with a frontier of the detectors that still have an edge to grow and one lane visit per cycle. Union by size with path halving on two pipelined union lanes under a root lock table.
+- Peeling in the fixed order of the specification, started from the defects that the load lists in address order, with each detector's work-memory words cleared as the peel retires it.
+- A history of whole-layer words written through the macros' write mask, so a 34-layer load at d = 17 takes about 100 cycles.
+- Sliding windows of 2d layers committing d, carry across the commit line, an open top for the last window of the non-basis type and an open bottom for its first window, preemption of the other type's job by a final readout.
 - Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries.
 - A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise) and a Verilator testbench that compares every record bit for bit.
 
