@@ -414,6 +414,8 @@ Search. The breadth-first search order is unchanged. The tree is kept in the ver
 
 The root is searched straight after its start-point check and never enters the queue. While a detector is issued, the next queue entry is read, and its neighbourhood, coordinate and weight reads start as soon as the current detector has evaluated its own answers. The probe reads the far end of each grown edge in direction order, and a far end that comes back unmarked is claimed in the cycle its word arrives. The claim write goes on the other bank's port, and a probe read for the same bank waits one cycle. A child claimed while the queue is empty and no queue entry is prefetched is the next detector in search order anyway, so it skips the queue, and its reads start at once with the coordinates from the neighbour table.
 
+The neighbour table has two register sets. Once the prefetched detector's coordinates are known, we fill its table into the spare set while the current detector is still probing, and the two sets swap when the prefetched detector is issued. The search also no longer waits for a detector's own vertex word. Only the probes and the close write need its parent direction, and the word arrives at the latest in the first probe cycle, where the parent is masked out of the probes as the word comes in. A prefetched detector whose answers are all in therefore goes from issue to evaluation in the next cycle. Take a detector x whose parent lies in direction 2 and whose grown edges are 2 and 5. It is evaluated with both edges in its probe mask, its word arrives in the first probe cycle with direction 2, and that cycle already probes direction 5.
+
 Every answer is registered as it arrives, so a wait ends in the cycle of its last answer. The walk takes the defect bit straight from the arriving neighbourhood answer, and it leaves a detector without children in the cycle after entering it.
 
 Parity fix-up and walk. If the cluster is odd, the walk counts the remembered boundary detector's defect bit as flipped. Every subtree then holds an even number of defects except those on the path from the boundary detector to the root, so the usual post-order rule (emit the edge to the parent of every subtree with odd parity) emits the tree edges and the boundary path together, and the root ends even. The boundary edge itself is emitted from registers after the root. This gives the same sum modulo two as :doc:`decoder`, and nothing is read after it has been cleared.

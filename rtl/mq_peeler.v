@@ -270,6 +270,8 @@ module mq_peeler (
 
   // Geometry of the current detector
   reg nt_start;
+  wire nt_ahead;
+  wire nt_swap;
   reg [MQ_LAYER_W-1:0] nt_layer_next;
   reg [MQ_ROW_W-1:0] nt_row_next;
   reg [MQ_SLOT_W-1:0] nt_slot_next;
@@ -314,6 +316,8 @@ module mq_peeler (
       .conv_row(conv_row),
       .conv_slot(conv_slot),
       .nt_start(nt_start),
+      .nt_ahead(nt_ahead),
+      .nt_swap(nt_swap),
       .nt_layer_next(nt_layer_next),
       .nt_row_next(nt_row_next),
       .nt_slot_next(nt_slot_next),
@@ -343,6 +347,7 @@ module mq_peeler (
   reg nt_loaded_reg;
   reg prefetch_ready_reg;
   reg prefetch_half_reg;
+  reg ahead_started_reg;
   wire [MQ_DIR_W-1:0] x_dir;
   wire x_defect;
   wire probe_any;
@@ -410,6 +415,13 @@ module mq_peeler (
   // own reads start once the current one has taken its answers in ST_EVAL.
   wire prefetch_read = (state_reg == ST_NODE_ISSUE) && !walk_search_reg && (count_reg != 0);
   assign prefetch_issue = prefetch_back_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
+
+  // The prefetched detector's neighbour table is filled into the spare set
+  // while the current detector probes, and the two sets swap when it is issued.
+  assign nt_ahead = prefetch_ready_reg && !ahead_started_reg && !pending_reg[PEND_CONV] && !pending_reg[PEND_NT] &&
+      !walk_search_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE) || (state_reg == ST_CLOSE));
+  wire node_ahead = (state_reg == ST_NODE_ISSUE) && node_prefetched_reg && ahead_started_reg;
+  assign nt_swap = node_ahead;
 
   // Once one detector misses the queue, every later one must miss it too, or
   // it would be searched ahead of the first.
@@ -658,6 +670,7 @@ module mq_peeler (
 
   always @(*) begin
     pending_set = 5'd0;
+    if (nt_ahead) pending_set[PEND_NT] = 1'b1;
     if (prefetch_issue || claim_next) begin
       pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
@@ -665,8 +678,7 @@ module mq_peeler (
     end
     case (state_reg)
       ST_NODE_ISSUE: begin
-        pending_set[PEND_RA] = 1'b1;
-        pending_set[PEND_NT] = 1'b1;
+        pending_set[PEND_NT] = !node_ahead;
         if (!node_prefetched_reg) begin
           pending_set[PEND_NB] = 1'b1;
           pending_set[PEND_CONV] = 1'b1;
@@ -694,9 +706,13 @@ module mq_peeler (
     nt_slot_next = cur_slot;
     // A prefetched detector whose coordinates are ready starts its neighbour
     // table together with its vertex word read.
-    if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg) || ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) &&
-        !pending_reg[PEND_CONV]) begin
+    if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg && !ahead_started_reg) ||
+         ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) && !pending_reg[PEND_CONV]) begin
       nt_start = 1'b1;
+      nt_layer_next = conv_layer;
+      nt_row_next = conv_row;
+      nt_slot_next = conv_slot;
+    end else if (nt_ahead) begin
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
@@ -729,13 +745,16 @@ module mq_peeler (
       prefetch_back_reg <= 1'b0;
       prefetch_ready_reg <= 1'b0;
       nt_loaded_reg <= 1'b0;
+      ahead_started_reg <= 1'b0;
       count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
       if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_back_reg <= 1'b1;
       if (prefetch_issue) prefetch_back_reg <= 1'b0;
       if (prefetch_issue || claim_next) prefetch_ready_reg <= 1'b1;
-      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start;
+      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start || node_ahead;
+      if (nt_ahead) ahead_started_reg <= 1'b1;
+      if (state_reg == ST_NODE_ISSUE) ahead_started_reg <= 1'b0;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
       case (state_reg)
@@ -784,9 +803,12 @@ module mq_peeler (
           end
         end
 
+        // The detector's own word is not waited for, because only the probes
+        // and ST_CLOSE need its parent direction.
         ST_NODE_ISSUE: begin
           if (prefetch_read) count_reg <= count_reg - 1'b1;
-          state_reg <= ST_NODE_WAIT;
+          if (node_ahead && answers_in) state_reg <= ST_EVAL;
+          else state_reg <= ST_NODE_WAIT;
         end
 
         ST_NODE_WAIT: begin

@@ -3,7 +3,9 @@
 // are already known are loaded in one, and the result is held for a
 // prefetched detector that waits for its turn. The neighbour table then
 // gives, two cycles after its start, the existence, boundary flag and far-end
-// coordinates and address of every direction of the current detector.
+// coordinates and address of every direction of the current detector. It has
+// two register sets, so the search can fill the next detector's table while
+// the current one is still in use and swap the two when it moves on.
 module mq_peeler_locate (
     clk,
     rst_n,
@@ -21,6 +23,8 @@ module mq_peeler_locate (
     conv_row,
     conv_slot,
     nt_start,
+    nt_ahead,
+    nt_swap,
     nt_layer_next,
     nt_row_next,
     nt_slot_next,
@@ -73,6 +77,8 @@ module mq_peeler_locate (
   output wire [MQ_SLOT_W-1:0] conv_slot;
 
   input wire nt_start;
+  input wire nt_ahead;
+  input wire nt_swap;
   input wire [MQ_LAYER_W-1:0] nt_layer_next;
   input wire [MQ_ROW_W-1:0] nt_row_next;
   input wire [MQ_SLOT_W-1:0] nt_slot_next;
@@ -141,72 +147,86 @@ module mq_peeler_locate (
   assign conv_row = conv_row_reg;
   assign conv_slot = conv_slot_reg;
 
-  // Neighbour table of the current detector
-  reg [MQ_LAYER_W-1:0] nt_layer_reg;
-  reg [MQ_ROW_W-1:0] nt_row_reg;
-  reg [MQ_SLOT_W-1:0] nt_slot_reg;
+  // Neighbour table, two sets. The outputs show the selected set, and a start
+  // ahead fills the other one.
+  reg nt_select_reg;
+  reg nt_target_reg;
+  reg [MQ_LAYER_W-1:0] nt_layer_reg[0:1];
+  reg [MQ_ROW_W-1:0] nt_row_reg[0:1];
+  reg [MQ_SLOT_W-1:0] nt_slot_reg[0:1];
   reg [1:0] nt_stage_reg;
-  reg [MQ_DIRS-1:0] nt_exists_reg;
-  reg [MQ_DIRS-1:0] nt_boundary_reg;
-  reg [MQ_LAYER_W-1:0] nt_far_layer_reg[0:MQ_DIRS-1];
-  reg [MQ_ROW_W-1:0] nt_far_row_reg[0:MQ_DIRS-1];
-  reg [MQ_SLOT_W-1:0] nt_far_slot_reg[0:MQ_DIRS-1];
-  reg [MQ_VADDR_W-1:0] nt_far_addr_reg[0:MQ_DIRS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       nt_stage_reg <= 2'd0;
-    end else if (nt_start) begin
-      nt_stage_reg <= 2'd2;
-    end else if (nt_stage_reg != 2'd0) begin
-      nt_stage_reg <= nt_stage_reg - 1'b1;
+      nt_select_reg <= 1'b0;
+      nt_target_reg <= 1'b0;
+    end else begin
+      if (nt_start || nt_ahead) nt_stage_reg <= 2'd2;
+      else if (nt_stage_reg != 2'd0) nt_stage_reg <= nt_stage_reg - 1'b1;
+
+      if (nt_start) nt_target_reg <= nt_select_reg;
+      if (nt_ahead) nt_target_reg <= !nt_select_reg;
+      if (nt_swap) nt_select_reg <= !nt_select_reg;
     end
   end
 
+  wire nt_start_set = nt_ahead ? !nt_select_reg : nt_select_reg;
+
   always @(posedge clk) begin
-    if (nt_start) begin
-      nt_layer_reg <= nt_layer_next;
-      nt_row_reg <= nt_row_next;
-      nt_slot_reg <= nt_slot_next;
+    if (nt_start || nt_ahead) begin
+      nt_layer_reg[nt_start_set] <= nt_layer_next;
+      nt_row_reg[nt_start_set] <= nt_row_next;
+      nt_slot_reg[nt_start_set] <= nt_slot_next;
     end
   end
+
+  wire [MQ_LAYER_W-1:0] fill_layer = nt_layer_reg[nt_target_reg];
+  wire [MQ_ROW_W-1:0] fill_row = nt_row_reg[nt_target_reg];
+  wire [MQ_SLOT_W-1:0] fill_slot = nt_slot_reg[nt_target_reg];
 
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_nt
       localparam [MQ_DIR_W-1:0] DIR = direction;
-      wire [MQ_NBR_W-1:0] info = mq_neighbour(cfg_distance, job_layers, job_top_open, nt_layer_reg, nt_row_reg,
-                                              nt_slot_reg, DIR);
+      reg [MQ_LAYER_W-1:0] far_layer_reg[0:1];
+      reg [MQ_ROW_W-1:0] far_row_reg[0:1];
+      reg [MQ_SLOT_W-1:0] far_slot_reg[0:1];
+      reg [MQ_VADDR_W-1:0] far_addr_reg[0:1];
+      reg exists_reg[0:1];
+      reg boundary_reg[0:1];
+      wire [MQ_NBR_W-1:0] info = mq_neighbour(cfg_distance, job_layers, job_top_open, fill_layer, fill_row,
+                                              fill_slot, DIR);
       wire [1:0] step = info[MQ_ROW_W+MQ_SLOT_W+:2];
-      wire [MQ_LAYER_W-1:0] far_layer = (step == MQ_STEP_DOWN) ? nt_layer_reg - 1'b1 :
-          (step == MQ_STEP_UP) ? nt_layer_reg + 1'b1 : nt_layer_reg;
-      wire [MQ_VADDR_W-1:0] far_addr = mq_vaddr(nt_far_layer_reg[direction], nt_far_row_reg[direction],
-                                                nt_far_slot_reg[direction]);
+      wire [MQ_LAYER_W-1:0] far_layer = (step == MQ_STEP_DOWN) ? fill_layer - 1'b1 :
+          (step == MQ_STEP_UP) ? fill_layer + 1'b1 : fill_layer;
+      wire [MQ_VADDR_W-1:0] far_addr = mq_vaddr(far_layer_reg[nt_target_reg], far_row_reg[nt_target_reg],
+                                                far_slot_reg[nt_target_reg]);
 
       always @(posedge clk) begin
         if (nt_stage_reg == 2'd2) begin
-          nt_exists_reg[direction] <= info[MQ_NBR_W-1];
-          nt_boundary_reg[direction] <= info[MQ_NBR_W-2];
-          nt_far_layer_reg[direction] <= far_layer;
-          nt_far_row_reg[direction] <= info[MQ_SLOT_W+:MQ_ROW_W];
-          nt_far_slot_reg[direction] <= info[0+:MQ_SLOT_W];
+          exists_reg[nt_target_reg] <= info[MQ_NBR_W-1];
+          boundary_reg[nt_target_reg] <= info[MQ_NBR_W-2];
+          far_layer_reg[nt_target_reg] <= far_layer;
+          far_row_reg[nt_target_reg] <= info[MQ_SLOT_W+:MQ_ROW_W];
+          far_slot_reg[nt_target_reg] <= info[0+:MQ_SLOT_W];
         end
         if (nt_stage_reg == 2'd1) begin
-          nt_far_addr_reg[direction] <= far_addr;
+          far_addr_reg[nt_target_reg] <= far_addr;
         end
       end
 
-      assign nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W] = nt_far_layer_reg[direction];
-      assign nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W] = nt_far_row_reg[direction];
-      assign nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W] = nt_far_slot_reg[direction];
-      assign nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W] = nt_far_addr_reg[direction];
+      assign nt_exists[direction] = exists_reg[nt_select_reg];
+      assign nt_boundary[direction] = boundary_reg[nt_select_reg];
+      assign nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W] = far_layer_reg[nt_select_reg];
+      assign nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W] = far_row_reg[nt_select_reg];
+      assign nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W] = far_slot_reg[nt_select_reg];
+      assign nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W] = far_addr_reg[nt_select_reg];
     end
   endgenerate
 
   assign nt_done = (nt_stage_reg == 2'd1);
-  assign nt_layer = nt_layer_reg;
-  assign nt_row = nt_row_reg;
-  assign nt_slot = nt_slot_reg;
-  assign nt_exists = nt_exists_reg;
-  assign nt_boundary = nt_boundary_reg;
+  assign nt_layer = nt_layer_reg[nt_select_reg];
+  assign nt_row = nt_row_reg[nt_select_reg];
+  assign nt_slot = nt_slot_reg[nt_select_reg];
 
 endmodule

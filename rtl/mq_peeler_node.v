@@ -2,7 +2,10 @@
 // and erasure flag, its neighbours' radii and its edge weights, and finds the
 // grown edges and the grown boundary edges. The probe step then reads the far
 // end of every grown edge, lowest direction first, and each far end that comes
-// back unmarked is claimed as a child in the cycle its word arrives.
+// back unmarked is claimed as a child in the cycle its word arrives. The
+// detector's own word, which names its parent, can still be on its way when
+// the answers are evaluated, so the parent is masked out of the probes in the
+// cycle the word arrives.
 module mq_peeler_node (
     clk,
     state,
@@ -41,8 +44,10 @@ module mq_peeler_node (
 
   // peeler states, shared with mq_peeler
   localparam STATE_W = 5;
+  localparam [STATE_W-1:0] ST_NODE_ISSUE = 5'd5;
   localparam [STATE_W-1:0] ST_NODE_WAIT = 5'd6;
   localparam [STATE_W-1:0] ST_EVAL = 5'd7;
+  localparam [STATE_W-1:0] ST_PROBE = 5'd8;
 
   input wire clk;
   input wire [STATE_W-1:0] state;
@@ -76,6 +81,7 @@ module mq_peeler_node (
 
   // Detector being searched
   reg [MQ_DIR_W-1:0] x_dir_reg;
+  reg x_dir_valid_reg;
   reg [SELF_W-1:0] x_self_reg;
   reg [MQ_DIRS*MQ_RADIUS_W-1:0] x_radius_reg;
   reg [MQ_DIRS-1:0] x_erased_reg;
@@ -84,9 +90,14 @@ module mq_peeler_node (
   reg [MQ_DIRS-1:0] probe_mask_reg;
   reg [MQ_DIRS-1:0] child_mask_reg;
   wire [MQ_DIRS-1:0] probe_dir_mask = mq_dir_bit(probe_dir);
-  wire [MQ_DIRS-1:0] x_dir_mask = mq_dir_bit(x_dir_reg);
 
-  assign probe_dir = mq_first_dir(probe_mask_reg);
+  // the parent is known to be visited, so it is not probed
+  wire self_back = ra_back_self && ((state == ST_NODE_WAIT) || (state == ST_EVAL) || (state == ST_PROBE));
+  wire [MQ_DIRS-1:0] parent_mask = self_back ? mq_dir_bit(ra_dir) :
+      x_dir_valid_reg ? mq_dir_bit(x_dir_reg) : {MQ_DIRS{1'b0}};
+  wire [MQ_DIRS-1:0] probe_left = probe_mask_reg & ~parent_mask;
+
+  assign probe_dir = mq_first_dir(probe_left);
   assign claim_now = ra_back_probe && !ra_back_mark;
   assign claim_dir = ra_tag_dir;
   assign bound_dir = mq_first_dir(bound_mask_reg);
@@ -118,22 +129,25 @@ module mq_peeler_node (
 
     if (wrd_back) x_weights_reg <= wrd_weights;
 
-    if ((state == ST_NODE_WAIT) && ra_back_self) x_dir_reg <= ra_dir;
+    if (state == ST_NODE_ISSUE) x_dir_valid_reg <= 1'b0;
+    if (self_back) begin
+      x_dir_reg <= ra_dir;
+      x_dir_valid_reg <= 1'b1;
+    end
 
-    // the parent is known to be visited, so it is not probed
     if (state == ST_EVAL) begin
       bound_mask_reg <= bound_next;
-      probe_mask_reg <= grown_next & ~x_dir_mask;
+      probe_mask_reg <= grown_next & ~parent_mask;
       child_mask_reg <= {MQ_DIRS{1'b0}};
     end
 
-    if (probe_issue) probe_mask_reg <= probe_mask_reg & ~probe_dir_mask;
+    if (probe_issue) probe_mask_reg <= probe_left & ~probe_dir_mask;
     if (claim_now) child_mask_reg <= child_mask_reg | mq_dir_bit(claim_dir);
   end
 
   assign x_dir = x_dir_reg;
   assign x_defect = x_self_reg[SELF_DEFECT_BIT];
-  assign probe_any = probe_mask_reg != 0;
+  assign probe_any = probe_left != 0;
   assign child_mask = child_mask_reg;
   assign bound_any = bound_mask_reg != 0;
 
