@@ -277,6 +277,7 @@ module mq_peeler (
   reg [MQ_SLOT_W-1:0] nt_slot_next;
   reg [MQ_VADDR_W-1:0] x_addr_reg;
   reg [MQ_VADDR_W-1:0] next_addr_reg;
+  wire [MQ_VADDR_W-1:0] prefetch_addr;
   wire conv_start = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue;
   wire conv_done;
   wire [MQ_LAYER_W-1:0] conv_layer;
@@ -306,7 +307,7 @@ module mq_peeler (
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .conv_start(conv_start),
-      .conv_addr(prefetch_issue ? next_addr_reg : x_addr_reg),
+      .conv_addr(prefetch_issue ? prefetch_addr : x_addr_reg),
       .conv_load(claim_next),
       .conv_load_layer(nt_far_layer[claim_dir]),
       .conv_load_row(nt_far_row[claim_dir]),
@@ -414,7 +415,9 @@ module mq_peeler (
   // The next queued detector is read while the current one is issued, and its
   // own reads start once the current one has taken its answers in ST_EVAL.
   wire prefetch_read = (state_reg == ST_NODE_ISSUE) && !walk_search_reg && (count_reg != 0);
-  assign prefetch_issue = prefetch_back_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
+  // An entry arriving in ST_EVAL or ST_PROBE starts its reads in the same cycle.
+  wire prefetch_back = sl_back && (state_reg != ST_POP_WAIT);
+  assign prefetch_issue = (prefetch_back_reg || prefetch_back) && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
 
   // The prefetched detector's neighbour table is filled into the spare set
   // while the current detector probes, and the two sets swap when it is issued.
@@ -434,6 +437,14 @@ module mq_peeler (
   assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
 
+  // The close write goes out with the last probe answer, unless that answer
+  // claims a child in the same bank, which needs the bank for its own write.
+  wire probe_done = (state_reg == ST_PROBE) && !probe_any && !ra_tag_valid_reg[0] &&
+      (prefetch_ready_reg || !next_known_reg);
+  wire close_now = (state_reg == ST_CLOSE) ||
+      (probe_done && !(claim_now && (claim_entry[0] == x_addr_reg[0])));
+  wire next_ready = prefetch_ready_reg || claim_next;
+
   // A claim writes its child's word in the cycle the probe answer arrives, so a
   // probe read for the same bank waits a cycle.
   assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
@@ -444,6 +455,7 @@ module mq_peeler (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] head_entry = head_odd ? sl_rdata[SL_W-1-:ENTRY_W] : sl_rdata[ENTRY_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
+  assign prefetch_addr = prefetch_back_reg ? next_addr_reg : head_entry[MQ_VADDR_W-1:0];
 
   // Tree walk
   wire answers_in;
@@ -615,6 +627,12 @@ module mq_peeler (
         ra_valid_next = probe_issue;
         ra_kind_next = TAG_PROBE;
         ra_addr_next = nt_far_addr[probe_dir];
+        if (close_now) begin
+          ra_valid_next = 1'b1;
+          ra_write_next = 1'b1;
+          ra_addr_next = x_addr_reg;
+          ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
+        end
         if (claim_now) begin
           sl_valid_next = queue_open && !claim_next;
           sl_write_next = 1'b1;
@@ -652,7 +670,7 @@ module mq_peeler (
       end
       default: ;
     endcase
-    if (prefetch_issue) nb_addr_next = next_addr_reg;
+    if (prefetch_issue) nb_addr_next = prefetch_addr;
     if (claim_next) nb_addr_next = claim_entry[MQ_VADDR_W-1:0];
   end
 
@@ -749,7 +767,7 @@ module mq_peeler (
       count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
-      if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_back_reg <= 1'b1;
+      if (prefetch_back) prefetch_back_reg <= 1'b1;
       if (prefetch_issue) prefetch_back_reg <= 1'b0;
       if (prefetch_issue || claim_next) prefetch_ready_reg <= 1'b1;
       if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start || node_ahead;
@@ -829,17 +847,11 @@ module mq_peeler (
             end
           end
           // The last probe answer may claim in this cycle. A prefetch must be
-          // issued before ST_CLOSE decides where to go.
-          if (!probe_any && !ra_tag_valid_reg[0] && (prefetch_ready_reg || !next_known_reg)) state_reg <= ST_CLOSE;
+          // issued before the close decides where to go.
+          if (probe_done && !close_now) state_reg <= ST_CLOSE;
         end
 
-        ST_CLOSE: begin
-          node_prefetched_reg <= prefetch_ready_reg;
-          prefetch_ready_reg <= 1'b0;
-          if (walk_search_reg) state_reg <= ST_LEAVE;
-          else if (prefetch_ready_reg) state_reg <= ST_NODE_ISSUE;
-          else state_reg <= ST_POP;
-        end
+        ST_CLOSE: ;
 
         ST_ENTER: state_reg <= ST_ENTER_WAIT;
 
@@ -890,6 +902,14 @@ module mq_peeler (
 
         default: state_reg <= ST_IDLE;
       endcase
+
+      if (close_now) begin
+        node_prefetched_reg <= next_ready;
+        prefetch_ready_reg <= 1'b0;
+        if (walk_search_reg) state_reg <= ST_LEAVE;
+        else if (next_ready) state_reg <= ST_NODE_ISSUE;
+        else state_reg <= ST_POP;
+      end
     end
   end
 
@@ -922,7 +942,7 @@ module mq_peeler (
     if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
     if (state_reg == ST_NODE_ISSUE) next_known_reg <= prefetch_read;
     if (claim_next) next_known_reg <= 1'b1;
-    if ((state_reg == ST_CLOSE) && prefetch_ready_reg) x_addr_reg <= next_addr_reg;
+    if (close_now && next_ready) x_addr_reg <= claim_next ? claim_entry[MQ_VADDR_W-1:0] : next_addr_reg;
 
     if (claim_now && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
@@ -930,14 +950,14 @@ module mq_peeler (
     end
 
     // the root is the first detector searched
-    if ((state_reg == ST_CLOSE) && !root_located_reg) begin
+    if (close_now && !root_located_reg) begin
       root_located_reg <= 1'b1;
       root_layer_reg <= nt_layer;
       root_row_reg <= nt_row;
       root_slot_reg <= nt_slot;
     end
 
-    if (state_reg == ST_CLOSE) begin
+    if (close_now) begin
       if (!bound_found_reg && bound_any) begin
         bound_found_reg <= 1'b1;
         bound_addr_reg <= x_addr_reg;

@@ -145,10 +145,10 @@ module mq_peeler_node (
     if (claim_now) child_mask_reg <= child_mask_reg | mq_dir_bit(claim_dir);
   end
 
-  assign x_dir = x_dir_reg;
+  assign x_dir = self_back ? ra_dir : x_dir_reg;
   assign x_defect = x_self_reg[SELF_DEFECT_BIT];
   assign probe_any = probe_left != 0;
-  assign child_mask = child_mask_reg;
+  assign child_mask = child_mask_reg | (claim_now ? mq_dir_bit(claim_dir) : {MQ_DIRS{1'b0}});
   assign bound_any = bound_mask_reg != 0;
 
 endmodule
