@@ -345,6 +345,7 @@ module mq_peeler (
 
   // Detector being searched
   reg [4:0] pending_reg;
+  wire [4:0] pending_left;
   reg nt_loaded_reg;
   reg prefetch_ready_reg;
   reg prefetch_half_reg;
@@ -421,7 +422,7 @@ module mq_peeler (
 
   // The prefetched detector's neighbour table is filled into the spare set
   // while the current detector probes, and the two sets swap when it is issued.
-  assign nt_ahead = prefetch_ready_reg && !ahead_started_reg && !pending_reg[PEND_CONV] && !pending_reg[PEND_NT] &&
+  assign nt_ahead = prefetch_ready_reg && !ahead_started_reg && !pending_left[PEND_CONV] && !pending_reg[PEND_NT] &&
       !walk_search_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE) || (state_reg == ST_CLOSE));
   wire node_ahead = (state_reg == ST_NODE_ISSUE) && node_prefetched_reg && ahead_started_reg;
   assign nt_swap = node_ahead;
@@ -682,7 +683,7 @@ module mq_peeler (
   // its last answer. ST_ENTER_WAIT acts in that cycle itself, so there only the
   // neighbourhood answer may still be arriving, and its defect bit is taken
   // straight from the port.
-  wire [4:0] pending_left = pending_reg & ~pending_clear;
+  assign pending_left = pending_reg & ~pending_clear;
   assign answers_in = pending_left == 5'd0;
   assign enter_ready = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
 
@@ -725,7 +726,7 @@ module mq_peeler (
     // A prefetched detector whose coordinates are ready starts its neighbour
     // table together with its vertex word read.
     if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg && !ahead_started_reg) ||
-         ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) && !pending_reg[PEND_CONV]) begin
+         ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) && !pending_left[PEND_CONV]) begin
       nt_start = 1'b1;
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
