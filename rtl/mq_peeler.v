@@ -271,6 +271,8 @@ module mq_peeler (
   // Geometry of the current detector
   reg nt_start;
   wire nt_ahead;
+  wire walk_down_ahead;
+  wire up_cached;
   wire nt_swap;
   reg [MQ_LAYER_W-1:0] nt_layer_next;
   reg [MQ_ROW_W-1:0] nt_row_next;
@@ -422,10 +424,10 @@ module mq_peeler (
 
   // The prefetched detector's neighbour table is filled into the spare set
   // while the current detector probes, and the two sets swap when it is issued.
-  assign nt_ahead = prefetch_ready_reg && !ahead_started_reg && !pending_left[PEND_CONV] && !pending_reg[PEND_NT] &&
+  wire search_ahead = prefetch_ready_reg && !ahead_started_reg && !pending_left[PEND_CONV] && !pending_reg[PEND_NT] &&
       !walk_search_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE) || (state_reg == ST_CLOSE));
   wire node_ahead = (state_reg == ST_NODE_ISSUE) && node_prefetched_reg && ahead_started_reg;
-  assign nt_swap = node_ahead;
+  assign nt_swap = node_ahead || walk_down_ahead || up_cached;
 
   // Once one detector misses the queue, every later one must miss it too, or
   // it would be searched ahead of the first.
@@ -476,6 +478,7 @@ module mq_peeler (
   wire [MQ_ROW_W-1:0] down_row;
   wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
+  wire parent_cached;
   wire cur_searched;
   wire children_any;
   wire at_level;
@@ -489,11 +492,18 @@ module mq_peeler (
   wire walk_up = (state_reg == ST_LEAVE) && !cur_is_root;
   assign walk_down = (state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level);
 
+  // The peel walk fills a child's neighbour table into the spare set and swaps,
+  // which keeps the parent's table. A child left straight after its entry swaps
+  // back and takes the parent's word from the walk, so it reads nothing.
+  assign walk_down_ahead = walk_down && !walk_search_reg;
+  assign up_cached = walk_up && parent_cached;
+  assign nt_ahead = search_ahead || walk_down_ahead;
+
   // Leaving a detector retires it. Its clear shares the cycle with the parent
   // read when the two sit in different banks, and otherwise waits one cycle,
   // in which the walk only waits for its reads.
   wire retire = (state_reg == ST_LEAVE) && !walk_search_reg;
-  wire clear_now = retire && (cur_is_root || (up_addr[0] != cur_addr[0]));
+  wire clear_now = retire && (cur_is_root || parent_cached || (up_addr[0] != cur_addr[0]));
   reg clear_held_reg;
   reg [MQ_VADDR_W-1:0] clear_held_addr_reg;
   wire clear_valid = clear_now || clear_held_reg;
@@ -564,6 +574,7 @@ module mq_peeler (
       .down_slot(down_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
+      .parent_cached(parent_cached),
       .cur_searched(cur_searched),
       .children_any(children_any),
       .at_level(at_level),
@@ -666,7 +677,7 @@ module mq_peeler (
         if (walk_down) nb_addr_next = down_addr;
       end
       ST_LEAVE: begin
-        ra_valid_next = walk_up;
+        ra_valid_next = walk_up && !parent_cached;
         ra_addr_next = up_addr;
       end
       default: ;
@@ -689,7 +700,7 @@ module mq_peeler (
 
   always @(*) begin
     pending_set = 5'd0;
-    if (nt_ahead) pending_set[PEND_NT] = 1'b1;
+    if (search_ahead) pending_set[PEND_NT] = 1'b1;
     if (prefetch_issue || claim_next) begin
       pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
@@ -711,7 +722,7 @@ module mq_peeler (
       pending_set[PEND_RA] = 1'b1;
       pending_set[PEND_NT] = 1'b1;
     end
-    if (walk_up) begin
+    if (walk_up && !parent_cached) begin
       pending_set[PEND_RA] = 1'b1;
       pending_set[PEND_NT] = 1'b1;
     end
@@ -731,19 +742,19 @@ module mq_peeler (
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
-    end else if (nt_ahead) begin
+    end else if (search_ahead) begin
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
     end else if (state_reg == ST_ENTER) begin
       nt_start = 1'b1;
     end else if (walk_down) begin
-      nt_start = 1'b1;
+      nt_start = walk_search_reg;
       nt_layer_next = down_layer;
       nt_row_next = down_row;
       nt_slot_next = down_slot;
     end else if (walk_up) begin
-      nt_start = 1'b1;
+      nt_start = !parent_cached;
       nt_layer_next = up_layer;
       nt_row_next = up_row;
       nt_slot_next = up_slot;
@@ -772,7 +783,7 @@ module mq_peeler (
       if (prefetch_issue) prefetch_back_reg <= 1'b0;
       if (prefetch_issue || claim_next) prefetch_ready_reg <= 1'b1;
       if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start || node_ahead;
-      if (nt_ahead) ahead_started_reg <= 1'b1;
+      if (search_ahead) ahead_started_reg <= 1'b1;
       if (state_reg == ST_NODE_ISSUE) ahead_started_reg <= 1'b0;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
@@ -881,10 +892,10 @@ module mq_peeler (
             if (bound_flip) state_reg <= ST_BOUND;
             else state_reg <= ST_SEEK;
           end else if (emit_now) begin
-            emit_return_reg <= ST_UP_WAIT;
+            emit_return_reg <= parent_cached ? ST_NEXT : ST_UP_WAIT;
             state_reg <= ST_EMIT;
           end else begin
-            state_reg <= ST_UP_WAIT;
+            state_reg <= parent_cached ? ST_NEXT : ST_UP_WAIT;
           end
         end
 

@@ -3,7 +3,9 @@
 // keeping the running defect parity. In an odd cluster the boundary detector
 // counts as one more defect, so the same walk emits the boundary path. The
 // walk also counts the depth for the level walks of the fallback search, and it
-// registers every correction edge it emits.
+// registers every correction edge it emits. Going down, it keeps the parent's
+// word, so a child that is left without having gone further down returns to
+// its parent without reading it again.
 module mq_peeler_walk (
     clk,
     rst_n,
@@ -45,6 +47,7 @@ module mq_peeler_walk (
     down_slot,
     cur_children,
     cur_is_root,
+    parent_cached,
     cur_searched,
     children_any,
     at_level,
@@ -115,6 +118,7 @@ module mq_peeler_walk (
   output wire [MQ_SLOT_W-1:0] down_slot;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
+  output wire parent_cached;
   output wire cur_searched;
   output wire children_any;
   output wire at_level;
@@ -186,6 +190,31 @@ module mq_peeler_walk (
 
   assign cur_is_root = cur_dir_reg == MQ_DIR_NONE;
   assign children_any = children_left != 0;
+
+  // Parent of the current detector
+  reg cache_valid_reg;
+  reg [MQ_DIR_W-1:0] cache_dir_reg;
+  reg [MQ_DIRS-1:0] cache_children_reg;
+  reg cache_saved_reg;
+  reg cache_searched_reg;
+  wire walk_down = (state == ST_NEXT) && (children_left != 0) && !walk_search;
+
+  assign parent_cached = cache_valid_reg && !walk_search;
+
+  always @(posedge clk) begin
+    if (!rst_n) cache_valid_reg <= 1'b0;
+    else if (walk_down) cache_valid_reg <= 1'b1;
+    else if (walk_start || (state == ST_NEXT) || (state == ST_LEAVE)) cache_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (walk_down) begin
+      cache_dir_reg <= cur_dir_reg;
+      cache_children_reg <= cur_children_reg;
+      cache_saved_reg <= cur_saved_reg;
+      cache_searched_reg <= cur_searched_reg;
+    end
+  end
 
   // Correction output
   reg ce_valid_reg;
@@ -277,6 +306,13 @@ module mq_peeler_walk (
       cur_layer_reg <= nt_far_layer[child_dir];
       cur_row_reg <= nt_far_row[child_dir];
       cur_slot_reg <= nt_far_slot[child_dir];
+    end
+
+    if ((state == ST_LEAVE) && !cur_is_root && parent_cached) begin
+      cur_dir_reg <= cache_dir_reg;
+      cur_children_reg <= cache_children_reg;
+      cur_saved_reg <= cache_saved_reg;
+      cur_searched_reg <= cache_searched_reg;
     end
 
     if ((state == ST_LEAVE) && !cur_is_root) begin
