@@ -479,6 +479,7 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
   wire parent_cached;
+  wire parent_done;
   wire cur_searched;
   wire children_any;
   wire at_level;
@@ -498,6 +499,9 @@ module mq_peeler (
   assign walk_down_ahead = walk_down && !walk_search_reg;
   assign up_cached = walk_up && parent_cached;
   assign nt_ahead = search_ahead || walk_down_ahead;
+
+  // A cached parent with no child left is left in the next cycle.
+  wire [STATE_W-1:0] up_state = !parent_cached ? ST_UP_WAIT : parent_done ? ST_LEAVE : ST_NEXT;
 
   // Leaving a detector retires it. Its clear shares the cycle with the parent
   // read when the two sit in different banks, and otherwise waits one cycle,
@@ -575,6 +579,7 @@ module mq_peeler (
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .parent_cached(parent_cached),
+      .parent_done(parent_done),
       .cur_searched(cur_searched),
       .children_any(children_any),
       .at_level(at_level),
@@ -892,10 +897,10 @@ module mq_peeler (
             if (bound_flip) state_reg <= ST_BOUND;
             else state_reg <= ST_SEEK;
           end else if (emit_now) begin
-            emit_return_reg <= parent_cached ? ST_NEXT : ST_UP_WAIT;
+            emit_return_reg <= up_state;
             state_reg <= ST_EMIT;
           end else begin
-            state_reg <= parent_cached ? ST_NEXT : ST_UP_WAIT;
+            state_reg <= up_state;
           end
         end
 

@@ -48,6 +48,7 @@ module mq_peeler_walk (
     cur_children,
     cur_is_root,
     parent_cached,
+    parent_done,
     cur_searched,
     children_any,
     at_level,
@@ -119,6 +120,7 @@ module mq_peeler_walk (
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire parent_cached;
+  output wire parent_done;
   output wire cur_searched;
   output wire children_any;
   output wire at_level;
@@ -200,6 +202,7 @@ module mq_peeler_walk (
   wire walk_down = (state == ST_NEXT) && (children_left != 0) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
+  assign parent_done = (cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)) == 0;
 
   always @(posedge clk) begin
     if (!rst_n) cache_valid_reg <= 1'b0;
