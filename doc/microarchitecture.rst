@@ -408,7 +408,7 @@ Peeler
 
 The peeler now starts its searches from the load's defect list instead of scanning the window, and it retires every detector of a cluster as its walk leaves it. A job's peel is a sequence of clusters. For each one we take a start point, search the cluster breadth-first, walk the search tree once in post-order to emit the correction, and clear each detector on the way out. The next start point is only checked after the last clear of the previous cluster has been issued.
 
-Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires.
+Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires. A candidate that starts no search takes the next candidate in the cycle its answer arrives, so a run of rejected candidates costs three cycles each.
 
 Search. The breadth-first search order is unchanged. The tree is kept in the vertex words, the search frontier in the search list, and a full list falls back to the level walks. The search now keeps the parity of the defects it has met, from the defect bit of each detector's neighbourhood read, and it remembers the first boundary detector and its lowest boundary direction as before.
 

@@ -229,8 +229,9 @@ module mq_peeler (
   wire claim_next;
   wire probe_issue;
   reg [2:0] clear_debt_reg;
+  wire seek_next;
   wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue || claim_next ||
-      (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
+      (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid) || seek_next;
 
   // Start points
   wire scan_issue;
@@ -624,6 +625,7 @@ module mq_peeler (
         if (cand_valid) nb_addr_next = cand_addr;
       end
       ST_SEEK_WAIT: begin
+        if (seek_next) nb_addr_next = cand_addr;
         if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
@@ -766,7 +768,9 @@ module mq_peeler (
     end
   end
 
-  assign cand_pop = (state_reg == ST_SEEK) && cand_valid;
+  // A candidate that starts no search hands over to the next one at once.
+  assign seek_next = (state_reg == ST_SEEK_WAIT) && nb_back_engine && !nb_self[SELF_DEFECT_BIT] && cand_valid;
+  assign cand_pop = ((state_reg == ST_SEEK) && cand_valid) || seek_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -815,7 +819,7 @@ module mq_peeler (
               count_reg <= {(QUEUE_W + 1) {1'b0}};
               node_prefetched_reg <= 1'b0;
               state_reg <= ST_NODE_ISSUE;
-            end else begin
+            end else if (!seek_next) begin
               state_reg <= ST_SEEK;
             end
           end
@@ -932,7 +936,7 @@ module mq_peeler (
 
   // Search registers
   always @(posedge clk) begin
-    if (state_reg == ST_SEEK) root_addr_reg <= cand_addr;
+    if (cand_pop) root_addr_reg <= cand_addr;
 
     // the root is searched first and never queued
     if (state_reg == ST_SEEK_WAIT) begin
