@@ -428,7 +428,9 @@ Clearing. A detector is retired when the walk leaves it, which is its last use. 
 
 Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. The walk reads the next detector's vertex word, and starts its neighbourhood read and its neighbour table, in the cycle that moves to it. When the walk leaves a detector it reads the parent's word at once. The clear of the detector goes out in the same cycle on the other bank, or one cycle later when both sit in the same bank, because the walk then only waits for its reads. The peeler never has more than one read in a cycle.
 
-Parent cache. When the peel walk moves down, it fills the child's neighbour table into the spare set and swaps, so the parent's table stays in the other set, and it keeps the parent's parent direction, child mask and saved parity in registers. If the child is left without the walk having gone further down, which is the case for every leaf, the walk swaps the tables back and restores the parent from those registers. It then reads nothing, the clear goes out at once, and the next child can be entered in the following cycle. Take a root r with leaf children a and b. The walk enters a, leaves it and enters b without reading r again. A detector that had children of its own is left through the parent read as before, because its children replaced the cached parent. The level walks of the fallback search do not use the cache.
+Parent cache. When the peel walk moves down, it fills the child's neighbour table into the spare set and swaps, so the parent's table stays in the other set, and it keeps the parent's parent direction, child mask and saved parity in registers. If the child is left without the walk having gone further down, which is the case for every leaf, the walk swaps the tables back and restores the parent from those registers. It then reads nothing, the clear goes out at once, and the next child can be entered in the following cycle. Take a root r with leaf children a and b. The walk enters a, leaves it and enters b without reading r again. A detector that had children of its own is left through the parent read as before, because its children replaced the cached parent. A cached parent with no child left is itself left in the next cycle. The level walks of the fallback search do not use the cache.
+
+Going down. The peel walk enters the first child of a detector in the cycle its own answers are complete. The detector's parity write then goes on the other bank's port, so when the child sits in the same bank as a non-root detector, the walk goes down one cycle later from ST_NEXT instead.
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 

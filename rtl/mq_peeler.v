@@ -481,6 +481,7 @@ module mq_peeler (
   wire cur_is_root;
   wire parent_cached;
   wire parent_done;
+  wire dive;
   wire cur_searched;
   wire children_any;
   wire at_level;
@@ -492,7 +493,7 @@ module mq_peeler (
 
   // Walk moves, which read the next detector's words at once
   wire walk_up = (state_reg == ST_LEAVE) && !cur_is_root;
-  assign walk_down = (state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level);
+  assign walk_down = ((state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level)) || dive;
 
   // The peel walk fills a child's neighbour table into the spare set and swaps,
   // which keeps the parent's table. A child left straight after its entry swaps
@@ -514,11 +515,19 @@ module mq_peeler (
   wire clear_valid = clear_now || clear_held_reg;
   wire [MQ_VADDR_W-1:0] clear_addr = clear_held_reg ? clear_held_addr_reg : cur_addr;
 
-  // Second raw request, a clear or a claim
-  wire second_valid = clear_valid || claim_now;
-  wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : clear_addr;
+  // The running parity on entry is kept in the child-mask bit of the parent
+  // direction, which is never a child. When the walk goes down in the same
+  // cycle, the write moves to the other bank's port.
+  wire parity_write = (state_reg == ST_ENTER_WAIT) && enter_ready && !walk_search_reg && !cur_is_root &&
+      (cur_children != 0);
+  wire [MQ_UF_W-1:0] parity_word = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
+  wire parity_second = parity_write && dive;
+
+  // Second raw request, a clear, a claim or a parity write
+  wire second_valid = clear_valid || claim_now || parity_second;
+  wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : parity_second ? cur_addr : clear_addr;
   wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
-      {MQ_UF_W{1'b0}};
+      parity_second ? parity_word : {MQ_UF_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) clear_held_reg <= 1'b0;
@@ -581,6 +590,7 @@ module mq_peeler (
       .cur_is_root(cur_is_root),
       .parent_cached(parent_cached),
       .parent_done(parent_done),
+      .dive(dive),
       .cur_searched(cur_searched),
       .children_any(children_any),
       .at_level(at_level),
@@ -670,12 +680,14 @@ module mq_peeler (
         nb_addr_next = cur_addr;
       end
       ST_ENTER_WAIT: begin
-        // The running parity on entry is kept in the child-mask bit of the
-        // parent direction, which is never a child.
-        if (enter_ready && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
+        if (dive) begin
+          ra_valid_next = 1'b1;
+          ra_addr_next = down_addr;
+          nb_addr_next = down_addr;
+        end else if (parity_write) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
+          ra_wdata_next = parity_word;
         end
       end
       ST_NEXT: begin
@@ -877,7 +889,9 @@ module mq_peeler (
         ST_ENTER: state_reg <= ST_ENTER_WAIT;
 
         ST_ENTER_WAIT: begin
-          if (enter_ready) begin
+          if (dive) begin
+            state_reg <= ST_ENTER_WAIT;
+          end else if (enter_ready) begin
             if (!walk_search_reg && (cur_children == 0)) state_reg <= ST_LEAVE;
             else if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
             else if (cur_searched) state_reg <= ST_LEAVE;

@@ -49,6 +49,7 @@ module mq_peeler_walk (
     cur_is_root,
     parent_cached,
     parent_done,
+    dive,
     cur_searched,
     children_any,
     at_level,
@@ -121,6 +122,7 @@ module mq_peeler_walk (
   output wire cur_is_root;
   output wire parent_cached;
   output wire parent_done;
+  output wire dive;
   output wire cur_searched;
   output wire children_any;
   output wire at_level;
@@ -185,7 +187,8 @@ module mq_peeler_walk (
   wire defect_in = nb_defect ^ (bound_flip && (cur_addr_reg == bound_addr));
   reg parity_reg;
   wire [MQ_DIR_W-1:0] cur_back_dir = mq_reverse_dir(cur_dir_reg);
-  wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(cur_position_reg);
+  wire entering = state == ST_ENTER_WAIT;
+  wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(entering ? {(MQ_DIR_W + 1) {1'b0}} : cur_position_reg);
   wire [MQ_DIR_W-1:0] child_dir = mq_first_dir(children_left);
   wire [MQ_DIRS-1:0] ra_children = ra_mask & ~mq_dir_bit(ra_dir);
   wire ra_saved = |(ra_mask & mq_dir_bit(ra_dir));
@@ -199,7 +202,12 @@ module mq_peeler_walk (
   reg [MQ_DIRS-1:0] cache_children_reg;
   reg cache_saved_reg;
   reg cache_searched_reg;
-  wire walk_down = (state == ST_NEXT) && (children_left != 0) && !walk_search;
+  // The peel walk goes down to the first child in the cycle it has entered a
+  // detector, unless the parity write of a non-root detector would need the
+  // bank of the child's read.
+  assign dive = entering && enter_ready && !walk_search && (children_left != 0) &&
+      (cur_is_root || (nt_far_addr[child_dir][0] != cur_addr_reg[0]));
+  wire walk_down = (((state == ST_NEXT) && (children_left != 0)) || dive) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
   assign parent_done = (cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)) == 0;
@@ -214,7 +222,7 @@ module mq_peeler_walk (
     if (walk_down) begin
       cache_dir_reg <= cur_dir_reg;
       cache_children_reg <= cur_children_reg;
-      cache_saved_reg <= cur_saved_reg;
+      cache_saved_reg <= entering ? parity_reg : cur_saved_reg;
       cache_searched_reg <= cur_searched_reg;
     end
   end
@@ -281,7 +289,8 @@ module mq_peeler_walk (
 
     if ((state == ST_ENTER_WAIT) && enter_ready && walk_search && at_level) level_seen_reg <= 1'b1;
 
-    if ((state == ST_NEXT) && (children_left != 0) && !(walk_search && at_level)) depth_reg <= depth_reg + 1'b1;
+    if ((((state == ST_NEXT) && !(walk_search && at_level)) || dive) && (children_left != 0))
+      depth_reg <= depth_reg + 1'b1;
     if ((state == ST_LEAVE) && !cur_is_root) depth_reg <= depth_reg - 1'b1;
 
     // The parent read issued with a clear can come back while an edge waits in
@@ -304,7 +313,7 @@ module mq_peeler_walk (
       end
     end
 
-    if ((state == ST_NEXT) && (children_left != 0)) begin
+    if (((state == ST_NEXT) || dive) && (children_left != 0)) begin
       cur_addr_reg <= nt_far_addr[child_dir];
       cur_layer_reg <= nt_far_layer[child_dir];
       cur_row_reg <= nt_far_row[child_dir];
