@@ -42,7 +42,7 @@ Targets not yet met or measured
      - Missed. make perf measured a worst window of 120,332 cycles against 9,061, and one list overflow took the slow path in that run. Before the union lanes were pipelined the same run gave 164,271 cycles, and the growth lanes completed 0.35 to 0.56 frontier visits per cycle where one is planned, because each union lane handled one union at a time (about ten cycles a union). With two slots per lane the union-find bench (make unit-uf-d17) takes 0.50 joins and 0.32 root-to-root merges per cycle, against 0.12 and 0.11 before. Each pass still has about 60 cycles of sequencing.
    * - reaction time at d = 17
      - Missed. make perf measured 12,624 to 15,558 cycles against 2,665 (13,134 to 16,573 before the union lanes were pipelined). The peeler's address-order scan reads every detector (4,896 cycles a job at d = 17), and a peel at d = 17 and p = 1 % took 26,000 to 31,000 cycles in a unit run. Review finding 21 is not fixed.
-     - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. After the peeler change it measured 6,645 to 9,983 cycles (mean 7,901), and the peels took 2,644 cycles a job on average (48 jobs, at most 15,787) against a budget of 500. In peeler_sl512, d = 17 windows of 70 defects and 366 cluster detectors took 6,140 cycles on average. The peeler no longer scans the window, but each detector still waits on chains of dependent reads of two or three cycles (neighbourhood, coordinates, vertex word and probes in the search, vertex word and neighbourhood in the walk), about 17 cycles a detector in all. Meeting the budget needs several detectors in flight at once. Review finding 21 is not fixed.
+     - Missed. make perf measured 13,134 to 16,573 cycles against 2,665. After the peeler change it measured 6,645 to 9,983 cycles (mean 7,901), and the peels took 2,644 cycles a job on average (48 jobs, at most 15,787) against a budget of 500. With the overlapped search and walk, make perf measured a peel of 1,952.5 cycles a job on average (6,888 at the 99th percentile, 1,080 jobs) and a reaction time of 6,495 cycles at the 99th percentile. In peeler_sl512, d = 17 windows of 70 defects and 366 cluster detectors took 4,976 cycles on average (6,140 before), about 14 cycles a detector. The search still waits for the next detector's search list entry, coordinates, neighbour table and weights (about eight cycles), and the walk for the neighbourhood read of every detector it enters. Meeting the budget needs several detectors in flight at once. Review finding 21 is not fixed.
    * - accuracy at d = 9
      - Missed in the Z basis. make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (80,000 shots, circuit noise at p = 0.3 %) against 1.25. Every other case passes, and the rate falls with distance in both bases. The ratio grows with distance, from about 1.1 at d = 5, and the cause is not known yet. The coarse weight steps (excited edges use only 0 to about 8) and the radius limit of 15 are the first suspects.
    * - 533 MHz in ASAP7

@@ -432,6 +432,23 @@ Parent cache. When the peel walk moves down, it fills the child's neighbour tabl
 
 Going down. The peel walk enters the first child of a detector in the cycle its own answers are complete. The detector's parity write then goes on the other bank's port, so when the child sits in the same bank as a non-root detector, the walk goes down one cycle later from ST_NEXT instead.
 
+Peel cycles. The overlaps above were added one at a time. The table gives the mean peel cycles per window of ``dv/unit/peeler/run.sh 512`` (d = 17, 70 defects and 366 cluster detectors a window) after each of them.
+
+==========================================================  ===========
+peeler                                                      cycles
+==========================================================  ===========
+one detector at a time in the search and the walk           6,141.8
+second neighbour table set, own word not waited for         6,039.8
+prefetch in its arrival cycle, close with the last answer   5,861.7
+neighbour table started with the coordinates                5,601.0
+parent cache                                                5,191.2
+cached parent left at once                                  5,089.8
+next candidate taken at once                                5,051.8
+going down on entry                                         4,976.0
+==========================================================  ===========
+
+In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about eight cycles), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
+
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
 The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
