@@ -445,8 +445,7 @@ module mq_peeler (
   // claims a child in the same bank, which needs the bank for its own write.
   wire probe_done = (state_reg == ST_PROBE) && !probe_any && !ra_tag_valid_reg[0] &&
       (prefetch_ready_reg || !next_known_reg);
-  wire close_now = (state_reg == ST_CLOSE) ||
-      (probe_done && !(claim_now && (claim_entry[0] == x_addr_reg[0])));
+  wire close_now = (state_reg == ST_CLOSE) || (probe_done && !(claim_now && (claim_entry[0] == x_addr_reg[0])));
   wire next_ready = prefetch_ready_reg || claim_next;
 
   // A claim writes its child's word in the cycle the probe answer arrives, so a

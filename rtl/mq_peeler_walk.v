@@ -188,7 +188,8 @@ module mq_peeler_walk (
   reg parity_reg;
   wire [MQ_DIR_W-1:0] cur_back_dir = mq_reverse_dir(cur_dir_reg);
   wire entering = state == ST_ENTER_WAIT;
-  wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(entering ? {(MQ_DIR_W + 1) {1'b0}} : cur_position_reg);
+  wire [MQ_DIR_W:0] first_position = entering ? {(MQ_DIR_W + 1) {1'b0}} : cur_position_reg;
+  wire [MQ_DIRS-1:0] children_left = cur_children_reg & dirs_from(first_position);
   wire [MQ_DIR_W-1:0] child_dir = mq_first_dir(children_left);
   wire [MQ_DIRS-1:0] ra_children = ra_mask & ~mq_dir_bit(ra_dir);
   wire ra_saved = |(ra_mask & mq_dir_bit(ra_dir));
