@@ -416,11 +416,15 @@ Peeler
 
 The peeler now starts its searches from the load's defect list instead of scanning the window, and it retires every detector of a cluster as its walk leaves it. A job's peel is a sequence of clusters. For each one we take a start point, search the cluster breadth-first, walk the search tree once in post-order to emit the correction, and clear each detector on the way out. The next start point is only checked after the last clear of the previous cluster has been issued.
 
-Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires.
+Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires. A candidate that starts no search takes the next candidate in the cycle its answer arrives, so a run of rejected candidates costs three cycles each.
 
 Search. The breadth-first search order is unchanged. The tree is kept in the vertex words, the search frontier in the search list, and a full list falls back to the level walks. The search now keeps the parity of the defects it has met, from the defect bit of each detector's neighbourhood read, and it remembers the first boundary detector and its lowest boundary direction as before.
 
 The root is searched straight after its start-point check and never enters the queue. While a detector is issued, the next queue entry is read, and its neighbourhood, coordinate and weight reads start as soon as the current detector has evaluated its own answers. The probe reads the far end of each grown edge in direction order, and a far end that comes back unmarked is claimed in the cycle its word arrives. The claim write goes on the other bank's port, and a probe read for the same bank waits one cycle. A child claimed while the queue is empty and no queue entry is prefetched is the next detector in search order anyway, so it skips the queue, and its reads start at once with the coordinates from the neighbour table.
+
+The neighbour table has two register sets. Once the prefetched detector's coordinates are known, we fill its table into the spare set while the current detector is still probing, and the two sets swap when the prefetched detector is issued. The search also no longer waits for a detector's own vertex word. Only the probes and the close write need its parent direction, and the word arrives at the latest in the first probe cycle, where the parent is masked out of the probes as the word comes in. A prefetched detector whose answers are all in therefore goes from issue to evaluation in the next cycle. Take a detector x whose parent lies in direction 2 and whose grown edges are 2 and 5. It is evaluated with both edges in its probe mask, its word arrives in the first probe cycle with direction 2, and that cycle already probes direction 5.
+
+A prefetched entry that comes back from the search list while the current detector evaluates or probes starts its reads in the same cycle, and its neighbour table starts in the cycle its coordinates are ready. The close write of a detector goes out together with its last probe answer, with the child that answer claims already in the child mask. The one exception is a claim in the same bank as the detector, because the claim write needs that bank's port, and then the close takes a cycle of its own.
 
 Every answer is registered as it arrives, so a wait ends in the cycle of its last answer. The walk takes the defect bit straight from the arriving neighbourhood answer, and it leaves a detector without children in the cycle after entering it.
 
@@ -431,6 +435,27 @@ Take a lone defect a that grew into a, b, c with a grown boundary edge at c. The
 Clearing. A detector is retired when the walk leaves it, which is its last use. The peeler writes its vertex word to zero on the raw port of its bank and sends its address on ``rc_addr``, which zeroes its radius word. The root is retired last. After peel_done the growth engine's clear only restores what no cluster contained.
 
 Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. The walk reads the next detector's vertex word, and starts its neighbourhood read and its neighbour table, in the cycle that moves to it. When the walk leaves a detector it reads the parent's word at once. The clear of the detector goes out in the same cycle on the other bank, or one cycle later when both sit in the same bank, because the walk then only waits for its reads. The peeler never has more than one read in a cycle.
+
+Parent cache. When the peel walk moves down, it fills the child's neighbour table into the spare set and swaps, so the parent's table stays in the other set, and it keeps the parent's parent direction, child mask and saved parity in registers. If the child is left without the walk having gone further down, which is the case for every leaf, the walk swaps the tables back and restores the parent from those registers. It then reads nothing, the clear goes out at once, and the next child can be entered in the following cycle. Take a root r with leaf children a and b. The walk enters a, leaves it and enters b without reading r again. A detector that had children of its own is left through the parent read as before, because its children replaced the cached parent. A cached parent with no child left is itself left in the next cycle. The level walks of the fallback search do not use the cache.
+
+Going down. The peel walk enters the first child of a detector in the cycle its own answers are complete. The detector's parity write then goes on the other bank's port, so when the child sits in the same bank as a non-root detector, the walk goes down one cycle later from ST_NEXT instead.
+
+Peel cycles. The overlaps above were added one at a time. The table gives the mean peel cycles per window of ``dv/unit/peeler/run.sh 512`` (d = 17, 70 defects and 366 cluster detectors a window) after each of them.
+
+==========================================================  ===========
+peeler                                                      cycles
+==========================================================  ===========
+one detector at a time in the search and the walk           6,141.8
+second neighbour table set, own word not waited for         6,039.8
+prefetch in its arrival cycle, close with the last answer   5,861.7
+neighbour table started with the coordinates                5,601.0
+parent cache                                                5,191.2
+cached parent left at once                                  5,089.8
+next candidate taken at once                                5,051.8
+going down on entry                                         4,976.0
+==========================================================  ===========
+
+In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about eight cycles), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 

@@ -231,8 +231,9 @@ module mq_peeler (
   wire claim_next;
   wire probe_issue;
   reg [2:0] clear_debt_reg;
+  wire seek_next;
   wire engine_nb = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue || claim_next ||
-      (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid);
+      (state_reg == ST_ENTER) || walk_down || ((state_reg == ST_SEEK) && cand_valid) || seek_next;
 
   // Start points
   wire scan_issue;
@@ -272,11 +273,16 @@ module mq_peeler (
 
   // Geometry of the current detector
   reg nt_start;
+  wire nt_ahead;
+  wire walk_down_ahead;
+  wire up_cached;
+  wire nt_swap;
   reg [MQ_LAYER_W-1:0] nt_layer_next;
   reg [MQ_ROW_W-1:0] nt_row_next;
   reg [MQ_SLOT_W-1:0] nt_slot_next;
   reg [MQ_VADDR_W-1:0] x_addr_reg;
   reg [MQ_VADDR_W-1:0] next_addr_reg;
+  wire [MQ_VADDR_W-1:0] prefetch_addr;
   wire conv_start = ((state_reg == ST_NODE_ISSUE) && !node_prefetched_reg) || prefetch_issue;
   wire conv_done;
   wire [MQ_LAYER_W-1:0] conv_layer;
@@ -307,7 +313,7 @@ module mq_peeler (
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
       .conv_start(conv_start),
-      .conv_addr(prefetch_issue ? next_addr_reg : x_addr_reg),
+      .conv_addr(prefetch_issue ? prefetch_addr : x_addr_reg),
       .conv_load(claim_next),
       .conv_load_layer(nt_far_layer[claim_dir]),
       .conv_load_row(nt_far_row[claim_dir]),
@@ -317,6 +323,8 @@ module mq_peeler (
       .conv_row(conv_row),
       .conv_slot(conv_slot),
       .nt_start(nt_start),
+      .nt_ahead(nt_ahead),
+      .nt_swap(nt_swap),
       .nt_layer_next(nt_layer_next),
       .nt_row_next(nt_row_next),
       .nt_slot_next(nt_slot_next),
@@ -343,9 +351,11 @@ module mq_peeler (
 
   // Detector being searched
   reg [4:0] pending_reg;
+  wire [4:0] pending_left;
   reg nt_loaded_reg;
   reg prefetch_ready_reg;
   reg prefetch_half_reg;
+  reg ahead_started_reg;
   wire [MQ_DIR_W-1:0] x_dir;
   wire x_defect;
   wire probe_any;
@@ -412,7 +422,16 @@ module mq_peeler (
   // The next queued detector is read while the current one is issued, and its
   // own reads start once the current one has taken its answers in ST_EVAL.
   wire prefetch_read = (state_reg == ST_NODE_ISSUE) && !walk_search_reg && (count_reg != 0);
-  assign prefetch_issue = prefetch_back_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
+  // An entry arriving in ST_EVAL or ST_PROBE starts its reads in the same cycle.
+  wire prefetch_back = sl_back && (state_reg != ST_POP_WAIT);
+  assign prefetch_issue = (prefetch_back_reg || prefetch_back) && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE));
+
+  // The prefetched detector's neighbour table is filled into the spare set
+  // while the current detector probes, and the two sets swap when it is issued.
+  wire search_ahead = prefetch_ready_reg && !ahead_started_reg && !pending_left[PEND_CONV] && !pending_reg[PEND_NT] &&
+      !walk_search_reg && ((state_reg == ST_EVAL) || (state_reg == ST_PROBE) || (state_reg == ST_CLOSE));
+  wire node_ahead = (state_reg == ST_NODE_ISSUE) && node_prefetched_reg && ahead_started_reg;
+  assign nt_swap = node_ahead || walk_down_ahead || up_cached;
 
   // Once one detector misses the queue, every later one must miss it too, or
   // it would be searched ahead of the first.
@@ -425,6 +444,13 @@ module mq_peeler (
   assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
 
+  // The close write goes out with the last probe answer, unless that answer
+  // claims a child in the same bank, which needs the bank for its own write.
+  wire probe_done = (state_reg == ST_PROBE) && !probe_any && !ra_tag_valid_reg[0] &&
+      (prefetch_ready_reg || !next_known_reg);
+  wire close_now = (state_reg == ST_CLOSE) || (probe_done && !(claim_now && (claim_entry[0] == x_addr_reg[0])));
+  wire next_ready = prefetch_ready_reg || claim_next;
+
   // A claim writes its child's word in the cycle the probe answer arrives, so a
   // probe read for the same bank waits a cycle.
   assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
@@ -435,6 +461,7 @@ module mq_peeler (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] head_entry = head_odd ? sl_rdata[SL_W-1-:ENTRY_W] : sl_rdata[ENTRY_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
+  assign prefetch_addr = prefetch_back_reg ? next_addr_reg : head_entry[MQ_VADDR_W-1:0];
 
   // Tree walk
   wire answers_in;
@@ -454,6 +481,9 @@ module mq_peeler (
   wire [MQ_ROW_W-1:0] down_row;
   wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
+  wire parent_cached;
+  wire parent_done;
+  wire dive;
   wire cur_searched;
   wire children_any;
   wire at_level;
@@ -465,23 +495,41 @@ module mq_peeler (
 
   // Walk moves, which read the next detector's words at once
   wire walk_up = (state_reg == ST_LEAVE) && !cur_is_root;
-  assign walk_down = (state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level);
+  assign walk_down = ((state_reg == ST_NEXT) && children_any && !(walk_search_reg && at_level)) || dive;
+
+  // The peel walk fills a child's neighbour table into the spare set and swaps,
+  // which keeps the parent's table. A child left straight after its entry swaps
+  // back and takes the parent's word from the walk, so it reads nothing.
+  assign walk_down_ahead = walk_down && !walk_search_reg;
+  assign up_cached = walk_up && parent_cached;
+  assign nt_ahead = search_ahead || walk_down_ahead;
+
+  // A cached parent with no child left is left in the next cycle.
+  wire [STATE_W-1:0] up_state = !parent_cached ? ST_UP_WAIT : parent_done ? ST_LEAVE : ST_NEXT;
 
   // Leaving a detector retires it. Its clear shares the cycle with the parent
   // read when the two sit in different banks, and otherwise waits one cycle,
   // in which the walk only waits for its reads.
   wire retire = (state_reg == ST_LEAVE) && !walk_search_reg;
-  wire clear_now = retire && (cur_is_root || (up_addr[0] != cur_addr[0]));
+  wire clear_now = retire && (cur_is_root || parent_cached || (up_addr[0] != cur_addr[0]));
   reg clear_held_reg;
   reg [MQ_VADDR_W-1:0] clear_held_addr_reg;
   wire clear_valid = clear_now || clear_held_reg;
   wire [MQ_VADDR_W-1:0] clear_addr = clear_held_reg ? clear_held_addr_reg : cur_addr;
 
-  // Second raw request, a clear or a claim
-  wire second_valid = clear_valid || claim_now;
-  wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : clear_addr;
+  // The running parity on entry is kept in the child-mask bit of the parent
+  // direction, which is never a child. When the walk goes down in the same
+  // cycle, the write moves to the other bank's port.
+  wire parity_write = (state_reg == ST_ENTER_WAIT) && enter_ready && !walk_search_reg && !cur_is_root &&
+      (cur_children != 0);
+  wire [MQ_UF_W-1:0] parity_word = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
+  wire parity_second = parity_write && dive;
+
+  // Second raw request, a clear, a claim or a parity write
+  wire second_valid = clear_valid || claim_now || parity_second;
+  wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : parity_second ? cur_addr : clear_addr;
   wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
-      {MQ_UF_W{1'b0}};
+      parity_second ? parity_word : {MQ_UF_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) clear_held_reg <= 1'b0;
@@ -542,6 +590,9 @@ module mq_peeler (
       .down_slot(down_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
+      .parent_cached(parent_cached),
+      .parent_done(parent_done),
+      .dive(dive),
       .cur_searched(cur_searched),
       .children_any(children_any),
       .at_level(at_level),
@@ -586,6 +637,7 @@ module mq_peeler (
         if (cand_valid) nb_addr_next = cand_addr;
       end
       ST_SEEK_WAIT: begin
+        if (seek_next) nb_addr_next = cand_addr;
         if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
@@ -606,6 +658,12 @@ module mq_peeler (
         ra_valid_next = probe_issue;
         ra_kind_next = TAG_PROBE;
         ra_addr_next = nt_far_addr[probe_dir];
+        if (close_now) begin
+          ra_valid_next = 1'b1;
+          ra_write_next = 1'b1;
+          ra_addr_next = x_addr_reg;
+          ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
+        end
         if (claim_now) begin
           sl_valid_next = queue_open && !claim_next;
           sl_write_next = 1'b1;
@@ -624,12 +682,14 @@ module mq_peeler (
         nb_addr_next = cur_addr;
       end
       ST_ENTER_WAIT: begin
-        // The running parity on entry is kept in the child-mask bit of the
-        // parent direction, which is never a child.
-        if (enter_ready && !walk_search_reg && !cur_is_root && (cur_children != 0)) begin
+        if (dive) begin
+          ra_valid_next = 1'b1;
+          ra_addr_next = down_addr;
+          nb_addr_next = down_addr;
+        end else if (parity_write) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_wdata_next = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
+          ra_wdata_next = parity_word;
         end
       end
       ST_NEXT: begin
@@ -638,12 +698,12 @@ module mq_peeler (
         if (walk_down) nb_addr_next = down_addr;
       end
       ST_LEAVE: begin
-        ra_valid_next = walk_up;
+        ra_valid_next = walk_up && !parent_cached;
         ra_addr_next = up_addr;
       end
       default: ;
     endcase
-    if (prefetch_issue) nb_addr_next = next_addr_reg;
+    if (prefetch_issue) nb_addr_next = prefetch_addr;
     if (claim_next) nb_addr_next = claim_entry[MQ_VADDR_W-1:0];
   end
 
@@ -655,12 +715,13 @@ module mq_peeler (
   // its last answer. ST_ENTER_WAIT acts in that cycle itself, so there only the
   // neighbourhood answer may still be arriving, and its defect bit is taken
   // straight from the port.
-  wire [4:0] pending_left = pending_reg & ~pending_clear;
+  assign pending_left = pending_reg & ~pending_clear;
   assign answers_in = pending_left == 5'd0;
   assign enter_ready = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
 
   always @(*) begin
     pending_set = 5'd0;
+    if (search_ahead) pending_set[PEND_NT] = 1'b1;
     if (prefetch_issue || claim_next) begin
       pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
@@ -668,8 +729,7 @@ module mq_peeler (
     end
     case (state_reg)
       ST_NODE_ISSUE: begin
-        pending_set[PEND_RA] = 1'b1;
-        pending_set[PEND_NT] = 1'b1;
+        pending_set[PEND_NT] = !node_ahead;
         if (!node_prefetched_reg) begin
           pending_set[PEND_NB] = 1'b1;
           pending_set[PEND_CONV] = 1'b1;
@@ -683,7 +743,7 @@ module mq_peeler (
       pending_set[PEND_RA] = 1'b1;
       pending_set[PEND_NT] = 1'b1;
     end
-    if (walk_up) begin
+    if (walk_up && !parent_cached) begin
       pending_set[PEND_RA] = 1'b1;
       pending_set[PEND_NT] = 1'b1;
     end
@@ -697,28 +757,34 @@ module mq_peeler (
     nt_slot_next = cur_slot;
     // A prefetched detector whose coordinates are ready starts its neighbour
     // table together with its vertex word read.
-    if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg) || ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) &&
-        !pending_reg[PEND_CONV]) begin
+    if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg && !ahead_started_reg) ||
+         ((state_reg == ST_NODE_WAIT) && !nt_loaded_reg)) && !pending_left[PEND_CONV]) begin
       nt_start = 1'b1;
+      nt_layer_next = conv_layer;
+      nt_row_next = conv_row;
+      nt_slot_next = conv_slot;
+    end else if (search_ahead) begin
       nt_layer_next = conv_layer;
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
     end else if (state_reg == ST_ENTER) begin
       nt_start = 1'b1;
     end else if (walk_down) begin
-      nt_start = 1'b1;
+      nt_start = walk_search_reg;
       nt_layer_next = down_layer;
       nt_row_next = down_row;
       nt_slot_next = down_slot;
     end else if (walk_up) begin
-      nt_start = 1'b1;
+      nt_start = !parent_cached;
       nt_layer_next = up_layer;
       nt_row_next = up_row;
       nt_slot_next = up_slot;
     end
   end
 
-  assign cand_pop = (state_reg == ST_SEEK) && cand_valid;
+  // A candidate that starts no search hands over to the next one at once.
+  assign seek_next = (state_reg == ST_SEEK_WAIT) && nb_back_engine && !nb_self[SELF_DEFECT_BIT] && cand_valid;
+  assign cand_pop = ((state_reg == ST_SEEK) && cand_valid) || seek_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -732,13 +798,16 @@ module mq_peeler (
       prefetch_back_reg <= 1'b0;
       prefetch_ready_reg <= 1'b0;
       nt_loaded_reg <= 1'b0;
+      ahead_started_reg <= 1'b0;
       count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       pending_reg <= (pending_reg & ~pending_clear) | pending_set;
-      if (sl_back && (state_reg != ST_POP_WAIT)) prefetch_back_reg <= 1'b1;
+      if (prefetch_back) prefetch_back_reg <= 1'b1;
       if (prefetch_issue) prefetch_back_reg <= 1'b0;
       if (prefetch_issue || claim_next) prefetch_ready_reg <= 1'b1;
-      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start;
+      if (state_reg == ST_NODE_ISSUE) nt_loaded_reg <= nt_start || node_ahead;
+      if (search_ahead) ahead_started_reg <= 1'b1;
+      if (state_reg == ST_NODE_ISSUE) ahead_started_reg <= 1'b0;
       if (nt_start && (state_reg == ST_NODE_WAIT)) nt_loaded_reg <= 1'b1;
 
       case (state_reg)
@@ -764,7 +833,7 @@ module mq_peeler (
               count_reg <= {(QUEUE_W + 1) {1'b0}};
               node_prefetched_reg <= 1'b0;
               state_reg <= ST_NODE_ISSUE;
-            end else begin
+            end else if (!seek_next) begin
               state_reg <= ST_SEEK;
             end
           end
@@ -787,9 +856,12 @@ module mq_peeler (
           end
         end
 
+        // The detector's own word is not waited for, because only the probes
+        // and ST_CLOSE need its parent direction.
         ST_NODE_ISSUE: begin
           if (prefetch_read) count_reg <= count_reg - 1'b1;
-          state_reg <= ST_NODE_WAIT;
+          if (node_ahead && answers_in) state_reg <= ST_EVAL;
+          else state_reg <= ST_NODE_WAIT;
         end
 
         ST_NODE_WAIT: begin
@@ -810,22 +882,18 @@ module mq_peeler (
             end
           end
           // The last probe answer may claim in this cycle. A prefetch must be
-          // issued before ST_CLOSE decides where to go.
-          if (!probe_any && !ra_tag_valid_reg[0] && (prefetch_ready_reg || !next_known_reg)) state_reg <= ST_CLOSE;
+          // issued before the close decides where to go.
+          if (probe_done && !close_now) state_reg <= ST_CLOSE;
         end
 
-        ST_CLOSE: begin
-          node_prefetched_reg <= prefetch_ready_reg;
-          prefetch_ready_reg <= 1'b0;
-          if (walk_search_reg) state_reg <= ST_LEAVE;
-          else if (prefetch_ready_reg) state_reg <= ST_NODE_ISSUE;
-          else state_reg <= ST_POP;
-        end
+        ST_CLOSE: ;
 
         ST_ENTER: state_reg <= ST_ENTER_WAIT;
 
         ST_ENTER_WAIT: begin
-          if (enter_ready) begin
+          if (dive) begin
+            state_reg <= ST_ENTER_WAIT;
+          end else if (enter_ready) begin
             if (!walk_search_reg && (cur_children == 0)) state_reg <= ST_LEAVE;
             else if (!walk_search_reg || !at_level) state_reg <= ST_NEXT;
             else if (cur_searched) state_reg <= ST_LEAVE;
@@ -849,10 +917,10 @@ module mq_peeler (
             if (bound_flip) state_reg <= ST_BOUND;
             else state_reg <= ST_SEEK;
           end else if (emit_now) begin
-            emit_return_reg <= ST_UP_WAIT;
+            emit_return_reg <= up_state;
             state_reg <= ST_EMIT;
           end else begin
-            state_reg <= ST_UP_WAIT;
+            state_reg <= up_state;
           end
         end
 
@@ -871,12 +939,20 @@ module mq_peeler (
 
         default: state_reg <= ST_IDLE;
       endcase
+
+      if (close_now) begin
+        node_prefetched_reg <= next_ready;
+        prefetch_ready_reg <= 1'b0;
+        if (walk_search_reg) state_reg <= ST_LEAVE;
+        else if (next_ready) state_reg <= ST_NODE_ISSUE;
+        else state_reg <= ST_POP;
+      end
     end
   end
 
   // Search registers
   always @(posedge clk) begin
-    if (state_reg == ST_SEEK) root_addr_reg <= cand_addr;
+    if (cand_pop) root_addr_reg <= cand_addr;
 
     // the root is searched first and never queued
     if (state_reg == ST_SEEK_WAIT) begin
@@ -903,7 +979,7 @@ module mq_peeler (
     if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
     if (state_reg == ST_NODE_ISSUE) next_known_reg <= prefetch_read;
     if (claim_next) next_known_reg <= 1'b1;
-    if ((state_reg == ST_CLOSE) && prefetch_ready_reg) x_addr_reg <= next_addr_reg;
+    if (close_now && next_ready) x_addr_reg <= claim_next ? claim_entry[MQ_VADDR_W-1:0] : next_addr_reg;
 
     if (claim_now && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
@@ -911,14 +987,14 @@ module mq_peeler (
     end
 
     // the root is the first detector searched
-    if ((state_reg == ST_CLOSE) && !root_located_reg) begin
+    if (close_now && !root_located_reg) begin
       root_located_reg <= 1'b1;
       root_layer_reg <= nt_layer;
       root_row_reg <= nt_row;
       root_slot_reg <= nt_slot;
     end
 
-    if (state_reg == ST_CLOSE) begin
+    if (close_now) begin
       if (!bound_found_reg && bound_any) begin
         bound_found_reg <= 1'b1;
         bound_addr_reg <= x_addr_reg;
