@@ -1,10 +1,7 @@
 Formal proofs
 =============
 
-Four units are proved with SymbiYosys: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. Each proof is a wrapper module in ``dv/formal/`` that instantiates the unit at a small size, constrains its inputs to the contract of the unit that drives them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
-
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. The whole run takes under two minutes.
-Seven proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy of the detection history. The other three prove the invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated:
+Seven proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. The other three prove the invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated:
 
 1. The boundary of the committed correction equals the committed defect set (commit filter, with an abstract peeler).
 2. Each round of each type is committed exactly once, in order (window manager, with an abstract engine).
@@ -14,33 +11,19 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 240 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. One run of ``make formal`` took 256 s on the shared build machine, of which the union-find proof took 130 s and the window manager proof 84 s.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. One run of ``make formal`` took 256 s on the shared build machine, of which the union-find proof took 130 s and the window manager proof 84 s. On the same machine under a heavier load the union-find proof took 315 s, which is why the limit is 600 s and not 240 s. The history proof takes about two minutes.
 
 Method
 ------
 
-Yosys reads the RTL and the wrapper with ``read_slang``, and the proofs take only immediate assertions, so every property is written as a plain expression checked in every cycle after reset. The first cycle of every trace is a reset cycle. Every property also exists as a concurrent assertion in the unit's bound checker under ``dv/sva/``, so the simulations check it at the full size. The exceptions are the FIFO pointer check, which reads internal registers, and the history contents, which would need a copy of the whole ring.
-
-Each ``.sby`` file has two tasks. The ``prove`` task runs ``abc pdr``, which either proves the properties for all time or returns a counterexample. The ``cover`` task runs ``smtbmc boolector`` (``btor btormc`` for the history, whose copy of the ring makes boolector too slow) to a depth of 40 and must reach every cover statement of the wrapper, for example a full FIFO or a completed experiment. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous.
 Yosys reads the RTL and the wrapper with ``read_slang``, which takes immediate assertions and a clocked ``assert property`` of a single expression with ``disable iff``, but no sequence operators. So every property is written as a plain expression checked in every cycle after reset, and the first cycle of every trace is a reset cycle. The four unit proofs keep their properties in the wrapper, and the same properties exist as concurrent assertions in the unit's bound checker under ``dv/sva/``, so the simulations check them at the full size. The one exception is the FIFO pointer check, which reads internal registers.
 
 The three invariants are bound checkers with auxiliary state, and the proofs read the very same checker files as the simulations, so there is one copy of each property. A checker keeps what the invariant talks about (a shadow forest, committed-round counters, parity accumulators per detector) and asserts a single expression over that state.
 
-Each ``.sby`` file has two tasks. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks.
+Each ``.sby`` file has two tasks. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` (``btor btormc`` for the history) to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks.
 
 Three proofs use ``prep -flatten`` and, for the bounded task, lower the design to gates before ``abc bmc3``. The union-find proof also maps its RAMs to flip-flops, because the two write slots of a union lane are read from one array through two ports, and the merged memory cell looks like a combinational loop to the SMT back end.
 
-================  ======================  ==============  ================  ==========
-proof             unit                    sizes           bound             run time
-================  ======================  ==============  ================  ==========
-mq_fifo           mq_fifo                 DEPTH 4,        unbounded         3 s
-                                          WIDTH 2
-mq_uf_lock_table  mq_uf_lock_table        D_MAX 3         unbounded         3 s
-mq_job_queue      mq_job_queue            D_MAX 3, d 3,   unbounded in      30 s
-                                          R from 1 to 10  time
-mq_history        mq_history,             D_MAX 3, d 3    unbounded         77 s
-                  mq_ram_1r1w
-================  ======================  ==============  ================  ==========
 We also checked the unit proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
 
 =====================  ===========================  ====================  ==================

@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 build=${BUILD:-build}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 out=$build/formal
 mkdir -p "$out"
 
