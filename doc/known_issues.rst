@@ -35,9 +35,9 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed after two attempts on the grow phase and two on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 15,117 cycles against 9,061, with a mean of 7,528. The backlog stayed at 11 layers or below. A job takes about 104 cycles of load, 913 of grow (99th percentile 1,654), 2,214 of peel (99th percentile 3,569) and 84 of clear. Each pass streams the frontier twice at one entry per cycle (status, then grow), and the peeler waits on chains of dependent reads of two to three cycles for every detector.
+     - Missed after two attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 14,038 cycles against 9,061, with a mean of 6,534. The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 913 of grow (99th percentile 1,658), 1,816 of peel (99th percentile 2,920) and 84 of clear. Each pass streams the frontier twice at one entry per cycle (status, then grow), and the peeler waits on chains of dependent reads of two to three cycles for every detector. The grow phase needs a frontier walked at two entries per cycle or passes without a status stream, and the peel needs several detectors in flight with claims forwarded between them.
    * - reaction time at d = 17
-     - Missed. The same run measured 3,598, 6,272 and 6,338 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The peel phase is the largest part.
+     - Missed. The same run measured 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The peel phase is the largest part.
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7

@@ -476,22 +476,45 @@ port                           direction  meaning
 ``ra_*[b]``                    out / in   raw access of union-find bank b, request address bit 0 = b
 =============================  =========  ==============================================================
 
-Cycle budgets
--------------
+Cycle budgets and area
+----------------------
 
-The customer's targets at d = 17 and p = 0.1% are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets below are our estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits, 230 settle visits and ten passes). They are not targets, and the performance run measures them.
+The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-=======  =====================  ============================================================
-phase    cycles per job         basis
-=======  =====================  ============================================================
-load     150                    one layer word per read, one flagged detector per cycle
-grow     1,100                  one lane visit per cycle for both lanes, status on two banks,
-                                about 30 cycles of drain and settle per pass
-peel     400                    search and peel about one detector per cycle each
-clear    300                    one touched entry per cycle
-=======  =====================  ============================================================
+=======  ======  =====  ==================  =====================================================
+phase    budget  mean   99th percentile     what sets it
+=======  ======  =====  ==================  =====================================================
+load     150     104    133                 one layer word per read, one flagged detector per
+                                            cycle
+grow     800     913    1,658               6.8 passes per job, each streaming the frontier twice
+                                            (status, then grow) at one entry per cycle, plus about
+                                            60 cycles of pipeline latency per pass
+peel     500     1,816  2,920               dependent reads of two to three cycles per detector in
+                                            the search and the walk
+clear    50      84     118                 the defect list after a peel
+=======  ======  =====  ==================  =====================================================
 
-A window then takes about 3,900 of its 9,061 cycles. The worst reaction case is a final readout that meets a running observable job, and the estimate for it exceeds the target at the 99th percentile (:doc:`design_review`, finding 21), so peel and clear are the first places to save.
+The same run measured a worst window of 14,038 cycles (mean 6,534), a largest backlog of 8 layers, and reaction times of 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them.
+
+``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept. The flow's flat synthesis of the same design gives fewer cells in all, because it optimizes across unit boundaries.
+
+==============  =======  ==========  ======
+unit            budget   cells       flops
+==============  =======  ==========  ======
+ingress         3,000    CELLS_ingress
+weight table    3,000    CELLS_weight_table
+growth engine   18,000   CELLS_growth
+union-find      6,000    CELLS_union_find
+peeler          4,500    CELLS_peeler
+frame           2,500    CELLS_frame
+window manager           CELLS_window_manager
+history                  CELLS_history
+registers                CELLS_csr
+top glue                 CELLS_decoder
+total           42,000   CELLS_total
+==============  =======  ==========  ======
+
+The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
 
 Departures from the customer's plan
 -----------------------------------

@@ -130,6 +130,10 @@ top_first_layer_other_x    One measurement error in round 0 of the other type, a
                            then with the circuit-noise table. The shots carry no data error, so besides the model
                            comparison every FRAME payload must be zero and every LOGICAL outcome the prepared value.
 top_first_layer_other_z    The same in the Z basis.
+top_bottom_erasure_x       A round-0 measurement error of the other type at d = 5 with the round-0 erasure flag on
+                           the detector below the defect, and again on the one diagonally below, so that the
+                           weight-0 edge to the open bottom decides the correction. R = 16 and R = 2.
+top_bottom_erasure_z       The same in the Z basis.
 top_erasure_leak           Erasures (30 %) on one type with no defects in that type, noise on the other type, so
                            that an erased flag left in the work memory would change the next job at the same
                            address. The erased type alternates between shots.
@@ -287,7 +291,7 @@ top_lsx_last_window_open_d9    top_last_window_open at d = 9
 Unit testbenches
 ----------------
 
-The union-find unit, the growth engine and the peeler have testbenches of their own, in ``dv/unit``. Each compares against a software union-find or the reference model's window decoder, with the unit's bound checkers on.
+The union-find unit, the growth engine and the peeler have testbenches of their own, in ``dv/unit``. The RAM wrappers, the FIFO and the bound checkers have small testbenches too (ram, fifo, sva_checkers), and the reference model and the sampler have self-tests (model_* in ``dv/tests.list``), which :doc:`verification` describes. Each compares against a software union-find or the reference model's window decoder, with the unit's bound checkers on.
 
 =============================  ===============================================================================
 test                           stimulus and check
@@ -301,6 +305,11 @@ growth_example                 the growth example of :doc:`decoder` in the latti
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
                                the slow path
 growth_clear                   busy jobs followed by empty and single-defect jobs, nothing left behind
+growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at d = 17, weights all 1 and
+                               then all 2, both types, where every first-pass visit grows five edges to
+                               active far ends; radii and grown edges against the model
+growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
+                               entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them after a touched-list
                                overflow, and a fully grown window. Directed windows at d = 5 and 17: a lone
                                defect that reaches a space boundary through two or more detectors, one that
@@ -309,7 +318,7 @@ peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them
                                runs. Sixteen d = 17 windows of about 70 defects give the peel cycles. The
                                XOR of the emitted edges must equal the model's correction, every cluster
                                detector must be retired once with both words zero, no vertex word may be
-                               used after its clear, and at most 16 radius clears may wait for a free
+                               used after its clear, and at most eight radius clears may wait for a free
                                cycle. The second test has a search list of four words, so every cluster
                                overflows it
 =============================  ===============================================================================
@@ -317,6 +326,6 @@ peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them
 Not covered yet
 ---------------
 
-top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. No test aims at an overflow of the frontier list at the top level. CNT_FALLBACK counts overflows of both lists without telling them apart, and it read 6 after ``make perf`` and 4 after top_touched_overflow_d17.
+top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. No test aims at an overflow of the frontier list at the top level. CNT_FALLBACK counts overflows of both lists without telling them apart. It read 0 after the last ``make perf``.
 
 The lsx build's merge and split are not built. Their tests are planned with the merge controller: a ZZ merge after a single data error on a seam column that was corrected before the merge, which must not invert the merged parity, and a split whose strip readout is random, which must give no false defects on the seam plaquettes. The sampler must then draw random values for every outcome that is random in the real experiment.

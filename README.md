@@ -48,18 +48,19 @@ make lint elab formal coverage test
 | figure | value | target | measured by |
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.1 kbit logical in 29 RAM wrappers | under 200 kbit | `make sram` |
-| SRAM macro capacity placed by the flow, mem build | 675 kbit in 107 fakeregfile macros (77 of 128x64, 30 of 32x46) | | `make synth` |
+| SRAM macros placed by the flow, mem build | MACROS_LINE | | `make synth` |
 | SRAM, lsx build at d = 11 | 69.9 kbit logical | | `make sram` |
-| logic, mem build at d = 17 | 66,170 standard cells after synthesis (8,600 flip-flops) | under 45,000 cells | `make synth` |
-| setup slack at 533 MHz, slow corner, before placement | +235 ps (fmax 609 MHz, ideal clock and no wires) | no negative slack after routing | `make floorplan` |
-| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 226,044 cycles from a window becoming ready to its second job's end | 9,061 cycles | `make perf` |
-| largest backlog, same run | 18 layers, the history was full | one window (17 layers) | `make perf` |
-| reaction time at d = 17, same run | 13,898, 24,112 and 24,881 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
+| logic, mem build at d = 17 | CELLS_LINE | under 45,000 cells | `make synth` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 14,038 cycles from a window becoming ready to its second job's end (mean 6,534) | 9,061 cycles | `make perf` |
+| largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
+| reaction time at d = 17, same run | 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
+| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 913 / 1,658, peel 1,816 / 2,920, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
-| line and branch coverage of rtl/ | 98.4 % lines, 97.8 % branches | 90 % | `make coverage` |
-| top-level tests against the model | bit-exact on every record at d = 3 to 7 in both builds | bit-exact | `make test` |
+| line and branch coverage of rtl/ | COVERAGE_LINE | 90 % | `make coverage` |
+| top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 9 in the lsx build | bit-exact | `make test` |
+| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (18, 27 and 8 cycles) | | `make formal` |
 
-The throughput, reaction-time and area targets are missed, and no layout has been run. [doc/known_issues.rst](doc/known_issues.rst) gives the causes. The accuracy target is met except at d = 9 in the Z basis.
+The throughput, reaction-time and area targets are missed, and no layout has been run on the rebuilt design. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
 ## Layout
 
