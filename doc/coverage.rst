@@ -1,7 +1,7 @@
 Code coverage
 =============
 
-We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 98.4 %, branches 97.8 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
+We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.0 %, branches 98.8 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
 
 A line is a source line inside a procedural block that Verilator instruments, and it counts as covered when any test executes it. A branch is one arm of an ``if``, ``else`` or ``case`` item that shares its line with another arm, or one side of a ``?:`` operator, as ``verilator_coverage --write-info`` exports them in lcov form. Continuous assignments carry no line point, only the branches of their ``?:`` operators.
 
@@ -39,33 +39,29 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-20 and passed, with 48 tests passing and none failing. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-20, after the units were rebuilt, and passed, with 70 tests passing and none failing. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       2987 / 3035      98.4 %
-branches    3620 / 3702      97.8 %
+lines       3289 / 3323      99.0 %
+branches    4077 / 4127      98.8 %
 ==========  ===============  =========
 
-Without the exclusions the totals are 96.2 % of lines and 95.7 % of branches, so the target would pass either way. The ten least covered files, ranked by the lower of their two figures, were:
+The exclusion of the masked RAM wrapper's constant function was added after that run, which counted its six lines as missed. The least covered files were:
 
-============================  ======  ========  ==========================================================
-file                          lines   branches  what is missed
-============================  ======  ========  ==========================================================
-``mq_growth_stream.v``        80.0 %  77.9 %    the scan-mode sweep, which never advances (lines 163 to 175)
-``mq_window_manager.v``       93.2 %  91.5 %    the watchdog end of a job, soft reset in some states
-``mq_growth.v``               96.0 %  93.2 %    a defect that misses the frontier at load, overflow flush
-``mq_growth_lists.v``         96.8 %  95.0 %    the touched-list overflow
-``mq_frame.v``                96.7 %  96.2 %    distances 13 and 15, a drop during a record
-``mq_growth_frontier.v``      98.3 %  96.3 %    the frontier overflow
-``mq_cluster_tracker.v``      100 %   96.9 %    two branches
-``mq_weight_table.v``         98.1 %  97.5 %    a refused WEIGHT_DATA access
-``mq_commit_filter.v``        100 %   97.9 %    one branch
-``mq_ingress.v``              98.6 %  98.4 %    one EARLY_TLAST case of the payload
-============================  ======  ========  ==========================================================
+============================  ======  ========
+file                          lines   branches
+============================  ======  ========
+``mq_window_manager.v``       94.3 %  94.0 %
+``mq_growth.v``               98.1 %  96.7 %
+``mq_frame.v``                97.5 %  96.8 %
+``mq_peeler.v``               97.4 %  97.2 %
+``mq_weight_table.v``         97.6 %  97.6 %
+``mq_commit_filter.v``        100 %   97.9 %
+============================  ======  ========
 
-The list overflows and the watchdog end match the gaps that :doc:`test_plan` already names. Note that growth_dense does raise fallback (for 26 cycles), but through a full touched list. No test sends a job to scan mode at load, so the scan-mode sweep of the growth stream is not exercised at all. No top-level test runs at d = 13 or 15, which leaves two entries of the frame unit's word table unread.
+The uncovered lines of these files were not analysed one by one after the rebuild. The earlier run named the watchdog end of a job and soft reset in some states for the window manager, the list overflows for the growth engine, and distances 13 and 15 for the frame unit.
 
 Exclusions
 ----------
