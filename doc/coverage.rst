@@ -81,10 +81,10 @@ The target also prints the cover counts that the tests write to their logs. Of t
 ==================================  ===================================================  =====================
 cover point                         where it is counted                                  last run
 ==================================  ===================================================  =====================
-FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 92, in 12 of 35 tests
-logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              43, in 16 of 35 tests
-LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  26
+FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 94, in 14 of 55 tests
+logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              50, in 23 of 55 tests
+LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  14
 abort taken while the sink stalls   ``COVER abort_taken_during_stall``                   1
 ==================================  ===================================================  =====================
 
-A LOGICAL record for every R from 1 to 3d and last windows of every height from 2 to 2d layers are not printed by the harness, so they are not collected. The sweeps of ``top_final_phase`` and ``top_final_phase_d5`` are built to reach them. No peel fallback was seen at the top level (``fallback`` is 0 in all 17 tests that read it), and the peeler unit test with the four-word search list is where it is exercised. The checkers contain no ``cover property``, so the coverage data holds no user points.
+A LOGICAL record for every R from 1 to 3d and last windows of every height from 2 to 2d layers are not printed by the harness, so they are not collected. The sweeps of ``top_final_phase`` and ``top_final_phase_d5`` are built to reach them. No peel fallback was seen at the top level (``fallback`` is 0 in all 19 tests that read it), and the peeler unit test with the four-word search list is where it is exercised. The checkers contain no ``cover property``, so the coverage data holds no user points.
