@@ -196,6 +196,37 @@ function automatic [MQ_NBR_W-1:0] mq_neighbour;
   end
 endfunction
 
+// Window address step to the far end. Slots shift by one between rows of
+// opposite parity.
+function automatic [MQ_VADDR_W-1:0] mq_far_offset;
+  input f_odd;
+  input [MQ_DIR_W-1:0] f_dir;
+  reg [MQ_VADDR_W-1:0] f_north_west;
+  reg [MQ_VADDR_W-1:0] f_north_east;
+  reg [MQ_VADDR_W-1:0] f_south_west;
+  reg [MQ_VADDR_W-1:0] f_south_east;
+  reg [MQ_VADDR_W-1:0] f_layer;
+  begin
+    f_layer = MQ_VPL[MQ_VADDR_W-1:0];
+    f_north_west = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
+    f_north_east = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
+    f_south_west = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
+    f_south_east = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
+    case (f_dir)
+      MQ_DIR_NW: mq_far_offset = -f_north_west;
+      MQ_DIR_NE: mq_far_offset = -f_north_east;
+      MQ_DIR_SW: mq_far_offset = f_south_west;
+      MQ_DIR_SE: mq_far_offset = f_south_east;
+      MQ_DIR_DN: mq_far_offset = -f_layer;
+      MQ_DIR_UP: mq_far_offset = f_layer;
+      MQ_DIR_DNW: mq_far_offset = -f_layer - f_north_west;
+      MQ_DIR_DNE: mq_far_offset = -f_layer - f_north_east;
+      MQ_DIR_USW: mq_far_offset = f_layer + f_south_west;
+      default: mq_far_offset = f_layer + f_south_east;
+    endcase
+  end
+endfunction
+
 // Global raster index of the data qubit under a space or diagonal direction.
 function automatic [MQ_QADDR_W-1:0] mq_data_qubit;
   input [MQ_D_W-1:0] f_distance;

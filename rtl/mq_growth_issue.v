@@ -220,37 +220,6 @@ module mq_growth_issue (
 
   integer direction;
 
-  // Window address step to the far end. Slots shift by one between rows of
-  // opposite parity.
-  function [MQ_VADDR_W-1:0] far_offset;
-    input odd;
-    input [MQ_DIR_W-1:0] dir;
-    reg [MQ_VADDR_W-1:0] north_west;
-    reg [MQ_VADDR_W-1:0] north_east;
-    reg [MQ_VADDR_W-1:0] south_west;
-    reg [MQ_VADDR_W-1:0] south_east;
-    reg [MQ_VADDR_W-1:0] layer;
-    begin
-      layer = MQ_VPL[MQ_VADDR_W-1:0];
-      north_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
-      north_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
-      south_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
-      south_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
-      case (dir)
-        MQ_DIR_NW: far_offset = -north_west;
-        MQ_DIR_NE: far_offset = -north_east;
-        MQ_DIR_SW: far_offset = south_west;
-        MQ_DIR_SE: far_offset = south_east;
-        MQ_DIR_DN: far_offset = -layer;
-        MQ_DIR_UP: far_offset = layer;
-        MQ_DIR_DNW: far_offset = -layer - north_west;
-        MQ_DIR_DNE: far_offset = -layer - north_east;
-        MQ_DIR_USW: far_offset = layer + south_west;
-        default: far_offset = layer + south_east;
-      endcase
-    end
-  endfunction
-
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   // Pipeline registers
@@ -486,7 +455,7 @@ module mq_growth_issue (
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       adjust_next[direction] = previous_grow_reg && p2_exists_reg[direction] && !p2_boundary_reg[direction] &&
-                               (previous_offset == far_offset(p2_row_reg[0],
+                               (previous_offset == mq_far_offset(p2_row_reg[0],
                                                               direction[MQ_DIR_W-1:0]));
     end
   end

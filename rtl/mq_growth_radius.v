@@ -136,37 +136,6 @@ module mq_growth_radius (
   integer direction;
   integer entry;
 
-  // Window address step to the far end. Slots shift by one between rows of
-  // opposite parity.
-  function [MQ_VADDR_W-1:0] far_offset;
-    input odd;
-    input [MQ_DIR_W-1:0] dir;
-    reg [MQ_VADDR_W-1:0] north_west;
-    reg [MQ_VADDR_W-1:0] north_east;
-    reg [MQ_VADDR_W-1:0] south_west;
-    reg [MQ_VADDR_W-1:0] south_east;
-    reg [MQ_VADDR_W-1:0] layer;
-    begin
-      layer = MQ_VPL[MQ_VADDR_W-1:0];
-      north_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
-      north_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
-      south_west = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
-      south_east = odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
-      case (dir)
-        MQ_DIR_NW: far_offset = -north_west;
-        MQ_DIR_NE: far_offset = -north_east;
-        MQ_DIR_SW: far_offset = south_west;
-        MQ_DIR_SE: far_offset = south_east;
-        MQ_DIR_DN: far_offset = -layer;
-        MQ_DIR_UP: far_offset = layer;
-        MQ_DIR_DNW: far_offset = -layer - north_west;
-        MQ_DIR_DNE: far_offset = -layer - north_east;
-        MQ_DIR_USW: far_offset = layer + south_west;
-        default: far_offset = layer + south_east;
-      endcase
-    end
-  endfunction
-
   // Radius clear queue. Entries stay visible to the answer mask until their
   // row is written.
   reg [MQ_VADDR_W-1:0] clear_addr_reg[0:CLEAR_DEPTH-1];
@@ -382,7 +351,7 @@ module mq_growth_radius (
       if ((entry < CLEAR_DEPTH) ? clear_pending_reg[entry] : clear_flight_reg[entry-CLEAR_DEPTH]) begin
         if (pending_offset == {MQ_VADDR_W{1'b0}}) cleared[MQ_DIRS] = 1'b1;
         for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
-          if (pending_offset == far_offset(answer_odd_reg[2], direction[MQ_DIR_W-1:0]))
+          if (pending_offset == mq_far_offset(answer_odd_reg[2], direction[MQ_DIR_W-1:0]))
             cleared[direction] = 1'b1;
         end
       end
