@@ -43,13 +43,11 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - No layout has been run, and the rebuilt units have not been timed. The union-find lanes have a path of about 41 gate levels from the root select through the forwarding compare and the size add to the write data register, up from 33.
    * - area (45,000 cells)
-     - Missed. make synth gives the standard cells of every unit (:doc:`microarchitecture`, cycle budgets and area). The growth engine, whose radius memory select and write forwarding were not reworked, and the union-find unit are the largest.
-   * - union-find unit area (budget 6,000 cells)
-     - Missed. A Yosys generic synthesis of mq_union_find at D_MAX = 17 with the RAM wrapper as a black box gives 8,750 cells, against 4,507 before the union lanes were pipelined. Most of them are in the walkers, which compare every granted write with their address, and in the decision and forwarding logic of the oldest slot.
-   * - ingress area (budget 3,000 cells)
-     - Met in Yosys generic cells (2,479) but not in standard cells (4,127 in the by-unit report of make synth). Most of the rest are 640 flip-flops of the Z ring, the previous X rows and the beat register.
+     - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000), whose radius memory select and write forwarding were not reworked, and the union-find unit (12,901 against 6,000) are the largest. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
+   * - ingress and weight table area (budget 3,000 cells each)
+     - Missed in standard cells (4,127 in the by-unit report of make synth), met in Yosys generic cells (2,479). Most of the ingress's cells are 640 flip-flops of the Z ring, the previous X rows and the beat register. The weight table gives 3,526.
    * - SRAM macro capacity
-     - The logical RAM meets the target. Only the history writes rows through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row, and make sram does not report the macro count.
+     - The logical RAM meets the target (198.1 kbit). make synth places 83 macros with 589.8 kbit of capacity. Only the history writes rows through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row, and make sram does not report the macro count.
 
 Weaknesses
 ----------

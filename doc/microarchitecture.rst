@@ -496,25 +496,25 @@ clear    50      84     118                 the defect list after a peel
 
 The same run measured a worst window of 14,038 cycles (mean 6,534), a largest backlog of 8 layers, and reaction times of 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them.
 
-``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept. The flow's flat synthesis of the same design gives fewer cells in all, because it optimizes across unit boundaries.
+``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis.
 
-==============  =======  ==========  ======
-unit            budget   cells       flops
-==============  =======  ==========  ======
-ingress         3,000    CELLS_ingress
-weight table    3,000    CELLS_weight_table
-growth engine   18,000   CELLS_growth
-union-find      6,000    CELLS_union_find
-peeler          4,500    CELLS_peeler
-frame           2,500    CELLS_frame
-window manager           CELLS_window_manager
-history                  CELLS_history
-registers                CELLS_csr
-top glue                 CELLS_decoder
-total           42,000   CELLS_total
-==============  =======  ==========  ======
+==============  =======  ======  ======
+unit            budget   cells   flops
+==============  =======  ======  ======
+ingress         3,000    4,127   819
+weight table    3,000    3,526   152
+growth engine   18,000   34,654  5,111
+union-find      6,000    12,901  1,225
+peeler          4,500    7,482   918
+frame           2,500    3,125   642
+window manager           3,650   483
+history                  1,912   81
+registers                2,233   352
+top glue                 168     0
+total           42,000   73,778
+==============  =======  ======  ======
 
-The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
+The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
 
 Departures from the customer's plan
 -----------------------------------

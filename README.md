@@ -41,16 +41,16 @@ The patch merge controller of the lsx build is not built yet. See [doc/known_iss
 make lint elab formal coverage test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants`, `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage test`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants`, `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` also prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage test`.
 
 ## Measured results
 
 | figure | value | target | measured by |
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.1 kbit logical in 29 RAM wrappers | under 200 kbit | `make sram` |
-| SRAM macros placed by the flow, mem build | MACROS_LINE | | `make synth` |
+| SRAM macros placed by the flow, mem build | 589.8 kbit in 83 fakeregfile macros (61 of 128x64, 22 of 64x64) | | `make synth` |
 | SRAM, lsx build at d = 11 | 69.9 kbit logical | | `make sram` |
-| logic, mem build at d = 17 | CELLS_LINE | under 45,000 cells | `make synth` |
+| logic, mem build at d = 17 | 72,265 standard cells after synthesis (9,713 flip-flops); 73,778 with the hierarchy kept, growth engine 34,654 and union-find 12,901 | under 45,000 cells | `make synth` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 14,038 cycles from a window becoming ready to its second job's end (mean 6,534) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
 | reaction time at d = 17, same run | 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
