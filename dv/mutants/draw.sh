@@ -10,7 +10,8 @@ want_data=${2:-15}
 faults=dv/mutants/faults.py
 
 # The RAM wrappers are only array models and the build tops only wire a core.
-units=$(ls rtl/*.v | grep -v -e '/mq_ram_' -e '/mq_decoder_mem\.v$' -e '/mq_decoder_lsx\.v$')
+# UNITS narrows the draw to the files of a replaced row.
+units=${UNITS:-$(ls rtl/*.v | grep -v -e '/mq_ram_' -e '/mq_decoder_mem\.v$' -e '/mq_decoder_lsx\.v$')}
 
 # Test of a file: the smallest unit test whose bench holds it, else a top-level test
 test_for() {
@@ -31,9 +32,10 @@ test_for() {
   esac
 }
 
-# Rows already in the table stay, and new ones only add to it.
+# Rows already in the table stay, and new ones only add to it. FIRST_ID keeps
+# the ids of removed rows from coming back.
 taken=()
-next=1
+next=${FIRST_ID:-1}
 if [[ -f $table ]]; then
   while IFS=$'\t' read -r id file line kind _; do
     [[ $id =~ ^m([0-9]+)$ ]] || continue
