@@ -5,18 +5,31 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 ``dv/mutants/draw.sh`` drew 30 lines once with shuf on a fixed seed, 15 in control logic and 15 in datapath, spread over the units, and picked each fault from a fixed list of operators (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&`` and ``|``, a dropped ``~`` or ``!``, a flipped one-bit constant, an index plus one, a dropped last OR term). A later draw only adds rows.
 
-Results of the last ``make mutants`` (about eight minutes on eight cores):
+Results of the last ``make mutants`` (603 s on eight cores, on a shared machine):
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
 ==========  =====  ======================================================================================
-killed      22     m01, m02, m04, m05, m06, m07, m08, m10, m11, m12, m13, m14, m15, m16, m18, m19, m20,
-                   m21, m22, m24, m25, m28
+killed      23     m01, m02, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m18, m19, m20, m21, m22,
+                   m24, m25, m28, m29, m31, m32
 waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh``
-survived    5      m17, m23, m26, m27, m29
-removed     1      m30, whose index is out of range, so the file no longer passes slang in ``make lint``
+survived    4      m17, m23, m26, m33
+removed     4      m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
+                   and m07, m14 and m27, whose lines are gone from the rebuilt units
 ==========  =====  ======================================================================================
 
-Row m24 first named peeler_sl512, whose search list never overflows, and now names peeler_sl4, which kills it. Rows m01 and m07 survived the first run and got new tests: top_watchdog, which drives both jobs of a window past the minimum watchdog limit, kills m01, and the growth checker's a_verdict_after_pass, which allows a tracker verdict only after a pass has ended, kills m07 under growth_random_d3. These two rows were each rerun on their own, not in a full run of the table. Five rows follow lines that moved when the growth engine was fixed after the draw, with their text unchanged.
+Every test the table uses passed on the unchanged RTL in the same run.
 
-The survivors need tests that do not exist yet. m26 and m27 are probably invisible at the ports (a register reloaded before use and an extra RAM read), but neither is proved. m17, m23 and m29 are not analysed. Until they are killed or proved equivalent, ``make mutants`` fails and is not part of CI.
+Row m24 first named peeler_sl512, whose search list never overflows, and now names peeler_sl4, which kills it. Rows m01 and m07 survived an earlier run and got new tests: top_watchdog, which drives both jobs of a window past the minimum watchdog limit, kills m01, and the growth checker's a_verdict_after_pass killed m07 under growth_random_d3.
+
+The rebuilt units moved most lines. Rows whose old text still stands in their file keep their text and follow it to its new line, and where the text appears twice we took the line that a diff against the previous version pairs with the old one. Row m21 now names a line in the peeler walk's leave step, because the line it named before was rewritten and the same text now stands only there. Three lines are gone, so each row was redrawn in the same file and class with ``FIRST_ID=31 UNITS=<file> dv/mutants/draw.sh``, which keeps the id of the removed m30 from coming back:
+
+=======  ==========================  =======  ==============
+removed  file                        class    replaced by
+=======  ==========================  =======  ==============
+m07      rtl/mq_cluster_tracker.v    control  m31
+m14      rtl/mq_uf_lane.v            data     m32
+m27      rtl/mq_weight_table.v       control  m33
+=======  ==========================  =======  ==============
+
+Until the survivors are killed or proved equivalent, ``make mutants`` fails and is not part of CI.
