@@ -43,7 +43,9 @@ bind mq_growth mq_growth_checker #(
     .frontier_size         (frontier.frontier_tail_reg),
     .touched_size          (frontier.touched_count),
     .engine_state          (state_reg),
-    .credit_stall          (issue.source_valid && !issue.source_admit)
+    .credit_stall          (issue.source_valid && !issue.source_admit),
+    .cd_valid              (cd_valid),
+    .cd_wake               (cd_wake)
 );
 
 // Checker binding for mq_growth_lane

@@ -41,7 +41,9 @@ module mq_growth_checker (
     frontier_size,
     touched_size,
     engine_state,
-    credit_stall
+    credit_stall,
+    cd_valid,
+    cd_wake
 );
 
   parameter D_MAX = 17;
@@ -108,6 +110,8 @@ module mq_growth_checker (
   input logic [10:0] touched_size;
   input logic [4:0] engine_state;
   input logic credit_stall;
+  input logic cd_valid;
+  input logic cd_wake;
 
   // Phase order
   logic [PHASE_W-1:0] phase;
@@ -234,6 +238,30 @@ module mq_growth_checker (
 
   a_verdict_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> (verdict_owed || pass_end) && phase == PHASE_GROW);
+
+  // Rewake parts
+  // A pass may add a rewake part only after the union-find unit reported a
+  // woken cluster, because any other rewake walks the dormant list for nothing.
+  // Wakes count from the end of the status part, as in the engine.
+  localparam [4:0] STATE_STATUS = 5'd3;
+  localparam [4:0] STATE_DRAIN = 5'd5;
+  localparam [4:0] STATE_REWAKE = 5'd6;
+  localparam [4:0] STATE_SCAN_GROW = 5'd10;
+  logic wake_seen;
+  logic [4:0] engine_state_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || phase != PHASE_GROW || engine_state == STATE_STATUS || engine_state == STATE_SCAN_GROW) begin
+      wake_seen <= 1'b0;
+    end else if (cd_valid && cd_wake) begin
+      wake_seen <= 1'b1;
+    end
+    engine_state_last <= engine_state;
+  end
+
+  a_rewake_after_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_state == STATE_REWAKE && engine_state_last == STATE_DRAIN |-> wake_seen);
 
   // Handshakes
   logic [1:0] un_wait;

@@ -22,5 +22,7 @@ bind mq_job_queue mq_job_queue_checker #(
     .choose_layers      (choose_layers),
     .choose_final       (choose_final),
     .choose_last        (choose_last),
-    .experiment_complete(experiment_complete)
+    .experiment_complete(experiment_complete),
+    .ing_raw_parity     (ing_raw_parity),
+    .raw_parity         (raw_parity)
 );

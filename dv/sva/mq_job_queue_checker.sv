@@ -20,7 +20,9 @@ module mq_job_queue_checker (
     choose_layers,
     choose_final,
     choose_last,
-    experiment_complete
+    experiment_complete,
+    ing_raw_parity,
+    raw_parity
 );
 
   parameter D_MAX = 17;
@@ -49,6 +51,8 @@ module mq_job_queue_checker (
   input logic choose_final;
   input logic choose_last;
   input logic experiment_complete;
+  input logic ing_raw_parity;
+  input logic raw_parity;
 
   wire [LINE_W-1:0] distance_line = LINE_W'(cfg_distance);
   wire [LINE_W-1:0] window_line = LINE_W'(2 * cfg_distance);
@@ -59,6 +63,7 @@ module mq_job_queue_checker (
   logic final_ref;
   logic [LINE_W-1:0] line_ref[2];
   logic last_done_ref[2];
+  logic raw_parity_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart || ing_first) begin
@@ -68,9 +73,11 @@ module mq_job_queue_checker (
       line_ref[1]      <= '0;
       last_done_ref[0] <= 1'b0;
       last_done_ref[1] <= 1'b0;
+      raw_parity_ref   <= 1'b0;
     end else begin
       if (ing_round_done) rounds_ref <= rounds_ref + 1'b1;
       if (ing_final_done) final_ref <= 1'b1;
+      if (ing_final_done) raw_parity_ref <= ing_raw_parity;
       if (commit_valid && commit_last) last_done_ref[commit_type] <= 1'b1;
       if (commit_valid && !commit_last) line_ref[commit_type] <= line_ref[commit_type] + distance_line;
     end
@@ -128,5 +135,9 @@ module mq_job_queue_checker (
   a_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
     experiment_complete == (running && final_ref && last_done_ref[0] && last_done_ref[1]));
+
+  // Raw parity, clear until the final round arrives
+  a_raw_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_parity == raw_parity_ref);
 
 endmodule

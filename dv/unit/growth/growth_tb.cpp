@@ -763,6 +763,33 @@ bool run_block(Driver& driver, Growth& bench) {
   return !bench.failed();
 }
 
+// An isolated defect at (0, 0, 0) and a block of 512 defects from layer 20 at d = 17. The load offers one
+// defect more than the 512 entries of the frontier list, so the job must fall back to scan mode.
+Job frontier_full_job(int type) {
+  Job job = empty_job(17, type, 34);
+  job.window.top_open = true;
+  const mq::Geometry geometry(17);
+  job.window.events[geometry.address(0, 0, 0)] = 1;
+  int placed = 0;
+  for (int l = 20; placed < 512; ++l)
+    for (int u = 0; u < geometry.rows && placed < 512; ++u)
+      for (int s = 0; s < geometry.slots && placed < 512; ++s, ++placed) job.window.events[geometry.address(l, u, s)] = 1;
+  return job;
+}
+
+bool run_frontier_full(Driver& driver, Growth& bench) {
+  for (int type = 0; type < 2; ++type) {
+    const uint64_t before = driver.fallback_cycles();
+    const std::string label = "frontier full type " + std::to_string(type);
+    if (!driver.run(frontier_full_job(type), label)) return false;
+    if (driver.fallback_cycles() == before) {
+      bench.fail(label + ": expected a fallback for 513 defects on a list of 512, observed none");
+      return false;
+    }
+  }
+  return !bench.failed();
+}
+
 // Set by +job=N to rerun one job of each random scenario after a fresh reset
 int only_job = -1;
 
@@ -847,6 +874,7 @@ int main(int argc, char** argv) {
   }
   if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
   if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
+  if (ok && (all || name == "growth_frontier_full")) ok = run_frontier_full(driver, bench);
   // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
   if (ok && name == "growth_recheck_hold") {
     ok = run_block(driver, bench) && run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
@@ -856,7 +884,7 @@ int main(int argc, char** argv) {
 
   const std::vector<std::string> known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
                                           "growth_example", "growth_dense",     "growth_clear",
-                                          "growth_block",   "growth_recheck_hold"};
+                                          "growth_block",   "growth_recheck_hold", "growth_frontier_full"};
   if (std::find(known.begin(), known.end(), name) == known.end()) bench.fail("unknown test " + name);
   std::printf("%llu cycles, fallback high for %llu, unions on both lanes in %llu, recheck held at a full queue in %llu\n",
               static_cast<unsigned long long>(driver.cycles()), static_cast<unsigned long long>(driver.fallback_cycles()),
