@@ -123,4 +123,8 @@ module mq_weight_table_checker #(
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) wt_rsp_valid |-> !$isunknown(wt_rsp_data));
 
+  // The response word is registered, so it changes only with a response.
+  a_response_held :
+  assert property (@(posedge clk) disable iff (!rst_n || since_reset == 2'd0) $changed(wt_rsp_data) |-> wt_rsp_valid);
+
 endmodule
