@@ -17,7 +17,7 @@ Features not built
    * - proofs of the three invariants
      - The three invariants are proved at d = 3 only to a bounded depth (:doc:`formal`): the union-find forest for 18 cycles, which holds one finished union and no path halving, the round commits for 27 cycles, which hold one short experiment, and the commit filter for 8 cycles in a 4-layer window. The peeler's own result (the boundary of its edges equals the window's defects) is taken as an assumption there and checked in simulation only.
    * - mutation survivors
-     - make mutants kills 22 of 29 rows and waives 2 proved equivalent. Five survive (m17, m23, m26, m27, m29, see :doc:`mutation`), so the target fails and is not in CI yet.
+     - make mutants kills 27 of 29 rows and waives 2 proved equivalent, so it passes, but it is not in CI yet. Rows m26 and m33 have no effect at the decoder's ports and are killed only by bound checker rules (:doc:`mutation`).
    * - short clear after a peel
      - Built in the growth engine and enabled by its parameter PEEL_RETIRES, which stays 0 until the peeler retires every cluster through the raw ports and the radius clear. Until then the clear walks the whole touched list.
    * - top_watchdog input

@@ -5,15 +5,16 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 ``dv/mutants/draw.sh`` drew 30 lines once with shuf on a fixed seed, 15 in control logic and 15 in datapath, spread over the units, and picked each fault from a fixed list of operators (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&`` and ``|``, a dropped ``~`` or ``!``, a flipped one-bit constant, an index plus one, a dropped last OR term). A later draw only adds rows.
 
-Results of the last ``make mutants`` (603 s on eight cores, on a shared machine):
+Results of the last ``make mutants`` (422 s on eight cores, on a shared machine), which passes:
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
 ==========  =====  ======================================================================================
-killed      23     m01, m02, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m18, m19, m20, m21, m22,
-                   m24, m25, m28, m29, m31, m32
-waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh``
-survived    4      m17, m23, m26, m33
+killed      27     m01, m02, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m17, m18, m19, m20, m21,
+                   m22, m23, m24, m25, m26, m28, m29, m31, m32, m33
+waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh`` on their
+                   current lines
+survived    0
 removed     4      m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
                    and m07, m14 and m27, whose lines are gone from the rebuilt units
 ==========  =====  ======================================================================================
@@ -32,4 +33,22 @@ m14      rtl/mq_uf_lane.v            data     m32
 m27      rtl/mq_weight_table.v       control  m33
 =======  ==========================  =======  ==============
 
-Until the survivors are killed or proved equivalent, ``make mutants`` fails and is not part of CI.
+The first run on the rebuilt units (603 s) killed 23 rows and left four survivors. Each now has a test that kills it, and the whole table was run again after the last of them was added:
+
+======  ==============================  ======================  ======================================================================
+row     line                            killed by               test
+======  ==============================  ======================  ======================================================================
+m17     rtl/mq_growth.v:735             growth_random_d3        a_rewake_after_wake in the growth checker, which allows a rewake
+                                                                part only after the union-find unit reported a woken cluster
+m23     rtl/mq_growth_frontier.v:269    growth_frontier_full    a new growth test at d = 17 with 513 defects, one isolated at
+                                                                (0, 0, 0), which must fall back to scan mode, with radii from the
+                                                                reference model
+m26     rtl/mq_job_queue.v:139          top_preempt             a_raw_parity in the job queue checker, which follows the raw parity
+                                                                from the final round and expects it clear before
+m33     rtl/mq_weight_table.v:375       top_weighted_random     a_response_held in the weight table checker, which allows the
+                                                                response word to change only with a response
+======  ==============================  ======================  ======================================================================
+
+Row m23 now names growth_frontier_full, because growth_random_d3 never fills the frontier list. Its fault lets one more entry in when the list is full, so the 513th defect is written over the first entry and the radii no longer match the reference model.
+
+Note that m26 and m33 have no effect at the decoder's ports, and only a bound checker sees them. The raw parity is read only in the LOGICAL record, which follows the final round that loads it, and the register interface samples the weight table's response word only when the response is valid. ``dv/mutants/equiv.sh m33`` did not finish within 300 s, and both waivers are already taken by m03 and m09, so we killed these rows with checker rules rather than waive them.
