@@ -23,7 +23,7 @@ Features not built
    * - top_watchdog input
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
-     - The sampler's weight derivation leaves out weight-two hook errors.
+     - The sampler's weight derivation leaves out weight-two hook errors. Placing them on their two-edge chains did not improve decoding (:doc:`accuracy`). The sampler has no idle noise.
 
 Targets not yet met or measured
 -------------------------------
