@@ -21,6 +21,8 @@ removed     4      m30, whose index is out of range, so the file no longer passe
 
 Every test the table uses passed on the unchanged RTL in the same run.
 
+After that run the peeler's search and walk were changed once more, and the far-end address step moved into ``mq_defs.vh`` as ``mq_far_offset``. Rows m03, m16, m21 and m24 kept their text and followed it to new lines. Rows m25 and m29 were redrawn on their rewritten lines with the same operator, because the call is now named ``mq_far_offset`` and the probe mask now names ``parent_mask``. These six rows were run again on their own: m16, m21, m24, m25 and m29 were killed by their tests, and m03 survived as the waived equivalent it is.
+
 Row m24 first named peeler_sl512, whose search list never overflows, and now names peeler_sl4, which kills it. Rows m01 and m07 survived an earlier run and got new tests: top_watchdog, which drives both jobs of a window past the minimum watchdog limit, kills m01, and the growth checker's a_verdict_after_pass killed m07 under growth_random_d3.
 
 The rebuilt units moved most lines. Rows whose old text still stands in their file keep their text and follow it to its new line, and where the text appears twice we took the line that a diff against the previous version pairs with the old one. Row m21 now names a line in the peeler walk's leave step, because the line it named before was rewritten and the same text now stands only there. Three lines are gone, so each row was redrawn in the same file and class with ``FIRST_ID=31 UNITS=<file> dv/mutants/draw.sh``, which keeps the id of the removed m30 from coming back:
