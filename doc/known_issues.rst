@@ -16,8 +16,6 @@ Features not built
      - Not built. The lsx build decodes one patch of d up to 11 and rejects MERGE and SPLIT headers with BAD_KIND. The merged-parity and split rules of :doc:`decoder` are specified but not implemented.
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 18 cycles, the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
-   * - mutation runs
-     - The growth engine, the union-find unit, the peeler, the history and load, the ingress, the weight table and the frame unit were rebuilt after the last full run of the table, so :doc:`mutation` says which rows were refollowed, redrawn and rerun. make mutants is not part of CI until every row is killed or proved equivalent.
    * - Pauli frame reader
      - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input
