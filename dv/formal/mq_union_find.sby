@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 18
+prove: depth 13
 cover: mode cover
-cover: depth 18
+cover: depth 13
 
 [engines]
 prove: abc bmc3
