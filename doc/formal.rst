@@ -11,7 +11,7 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. One run of ``make formal`` took 256 s on the shared build machine, of which the union-find proof took 130 s and the window manager proof 84 s. On the same machine under a heavier load the union-find proof took 315 s, which is why the limit is 600 s and not 240 s. The history proof takes about two minutes.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (about eight minutes) the forest proof took 218 s, the history proof 115 s and the window manager proof 87 s, all tasks included. The limit is 600 s per task, because the forest proof runs longer on a busy machine.
 
 Method
 ------

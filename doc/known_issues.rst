@@ -69,4 +69,4 @@ Weaknesses
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
-     - make formal took about four minutes on a busy machine, and the union-find proof alone between 130 s and 315 s depending on the load, against the script's limit of 600 s per task.
+     - make formal takes about eight minutes, and the forest proof alone about 220 s on an idle machine, against the script's limit of 600 s per task.
