@@ -1,7 +1,7 @@
 Code coverage
 =============
 
-We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.0 %, branches 98.8 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
+We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.2 %, branches 99.0 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
 
 A line is a source line inside a procedural block that Verilator instruments, and it counts as covered when any test executes it. A branch is one arm of an ``if``, ``else`` or ``case`` item that shares its line with another arm, or one side of a ``?:`` operator, as ``verilator_coverage --write-info`` exports them in lcov form. Continuous assignments carry no line point, only the branches of their ``?:`` operators.
 
@@ -39,22 +39,22 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-20, after the units were rebuilt, and passed, with 70 tests passing and none failing. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-20, after the units were rebuilt, and passed, with 71 tests passing and none failing. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3289 / 3323      99.0 %
-branches    4077 / 4127      98.8 %
+lines       3222 / 3249      99.2 %
+branches    3988 / 4029      99.0 %
 ==========  ===============  =========
 
-The exclusion of the masked RAM wrapper's constant function was added after that run, which counted its six lines as missed. The least covered files were:
+The least covered files were:
 
 ============================  ======  ========
 file                          lines   branches
 ============================  ======  ========
 ``mq_window_manager.v``       94.3 %  94.0 %
-``mq_growth.v``               98.1 %  96.7 %
+``mq_growth.v``               100 %   99.3 %
 ``mq_frame.v``                97.5 %  96.8 %
 ``mq_peeler.v``               97.4 %  97.2 %
 ``mq_weight_table.v``         97.6 %  97.6 %
