@@ -54,6 +54,9 @@ localparam MQ_DIR_USE = 4'd9;
 localparam MQ_DIRS = 10;
 localparam MQ_DIR_NONE = 4'd15;
 
+// directions whose far end is in the layer below
+localparam [MQ_DIRS-1:0] MQ_DIRS_BELOW = (1 << MQ_DIR_DN) | (1 << MQ_DIR_DNW) | (1 << MQ_DIR_DNE);
+
 // ingress header kinds
 localparam MQ_KIND_FIRST = 4'd0;
 localparam MQ_KIND_BULK = 4'd1;

@@ -103,7 +103,6 @@ module mq_growth_issue (
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam JOIN_DEPTH = 4;
   localparam ERASED_BIT = 4;
-  localparam [MQ_DIRS-1:0] LAYER_BELOW = (1 << MQ_DIR_DN) | (1 << MQ_DIR_DNW) | (1 << MQ_DIR_DNE);
 
   // visit kinds, shared with mq_growth_lane
   localparam KIND_W = 3;
@@ -490,7 +489,7 @@ module mq_growth_issue (
   // The bottom-boundary edges of an open bottom still read their layer-0 far
   // word, because its erased bit sets their weight. That detector stays free
   // for the whole job, so only the erased bit of the word is used.
-  assign rd_exists = p2_exists_reg & (~p2_boundary_reg | LAYER_BELOW);
+  assign rd_exists = p2_exists_reg & (~p2_boundary_reg | MQ_DIRS_BELOW);
 
   // Delay to the lane, matching the three-cycle memory read
   localparam VISIT_W = 1 + KIND_W + MQ_VADDR_W + 1 + MQ_LAYER_W + 2 + MQ_ROW_W + 2 + MQ_SLOT_W + 3 * MQ_DIRS;

@@ -157,8 +157,6 @@ module mq_growth_lane (
   localparam [MQ_DIRS-1:0] UPWARD = (1 << MQ_DIR_SW) | (1 << MQ_DIR_SE) | (1 << MQ_DIR_UP) |
       (1 << MQ_DIR_USW) | (1 << MQ_DIR_USE);
 
-  // Directions whose far end is in the layer below
-  localparam [MQ_DIRS-1:0] LAYER_BELOW = (1 << MQ_DIR_DN) | (1 << MQ_DIR_DNW) | (1 << MQ_DIR_DNE);
 
   // Stage A, effective radii and thresholds
   reg a_valid_reg;
@@ -205,7 +203,7 @@ module mq_growth_lane (
       // Erasure puts the weight to 0, which grows at the first unit of radius. A
       // bottom-boundary edge takes the erasure of the layer-0 detector it replaces.
       weight = in_weights[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-      if (in_self[ERASED_BIT] || ((!in_boundary[direction] || LAYER_BELOW[direction]) &&
+      if (in_self[ERASED_BIT] || ((!in_boundary[direction] || MQ_DIRS_BELOW[direction]) &&
                                   in_near[direction*ENTRY_W+ERASED_BIT]))
         weight = {MQ_WEIGHT_W{1'b0}};
       threshold_next[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W] = (weight == 0) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;

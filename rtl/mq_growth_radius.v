@@ -66,7 +66,6 @@ module mq_growth_radius (
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam ERASED_BIT = 4;
-  localparam [MQ_DIRS-1:0] LAYER_BELOW = (1 << MQ_DIR_DN) | (1 << MQ_DIR_DNW) | (1 << MQ_DIR_DNE);
 
   input wire clk;
   input wire rst_n;
@@ -383,7 +382,7 @@ module mq_growth_radius (
       peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
       // bottom-boundary edges keep the erased bit of their layer-0 far end
       peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
-          (!peel_neighbour[MQ_NBR_W-2] || LAYER_BELOW[direction]);
+          (!peel_neighbour[MQ_NBR_W-2] || MQ_DIRS_BELOW[direction]);
     end
   end
 
