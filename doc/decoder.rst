@@ -176,10 +176,196 @@ A job that the watchdog ends commits its rounds with no flips and is followed by
 Lattice-surgery build
 ---------------------
 
-The lsx build decodes patch A (data columns 0 to d - 1), the strip (column d) and patch B (columns d + 1 to 2d), with rows 0 to d - 1. A layer is split or merged according to the header of its round. Split layers use the two patches with their own boundaries, and merged layers use the whole d by 2d + 1 patch. Which boundary type faces the strip, and so whether a merge measures ZZ or XX, is set per experiment in a register.
+The lsx build decodes two patches of distance d side by side with a strip of d data qubits between them, and measures the product of one logical operator of each patch by merging the patches across the strip for some rounds and splitting them again. MERGE_CFG.TWO_PATCHES turns this on. With it cleared the lsx build decodes one patch exactly as the sections above describe, and so does the mem build always. MERGE_CFG.XX selects an XX merge (1) or a ZZ merge (0) for the whole experiment.
 
-Stabilizers measured for the first time in a merged layer have no detection event there, and those of the measured type multiply to the raw merged parity. The reported merged parity is the raw parity, plus the committed corrections that cross into the first merged layer's time boundary, plus the parity of the measured type's flips committed before the merge on the two seam columns d - 1 and d + 1. Without the last term a data-qubit flip corrected before the merge would invert the result.
+The merge controller is not built yet (:doc:`known_issues`). We call the measured type M (X for an XX merge, Z for a ZZ merge) and the other type O. Everything below is written in terms of M and O, so an XX and a ZZ experiment differ only in which Pauli each role stands for.
 
-On a split the strip qubits are read out in the split round, and their readout enters the events of the seam plaquettes in the first split layer and the logical operators that crossed the strip. Without it each seam plaquette would report a random defect.
+Patches and strip
+~~~~~~~~~~~~~~~~~
 
-The merge controller is not built yet, so none of the above is implemented.
+Data qubits sit at (r, c) with r from 0 to d - 1 and c from 0 to 2d. Patch A holds columns 0 to d - 1, the strip is column d, and patch B holds columns d + 1 to 2d. Plaquettes sit at (i, j) with i from 0 to d and j from 0 to 2d + 1, with the corners of the one-patch lattice. Plaquette (i, j) is an M plaquette when i + j is even and an O plaquette when i + j is odd.
+
+Patch A has the plaquettes of the one-patch lattice with X read as M and Z read as O. Its weight-two M plaquettes lie on the top and bottom edges and its weight-two O plaquettes on the left and right edges, so O faces the strip. Patch B is patch A moved right by d + 1 columns: its own plaquette (i, j') is the global plaquette (i, j' + d + 1), and because d + 1 is even the roles agree. For an XX merge the lattice is therefore the one-patch lattice twice. For a ZZ merge the X and Z labels are swapped, which turns each patch so that its X edges face the strip.
+
+Two kinds of plaquette change when the patches merge:
+
+* The seam M plaquettes are the M plaquettes at j = d (odd i) and j = d + 1 (even i), one for each i from 0 to d. They are measured only while the patches are merged. Each strip qubit is a corner of two of them, so their product is M on columns d - 1 and d + 1. That is the product of the M logical operators of A and B.
+* The seam O plaquettes are the right edge of A (j = d, even i) and the left edge of B (j = d + 1, odd i). They have weight two while the patches are split and take their two strip qubits as corners while merged.
+
+The strip qubits are prepared in the eigenbasis of O at the start of the first merged round, and read out in the basis of O at the start of the first split round. Note that the basis is O, not M. With the strip in an M eigenstate the seam M plaquettes at j = d alone would multiply to M_A times a known value, so the merge would measure M_A and M_B one by one and destroy the product of the O logical operators.
+
+The circuit runs every present plaquette each round with four CNOT layers. An M ancilla visits its corners in the order NW, NE, SW, SE and an O ancilla in the order NW, SW, NE, SE. For an XX merge these are the orders of the one-patch circuit, and for a ZZ merge the whole circuit is the Hadamard dual of the XX one.
+
+Modes
+~~~~~
+
+An experiment of the two-patch mode has at most one merge. A MERGE packet carries round t_m, the first merged round, and a SPLIT packet carries round t_s, the first split round after it, with 1 <= t_m < t_s <= R - 1. Each layer L has one of four modes:
+
+==============  =========================  ==========================================================
+mode            layers                     plaquettes measured
+==============  =========================  ==========================================================
+SPLIT           L < t_m, L > t_s           A and B, seam O plaquettes of weight two
+FIRST MERGED    L = t_m                    all, seam O plaquettes of weight four
+MERGED          t_m < L < t_s              all, seam O plaquettes of weight four
+FIRST SPLIT     L = t_s                    as SPLIT
+==============  =========================  ==========================================================
+
+Without a merge every layer is SPLIT, and the basis type's final layer is always SPLIT. A merge and split on consecutive rounds (t_s = t_m + 1) give one FIRST MERGED layer and no MERGED layer.
+
+Local frames and graph shape
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each role has the local frame of the one-patch type that it replaces, applied to the global coordinates:
+
+======  ===========================  ===========================  ====================  ==================
+role    plaquette (u, v)             data qubit (a, b)            rows u                slots per row
+======  ===========================  ===========================  ====================  ==================
+M       (i, j)                       (r, c)                       0 to d                d
+O       (j, d - i)                   (c, d - 1 - r)               0 to 2d + 1           (d - 1) / 2
+======  ===========================  ===========================  ====================  ==================
+
+In both frames the plaquettes are the points with u + v even, plaquette (u, v) has the corners (u - 1, v - 1), (u - 1, v), (u, v - 1) and (u, v) where they exist, and the slot rule is the one-patch rule (v = 2s + 2 for even u, v = 2s + 1 for odd u). The two graphs differ in shape:
+
+* The M graph has rows 0 to d and v from 1 to 2d, so a row has d slots. Slots 0 to (d - 3) / 2 belong to A, slot (d - 1) / 2 is the seam M plaquette of the row (v = d + 1 for even u, v = d for odd u), and slots (d + 1) / 2 to d - 1 belong to B (B's own slot plus (d + 1) / 2). Its data qubits have b from 0 to 2d, and its boundary lies on the sides b = 0 and b = 2d.
+* The O graph has rows 0 to 2d + 1 with (d - 1) / 2 slots each. Rows 0 to d belong to A and rows d + 1 to 2d + 1 to B (B's own row plus d + 1). Row d holds the seam O plaquettes of A and row d + 1 those of B. Its data qubits have a from 0 to 2d, the strip is a = d, and its boundary lies on the sides b = 0 and b = d - 1, as in one patch.
+
+The local frame of a type follows its role: for an XX merge X keeps the identity frame and Z the turned one, as in one patch, and for a ZZ merge Z takes the identity frame and X the turned one. Window addresses keep the order of the one-patch rule (window layer, then row u, then slot s), so peeling visits A, the seam and B of each M row in turn, and all of A's O rows before B's.
+
+At D_MAX = 11 the strides are those of the larger graph in each direction:
+
+==============================  ===========  ===========
+stride                          M graph      O graph
+==============================  ===========  ===========
+MQ_SLOTS (slots per row)        11           5
+MQ_ROWS (rows per layer)        12           24
+MQ_VPL (detectors per layer)    132          132
+==============================  ===========  ===========
+
+A window of 2d layers then holds 2,904 detectors. In one-patch mode both types keep the one-patch shape of d + 1 rows of (d - 1) / 2 slots.
+
+Detectors and events
+~~~~~~~~~~~~~~~~~~~~
+
+A detector (type, L, u, s) exists when its plaquette is measured in round L, so the seam M detectors exist only in FIRST MERGED and MERGED layers. Events follow the one-patch table with three changes:
+
+==================================  ====================================================================
+detector                            detection event
+==================================  ====================================================================
+seam M detector, FIRST MERGED       none. Its outcome is random and goes into the raw merged parity
+seam O detector, FIRST MERGED       m_L XOR m_(L-1), as usual. Its two new corners were prepared in
+                                    O's basis, so its weight-four outcome equals its weight-two one
+seam O detector, FIRST SPLIT        m_L XOR m_(L-1) XOR the strip readout of its two strip corners
+==================================  ====================================================================
+
+We call a seam M detector of the FIRST MERGED layer eventless. A seam slot of a layer in which its plaquette is not measured holds no detector, so it has no event and no edges. The final layer is computed as in one patch, from the SPLIT plaquettes and the corners inside each patch.
+
+Edges
+~~~~~
+
+The ten directions and their far ends are those of the one-patch table, in each role's local frame. What changes is which far ends exist. A data qubit of a patch is live in every layer. A strip qubit is live in FIRST MERGED and MERGED layers, and in the O graph also in the FIRST SPLIT layer, where a flip of its readout shows up as a pair of events like a data error.
+
+* A space edge exists when its data qubit is live in layer L. It goes to the far detector when that detector exists in layer L and has an event. It goes to the space boundary when the far plaquette lies outside the graph (v +- 1 outside 1 to 2d for M, 1 to d - 1 for O) or is not measured in round L. It is a merge-boundary edge when the far detector is eventless.
+* A time edge joins the same plaquette in two consecutive window layers when both detectors exist. DN to an eventless detector is a merge-boundary edge. UP from a detector whose plaquette is not measured in round L + 1 (a seam M detector of the last merged layer) is a time-boundary edge, the seam time boundary.
+* A diagonal edge between layers L and L + 1 exists when its data qubit takes part in the CNOTs of round L (a patch qubit, or a strip qubit in a FIRST MERGED or MERGED layer), both of its plaquettes are measured in round L, and the detector in layer L + 1 exists. When the detector in layer L is eventless, the diagonal is a merge-boundary edge of the detector in layer L + 1 with the data qubit of its direction.
+* An eventless detector has no edges.
+
+The window rules are unchanged. The bottom layer is closed, the top layer of an open window has UP boundary edges, and the other type's first window has an open bottom. A merge-boundary edge from layer t_m + 1 therefore exists only in windows that hold layer t_m. A merge-boundary edge keeps the direction code, the data qubit and the weight of the edge it replaces, and its weight is 0 when the eventless detector is erased, as for the bottom-boundary edges of an open bottom. The seam time boundary has the BULK TIME weight of its detector.
+
+In one-patch mode every layer is SPLIT and there are neither strip qubits nor seam M plaquettes, so these rules give the graph of the one-patch sections bit for bit.
+
+With SPLIT layers the M graph is the two patches' M graphs side by side with the seam slot empty, and the O graph is the two O graphs one above the other with no edge between rows d and d + 1. The space edges of A's column d - 1 and B's column d + 1 are space-boundary edges there, as in one patch.
+
+Example at d = 3
+~~~~~~~~~~~~~~~~
+
+Take an XX merge at d = 3, so M is X and O is Z. The data columns are 0 to 2 (A), 3 (strip) and 4 to 6 (B). The M graph has four rows of three slots, with slot 1 the seam:
+
+.. code-block:: text
+
+   u   slot 0 (A)   slot 1 (seam)   slot 2 (B)
+   0   (0,2)        (0,4)           (0,6)
+   1   (1,1)        (1,3)           (1,5)
+   2   (2,2)        (2,4)           (2,6)
+   3   (3,1)        (3,3)           (3,5)
+
+The O graph has eight rows of one slot. Row u is plaquette (2, u) for odd u and (1, u) for even u, so rows 0 to 3 are A's Z plaquettes (1,0), (2,1), (1,2) and (2,3), and rows 4 to 7 are B's (1,4), (2,5), (1,6) and (2,7). Rows 3 and 4 are the seam O plaquettes.
+
+Let t_m = 4 and t_s = 7, in a window that holds layers 3 to 8. The A plaquette (2,2) is detector (u 2, slot 0), and its east neighbours are seam plaquettes. Its space edges are:
+
+=====  ================  ===========================  ===========================  ===========================
+dir    data qubit (a,b)  layer 3 (SPLIT)              layer 4 (FIRST MERGED)       layer 5 (MERGED)
+=====  ================  ===========================  ===========================  ===========================
+NW     (1, 1)            (1, slot 0)                  (1, slot 0)                  (1, slot 0)
+NE     (1, 2)            space boundary               merge boundary               (1, slot 1)
+SW     (2, 1)            (3, slot 0)                  (3, slot 0)                  (3, slot 0)
+SE     (2, 2)            space boundary               merge boundary               (3, slot 1)
+=====  ================  ===========================  ===========================  ===========================
+
+The seam detector (u 1, slot 1), plaquette (1,3) with corners (0,2), (0,3), (1,2) and (1,3), has no edges in layer 4. In layer 5 its space edges go to (0, slot 0) in direction NW, (0, slot 1) in NE, (2, slot 0) in SW and (2, slot 1) in SE. Its DN edge is a merge-boundary edge, and so is its DNE edge toward the eventless (0, slot 1) of layer 4, which needs the space edge NE of layer 4 between two measured plaquettes. Its DNW edge goes to the live A detector (0, slot 0) of layer 4. In layer 6, the last merged layer, its UP edge is the seam time boundary, and its USW edge to the A detector (2, slot 0) of layer 7 remains. Its USE edge would end on the seam plaquette (2,4), which is not measured in round 7, so it does not exist.
+
+In the O graph the strip qubit (r, 3) is a = 3, b = 2 - r, between rows 3 and 4. In layer 3 the SW and SE edges of row 3 and the NW and NE edges of row 4 do not exist, so A and B are apart. In layers 4 to 7 they join rows 3 and 4, and in layer 7 (FIRST SPLIT) they carry the strip's readout errors. Diagonals across a strip qubit exist from layers 4, 5 and 6 to the layer above, and not from layer 7, because the strip takes no part in round 7.
+
+Merged parity
+~~~~~~~~~~~~~
+
+The raw merged parity RAW is the XOR of the outcomes of the d + 1 seam M plaquettes in the MERGE packet. It also counts every M-type error that reached those outcomes without a pair of events to show for it: errors on columns d - 1 and d + 1 before the merge, and errors of the seam plaquettes in round t_m. The correction parity CORR takes them out again. It sums:
+
+* every committed merge-boundary edge, and
+* every flip that the M graph commits in a round before t_m on a data qubit of column d - 1 or d + 1.
+
+The merged parity is RAW XOR CORR. For example, take an XX merge and a Z error on data qubit (r, d - 1) of patch A in round t_m - 2. The A plaquette next to it reports events from layer t_m - 2 on, and the seam M plaquette that shares the qubit reads it in round t_m, so RAW is wrong. In layer t_m - 2 the qubit's space edge goes to the space boundary, and its flip falls under the second term. Had the error come between rounds t_m - 1 and t_m, the same event would appear first in layer t_m, where the edge is a merge-boundary edge. A measurement error of a seam plaquette in round t_m gives one event in layer t_m + 1, matched through the merge-boundary DN edge.
+
+Both terms are fixed once the M type has committed layer t_m. The job of the M type that commits layer t_m sends the MERGED record (:doc:`interface`).
+
+Commit rules
+~~~~~~~~~~~~
+
+Merge-boundary edges are committed by the rule of the edge they replace, with L_lo = t_m for those from layer t_m + 1, and each committed one toggles CORR of the merge:
+
+=========================================  ====================================================================
+edge                                       action
+=========================================  ====================================================================
+merge-boundary space edge in layer t_m     if t_m < cm, flip its data qubit in round t_m
+merge-boundary DN                          if t_m < cm and t_m + 1 = cm, toggle the event of its upper detector
+merge-boundary DNW or DNE                  if t_m < cm, flip its data qubit in round t_m, and if t_m + 1 = cm,
+                                           toggle the event of its upper detector
+seam time boundary                         none
+=========================================  ====================================================================
+
+The window that commits layer t_m always holds layer t_m + 1, so every merge-boundary edge is decided in exactly that window.
+
+Split
+~~~~~
+
+In the split round the strip is read out in O's basis and the readout travels in the SPLIT packet. It enters two results:
+
+* the events of the seam O detectors in the FIRST SPLIT layer, as in the table above, and
+* the O logical operator that crossed the strip. While merged, the O logical operator is one row across A, the strip and B. After the split, the product of the O logical operators of A and B differs from it by the strip qubit of that row, so we count that qubit's readout and flips with B (below).
+
+The seam M detectors end at the last merged layer t_s - 1, where they have the seam time boundary.
+
+Logical outcomes
+~~~~~~~~~~~~~~~~
+
+Each patch has a cut in the basis type's local frame. For the M role it is column 0 for A and column d + 1 for B. For the O role it is row d - 1, columns 0 to d - 1 for A and d + 1 to 2d for B. When the basis type is O and the experiment had a merge, B's cut also holds the strip qubit (d - 1, d). Its readout is taken from the SPLIT packet, and its flips are the O graph's flips of that qubit in the merged and FIRST SPLIT layers.
+
+The raw parity of a patch is the readout parity on its cut, its correction parity is the parity of the basis type's committed flips on its cut, and its outcome is their sum. With the basis type M, the outcomes of A and B are their prepared values and the merged parity is their sum. With the basis type O, each outcome alone is random after a merge, and the sum of the two is the sum of the prepared values.
+
+Weights
+~~~~~~~
+
+The weight table keeps its one-patch indexing in each type's local frame, now over the whole lattice. SPACE and DIAG entries are indexed by the data qubit (a, b), TIME entries by the detector (u, s):
+
+======  ==========================  ====================================  ============================
+role    SPACE and DIAG entries      TIME entries                          entries per class at d = 11
+======  ==========================  ====================================  ============================
+M       d (2d + 1), a < d, b <= 2d  (d + 1) d, u <= d, s < d              638
+O       (2d + 1) d, a <= 2d, b < d  (2d + 2) (d - 1) / 2, u <= 2d + 1     626
+======  ==========================  ====================================  ============================
+
+With three classes that is 3,792 entries, or 15.2 kbit as a dense table at d = 11, against 7.2 kbit for one patch. The entries of the strip qubits and the seam M detectors are used only where those exist.
+
+Records
+~~~~~~~
+
+Each patch has its own LOGICAL record, A first. Within a job the records go in this order: MERGED, LOGICAL of A, LOGICAL of B, then the FRAME records of the job in round order. A FRAME record covers patch A, patch B and the strip, and the record layouts are in :doc:`interface`.

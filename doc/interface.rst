@@ -32,7 +32,7 @@ s_apb_pslverr     out    1
 irq               out    1      level, high while an enabled interrupt status bit is set
 ================  =====  =====  ==========================================================
 
-The two builds have the same ports. The mem build takes d up to 17 and the lsx build d up to 11. Until the merge controller is built, the lsx build decodes one patch of d up to 11.
+The two builds have the same ports. The mem build takes d up to 17 and the lsx build d up to 11. The lsx build decodes one patch like the mem build unless MERGE_CFG.TWO_PATCHES is set, and two patches with a strip between them when it is (:doc:`decoder`, lattice-surgery build).
 
 Ingress stream
 --------------
@@ -56,7 +56,47 @@ Readout payload. Data qubit q (raster order) is bit q of the concatenated payloa
 
 The ingress holds TREADY low at a header beat while either type's detection history is full, and at a FIRST header until every record of the previous experiment has been sent. It also holds TREADY low at a header of any kind in any cycle in which an APB write is in its access phase and in the cycle after it, so a configuration write always lands wholly before or wholly after the start of an experiment. Inside a packet TREADY may drop for any number of cycles.
 
-MERGE and SPLIT are rejected with error BAD_KIND in both builds for now, because the merge controller is not built.
+MERGE and SPLIT are rejected with error BAD_KIND in the mem build and in one-patch mode.
+
+Two-patch mode
+~~~~~~~~~~~~~~
+
+With MERGE_CFG.TWO_PATCHES set in the lsx build, an experiment covers patch A, the strip and patch B. It is a FIRST packet, then BULK packets, at most one MERGE packet at round t_m and one SPLIT packet at round t_s, and a FINAL packet with ROUND = R. MERGE and SPLIT take the place of the BULK packet of their round, and the rounds between them are BULK packets of the merged patch.
+
+=================================================  ==========================================
+header                                             outcome
+=================================================  ==========================================
+MERGE at 1 <= ROUND <= R - 2, while split, with    accepted, the merge starts
+no earlier merge in the experiment
+SPLIT while merged                                 accepted, the merge ends
+BULK while merged                                  accepted, the merge goes on
+FINAL while split                                  accepted
+MERGE with no experiment running (also round 0)    NO_FIRST
+MERGE or SPLIT out of order or at or above R       BAD_ROUND
+MERGE at ROUND = R - 1 (merge in the last round)   BAD_MERGE
+MERGE while merged, or after a split (second       BAD_MERGE
+merge)
+SPLIT while split                                  BAD_MERGE
+FINAL while merged                                 BAD_MERGE
+=================================================  ==========================================
+
+A merge at round 0 cannot happen, because round 0 must be a FIRST packet. A merge in the last round is refused at its MERGE header, because no SPLIT could follow it. An experiment without a merge is two independent patches and sends no MERGED record.
+
+The stabilizer payload of FIRST, BULK, MERGE and SPLIT packets has the same layout in split and merged rounds, with 2d^2 + d - 1 ancillas:
+
+==================================  ===========================================================
+ancilla n                           plaquette
+==================================  ===========================================================
+0 to d^2 - 2                        patch A, in the one-patch order
+d^2 - 1 to 2d^2 - 3                 patch B, in the one-patch order of B's own coordinates
+2d^2 - 2 to 2d^2 + d - 2            the seam M plaquettes, by row i from 0 to d
+==================================  ===========================================================
+
+The one-patch order here reads X as M and Z as O, so the ancilla numbers of a patch do not depend on the merge type. The seam O plaquettes keep their numbers in A and B in both modes. In split rounds the bits of the seam M ancillas are ignored. A stabilizer packet has ceil((2d^2 + d - 1) / 32) payload beats, from 1 at d = 3 to 8 at d = 11.
+
+A SPLIT packet carries one more payload beat after them, the strip readout: bit r is the readout of strip qubit (r, d) in the basis of O. Its unused bits are ignored.
+
+The FINAL payload holds the 2d^2 data qubits of the two patches, patch A in its raster order (bit r * d + c) followed by patch B in its own raster order (bit d^2 + r * d + c - d - 1), with ceil(2d^2 / 64) beats, from 1 at d = 3 to 4 at d = 11. Each bit is the readout in the experiment's basis.
 
 Record stream
 -------------
@@ -67,24 +107,33 @@ Every record is a header beat and zero or more payload beats, with TLAST on its 
 bits     field        meaning
 =======  ===========  ===============================================================
 3:0      KIND         1 FRAME, 2 LOGICAL, 3 ABORT, 4 ERROR, 5 MERGED (lsx)
-4        TYPE         FRAME: graph type (0 X, 1 Z). LOGICAL: basis (0 X, 1 Z)
-7:5      reserved     0
-23:8     ROUND        FRAME: committed round. LOGICAL: R. ERROR: ROUND of the offending
-                      header, or the first round of the failed window. ABORT: rounds accepted
+4        TYPE         FRAME: graph type (0 X, 1 Z). LOGICAL: basis (0 X, 1 Z). MERGED: the
+                      measured type (0 X for XX, 1 Z for ZZ)
+5        PATCH        LOGICAL in two-patch mode: 0 A, 1 B. Otherwise 0
+7:6      reserved     0
+23:8     ROUND        FRAME: committed round. LOGICAL: R. MERGED: t_m. ERROR: ROUND of the
+                      offending header, or the first round of the failed window. ABORT: rounds
+                      accepted
 31:24    CODE         ERROR: error code (below). Otherwise 0
 47:32    SEQ          experiment number, counted from 0 after reset, incremented at every
                       accepted FIRST header
-48       OUTCOME      LOGICAL: logical outcome
-49       RAW          LOGICAL: raw readout parity on the cut
-50       CORR         LOGICAL: correction parity on the cut
+48       OUTCOME      LOGICAL: logical outcome. MERGED: merged parity, RAW XOR CORR
+49       RAW          LOGICAL: raw readout parity on the cut. MERGED: raw merged parity
+50       CORR         LOGICAL: correction parity on the cut. MERGED: its correction parity
 63:51    reserved     0
 =======  ===========  ===============================================================
 
 SEQ of the first experiment after rst_n is 0, and soft reset keeps the count. An experiment takes its number when its FIRST header is accepted, so a FIRST packet that then fails its length check uses one up. ERROR and ABORT records with no experiment running carry the number the next experiment will take. The TYPE bit of ERROR and ABORT records is always 0, also for a watchdog end of a Z job.
 
-A FRAME record has ceil(d * d / 64) payload beats. Bit q of the payload is 1 when data qubit q was flipped in that round by that type's corrections (a Z flip for the X graph, an X flip for the Z graph). LOGICAL, ABORT and ERROR records are a header beat only.
+A FRAME record has ceil(d * d / 64) payload beats. Bit q of the payload is 1 when data qubit q was flipped in that round by that type's corrections (a Z flip for the X graph, an X flip for the Z graph). LOGICAL, MERGED, ABORT and ERROR records are a header beat only.
 
-Records of one type come in round order. The logical record comes after every FRAME record of the basis type's earlier windows and before the FRAME records of its last window. The interleaving of the two types' FRAME records is otherwise free, because a final readout may preempt the other type's job.
+In two-patch mode a FRAME record has ceil((2d^2 + d) / 64) payload beats, from 1 at d = 3 to 4 at d = 11. Bits 0 to 2d^2 - 1 follow the FINAL payload's order, and bit 2d^2 + r is strip qubit (r, d). Two-patch mode has a LOGICAL record per patch, A first, and one MERGED record per merge. The MERGED record of the example below reports a ZZ merge at round 5 of experiment 2 with RAW 1, CORR 0 and merged parity 1:
+
+.. code-block:: text
+
+   header beat  0x0003_0002_0000_0515   KIND 5, TYPE 1, ROUND 5, SEQ 2, OUTCOME 1, RAW 1
+
+Records of one type come in round order. The logical record comes after every FRAME record of the basis type's earlier windows and before the FRAME records of its last window. The MERGED record comes after every FRAME record of the measured type's jobs before the one that commits round t_m, and before that job's FRAME records. In a job that sends several of them the order is MERGED, LOGICAL of A, LOGICAL of B, then the FRAME records. The interleaving of the two types' FRAME records is otherwise free, because a final readout may preempt the other type's job.
 
 While the master has TVALID high it keeps TDATA and TLAST until TREADY. A record is never cut: once its header beat is valid, its beats follow up to TLAST.
 
@@ -108,7 +157,7 @@ address     name               access  reset         fields
 0x024       ROUNDS             RW      6             15:0 R, 1 to 65535
 0x028       BASIS              RW      0             0 basis (0 X, 1 Z)
 0x02C       BACKLOG_LIMIT      RW      3             5:0 limit, 1 to d
-0x030       MERGE_CFG          RW      0             0 (0 ZZ, 1 XX), lsx build only
+0x030       MERGE_CFG          RW      0             0 XX (0 ZZ, 1 XX), 1 TWO_PATCHES, lsx build only
 0x034       WATCHDOG           RW      0x0004_0000   23:0 cycle limit per job, at least 1024
 0x040       WEIGHT_ADDR        RW      0             4:0 b or s, 9:5 a or u, 11:10 kind,
                                                      13:12 class, 14 type
@@ -127,7 +176,7 @@ STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last re
 
 Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
 
-Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d, so weights must be written after DISTANCE.
+Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. In two-patch mode the ranges are those of the type's role in :doc:`decoder` (weights of the lattice-surgery build): for the measured type a below d, b up to 2d, u up to d and s below d, and for the other type a up to 2d, b below d, u up to 2d + 1 and s up to (d - 3) / 2. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d and MERGE_CFG, so weights must be written after DISTANCE and MERGE_CFG.
 
 Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
 
@@ -152,7 +201,7 @@ An ABORT packet, and every malformed packet, aborts the experiment in progress:
 #. The record master finishes the record it is sending, drops every record not yet started, empties the commit buffer and sends the ERROR record (if any) and then an ABORT record.
 #. The histories are emptied, CNT_ABORTS counts, and the ingress holds TREADY low until the clear is done. Then it waits for a FIRST header.
 
-An ABORT packet with no experiment running gives an ABORT record too, and so does a malformed packet, after its ERROR record. The ABORT record's ROUND is the number of stabilizer and readout packets accepted in the experiment, and 0 with no experiment running. The header is checked before the length, in the order BAD_KIND, NO_FIRST, BAD_ROUND, and a packet with a header error is discarded through its TLAST without a length check. An ABORT header without TLAST is LATE_TLAST. Error codes:
+An ABORT packet with no experiment running gives an ABORT record too, and so does a malformed packet, after its ERROR record. The ABORT record's ROUND is the number of stabilizer and readout packets accepted in the experiment, and 0 with no experiment running. The header is checked before the length, in the order BAD_KIND, NO_FIRST, BAD_ROUND, BAD_MERGE, and a packet with a header error is discarded through its TLAST without a length check. An ABORT header without TLAST is LATE_TLAST. Error codes:
 
 ====  ===========  ==================================================================
 code  name         case
@@ -160,11 +209,12 @@ code  name         case
 1     EARLY_TLAST  TLAST before the packet's last beat
 2     LATE_TLAST   no TLAST on the packet's last beat, beats are discarded through the
                    next TLAST
-3     BAD_KIND     KIND above 5, or MERGE or SPLIT
+3     BAD_KIND     KIND above 5, or MERGE or SPLIT in the mem build or in one-patch mode
 4     BAD_ROUND    ROUND out of order, FIRST with ROUND other than 0, FIRST during an
-                   experiment, BULK at or above R, FINAL not at R
-5     NO_FIRST     BULK or FINAL with no experiment running
+                   experiment, BULK, MERGE or SPLIT at or above R, FINAL not at R
+5     NO_FIRST     BULK, MERGE, SPLIT or FINAL with no experiment running
 6     WATCHDOG     a job's load and grow ran past WATCHDOG cycles, its window commits no flips
+7     BAD_MERGE    a header out of the merge sequence of two-patch mode (table above)
 ====  ===========  ==================================================================
 
 A watchdog end does not abort. Its job commits its rounds with empty FRAME records, the ERROR record follows them, and decoding goes on.
