@@ -31,7 +31,22 @@ bool Edge::operator==(const Edge &other) const {
 // Geometry
 
 Geometry::Geometry(int distance)
-    : d(distance), rows(distance + 1), slots((distance - 1) / 2), per_layer((distance + 1) * ((distance - 1) / 2)) {}
+    : d(distance), rows(distance + 1), slots((distance - 1) / 2), per_layer((distance + 1) * ((distance - 1) / 2)),
+      a_limit(distance), b_limit(distance) {}
+
+Geometry::Geometry(int distance, int patch_count, int frame_kind) : Geometry(distance) {
+  patches = patch_count;
+  frame = frame_kind;
+  if (patches != 2) return;
+  if (frame == 0) {
+    slots = distance;
+    b_limit = 2 * distance + 1;
+  } else {
+    rows = 2 * distance + 2;
+    a_limit = 2 * distance + 1;
+  }
+  per_layer = rows * slots;
+}
 
 int Geometry::column(int u, int s) const { return (u % 2 == 0) ? 2 * s + 2 : 2 * s + 1; }
 
@@ -46,13 +61,72 @@ bool Geometry::data_qubit(int u, int s, int dir, int &a, int &b) const {
     case kDirSE: case kDirUSE: a = u; b = v; break;
     default: return false;
   }
-  return a >= 0 && a < d && b >= 0 && b < d;
+  return a >= 0 && a < a_limit && b >= 0 && b < b_limit;
+}
+
+void Geometry::global(int a, int b, int &r, int &c) const {
+  // Turned frame: (a, b) = (c, d - 1 - r)
+  r = frame == 0 ? a : d - 1 - b;
+  c = frame == 0 ? b : a;
 }
 
 int Geometry::raster(int type, int a, int b) const {
+  if (patches == 2) {
+    int r, c;
+    global(a, b, r, c);
+    return surgery_qubit(d, r, c);
+  }
   if (type == 0) return a * d + b;
-  // Z frame: (a, b) = (c, d - 1 - r)
   return (d - 1 - b) * d + a;
+}
+
+int surgery_qubit(int d, int r, int c) {
+  if (c < d) return r * d + c;
+  if (c > d) return d * d + r * d + c - d - 1;
+  return 2 * d * d + r;
+}
+
+std::vector<SurgeryPlaquette> surgery_lattice(int d, int merge_xx) {
+  std::vector<SurgeryPlaquette> result;
+  const int measured_type = merge_xx ? 0 : 1;
+  const Geometry m_frame(d, 2, 0);
+  const Geometry o_frame(d, 2, 1);
+
+  auto add = [&](int i, int j, int patch) {
+    SurgeryPlaquette plaquette;
+    plaquette.i = i;
+    plaquette.j = j;
+    plaquette.measured = (i + j) % 2 == 0;
+    plaquette.type = plaquette.measured ? measured_type : 1 - measured_type;
+    plaquette.patch = patch;
+    plaquette.seam_o = !plaquette.measured && (j == d || j == d + 1);
+    const int rows[4] = {i - 1, i - 1, i, i};
+    const int columns[4] = {j - 1, j, j - 1, j};
+    for (int k = 0; k < 4; ++k) {
+      const bool inside = rows[k] >= 0 && rows[k] < d && columns[k] >= 0 && columns[k] <= 2 * d;
+      plaquette.corner[k] = inside ? surgery_qubit(d, rows[k], columns[k]) : -1;
+      plaquette.split_corner[k] = inside && columns[k] != d ? plaquette.corner[k] : -1;
+    }
+    const Geometry &frame = plaquette.measured ? m_frame : o_frame;
+    const int u = plaquette.measured ? i : j;
+    const int v = plaquette.measured ? j : d - i;
+    plaquette.u = u;
+    plaquette.s = frame.slot(u, v);
+    result.push_back(plaquette);
+  };
+
+  // A and B each in the one-patch order, with X read as M and Z as O
+  for (int patch = 0; patch < 2; ++patch)
+    for (int i = 0; i <= d; ++i)
+      for (int local = 0; local <= d; ++local) {
+        const bool m_role = (i + local) % 2 == 0;
+        const bool inner = i >= 1 && i <= d - 1 && local >= 1 && local <= d - 1;
+        const bool m_edge = m_role && (i == 0 || i == d) && local >= 1 && local <= d - 1;
+        const bool o_edge = !m_role && (local == 0 || local == d) && i >= 1 && i <= d - 1;
+        if (inner || m_edge || o_edge) add(i, local + patch * (d + 1), patch);
+      }
+  for (int i = 0; i <= d; ++i) add(i, i % 2 == 1 ? d : d + 1, 2);
+  return result;
 }
 
 void Geometry::ancilla(int n, int &type, int &u, int &s) const {
@@ -81,6 +155,11 @@ void Geometry::ancilla(int n, int &type, int &u, int &s) const {
 
 // Window helpers
 
+Geometry window_geometry(const Window &window) {
+  if (!window.two_patches) return Geometry(window.d);
+  return Geometry(window.d, 2, window.measured ? 0 : 1);
+}
+
 int layer_class(const Window &window, int l) {
   if (l == 0 && window.first) return kClassFirst;
   if (l == window.layers - 1 && window.final) return kClassFinal;
@@ -88,11 +167,33 @@ int layer_class(const Window &window, int l) {
 }
 
 bool neighbour(const Window &window, int l, int u, int s, int dir, int &fl, int &fu, int &fs, bool &boundary) {
-  const Geometry geometry(window.d);
-  const int d = window.d;
+  BoundaryKind kind = kNotBoundary;
+  const bool exists = neighbour_kind(window, l, u, s, dir, fl, fu, fs, kind);
+  boundary = kind != kNotBoundary;
+  return exists;
+}
+
+bool neighbour_kind(const Window &window, int l, int u, int s, int dir, int &fl, int &fu, int &fs,
+                    BoundaryKind &kind) {
+  const Geometry geometry = window_geometry(window);
   const int v = geometry.column(u, s);
-  boundary = false;
+  const int seam = geometry.seam_slot();
+  kind = kNotBoundary;
   int a, b;
+
+  auto mode = [&](int layer) { return window.modes.empty() ? kModeSplit : static_cast<int>(window.modes[layer]); };
+  auto merged = [&](int layer) { return mode(layer) == kModeFirstMerged || mode(layer) == kModeMerged; };
+  // Seam M plaquettes are measured only while merged, and have no event in the first merged layer
+  auto present = [&](int layer, int slot) { return slot != seam || merged(layer); };
+  auto eventless = [&](int layer, int slot) { return slot == seam && mode(layer) == kModeFirstMerged; };
+  // Strip qubits are live while merged, and in the O graph also in the first split layer (readout)
+  auto live = [&](int layer) {
+    if (!geometry.strip_qubit(a, b)) return true;
+    return merged(layer) || (geometry.frame == 1 && mode(layer) == kModeFirstSplit);
+  };
+  auto in_circuit = [&](int layer) { return !geometry.strip_qubit(a, b) || merged(layer); };
+
+  if (!present(l, s) || eventless(l, s)) return false;
 
   // Space edge of the same data qubit, used by the diagonals too
   auto space_far = [&](int space_dir, int &su, int &sv) {
@@ -101,36 +202,45 @@ bool neighbour(const Window &window, int l, int u, int s, int dir, int &fl, int 
     sv = (space_dir == kDirNW || space_dir == kDirSW) ? v - 1 : v + 1;
     return true;
   };
+  auto inside = [&](int sv) { return sv >= 1 && sv <= geometry.column_limit(); };
 
   int su, sv;
   switch (dir) {
     case kDirNW: case kDirNE: case kDirSW: case kDirSE:
-      if (!space_far(dir, su, sv)) return false;
-      if (sv < 1 || sv > d - 1) {
-        boundary = true;
+      if (!space_far(dir, su, sv) || !live(l)) return false;
+      if (!inside(sv) || !present(l, geometry.slot(su, sv))) {
+        kind = kBoundarySpace;
         return true;
       }
       fl = l;
       fu = su;
       fs = geometry.slot(su, sv);
+      if (eventless(l, fs)) kind = kBoundaryMerge;
       return true;
     case kDirDN:
       if (l == 0) return false;
       fl = l - 1;
       fu = u;
       fs = s;
-      boundary = l == 1 && window.bottom_open;
+      if (l == 1 && window.bottom_open)
+        kind = kBoundaryBottom;
+      else if (eventless(l - 1, s))
+        kind = kBoundaryMerge;
       return true;
     case kDirUP:
       if (l + 1 < window.layers) {
         if (l == 0 && window.bottom_open) return false;
+        if (!present(l + 1, s)) {
+          kind = kBoundaryTime;
+          return true;
+        }
         fl = l + 1;
         fu = u;
         fs = s;
         return true;
       }
       if (window.top_open) {
-        boundary = true;
+        kind = kBoundaryTime;
         return true;
       }
       return false;
@@ -140,11 +250,18 @@ bool neighbour(const Window &window, int l, int u, int s, int dir, int &fl, int 
       if (down ? l == 0 : l + 1 >= window.layers) return false;
       if (!down && l == 0 && window.bottom_open) return false;
       if (!space_far(space_dir, su, sv)) return false;
-      if (sv < 1 || sv > d - 1) return false;
+      if (!inside(sv)) return false;
+      const int far_slot = geometry.slot(su, sv);
+      const int lower = down ? l - 1 : l;
+      if (!in_circuit(lower) || !present(lower, s) || !present(lower, far_slot)) return false;
+      if (!down && !present(l + 1, far_slot)) return false;
       fl = down ? l - 1 : l + 1;
       fu = su;
-      fs = geometry.slot(su, sv);
-      boundary = down && l == 1 && window.bottom_open;
+      fs = far_slot;
+      if (down && l == 1 && window.bottom_open)
+        kind = kBoundaryBottom;
+      else if (down && eventless(l - 1, far_slot))
+        kind = kBoundaryMerge;
       return true;
     }
   }
@@ -161,14 +278,16 @@ int opposite(int dir) {
 template <typename Table>
 auto table_weight(const Window &window, const Table &weights, int l, int u, int s, int dir)
     -> decltype(weights.w[0][0][0][0][0] + 0) {
-  const Geometry geometry(window.d);
+  const Geometry geometry = window_geometry(window);
   int fl = 0, fu = 0, fs = 0;
-  bool boundary = false;
-  if (!neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) return -1;
-  const bool bottom = boundary && (dir == kDirDN || dir == kDirDNW || dir == kDirDNE);
+  BoundaryKind kind = kNotBoundary;
+  if (!neighbour_kind(window, l, u, s, dir, fl, fu, fs, kind)) return -1;
+  const bool boundary = kind != kNotBoundary;
+  // Bottom- and merge-boundary edges stand for an edge to a detector whose erasure still counts
+  const bool replaced = kind == kBoundaryBottom || kind == kBoundaryMerge;
   if (!window.erasures.empty()) {
     if (window.erasures[geometry.address(l, u, s)]) return 0;
-    if ((!boundary || bottom) && window.erasures[geometry.address(fl, fu, fs)]) return 0;
+    if ((!boundary || replaced) && window.erasures[geometry.address(fl, fu, fs)]) return 0;
   }
   const auto &table = weights.w[window.type];
   int a = 0, b = 0;
@@ -206,7 +325,7 @@ struct Graph {
 
   template <typename Table>
   Graph(const Window &window, const Table &weights)
-      : geometry(window.d), count(window.layers * geometry.per_layer), adjacency(count * kDirections, -1) {
+      : geometry(window_geometry(window)), count(window.layers * geometry.per_layer), adjacency(count * kDirections, -1) {
     for (int l = 0; l < window.layers; ++l)
       for (int u = 0; u < geometry.rows; ++u)
         for (int s = 0; s < geometry.slots; ++s) {
@@ -544,13 +663,13 @@ Edge canonical(const Window &window, const Edge &edge) {
     named.boundary = boundary;
     return named;
   }
-  const Geometry geometry(window.d);
+  const Geometry geometry = window_geometry(window);
   if (geometry.address(fl, fu, fs) > geometry.address(edge.layer, edge.row, edge.slot)) return edge;
   return Edge{fl, fu, fs, opposite(edge.dir), false};
 }
 
 std::vector<uint8_t> edge_boundary(const Window &window, const std::vector<Edge> &edges) {
-  const Geometry geometry(window.d);
+  const Geometry geometry = window_geometry(window);
   std::vector<uint8_t> parity(window.layers * geometry.per_layer, 0);
   for (const Edge &edge : edges) {
     parity[geometry.address(edge.layer, edge.row, edge.slot)] ^= 1;

@@ -16,6 +16,8 @@ struct Config {
   int basis = 0;
   int backlog_limit = 3;
   uint32_t watchdog = 0x40000;
+  bool two_patches = false;  // MERGE_CFG.TWO_PATCHES of the lsx build
+  int merge_xx = 0;          // MERGE_CFG.XX: 1 XX merge (M is X), 0 ZZ merge (M is Z)
   WeightTable weights;
 };
 
@@ -36,12 +38,13 @@ enum PacketKind {
 enum RecordKind { kRecordFrame = 1, kRecordLogical = 2, kRecordAbort = 3, kRecordError = 4, kRecordMerged = 5 };
 enum ErrorCode {
   kErrorEarlyTlast = 1, kErrorLateTlast = 2, kErrorBadKind = 3,
-  kErrorBadRound = 4, kErrorNoFirst = 5, kErrorWatchdog = 6
+  kErrorBadRound = 4, kErrorNoFirst = 5, kErrorWatchdog = 6, kErrorBadMerge = 7
 };
 
 // Record header fields
 struct RecordHeader {
   int kind, type, round, code, seq, outcome, raw, corr;
+  int patch = 0;  // LOGICAL in two-patch mode: 0 A, 1 B
 };
 RecordHeader decode_header(uint64_t beat);
 uint64_t encode_header(const RecordHeader &header);
@@ -101,6 +104,15 @@ Packet make_abort_packet();
 
 int stab_payload_beats(int d);   // ceil((d * d - 1) / 32)
 int frame_payload_beats(int d);  // ceil(d * d / 64), also the readout payload
+
+// Two-patch mode: stabilizer packets by ancilla n of surgery_lattice(), the SPLIT packet with the strip
+// readout (bit r for strip qubit (r, d)) in one more beat, FINAL with the 2d^2 patch qubits
+Packet make_surgery_stab_packet(int d, int kind, int round, const std::vector<uint8_t> &outcome,
+                                const std::vector<uint8_t> &erasure, const std::vector<uint8_t> &strip = {});
+Packet make_surgery_final_packet(int d, int round, const std::vector<uint8_t> &readout);
+int surgery_stab_beats(int d);     // ceil((2d^2 + d - 1) / 32), without the SPLIT packet's strip beat
+int surgery_readout_beats(int d);  // ceil(2d^2 / 64)
+int surgery_frame_beats(int d);    // ceil((2d^2 + d) / 64)
 
 }  // namespace mq
 

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "../../sampler/mq_sampler.h"
+#include "../../sampler/mq_surgery.h"
 #include "../mq_model.h"
 
 namespace mq {
@@ -18,8 +19,10 @@ class Check {
 
   // Keeps the first reason only, and counts the rest
   void fail(const std::string &reason) {
+    if (verbose_) std::printf("fail: %s\n", reason.c_str());
     if (failures_++ == 0) reason_ = reason;
   }
+  void set_verbose(bool verbose) { verbose_ = verbose; }
   bool ok() const { return failures_ == 0; }
 
   int finish() const {
@@ -37,6 +40,7 @@ class Check {
   std::string name_;
   std::string reason_;
   int failures_ = 0;
+  bool verbose_ = false;
 };
 
 template <typename... Args>
@@ -60,6 +64,20 @@ inline std::vector<Packet> shot_packets(int d, const Shot &shot) {
 inline std::vector<Record> run_shot(Model &model, int d, const Shot &shot) {
   for (const Packet &packet : shot_packets(d, shot)) model.push(packet);
   return model.take_records();
+}
+
+// Whole two-patch experiment of one shot, with MERGE and SPLIT in their rounds
+inline std::vector<Packet> surgery_packets(int d, const SurgeryShot &shot) {
+  std::vector<Packet> packets;
+  const int rounds = static_cast<int>(shot.outcome.size());
+  for (int round = 0; round < rounds; ++round) {
+    int kind = round == 0 ? kPacketFirst : kPacketBulk;
+    if (round == shot.merge_round) kind = kPacketMerge;
+    if (round == shot.split_round) kind = kPacketSplit;
+    packets.push_back(make_surgery_stab_packet(d, kind, round, shot.outcome[round], shot.erasure[round], shot.strip));
+  }
+  packets.push_back(make_surgery_final_packet(d, rounds, shot.readout));
+  return packets;
 }
 
 inline const Record *find_logical(const std::vector<Record> &records) {
