@@ -231,7 +231,7 @@ In both frames the plaquettes are the points with u + v even, plaquette (u, v) h
 
 The local frame of a type follows its role: for an XX merge X keeps the identity frame and Z the turned one, as in one patch, and for a ZZ merge Z takes the identity frame and X the turned one. Window addresses keep the order of the one-patch rule (window layer, then row u, then slot s), so peeling visits A, the seam and B of each M row in turn, and all of A's O rows before B's.
 
-At D_MAX = 11 the strides are those of the larger graph in each direction:
+With the strides of D_MAX = 11 each graph has its own row length, and both fit in the same layer size:
 
 ==============================  ===========  ===========
 stride                          M graph      O graph
@@ -257,14 +257,14 @@ seam O detector, FIRST MERGED       m_L XOR m_(L-1), as usual. Its two new corne
 seam O detector, FIRST SPLIT        m_L XOR m_(L-1) XOR the strip readout of its two strip corners
 ==================================  ====================================================================
 
-We call a seam M detector of the FIRST MERGED layer eventless. A seam slot of a layer in which its plaquette is not measured holds no detector, so it has no event and no edges. The final layer is computed as in one patch, from the SPLIT plaquettes and the corners inside each patch.
+We call a seam M detector of the FIRST MERGED layer eventless. It has no detection event at all, which is not the same as an event of value 0. A seam slot of a layer in which its plaquette is not measured holds no detector, so it has no event and no edges. The final layer is computed as in one patch, from the SPLIT plaquettes and the corners inside each patch.
 
 Edges
 ~~~~~
 
 The ten directions and their far ends are those of the one-patch table, in each role's local frame. What changes is which far ends exist. A data qubit of a patch is live in every layer. A strip qubit is live in FIRST MERGED and MERGED layers, and in the O graph also in the FIRST SPLIT layer, where a flip of its readout shows up as a pair of events like a data error.
 
-* A space edge exists when its data qubit is live in layer L. It goes to the far detector when that detector exists in layer L and has an event. It goes to the space boundary when the far plaquette lies outside the graph (v +- 1 outside 1 to 2d for M, 1 to d - 1 for O) or is not measured in round L. It is a merge-boundary edge when the far detector is eventless.
+* A space edge exists when its data qubit is live in layer L. It goes to the far detector when that detector exists in layer L and is not eventless. It goes to the space boundary when the far plaquette lies outside the graph (v +- 1 outside 1 to 2d for M, 1 to d - 1 for O) or is not measured in round L. It is a merge-boundary edge when the far detector is eventless.
 * A time edge joins the same plaquette in two consecutive window layers when both detectors exist. DN to an eventless detector is a merge-boundary edge. UP from a detector whose plaquette is not measured in round L + 1 (a seam M detector of the last merged layer) is a time-boundary edge, the seam time boundary.
 * A diagonal edge between layers L and L + 1 exists when its data qubit takes part in the CNOTs of round L (a patch qubit, or a strip qubit in a FIRST MERGED or MERGED layer), both of its plaquettes are measured in round L, and the detector in layer L + 1 exists. When the detector in layer L is eventless, the diagonal is a merge-boundary edge of the detector in layer L + 1 with the data qubit of its direction.
 * An eventless detector has no edges.
@@ -303,7 +303,7 @@ SE     (2, 2)            space boundary               merge boundary            
 
 The seam detector (u 1, slot 1), plaquette (1,3) with corners (0,2), (0,3), (1,2) and (1,3), has no edges in layer 4. In layer 5 its space edges go to (0, slot 0) in direction NW, (0, slot 1) in NE, (2, slot 0) in SW and (2, slot 1) in SE. Its DN edge is a merge-boundary edge, and so is its DNE edge toward the eventless (0, slot 1) of layer 4, which needs the space edge NE of layer 4 between two measured plaquettes. Its DNW edge goes to the live A detector (0, slot 0) of layer 4. In layer 6, the last merged layer, its UP edge is the seam time boundary, and its USW edge to the A detector (2, slot 0) of layer 7 remains. Its USE edge would end on the seam plaquette (2,4), which is not measured in round 7, so it does not exist.
 
-In the O graph the strip qubit (r, 3) is a = 3, b = 2 - r, between rows 3 and 4. In layer 3 the SW and SE edges of row 3 and the NW and NE edges of row 4 do not exist, so A and B are apart. In layers 4 to 7 they join rows 3 and 4, and in layer 7 (FIRST SPLIT) they carry the strip's readout errors. Diagonals across a strip qubit exist from layers 4, 5 and 6 to the layer above, and not from layer 7, because the strip takes no part in round 7.
+In the O graph the strip qubit (r, 3) is a = 3, b = 2 - r, between rows 3 and 4. In layer 3 the SW and SE edges of row 3 and the NW and NE edges of row 4 do not exist, so A and B are apart. In layers 4 to 7 the strip qubit (1, 3) joins rows 3 and 4, and the strip qubits (2, 3) and (0, 3) give space-boundary edges of rows 3 and 4. In layer 7 (FIRST SPLIT) these edges carry the strip's readout errors. Diagonals across a strip qubit exist from layers 4, 5 and 6 to the layer above, and not from layer 7, because the strip takes no part in round 7.
 
 Merged parity
 ~~~~~~~~~~~~~
@@ -313,7 +313,7 @@ The raw merged parity RAW is the XOR of the outcomes of the d + 1 seam M plaquet
 * every committed merge-boundary edge, and
 * every flip that the M graph commits in a round before t_m on a data qubit of column d - 1 or d + 1.
 
-The merged parity is RAW XOR CORR. For example, take an XX merge and a Z error on data qubit (r, d - 1) of patch A in round t_m - 2. The A plaquette next to it reports events from layer t_m - 2 on, and the seam M plaquette that shares the qubit reads it in round t_m, so RAW is wrong. In layer t_m - 2 the qubit's space edge goes to the space boundary, and its flip falls under the second term. Had the error come between rounds t_m - 1 and t_m, the same event would appear first in layer t_m, where the edge is a merge-boundary edge. A measurement error of a seam plaquette in round t_m gives one event in layer t_m + 1, matched through the merge-boundary DN edge.
+The merged parity is RAW XOR CORR. For example, take an XX merge and a Z error on data qubit (r, d - 1) of patch A in round t_m - 2. The A plaquette next to it has an event in layer t_m - 2, and the seam M plaquette that shares the qubit reads it in round t_m, so RAW is wrong. In layer t_m - 2 the qubit's space edge goes to the space boundary, and its flip falls under the second term. Had the error come between rounds t_m - 1 and t_m, the same event would appear first in layer t_m, where the edge is a merge-boundary edge. A measurement error of a seam plaquette in round t_m gives one event in layer t_m + 1, matched through the merge-boundary DN edge.
 
 Both terms are fixed once the M type has committed layer t_m. The job of the M type that commits layer t_m sends the MERGED record (:doc:`interface`).
 

@@ -104,9 +104,9 @@ model_sampler               quiet shots decode to the prepared value in every mo
 model_surgery               two-patch mode at d = 3, 5, 7 and 11, ZZ and XX: with no noise the
                             merged parity and the outcomes equal the sampler's truth with no
                             flips, so does every single fault near the seam and every tenth
-                            circuit fault location at d = 5, the merged parity's error rate
-                            falls from d = 3 to 7 (phenomenological, p = 1 %), and the rate at
-                            circuit noise p = 0.1 % is printed
+                            circuit fault location at d = 5, the error rate falls from d = 3
+                            to 7 with phenomenological (p = 1 %) and code-capacity (p = 2 %)
+                            noise, and the rate at circuit noise p = 0.1 % is printed
 model_surgery_headers       every legal and illegal header sequence of two-patch mode, and the
                             order of the MERGED and LOGICAL records
 ==========================  =================================================================

@@ -227,6 +227,18 @@ void circuit_faults(Check &check) {
   std::printf("single circuit faults at d = 5: %d shots, %d wrong\n", shots, wrong);
 }
 
+// Weights for a noise model with only some edge kinds excited: those get 4 and the others 15
+void set_weights(Config &cfg, bool time, bool diagonal) {
+  for (auto &type : cfg.weights.w)
+    for (auto &cls : type)
+      for (int kind = 0; kind < 3; ++kind)
+        for (auto &row : cls[kind])
+          for (uint8_t &entry : row) {
+            const bool excited = kind == kKindSpace || (kind == kKindTime && time) || (kind == kKindDiag && diagonal);
+            entry = excited ? 4 : 15;
+          }
+}
+
 // Phenomenological noise with weights that leave out the diagonals, which that noise never excites:
 // the merged parity's error rate must fall with distance
 void falls_with_distance(Check &check) {
@@ -234,11 +246,7 @@ void falls_with_distance(Check &check) {
   for (int d : {3, 5, 7}) {
     const int rounds = 3 * d, merge = d, split = 2 * d, shots = 2000;
     Config cfg = surgery_config(d, 0, 1, rounds);
-    for (auto &type : cfg.weights.w)
-      for (auto &cls : type)
-        for (int kind = 0; kind < 3; ++kind)
-          for (auto &row : cls[kind])
-            for (uint8_t &entry : row) entry = kind == kKindDiag ? 15 : 4;
+    set_weights(cfg, true, false);
     Model model(cfg);
     SurgerySampler sampler(d, 0, 1, Noise::Phenomenological, 0.01, 500 + d);
     int merged_wrong = 0;
@@ -251,6 +259,30 @@ void falls_with_distance(Check &check) {
     std::printf("phenomenological p = 1 %%, d = %d, XX merge: merged parity wrong in %d of %d shots (%.4f)\n", d,
                 merged_wrong, shots, rate);
     if (rate >= previous) check.fail(format("merged parity error rate does not fall from d = ", d - 2, " to ", d));
+    previous = rate;
+  }
+}
+
+// Code-capacity noise on the patches at round 0 and on the strip at its preparation, with weights that
+// leave out the time and diagonal edges
+void code_capacity(Check &check) {
+  double previous = 1.0;
+  for (int d : {3, 7}) {
+    const int rounds = 3 * d, merge = d, split = 2 * d, shots = 1000;
+    Config cfg = surgery_config(d, 1, 0, rounds);
+    set_weights(cfg, false, false);
+    Model model(cfg);
+    SurgerySampler sampler(d, 1, 0, Noise::CodeCapacity, 0.02, 700 + d);
+    int wrong = 0;
+    for (int shot_index = 0; shot_index < shots; ++shot_index) {
+      const SurgeryShot shot = sampler.sample(rounds, merge, split);
+      const Result result = run_checked(check, model, cfg, shot, format("code capacity d ", d));
+      wrong += !matches(cfg, result, shot);
+    }
+    const double rate = static_cast<double>(wrong) / shots;
+    std::printf("code capacity p = 2 %%, d = %d, ZZ merge: merged parity or an outcome wrong in %d of %d shots "
+                "(%.4f)\n", d, wrong, shots, rate);
+    if (rate >= previous) check.fail(format("code-capacity error rate does not fall from d = 3 to 7"));
     previous = rate;
   }
 }
@@ -291,6 +323,7 @@ int main(int argc, char **argv) {
   single_faults(check);
   circuit_faults(check);
   falls_with_distance(check);
+  code_capacity(check);
   circuit_noise(check, shots);
   return check.finish();
 }
