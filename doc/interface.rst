@@ -63,22 +63,20 @@ Two-patch mode
 
 With MERGE_CFG.TWO_PATCHES set in the lsx build, an experiment covers patch A, the strip and patch B. It is a FIRST packet, then BULK packets, at most one MERGE packet at round t_m and one SPLIT packet at round t_s, and a FINAL packet with ROUND = R. MERGE and SPLIT take the place of the BULK packet of their round, and the rounds between them are BULK packets of the merged patch.
 
-=================================================  ==========================================
-header                                             outcome
-=================================================  ==========================================
-MERGE at 1 <= ROUND <= R - 2, while split, with    accepted, the merge starts
-no earlier merge in the experiment
-SPLIT while merged                                 accepted, the merge ends
-BULK while merged                                  accepted, the merge goes on
-FINAL while split                                  accepted
-MERGE with no experiment running (also round 0)    NO_FIRST
-MERGE or SPLIT out of order or at or above R       BAD_ROUND
-MERGE at ROUND = R - 1 (merge in the last round)   BAD_MERGE
-MERGE while merged, or after a split (second       BAD_MERGE
-merge)
-SPLIT while split                                  BAD_MERGE
-FINAL while merged                                 BAD_MERGE
-=================================================  ==========================================
+=====================================================================  ============================
+header                                                                 outcome
+=====================================================================  ============================
+MERGE at 1 <= ROUND <= R - 2, while split and with no earlier merge    accepted, the merge starts
+SPLIT while merged                                                     accepted, the merge ends
+BULK while merged                                                      accepted, the merge goes on
+FINAL while split                                                      accepted
+MERGE or SPLIT with no experiment running                              NO_FIRST
+MERGE or SPLIT out of order or at or above R                           BAD_ROUND
+MERGE at ROUND = R - 1 (merge in the last round)                       BAD_MERGE
+MERGE while merged, or after a split (second merge)                    BAD_MERGE
+SPLIT while split                                                      BAD_MERGE
+FINAL while merged                                                     BAD_MERGE
+=====================================================================  ============================
 
 A merge at round 0 cannot happen, because round 0 must be a FIRST packet. A merge in the last round is refused at its MERGE header, because no SPLIT could follow it. An experiment without a merge is two independent patches and sends no MERGED record.
 
@@ -127,7 +125,7 @@ SEQ of the first experiment after rst_n is 0, and soft reset keeps the count. An
 
 A FRAME record has ceil(d * d / 64) payload beats. Bit q of the payload is 1 when data qubit q was flipped in that round by that type's corrections (a Z flip for the X graph, an X flip for the Z graph). LOGICAL, MERGED, ABORT and ERROR records are a header beat only.
 
-In two-patch mode a FRAME record has ceil((2d^2 + d) / 64) payload beats, from 1 at d = 3 to 4 at d = 11. Bits 0 to 2d^2 - 1 follow the FINAL payload's order, and bit 2d^2 + r is strip qubit (r, d). Two-patch mode has a LOGICAL record per patch, A first, and one MERGED record per merge. The MERGED record of the example below reports a ZZ merge at round 5 of experiment 2 with RAW 1, CORR 0 and merged parity 1:
+In two-patch mode a FRAME record has ceil((2d^2 + d) / 64) payload beats, from 1 at d = 3 to 4 at d = 11. Bits 0 to 2d^2 - 1 follow the FINAL payload's order, and bit 2d^2 + r is strip qubit (r, d). Two-patch mode has a LOGICAL record per patch, A first, and one MERGED record per merge. For example, a ZZ merge at round 5 of experiment 2 with RAW 1 and CORR 0 gives the MERGED header beat:
 
 .. code-block:: text
 
