@@ -40,9 +40,9 @@ weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see be
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         active flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
-frontier and dormant   mq_growth        512 x 26 bits (address and last root), lent to     13.3 k        11.3 k
-                                        the peeler as its search list
-touched list           mq_growth        768 x 13 bits                                      10.0 k        8.4 k
+frontier and dormant   mq_growth        512 x 26 bits (address and last root), two to a    13.3 k        11.3 k
+                                        row, lent to the peeler as its search list
+touched list           mq_growth        768 x 13 bits, four to a row                       10.0 k        8.4 k
 commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
 Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
 total                                                                                      198.1 k       69.9 k
@@ -302,9 +302,13 @@ hrd_events          MQ_VPL     detection events of the layer, bit ``u * MQ_SLOTS
 hrd_erasures        MQ_VPL     erasure flags of the layer, same order
 ==================  =========  ======================================================
 
-The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (the head) in its own register and lets the next word wait in the history's read output, and it issues a read only while the reads in flight, the head and the waiting word number fewer than two. A waiting word moves into the head when the head is done, and no read can overwrite it before then. A word that arrives with no event or erasure inside the live rows and slots is dropped at once, so an empty layer costs no cycle beyond its read. Each cycle the head word gives up its lowest flagged detector: the lowest row with a flag is picked first, then the lowest slot of that row, which is address order. A position register (row and slot of the last detector given up) masks the detectors already done, so the head word itself never changes. The detector is listed in the touched list, a defect also goes to the frontier list and to the union-find unit (``ld_valid``), and the first detector of a row writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row). The head is free again after its last flagged detector.
+The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (the head) in its own register and lets the next word wait in the history's read output, and it issues a read only while the reads in flight, the head and the waiting word number fewer than two. A waiting word moves into the head when the head is done, and no read can overwrite it before then. When a word arrives, the events and erasures of each row are ORed over the live slots, and the head keeps the result for the live rows as its row flags, one bit per row. A word without a row flag is dropped at once, so an empty layer costs no cycle beyond its read.
 
-Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or held at a time) and a few cycles to start and drain. The head register holds 2 x MQ_VPL bits.
+The head hands its flagged rows, lowest first, to a row register, which holds the events and erasures of one row (masked to the live slots), the row's base address and its bank split. A row moves in the cycle the row register gives up its last detector, and its flag in the head is cleared at the same time, so the head is done when its last flagged row has moved. Each cycle the row register gives up its lowest flagged slot, which keeps the detectors in address order. The detector is listed in the touched list, and a defect also goes to the frontier list and to the union-find unit (``ld_valid``). In the first cycle of a row the row register also writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row), one cycle before the row's first detector is listed.
+
+The two stages keep the priority logic small. The row pick works on MQ_ROWS flags and the slot pick on MQ_SLOTS, and the row is read out of the head through a multiplexer on the row number. The first build masked every bit of the head word against the position of the last detector given up and picked the lowest of all MQ_VPL detectors in one cycle, which took most of the load's cells.
+
+Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or held at a time) and a few cycles to start and drain. The head register holds 2 x MQ_VPL bits and the row register 2 x MQ_SLOTS.
 
 The signals between the load and the rest of the growth engine (``load_touch``, ``load_defect``, ``pending_addr``, ``load_finished``, ``ld_*`` and ``fill_*``) keep their meaning. Only ``hrd_row`` is gone and the widths of ``hrd_events`` and ``hrd_erasures`` change.
 
@@ -409,6 +413,10 @@ signal              direction  meaning
 The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear needs a read of the detector's row, so the growth engine queues it (eight entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. An answer to a read issued up to three cycles before the clear can show it cleared as well, as with any other write to the radius memory. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
 
 After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The growth testbench has no peeler to retire clusters, so it sets the parameter ``PEEL_RETIRES`` of mq_growth to 0 and keeps the full clear.
+
+Status answers. A status find goes to the union-find bank of its root with one of eight search tags, and each tag has a register that holds the entry's address from the find and the root and grow bit of its answer. The answers are taken in the order they arrive in each bank, bank 0 first, so each bank only queues the tags of its answers (eight entries of three bits) and the engine reads the answer from the tag's register. A tag is therefore busy from its find until its answer is taken, not only until the answer arrives. At most eight answers can wait, and the queues cannot overflow. The first build queued whole answers of 27 bits, eight per bank.
+
+List RAMs. The frontier and dormant RAM keeps two entries of 2 x MQ_VADDR_W bits in each row, entry i in half i[0] of row i / 2, and the touched list keeps four entries of MQ_VADDR_W bits in each row. Both are ``mq_ram_1r1w_mask`` instances. A write repeats the entry in every position of the row and the mask enables only its own position, so the other entries of the row keep their value. A read fetches the row of the entry, and its position, registered with the read, selects the entry from the RAM output into the output register. An entry therefore keeps its index, its read latency of two cycles and the wrapper's rule that a read in the cycle of a write to the same entry returns the old value, and nothing outside the lists sees the change. The list RAM becomes 256 x 52 and the touched RAM 192 x 52 at d = 17, which map onto two 128 x 64 macros each instead of four and six. Five touched entries would fit a row only in the lsx build (5 x 11 bits) and would need a divide by five of the index, so we keep four.
 
 
 Peeler
