@@ -1,7 +1,8 @@
 // Frontier, dormant and touched lists of the growth engine. The frontier and
 // dormant entries share one RAM, and the peeler borrows it as its search list
 // during the peel phase. The touched list only appends, and it flags an
-// overflow instead of dropping an entry silently.
+// overflow instead of dropping an entry silently. Both RAMs pack several
+// entries into a row and write one of them through the mask.
 module mq_growth_lists (
     clk,
     rst_n,
@@ -41,6 +42,12 @@ module mq_growth_lists (
   localparam LIST_W = 2 * MQ_VADDR_W;
   localparam TOUCHED_DEPTH = 768;
   localparam TOUCHED_INDEX_W = 10;
+  localparam LIST_ROWS = LIST_DEPTH / 2;
+  localparam LIST_ROW_W = 2 * LIST_W;
+  localparam TOUCHED_PARTS = 4;
+  localparam TOUCHED_PART_W = 2;
+  localparam TOUCHED_ROWS = TOUCHED_DEPTH / TOUCHED_PARTS;
+  localparam TOUCHED_ROW_W = TOUCHED_PARTS * MQ_VADDR_W;
 
   input wire clk;
   input wire rst_n;
@@ -80,20 +87,26 @@ module mq_growth_lists (
   wire list_write = peel_active ? (sl_valid && sl_write) : list_wr_valid;
   wire [LIST_INDEX_W-1:0] list_write_index = peel_active ? sl_index : list_wr_index;
   wire [LIST_W-1:0] list_write_data = peel_active ? sl_wdata : list_wr_data;
-  wire [LIST_W-1:0] list_ram_data;
+  wire [LIST_ROW_W-1:0] list_ram_data;
   reg list_read_reg;
+  reg list_half_reg;
 
-  mq_ram_1r1w #(
-      .DEPTH (LIST_DEPTH),
-      .WIDTH (LIST_W),
-      .ADDR_W(LIST_INDEX_W)
+  // two entries a row, the write masked to one half
+  wire list_write_half = list_write_index[0];
+  wire [LIST_ROW_W-1:0] list_write_mask = {{LIST_W{list_write_half}}, {LIST_W{!list_write_half}}};
+
+  mq_ram_1r1w_mask #(
+      .DEPTH (LIST_ROWS),
+      .WIDTH (LIST_ROW_W),
+      .ADDR_W(LIST_INDEX_W - 1)
   ) list_ram (
       .clk(clk),
       .wr_en(list_write),
-      .wr_addr(list_write_index),
-      .wr_data(list_write_data),
+      .wr_addr(list_write_index[LIST_INDEX_W-1:1]),
+      .wr_data({list_write_data, list_write_data}),
+      .wr_mask(list_write_mask),
       .rd_en(list_read),
-      .rd_addr(list_read_index),
+      .rd_addr(list_read_index[LIST_INDEX_W-1:1]),
       .rd_data(list_ram_data)
   );
 
@@ -108,7 +121,8 @@ module mq_growth_lists (
   end
 
   always @(posedge clk) begin
-    list_rd_data <= list_ram_data;
+    if (list_read) list_half_reg <= list_read_index[0];
+    list_rd_data <= list_half_reg ? list_ram_data[LIST_ROW_W-1:LIST_W] : list_ram_data[LIST_W-1:0];
   end
 
   assign sl_rvalid = list_rd_out_valid;
@@ -127,19 +141,39 @@ module mq_growth_lists (
   wire touched_read = defect_read || (touched_rd_valid && !peel_active);
   wire [TOUCHED_INDEX_W-1:0] touched_read_index = peel_active ? dl_index : touched_rd_index;
 
-  mq_ram_1r1w #(
-      .DEPTH (TOUCHED_DEPTH),
-      .WIDTH (MQ_VADDR_W),
-      .ADDR_W(TOUCHED_INDEX_W)
+  // four entries a row, the write masked to one quarter
+  wire [TOUCHED_PART_W-1:0] touched_write_part = touched_count[TOUCHED_PART_W-1:0];
+  reg [TOUCHED_ROW_W-1:0] touched_write_mask;
+  wire [TOUCHED_ROW_W-1:0] touched_ram_row;
+  reg [TOUCHED_PART_W-1:0] touched_part_reg;
+  integer part;
+
+  always @(*) begin
+    for (part = 0; part < TOUCHED_PARTS; part = part + 1) begin
+      touched_write_mask[part*MQ_VADDR_W+:MQ_VADDR_W] = {MQ_VADDR_W{touched_write_part == part[TOUCHED_PART_W-1:0]}};
+    end
+  end
+
+  mq_ram_1r1w_mask #(
+      .DEPTH (TOUCHED_ROWS),
+      .WIDTH (TOUCHED_ROW_W),
+      .ADDR_W(TOUCHED_INDEX_W - TOUCHED_PART_W)
   ) touched_ram (
       .clk(clk),
       .wr_en(touched_write),
-      .wr_addr(touched_count[TOUCHED_INDEX_W-1:0]),
-      .wr_data(touched_addr),
+      .wr_addr(touched_count[TOUCHED_INDEX_W-1:TOUCHED_PART_W]),
+      .wr_data({TOUCHED_PARTS{touched_addr}}),
+      .wr_mask(touched_write_mask),
       .rd_en(touched_read),
-      .rd_addr(touched_read_index),
-      .rd_data(touched_ram_data)
+      .rd_addr(touched_read_index[TOUCHED_INDEX_W-1:TOUCHED_PART_W]),
+      .rd_data(touched_ram_row)
   );
+
+  always @(posedge clk) begin
+    if (touched_read) touched_part_reg <= touched_read_index[TOUCHED_PART_W-1:0];
+  end
+
+  assign touched_ram_data = touched_ram_row[touched_part_reg*MQ_VADDR_W+:MQ_VADDR_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
