@@ -1,9 +1,9 @@
 // Init and load of the growth engine. Init zeroes every row word of the radius
 // memory, one per cycle. Load reads the window from the history a layer word at
-// a time and gives up one flagged detector per cycle in address order, to touch
-// it, to seed the union-find unit with it if it is a defect and, for the first
-// one of a row, to write that row's radius word. We hold one word and leave the
-// next one waiting in the history's read output.
+// a time, moves its flagged rows one by one into a row register, writes each
+// row's radius word and gives up one flagged detector per cycle in address
+// order, to touch it and to seed the union-find unit with it if it is a defect.
+// We hold one word and leave the next one waiting in the history's read output.
 module mq_growth_load (
     clk,
     rst_n,
@@ -85,14 +85,15 @@ module mq_growth_load (
   integer slot;
 
   // Live rows and slots of the job
-  reg [MQ_VPL-1:0] live_mask;
+  reg [MQ_ROWS-1:0] row_live;
+  reg [MQ_SLOTS-1:0] slot_live;
 
   always @(*) begin
     for (row = 0; row < MQ_ROWS; row = row + 1) begin
-      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-        live_mask[row*MQ_SLOTS+slot] = (row[MQ_ROW_W:0] <= {1'b0, last_row}) &&
-            (slot[MQ_SLOT_W:0] <= {1'b0, last_slot});
-      end
+      row_live[row] = (row[MQ_ROW_W:0] <= {1'b0, last_row});
+    end
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+      slot_live[slot] = (slot[MQ_SLOT_W:0] <= {1'b0, last_slot});
     end
   end
 
@@ -100,10 +101,11 @@ module mq_growth_load (
   reg request_active_reg;
   reg [MQ_LAYER_W-1:0] request_layer_reg;
   reg [1:0] flight_reg;
-  reg head_valid_reg;
   reg waiting_valid_reg;
+  reg [MQ_ROWS-1:0] head_rows_reg;
 
-  wire [2:0] words_held = {2'b00, flight_reg[0]} + {2'b00, flight_reg[1]} + {2'b00, head_valid_reg} +
+  wire head_valid = |head_rows_reg;
+  wire [2:0] words_held = {2'b00, flight_reg[0]} + {2'b00, flight_reg[1]} + {2'b00, head_valid} +
       {2'b00, waiting_valid_reg};
   wire request_fire = request_active_reg && (words_held < QUEUE_DEPTH);
 
@@ -116,10 +118,16 @@ module mq_growth_load (
   reg [MQ_VADDR_W-1:0] arrival_base_reg;
   reg [MQ_LAYER_W-1:0] arrival_layer_quotient_reg;
   reg [1:0] arrival_layer_remainder_reg;
+  reg [MQ_ROWS-1:0] arrival_rows;
 
-  wire [MQ_VPL-1:0] arrival_events = hrd_events & live_mask;
-  wire [MQ_VPL-1:0] arrival_erasures = hrd_erasures & live_mask;
-  wire arrival_take = hrd_rvalid && |(arrival_events | arrival_erasures);
+  always @(*) begin
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+      arrival_rows[row] = row_live[row] &&
+          |((hrd_events[row*MQ_SLOTS+:MQ_SLOTS] | hrd_erasures[row*MQ_SLOTS+:MQ_SLOTS]) & slot_live);
+    end
+  end
+
+  wire arrival_take = hrd_rvalid && |arrival_rows;
 
   // Head word
   reg [MQ_VPL-1:0] head_events_reg;
@@ -128,41 +136,20 @@ module mq_growth_load (
   reg [MQ_LAYER_W-1:0] head_layer_quotient_reg;
   reg [1:0] head_layer_remainder_reg;
 
-  // Position of the last detector given up from the head
-  reg position_valid_reg;
-  reg [MQ_ROW_W-1:0] position_row_reg;
-  reg [MQ_SLOT_W-1:0] position_slot_reg;
-
-  // Lowest pending detector of the head, row first
-  reg [MQ_VPL-1:0] head_pending;
-  reg [MQ_ROWS-1:0] row_any;
-  reg [MQ_SLOTS-1:0] row_events;
-  reg [MQ_SLOTS-1:0] row_erasures;
-  reg [MQ_SLOTS-1:0] row_pending;
-  reg [MQ_ROW_W-1:0] pick_row;
-  reg [MQ_ROW_W-1:0] pick_row_quotient;
-  reg [1:0] pick_row_remainder;
-  reg [MQ_SLOT_W-1:0] pick_slot;
-  reg [MQ_VADDR_W-1:0] pick_offset;
-
-  always @(*) begin
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
-      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-        head_pending[row*MQ_SLOTS+slot] = (head_events_reg[row*MQ_SLOTS+slot] ||
-            head_erasures_reg[row*MQ_SLOTS+slot]) && (!position_valid_reg ||
-            (row[MQ_ROW_W:0] > {1'b0, position_row_reg}) ||
-            ((row[MQ_ROW_W-1:0] == position_row_reg) && (slot[MQ_SLOT_W:0] > {1'b0, position_slot_reg})));
-      end
-      row_any[row] = |head_pending[row*MQ_SLOTS+:MQ_SLOTS];
-    end
-  end
-
-  wire [MQ_ROWS-1:0] row_lowest = row_any & (~row_any + 1'b1);
+  // Lowest flagged row of the head
+  wire [MQ_ROWS-1:0] row_lowest = head_rows_reg & (~head_rows_reg + 1'b1);
+  wire head_last_row = ~|(head_rows_reg & ~row_lowest);
+  reg [MQ_ROW_W-1:0] move_row;
+  reg [MQ_ROW_W-1:0] move_row_quotient;
+  reg [1:0] move_row_remainder;
+  reg [MQ_VADDR_W-1:0] move_offset;
 
   // Bank split and offset of each row
   wire [MQ_ROWS*MQ_ROW_W-1:0] row_quotient_terms;
   wire [MQ_ROWS*2-1:0] row_remainder_terms;
   wire [MQ_ROWS*MQ_VADDR_W-1:0] row_offset_terms;
+  wire [MQ_SLOTS-1:0] head_event_rows[0:MQ_ROWS-1];
+  wire [MQ_SLOTS-1:0] head_erasure_rows[0:MQ_ROWS-1];
 
   genvar gu;
   generate
@@ -174,31 +161,46 @@ module mq_growth_load (
       assign row_quotient_terms[gu*MQ_ROW_W+:MQ_ROW_W] = QUOTIENT;
       assign row_remainder_terms[gu*2+:2] = REMAINDER;
       assign row_offset_terms[gu*MQ_VADDR_W+:MQ_VADDR_W] = OFFSET;
+      assign head_event_rows[gu] = head_events_reg[gu*MQ_SLOTS+:MQ_SLOTS];
+      assign head_erasure_rows[gu] = head_erasures_reg[gu*MQ_SLOTS+:MQ_SLOTS];
     end
   endgenerate
 
   always @(*) begin
-    row_events = {MQ_SLOTS{1'b0}};
-    row_erasures = {MQ_SLOTS{1'b0}};
-    row_pending = {MQ_SLOTS{1'b0}};
-    pick_row = {MQ_ROW_W{1'b0}};
-    pick_row_quotient = {MQ_ROW_W{1'b0}};
-    pick_row_remainder = 2'd0;
-    pick_offset = {MQ_VADDR_W{1'b0}};
+    move_row = {MQ_ROW_W{1'b0}};
+    move_row_quotient = {MQ_ROW_W{1'b0}};
+    move_row_remainder = 2'd0;
+    move_offset = {MQ_VADDR_W{1'b0}};
     for (row = 0; row < MQ_ROWS; row = row + 1) begin
       if (row_lowest[row]) begin
-        row_events = row_events | head_events_reg[row*MQ_SLOTS+:MQ_SLOTS];
-        row_erasures = row_erasures | head_erasures_reg[row*MQ_SLOTS+:MQ_SLOTS];
-        row_pending = row_pending | head_pending[row*MQ_SLOTS+:MQ_SLOTS];
-        pick_row = pick_row | row[MQ_ROW_W-1:0];
-        pick_row_quotient = pick_row_quotient | row_quotient_terms[row*MQ_ROW_W+:MQ_ROW_W];
-        pick_row_remainder = pick_row_remainder | row_remainder_terms[row*2+:2];
-        pick_offset = pick_offset | row_offset_terms[row*MQ_VADDR_W+:MQ_VADDR_W];
+        move_row = move_row | row[MQ_ROW_W-1:0];
+        move_row_quotient = move_row_quotient | row_quotient_terms[row*MQ_ROW_W+:MQ_ROW_W];
+        move_row_remainder = move_row_remainder | row_remainder_terms[row*2+:2];
+        move_offset = move_offset | row_offset_terms[row*MQ_VADDR_W+:MQ_VADDR_W];
       end
     end
   end
 
-  wire [MQ_SLOTS-1:0] slot_lowest = row_pending & (~row_pending + 1'b1);
+  wire [MQ_SLOTS-1:0] move_events = head_event_rows[move_row] & slot_live;
+  wire [MQ_SLOTS-1:0] move_erasures = head_erasure_rows[move_row] & slot_live;
+
+  // Row register, lowest flagged slot first
+  reg [MQ_SLOTS-1:0] row_pending_reg;
+  reg [MQ_SLOTS-1:0] row_events_reg;
+  reg [MQ_SLOTS-1:0] row_erasures_reg;
+  reg [MQ_VADDR_W-1:0] row_base_reg;
+  reg [MQ_LAYER_W-1:0] row_layer_quotient_reg;
+  reg [1:0] row_layer_remainder_reg;
+  reg [MQ_ROW_W-1:0] row_quotient_reg;
+  reg [1:0] row_remainder_reg;
+  reg row_fresh_reg;
+  reg [MQ_SLOT_W-1:0] pick_slot;
+
+  wire pick_valid = |row_pending_reg;
+  wire [MQ_SLOTS-1:0] slot_lowest = row_pending_reg & (~row_pending_reg + 1'b1);
+  wire row_last = ~|(row_pending_reg & ~slot_lowest);
+  wire row_move = head_valid && (!pick_valid || row_last);
+  wire head_pop = row_move && head_last_row;
 
   always @(*) begin
     pick_slot = {MQ_SLOT_W{1'b0}};
@@ -207,27 +209,23 @@ module mq_growth_load (
     end
   end
 
-  wire pick_valid = head_valid_reg && |row_any;
-  wire pick_more = |(row_any & ~row_lowest) || |(row_pending & ~slot_lowest);
-  wire pick_defect = |(slot_lowest & row_events);
-  wire pick_row_first = !position_valid_reg || (pick_row != position_row_reg);
-  wire head_pop = head_valid_reg && !pick_more;
-  wire [MQ_VADDR_W-1:0] pick_addr = head_base_reg + pick_offset + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, pick_slot};
+  wire pick_defect = |(slot_lowest & row_events_reg);
+  wire [MQ_VADDR_W-1:0] pick_addr = row_base_reg + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, pick_slot};
 
-  // Radius word of the picked row
-  reg [WORD_W-1:0] pick_word;
+  // Radius word of the row
+  reg [WORD_W-1:0] row_word;
 
   always @(*) begin
-    pick_word = {WORD_W{1'b0}};
+    row_word = {WORD_W{1'b0}};
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      pick_word[slot*ENTRY_W+ERASED_BIT] = row_erasures[slot];
-      pick_word[slot*ENTRY_W+DEFECT_BIT] = row_events[slot];
-      pick_word[slot*ENTRY_W+FLAG_BIT]   = row_events[slot];
+      row_word[slot*ENTRY_W+ERASED_BIT] = row_erasures_reg[slot];
+      row_word[slot*ENTRY_W+DEFECT_BIT] = row_events_reg[slot];
+      row_word[slot*ENTRY_W+FLAG_BIT]   = row_events_reg[slot];
     end
   end
 
-  // Queue and position
-  wire head_from_arrival = arrival_take && (!head_valid_reg || head_pop);
+  // Queue
+  wire head_from_arrival = arrival_take && (!head_valid || head_pop);
   wire head_from_waiting = waiting_valid_reg && head_pop;
   wire head_load = head_from_arrival || head_from_waiting;
   wire waiting_load = arrival_take && !head_from_arrival;
@@ -238,9 +236,10 @@ module mq_growth_load (
       request_active_reg <= 1'b0;
       request_layer_reg <= {MQ_LAYER_W{1'b0}};
       flight_reg <= 2'b00;
-      head_valid_reg <= 1'b0;
+      head_rows_reg <= {MQ_ROWS{1'b0}};
       waiting_valid_reg <= 1'b0;
-      position_valid_reg <= 1'b0;
+      row_pending_reg <= {MQ_SLOTS{1'b0}};
+      row_fresh_reg <= 1'b0;
       arrival_base_reg <= {MQ_VADDR_W{1'b0}};
       arrival_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
       arrival_layer_remainder_reg <= 2'd0;
@@ -271,69 +270,60 @@ module mq_growth_load (
         end
       end
 
-      if (head_pop) begin
-        head_valid_reg <= head_load;
-        position_valid_reg <= 1'b0;
-      end else begin
-        head_valid_reg <= head_valid_reg || head_load;
-        if (pick_valid) position_valid_reg <= 1'b1;
-      end
+      if (head_load) head_rows_reg <= arrival_rows;
+      else if (row_move) head_rows_reg <= head_rows_reg & ~row_lowest;
       waiting_valid_reg <= (waiting_valid_reg && !head_from_waiting) || waiting_load;
+
+      if (row_move) row_pending_reg <= move_events | move_erasures;
+      else row_pending_reg <= row_pending_reg & ~slot_lowest;
+      row_fresh_reg <= row_move;
     end
   end
 
   always @(posedge clk) begin
-    if (pick_valid) begin
-      position_row_reg  <= pick_row;
-      position_slot_reg <= pick_slot;
-    end
-
     if (head_load) begin
-      head_events_reg <= arrival_events;
-      head_erasures_reg <= arrival_erasures;
+      head_events_reg <= hrd_events;
+      head_erasures_reg <= hrd_erasures;
       head_base_reg <= arrival_base_reg;
       head_layer_quotient_reg <= arrival_layer_quotient_reg;
       head_layer_remainder_reg <= arrival_layer_remainder_reg;
     end
+
+    if (row_move) begin
+      row_events_reg <= move_events;
+      row_erasures_reg <= move_erasures;
+      row_base_reg <= head_base_reg + move_offset;
+      row_layer_quotient_reg <= head_layer_quotient_reg;
+      row_layer_remainder_reg <= head_layer_remainder_reg;
+      row_quotient_reg <= move_row_quotient;
+      row_remainder_reg <= move_row_remainder;
+    end
   end
 
-  // Picked detector, registered for the lists and the radius memory
+  // Picked detector, registered for the lists
   reg pick_valid_reg;
   reg pick_defect_reg;
-  reg pick_fill_reg;
   reg [MQ_VADDR_W-1:0] pick_addr_reg;
-  reg [MQ_LAYER_W-1:0] pick_layer_quotient_reg;
-  reg [1:0] pick_layer_remainder_reg;
-  reg [MQ_ROW_W-1:0] pick_row_quotient_reg;
-  reg [1:0] pick_row_remainder_reg;
-  reg [WORD_W-1:0] pick_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_reg  <= 1'b0;
       pick_defect_reg <= 1'b0;
-      pick_fill_reg   <= 1'b0;
     end else begin
       pick_valid_reg  <= pick_valid;
       pick_defect_reg <= pick_valid && pick_defect;
-      pick_fill_reg   <= pick_valid && pick_row_first;
     end
   end
 
   always @(posedge clk) begin
     pick_addr_reg <= pick_addr;
-    pick_layer_quotient_reg <= head_layer_quotient_reg;
-    pick_layer_remainder_reg <= head_layer_remainder_reg;
-    pick_row_quotient_reg <= pick_row_quotient;
-    pick_row_remainder_reg <= pick_row_remainder;
-    pick_word_reg <= pick_word;
   end
 
   assign pending_addr = pick_addr_reg;
   assign load_touch = pick_valid_reg;
   assign load_defect = pick_defect_reg;
-  assign load_finished = load_active && !request_active_reg && (flight_reg == 2'b00) && !head_valid_reg &&
-      !waiting_valid_reg && !pick_valid_reg;
+  assign load_finished = load_active && !request_active_reg && (flight_reg == 2'b00) && !head_valid &&
+      !waiting_valid_reg && !pick_valid && !pick_valid_reg;
 
   // Loads into the union-find unit
   always @(posedge clk) begin
@@ -351,29 +341,30 @@ module mq_growth_load (
   // Init sweep over every row word
   reg [MQ_LAYER_W-1:0] init_layer_quotient_reg;
   reg [1:0] init_layer_remainder_reg;
-  reg [MQ_LAYER_W-1:0] init_layer_reg;
   reg [MQ_ROW_W-1:0] init_row_quotient_reg;
   reg [1:0] init_row_remainder_reg;
-  reg [MQ_ROW_W-1:0] init_row_reg;
   localparam INIT_LAST_ROW_I = MQ_ROWS - 1;
   localparam INIT_LAST_LAYER_I = MQ_LAYERS - 1;
-  localparam [MQ_ROW_W-1:0] INIT_LAST_ROW = INIT_LAST_ROW_I[MQ_ROW_W-1:0];
-  localparam [MQ_LAYER_W-1:0] INIT_LAST_LAYER = INIT_LAST_LAYER_I[MQ_LAYER_W-1:0];
-  wire init_last_row = (init_row_reg == INIT_LAST_ROW);
+  localparam [MQ_ROW_W-1:0] INIT_LAST_ROW_QUOTIENT = INIT_LAST_ROW_I / 3;
+  localparam integer INIT_LAST_ROW_REMAINDER_I = INIT_LAST_ROW_I % 3;
+  localparam [1:0] INIT_LAST_ROW_REMAINDER = INIT_LAST_ROW_REMAINDER_I[1:0];
+  localparam [MQ_LAYER_W-1:0] INIT_LAST_LAYER_QUOTIENT = INIT_LAST_LAYER_I / 3;
+  localparam integer INIT_LAST_LAYER_REMAINDER_I = INIT_LAST_LAYER_I % 3;
+  localparam [1:0] INIT_LAST_LAYER_REMAINDER = INIT_LAST_LAYER_REMAINDER_I[1:0];
+  wire init_last_row = (init_row_quotient_reg == INIT_LAST_ROW_QUOTIENT) &&
+      (init_row_remainder_reg == INIT_LAST_ROW_REMAINDER);
 
-  assign init_last = init_last_row && (init_layer_reg == INIT_LAST_LAYER);
+  assign init_last = init_last_row && (init_layer_quotient_reg == INIT_LAST_LAYER_QUOTIENT) &&
+      (init_layer_remainder_reg == INIT_LAST_LAYER_REMAINDER);
 
   always @(posedge clk) begin
     if (!rst_n || init_start) begin
-      init_layer_reg <= {MQ_LAYER_W{1'b0}};
       init_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
       init_layer_remainder_reg <= 2'd0;
-      init_row_reg <= {MQ_ROW_W{1'b0}};
       init_row_quotient_reg <= {MQ_ROW_W{1'b0}};
       init_row_remainder_reg <= 2'd0;
     end else if (init_active) begin
       if (!init_last_row) begin
-        init_row_reg <= init_row_reg + 1'b1;
         if (init_row_remainder_reg == 2'd2) begin
           init_row_remainder_reg <= 2'd0;
           init_row_quotient_reg  <= init_row_quotient_reg + 1'b1;
@@ -381,10 +372,8 @@ module mq_growth_load (
           init_row_remainder_reg <= init_row_remainder_reg + 1'b1;
         end
       end else begin
-        init_row_reg <= {MQ_ROW_W{1'b0}};
-        init_row_quotient_reg <= {MQ_ROW_W{1'b0}};
+        init_row_quotient_reg  <= {MQ_ROW_W{1'b0}};
         init_row_remainder_reg <= 2'd0;
-        init_layer_reg <= init_layer_reg + 1'b1;
         if (init_layer_remainder_reg == 2'd2) begin
           init_layer_remainder_reg <= 2'd0;
           init_layer_quotient_reg  <= init_layer_quotient_reg + 1'b1;
@@ -405,12 +394,12 @@ module mq_growth_load (
       fill_row_remainder = init_row_remainder_reg;
       fill_data = {WORD_W{1'b0}};
     end else begin
-      fill_valid = pick_fill_reg;
-      fill_layer_quotient = pick_layer_quotient_reg;
-      fill_layer_remainder = pick_layer_remainder_reg;
-      fill_row_quotient = pick_row_quotient_reg;
-      fill_row_remainder = pick_row_remainder_reg;
-      fill_data = pick_word_reg;
+      fill_valid = row_fresh_reg;
+      fill_layer_quotient = row_layer_quotient_reg;
+      fill_layer_remainder = row_layer_remainder_reg;
+      fill_row_quotient = row_quotient_reg;
+      fill_row_remainder = row_remainder_reg;
+      fill_data = row_word;
     end
   end
 
