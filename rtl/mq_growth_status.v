@@ -1,7 +1,8 @@
 // Status finds of the growth engine. Each streamed entry is sent to the
-// union-find bank of its root with one of eight search tags, and the answers
-// come back in one queue per bank. The engine takes the answers one per cycle,
-// bank 0 first, to sort the entries into growing and dormant ones.
+// union-find bank of its root with one of eight search tags, and each tag's
+// register holds the entry and then its answer. The engine takes the answers
+// one per cycle in the order of the per-bank tag queues, bank 0 first, to sort
+// the entries into growing and dormant ones.
 module mq_growth_status (
     clk,
     rst_n,
@@ -34,7 +35,6 @@ module mq_growth_status (
   localparam TAG_W = 10;
   localparam SEARCHES = 8;
   localparam SEARCH_W = 3;
-  localparam RESULT_W = 2 * MQ_VADDR_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -104,31 +104,30 @@ module mq_growth_status (
   assign sf_addr  = {stream_root, stream_root};
   assign sf_tag   = {{(TAG_W - SEARCH_W) {1'b0}}, find_tag, {(TAG_W - SEARCH_W) {1'b0}}, find_tag};
 
-  // Results, one queue per bank
+  // Answers wait in the registers of their tags, and each bank queues its tags.
+  reg [MQ_VADDR_W-1:0] search_root_reg[0:SEARCHES-1];
+  reg [SEARCHES-1:0] search_grow_reg;
   wire [BANKS-1:0] result_valid;
-  wire [BANKS*RESULT_W-1:0] result_data;
+  wire [BANKS*SEARCH_W-1:0] result_tags;
   wire [BANKS-1:0] result_space;
   genvar bank_index;
 
   generate
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin : g_result
       wire [SEARCH_W:0] result_count;
-      wire [SEARCH_W-1:0] tag = sfr_tag[bank_index*TAG_W+:SEARCH_W];
       wire unused_tag = |sfr_tag[bank_index*TAG_W+SEARCH_W+:TAG_W-SEARCH_W];
       mq_fifo #(
           .DEPTH(SEARCHES),
-          .WIDTH(RESULT_W)
+          .WIDTH(SEARCH_W)
       ) result_fifo (
           .clk(clk),
           .rst_n(rst_n),
           .s_valid(sfr_valid[bank_index]),
           .s_ready(result_space[bank_index]),
-          .s_data({
-            search_addr_reg[tag], sfr_root[bank_index*MQ_VADDR_W+:MQ_VADDR_W], sfr_grow[bank_index]
-          }),
+          .s_data(sfr_tag[bank_index*TAG_W+:SEARCH_W]),
           .m_valid(result_valid[bank_index]),
           .m_ready(result_pop[bank_index]),
-          .m_data(result_data[bank_index*RESULT_W+:RESULT_W]),
+          .m_data(result_tags[bank_index*SEARCH_W+:SEARCH_W]),
           .count(result_count)
       );
       wire unused_count = |result_count;
@@ -136,33 +135,42 @@ module mq_growth_status (
   endgenerate
 
   wire unused_result_space = |result_space;
+  wire [SEARCH_W-1:0] answer_tag_0 = sfr_tag[SEARCH_W-1:0];
+  wire [SEARCH_W-1:0] answer_tag_1 = sfr_tag[TAG_W+:SEARCH_W];
+  wire [SEARCH_W-1:0] result_tag = result_tags[result_bank*SEARCH_W+:SEARCH_W];
+  wire result_free = |(result_pop & result_valid);
 
+  // A tag stays busy until its answer is taken.
   always @(posedge clk) begin
     if (!rst_n) begin
       search_busy_reg <= {SEARCHES{1'b0}};
     end else begin
       for (search = 0; search < SEARCHES; search = search + 1) begin
         if (find_take && (find_tag == search[SEARCH_W-1:0])) search_busy_reg[search] <= 1'b1;
-        if (sfr_valid[0] && (sfr_tag[SEARCH_W-1:0] == search[SEARCH_W-1:0]))
-          search_busy_reg[search] <= 1'b0;
-        if (sfr_valid[1] && (sfr_tag[TAG_W+:SEARCH_W] == search[SEARCH_W-1:0]))
-          search_busy_reg[search] <= 1'b0;
+        if (result_free && (result_tag == search[SEARCH_W-1:0])) search_busy_reg[search] <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (find_take) search_addr_reg[find_tag] <= stream_addr;
+    for (search = 0; search < SEARCHES; search = search + 1) begin
+      if (sfr_valid[0] && (answer_tag_0 == search[SEARCH_W-1:0])) begin
+        search_root_reg[search] <= sfr_root[MQ_VADDR_W-1:0];
+        search_grow_reg[search] <= sfr_grow[0];
+      end else if (sfr_valid[1] && (answer_tag_1 == search[SEARCH_W-1:0])) begin
+        search_root_reg[search] <= sfr_root[MQ_VADDR_W+:MQ_VADDR_W];
+        search_grow_reg[search] <= sfr_grow[1];
+      end
+    end
   end
 
   // Head of the first non-empty queue
-  wire [RESULT_W-1:0] result_head = result_data[result_bank*RESULT_W+:RESULT_W];
-
   assign result_bank = !result_valid[0];
   assign result_any = |result_valid;
-  assign result_addr = result_head[RESULT_W-1-:MQ_VADDR_W];
-  assign result_root = result_head[MQ_VADDR_W:1];
-  assign result_grow = result_head[0];
+  assign result_addr = search_addr_reg[result_tag];
+  assign result_root = search_root_reg[result_tag];
+  assign result_grow = search_grow_reg[result_tag];
   assign idle = (search_busy_reg == {SEARCHES{1'b0}}) && !result_any;
 
 endmodule
