@@ -98,6 +98,8 @@ module mq_growth_stream (
   wire stream_push_any = list_rd_out_valid_stream || touched_rd_out_valid;
   wire stream_sweep_step = stream_active_reg && stream_room && (stream_source_reg == SOURCE_SWEEP) && !stream_push_any;
   wire [MQ_VADDR_W-1:0] sweep_addr = sweep_row_base_reg + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, sweep_slot_reg};
+  wire [LIST_INDEX_W:0] stream_step_index = stream_index_reg +
+      ((stream_source_reg == SOURCE_LIST_DOWN) ? {(LIST_INDEX_W + 1) {1'b1}} : {{LIST_INDEX_W{1'b0}}, 1'b1});
   wire sweep_last_slot = (sweep_slot_reg == last_slot);
   wire sweep_last_row = (sweep_row_reg == last_row);
   wire sweep_last_layer = (sweep_layer_reg == top_layer);
@@ -110,8 +112,7 @@ module mq_growth_stream (
     if (stream_list_step) begin
       if (stream_source_reg == SOURCE_TOUCHED) touched_rd_valid = 1'b1;
       else list_rd_valid = 1'b1;
-      if (stream_source_reg == SOURCE_LIST_DOWN)
-        list_rd_index = stream_index_reg[LIST_INDEX_W-1:0] - 1'b1;
+      if (stream_source_reg == SOURCE_LIST_DOWN) list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
     end
 
     stream_push = 1'b0;
@@ -152,13 +153,8 @@ module mq_growth_stream (
         sweep_row_base_reg <= {MQ_VADDR_W{1'b0}};
         sweep_layer_base_reg <= {MQ_VADDR_W{1'b0}};
       end else if (stream_list_step) begin
-        if (stream_source_reg == SOURCE_LIST_DOWN) begin
-          stream_index_reg <= stream_index_reg - 1'b1;
-          if (stream_index_reg - 1'b1 == stream_stop_reg) stream_active_reg <= 1'b0;
-        end else begin
-          stream_index_reg <= stream_index_reg + 1'b1;
-          if (stream_index_reg + 1'b1 == stream_stop_reg) stream_active_reg <= 1'b0;
-        end
+        stream_index_reg <= stream_step_index;
+        if (stream_step_index == stream_stop_reg) stream_active_reg <= 1'b0;
       end else if (stream_sweep_step) begin
         if (!sweep_last_slot) begin
           sweep_slot_reg <= sweep_slot_reg + 1'b1;
