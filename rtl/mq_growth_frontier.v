@@ -265,6 +265,8 @@ module mq_growth_frontier (
   wire result_use = result_any && ((state == S_STATUS) || (state == S_REWAKE));
   wire join_append = join_take && !scan_mode;
   wire dormant_room = (dormant_write_reg > frontier_end_reg);
+  wire [LIST_INDEX_W:0] dormant_below = dormant_write_reg - 1'b1;
+  wire [LIST_INDEX_W:0] keep_below = keep_write_reg - 1'b1;
 
   assign frontier_room = (frontier_tail_reg < dormant_low_reg);
   assign overflow = overflow_reg;
@@ -289,7 +291,7 @@ module mq_growth_frontier (
           list_wr_index = grow_write_reg[LIST_INDEX_W-1:0];
         end else begin
           list_wr_valid = !overflow_reg && dormant_room;
-          list_wr_index = dormant_write_reg[LIST_INDEX_W-1:0] - 1'b1;
+          list_wr_index = dormant_below[LIST_INDEX_W-1:0];
         end
       end else begin
         if (result_grow) begin
@@ -297,7 +299,7 @@ module mq_growth_frontier (
           list_wr_index = frontier_tail_reg[LIST_INDEX_W-1:0];
         end else begin
           list_wr_valid = !overflow_reg;
-          list_wr_index = keep_write_reg[LIST_INDEX_W-1:0] - 1'b1;
+          list_wr_index = keep_below[LIST_INDEX_W-1:0];
         end
       end
     end else if (join_take) begin
@@ -428,7 +430,7 @@ module mq_growth_frontier (
         if (result_grow) begin
           grow_write_reg <= grow_write_reg + 1'b1;
         end else if (dormant_room) begin
-          dormant_write_reg <= dormant_write_reg - 1'b1;
+          dormant_write_reg <= dormant_below;
         end else begin
           overflow_reg <= 1'b1;
         end
@@ -440,7 +442,7 @@ module mq_growth_frontier (
           if (frontier_room) frontier_tail_reg <= frontier_tail_reg + 1'b1;
           else overflow_reg <= 1'b1;
         end else begin
-          keep_write_reg <= keep_write_reg - 1'b1;
+          keep_write_reg <= keep_below;
         end
       end
 
