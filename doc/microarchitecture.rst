@@ -306,7 +306,7 @@ The load requests layers 0 to ``layers - 1`` in order. It holds one layer word (
 
 The head hands its flagged rows, lowest first, to a row register, which holds the events and erasures of one row (masked to the live slots), the row's base address and its bank split. A row moves in the cycle the row register gives up its last detector, and its flag in the head is cleared at the same time, so the head is done when its last flagged row has moved. Each cycle the row register gives up its lowest flagged slot, which keeps the detectors in address order. The detector is listed in the touched list, and a defect also goes to the frontier list and to the union-find unit (``ld_valid``). In the first cycle of a row the row register also writes that row's radius word (radius 0, the erased, defect and cluster-flag bits of every slot of the row), one cycle before the row's first detector is listed.
 
-The two stages keep the priority logic small. The row pick works on MQ_ROWS flags and the slot pick on MQ_SLOTS, and the row is read out of the head through a multiplexer on the row number. The first build masked every bit of the head word against the position of the last detector given up and picked the lowest of all MQ_VPL detectors in one cycle, which took most of the load's cells.
+The two stages keep the priority logic small. The row pick works on MQ_ROWS flags and the slot pick on MQ_SLOTS, and the row is read out of the head through a multiplexer on the row number. The previous load masked every bit of the head word against the position of the last detector given up and picked the lowest of all MQ_VPL detectors in one cycle, which took most of the load's cells.
 
 Rows without a flag are not written. This is safe because the radius memory is zero outside the window's touched detectors when a load starts. The init sweep zeroes it, and the clear (or the peel, for what it retires) restores every row a job touched. Writing one detector per cycle matches the touched list and the ``ld_*`` port, which take one entry per cycle each, so finding several detectors per cycle would not make the load faster. A load therefore takes about one cycle per flagged detector, plus about a cycle for each layer with fewer than two flags (only two words are in flight or held at a time) and a few cycles to start and drain. The head register holds 2 x MQ_VPL bits and the row register 2 x MQ_SLOTS.
 
@@ -318,10 +318,10 @@ The generic cell counts below are the module's own cells at D_MAX = 17, without 
 module          cells  flip-flops
 ==============  =====  ===========
 mq_history      1,485  81
-mq_growth_load  3,134  427
+mq_growth_load  1,649  442
 ==============  =====  ===========
 
-A load takes 100 cycles per job on average and 128 at most over the 36 jobs of the ``make perf`` test run with ``--shots 4`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
+A load takes 102.5 cycles per job on average and 127 at most over the 40 jobs of ``make perf PERF_ARGS="--shots 4"`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
 
 Union-find unit
 ~~~~~~~~~~~~~~~
@@ -414,9 +414,27 @@ The defect list is the head of the touched list, which the load fills in address
 
 After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The growth testbench has no peeler to retire clusters, so it sets the parameter ``PEEL_RETIRES`` of mq_growth to 0 and keeps the full clear.
 
-Status answers. A status find goes to the union-find bank of its root with one of eight search tags, and each tag has a register that holds the entry's address from the find and the root and grow bit of its answer. The answers are taken in the order they arrive in each bank, bank 0 first, so each bank only queues the tags of its answers (eight entries of three bits) and the engine reads the answer from the tag's register. A tag is therefore busy from its find until its answer is taken, not only until the answer arrives. At most eight answers can wait, and the queues cannot overflow. The first build queued whole answers of 27 bits, eight per bank.
+Status answers. A status find goes to the union-find bank of its root with one of eight search tags, and each tag has a register that holds the entry's address from the find and the root and grow bit of its answer. The answers are taken in the order they arrive in each bank, bank 0 first, so each bank only queues the tags of its answers (eight entries of three bits) and the engine reads the answer from the tag's register. A tag is therefore busy from its find until its answer is taken, not only until the answer arrives. At most eight answers can wait, and the queues cannot overflow. The previous design queued whole answers of 27 bits, eight per bank.
 
 List RAMs. The frontier and dormant RAM keeps two entries of 2 x MQ_VADDR_W bits in each row, entry i in half i[0] of row i / 2, and the touched list keeps four entries of MQ_VADDR_W bits in each row. Both are ``mq_ram_1r1w_mask`` instances. A write repeats the entry in every position of the row and the mask enables only its own position, so the other entries of the row keep their value. A read fetches the row of the entry, and its position, registered with the read, selects the entry from the RAM output into the output register. An entry therefore keeps its index, its read latency of two cycles and the wrapper's rule that a read in the cycle of a write to the same entry returns the old value, and nothing outside the lists sees the change. The list RAM becomes 256 x 52 and the touched RAM 192 x 52 at d = 17, which map onto two 128 x 64 macros each instead of four and six. Five touched entries would fit a row only in the lsx build (5 x 11 bits) and would need a divide by five of the index, so we keep four.
+
+The generic gate counts below are each instance's own cells in the mem build at d = 17, from the yosys run with the hierarchy kept (``synth -noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, the regfile macros as black boxes). The first column is the previous design and the second the design described above. The two list RAMs take four 128 x 64 macros instead of ten. The cluster tracker and the mq_growth top level were not changed.
+
+======================================  ===========  =====
+instance                                before       now
+======================================  ===========  =====
+mq_growth_load                          3,192        1,724
+mq_growth_status                        706          966
+status result queues (two mq_fifo)      950          226
+mq_growth_frontier                      1,056        1,017
+mq_growth_stream                        477          461
+stream queue (mq_fifo)                  228          228
+mq_growth_lists                         160          231
+list RAM wrappers with their macros     229          122
+total                                   6,998        4,975
+======================================  ===========  =====
+
+``make perf PERF_ARGS="--total-rounds 1000"`` gave a mean load of 101.3 cycles (100.9 with the previous design), a mean grow phase of 866.9 cycles (865.5) and a worst grow phase of 1,676 cycles (1,671). A tag now stays busy until its answer is taken, which costs the status parts little. Giving each bank four tags of its own would have removed the answer multiplexers of the tag registers, but it raised the mean grow phase to 911.9 cycles in the same run, so the eight tags stay shared.
 
 
 Peeler
