@@ -84,6 +84,8 @@
 #define MQ_BACKLOG_LIMIT_MASK    0x0000003Fu
 #define MQ_MERGE_CFG_XX_SHIFT    0
 #define MQ_MERGE_CFG_XX_MASK     0x00000001u
+#define MQ_MERGE_CFG_TWO_PATCHES_SHIFT 1
+#define MQ_MERGE_CFG_TWO_PATCHES_MASK  0x00000002u
 #define MQ_WATCHDOG_SHIFT        0
 #define MQ_WATCHDOG_MASK         0x00FFFFFFu
 
@@ -135,6 +137,8 @@
 #define MQ_REC_KIND_MASK     0x000000000000000FULL
 #define MQ_REC_TYPE_SHIFT    4
 #define MQ_REC_TYPE_MASK     0x0000000000000010ULL
+#define MQ_REC_PATCH_SHIFT   5 /* LOGICAL in two-patch mode, 0 A, 1 B */
+#define MQ_REC_PATCH_MASK    0x0000000000000020ULL
 #define MQ_REC_ROUND_SHIFT   8
 #define MQ_REC_ROUND_MASK    0x0000000000FFFF00ULL
 #define MQ_REC_CODE_SHIFT    24
@@ -161,9 +165,15 @@
 #define MQ_ERR_BAD_ROUND   4u
 #define MQ_ERR_NO_FIRST    5u
 #define MQ_ERR_WATCHDOG    6u
+#define MQ_ERR_BAD_MERGE   7u
 
 /* Beats per packet at distance d */
 #define MQ_STAB_BEATS(d) (((d) * (d) - 1u + 31u) / 32u)
 #define MQ_DATA_BEATS(d) (((d) * (d) + 63u) / 64u)
+
+/* Two-patch mode: the SPLIT packet has one strip beat more than MQ_TP_STAB_BEATS */
+#define MQ_TP_STAB_BEATS(d)    ((2u * (d) * (d) + (d) - 1u + 31u) / 32u)
+#define MQ_TP_READOUT_BEATS(d) ((2u * (d) * (d) + 63u) / 64u)
+#define MQ_TP_FRAME_BEATS(d)   ((2u * (d) * (d) + (d) + 63u) / 64u)
 
 #endif /* MQ_REGS_H */

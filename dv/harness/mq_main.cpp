@@ -12,11 +12,13 @@ void usage() {
           "usage: mq_tb --name NAME --test TEST [--seed N] [--d N] [--basis 0|1] [--noise cc|phen|circuit]\n"
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
           "             [--weights uniform|random|noise] [--stall-limit CYCLES] [--watchdog CYCLES]\n"
-          "             [--period CYCLES] [--total-rounds N] [--verbose]\n"
+          "             [--period CYCLES] [--total-rounds N] [--merge xx|zz] [--truth-limit PERCENT] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
           "       abort_stall truncated overlong malformed reset_state truncated_final registers\n"
           "       weight_table watchdog perf carry_chain time_space_corner backlog_burst\n"
-          "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n");
+          "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n"
+          "       surgery_random surgery_phases surgery_seam_error surgery_strip surgery_abort\n"
+          "       surgery_soft_reset surgery_headers surgery_bad_kind\n");
 }
 
 }  // namespace
@@ -59,6 +61,8 @@ int main(int argc, char **argv) {
     else if (key == "--watchdog") opt.watchdog = uint32_t(strtoul(value.c_str(), nullptr, 0));
     else if (key == "--period") opt.period = atoi(value.c_str());
     else if (key == "--total-rounds") opt.total_rounds = atol(value.c_str());
+    else if (key == "--merge" && (value == "xx" || value == "zz")) opt.merge_xx = value == "xx" ? 1 : 0;
+    else if (key == "--truth-limit") opt.truth_limit = atoi(value.c_str());
     else {
       usage();
       return 2;

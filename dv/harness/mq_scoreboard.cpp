@@ -10,8 +10,9 @@ std::string describe_record(const Record &record) {
   uint64_t header = record[0];
   int kind = record_kind(header);
   char text[160];
-  snprintf(text, sizeof text, "%s type=%d round=%d code=%d seq=%d out=%d raw=%d corr=%d hdr=%016llx",
-           kind <= 5 ? names[kind] : "KIND?", record_type(header), record_round(header), record_code(header),
+  snprintf(text, sizeof text, "%s type=%d patch=%d round=%d code=%d seq=%d out=%d raw=%d corr=%d hdr=%016llx",
+           kind <= 5 ? names[kind] : "KIND?", record_type(header), int((header >> 5) & 1), record_round(header),
+           record_code(header),
            record_seq(header), record_outcome(header), int((header >> 49) & 1), int((header >> 50) & 1),
            (unsigned long long)header);
   std::string out = text;
@@ -48,9 +49,10 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
     bool kept = kind == kRecordAbort || (kind == kRecordError && record_code(record[0]) != 6);
     entry.optional = aborts && !kept;
     if (kind == kRecordFrame) frames_expected_[record_type(record[0])][epoch]++;
-    if (kind == kRecordLogical) {
-      entry.basis_frames_before = frames_expected_[basis][epoch];
-      entry.other_frames_before = frames_expected_[1 - basis][epoch];
+    if (kind == kRecordLogical || kind == kRecordMerged) {
+      entry.order_type = kind == kRecordLogical ? basis : record_type(record[0]);
+      entry.order_frames_before = frames_expected_[entry.order_type][epoch];
+      entry.other_frames_before = frames_expected_[1 - entry.order_type][epoch];
     }
     queue_[record_class(record)].push_back(entry);
   }
@@ -81,16 +83,17 @@ std::string Scoreboard::observe(const Record &record) {
 
   int kind = record_kind(record[0]);
   if (kind == kRecordFrame) frames_received_[record_type(record[0])][entry.epoch]++;
-  if (kind == kRecordLogical) {
-    int basis = basis_of_epoch_[entry.epoch];
-    int received = frames_received_[basis][entry.epoch];
-    if (received != entry.basis_frames_before) {
+  if (kind == kRecordLogical || kind == kRecordMerged) {
+    int type = entry.order_type;
+    int received = frames_received_[type][entry.epoch];
+    if (received != entry.order_frames_before) {
       char text[160];
-      snprintf(text, sizeof text, "LOGICAL after %d basis-type FRAME records, expected after %d: ", received,
-               entry.basis_frames_before);
+      snprintf(text, sizeof text, "%s after %d %s-type FRAME records, expected after %d: ",
+               kind == kRecordLogical ? "LOGICAL" : "MERGED", received, kind == kRecordLogical ? "basis" : "measured",
+               entry.order_frames_before);
       return text + describe_record(record);
     }
-    if (frames_received_[1 - basis][entry.epoch] < entry.other_frames_before) preempted_++;
+    if (kind == kRecordLogical && frames_received_[1 - type][entry.epoch] < entry.other_frames_before) preempted_++;
   }
   if (kind == kRecordAbort && !entry.optional) purge_optional();
   return "";

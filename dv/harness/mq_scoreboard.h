@@ -23,7 +23,9 @@ struct Expected {
   Record record;
   int epoch = 0;
   bool optional = false;
-  int basis_frames_before = 0;  // LOGICAL only
+  // LOGICAL and MERGED: FRAME records of the ordering type (basis or measured) due before it
+  int order_type = 0;
+  int order_frames_before = 0;
   int other_frames_before = 0;
 };
 

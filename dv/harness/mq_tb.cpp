@@ -297,7 +297,8 @@ void Testbench::packet_sent(const TxPacket &packet) {
 
   int round = int((packet.beats[0].data >> 8) & 0xFFFF);
   if (packet.starts_experiment) monitor_.start_experiment(cfg_.d, cfg_.basis, cfg_.rounds);
-  if (kind == kPacketFirst || kind == kPacketBulk) monitor_.round_received(cycle_, round);
+  if (kind == kPacketFirst || kind == kPacketBulk || kind == kPacketMerge || kind == kPacketSplit)
+    monitor_.round_received(cycle_, round);
   if (kind == kPacketFinal) monitor_.final_received(cycle_);
 
   model_->push(packet.beats);

@@ -64,6 +64,8 @@ struct Options {
   int backpressure = 0;  // percent of cycles with m_axis_tready low
   int gap = 0;           // percent of cycles with a TVALID gap
   std::string weights = "uniform";
+  int merge_xx = 1;        // two-patch tests: 1 XX merge, 0 ZZ merge
+  int truth_limit = 10;    // two-patch tests: percent of results allowed to differ from the sampler's truth
   uint64_t stall_limit = 100000;
   uint32_t watchdog = 0x10000;
   int period = 0;          // cycles between round packets, 0 for back to back

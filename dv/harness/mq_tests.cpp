@@ -966,6 +966,7 @@ int run_test(Testbench &tb) {
   if (test == "perf") return test_perf(tb);
   int result = 0;
   if (run_directed(tb, test, result)) return result;
+  if (run_surgery(tb, test, result)) return result;
   throw TestFailure("unknown test " + test);
 }
 
