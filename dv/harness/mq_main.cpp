@@ -12,7 +12,8 @@ void usage() {
           "usage: mq_tb --name NAME --test TEST [--seed N] [--d N] [--basis 0|1] [--noise cc|phen|circuit]\n"
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
           "             [--weights uniform|random|noise] [--stall-limit CYCLES] [--watchdog CYCLES]\n"
-          "             [--period CYCLES] [--total-rounds N] [--merge xx|zz] [--truth-limit PERCENT] [--verbose]\n"
+          "             [--period CYCLES] [--total-rounds N] [--merge xx|zz] [--truth-limit PERCENT]\n"
+          "             [--loopback] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
           "       abort_stall truncated overlong malformed reset_state truncated_final registers\n"
           "       weight_table watchdog perf carry_chain time_space_corner backlog_burst\n"
@@ -34,6 +35,10 @@ int main(int argc, char **argv) {
     if (key.rfind("+", 0) == 0) continue;
     if (key == "--verbose") {
       opt.verbose = true;
+      continue;
+    }
+    if (key == "--loopback") {
+      opt.loopback = true;
       continue;
     }
     if (k + 1 >= argc) {
@@ -75,7 +80,8 @@ int main(int argc, char **argv) {
     mq::Testbench tb(opt);
     mq::run_test(tb);
     tb.print_statistics();
-    printf("PASS %s\n", opt.name.c_str());
+    // A loopback run never touches the block's results, so it must not read as a pass
+    printf("%s %s\n", opt.loopback ? "LOOPBACK" : "PASS", opt.name.c_str());
     return 0;
   } catch (const mq::TestFailure &failure) {
     printf("FAIL %s:%s: %s\n", opt.name.c_str(), replay.c_str(), failure.what());

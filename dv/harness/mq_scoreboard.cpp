@@ -28,7 +28,9 @@ std::string describe_record(const Record &record) {
 }
 
 int Scoreboard::record_class(const Record &record) {
-  return record_kind(record[0]) == kRecordFrame ? record_type(record[0]) : 2;
+  int kind = record_kind(record[0]);
+  if (kind == kRecordFrame) return record_type(record[0]);
+  return kind == kRecordMerged ? 2 : 3;
 }
 
 std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, int basis) {
@@ -40,6 +42,7 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
     if (!record.empty() && record_kind(record[0]) == kRecordAbort) aborts = true;
   if (aborts) make_outstanding_optional();
 
+  bool merged_in_batch = false;
   for (const Record &record : records) {
     if (record.empty()) return "model gave an empty record";
     Expected entry;
@@ -54,6 +57,9 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
       entry.order_frames_before = frames_expected_[entry.order_type][epoch];
       entry.other_frames_before = frames_expected_[1 - entry.order_type][epoch];
     }
+    // A job that commits round t_m and is the basis type's last sends MERGED before LOGICAL
+    if (kind == kRecordMerged && record_type(record[0]) == basis) merged_in_batch = true;
+    if (kind == kRecordLogical) entry.merged_first = merged_in_batch;
     queue_[record_class(record)].push_back(entry);
   }
   return "";
@@ -94,6 +100,9 @@ std::string Scoreboard::observe(const Record &record) {
       return text + describe_record(record);
     }
     if (kind == kRecordLogical && frames_received_[1 - type][entry.epoch] < entry.other_frames_before) preempted_++;
+    if (kind == kRecordLogical && entry.merged_first && merged_received_[entry.epoch] == 0)
+      return "LOGICAL before the MERGED record of its job: " + describe_record(record);
+    if (kind == kRecordMerged) merged_received_[entry.epoch]++;
   }
   if (kind == kRecordAbort && !entry.optional) purge_optional();
   return "";
@@ -144,9 +153,9 @@ std::string Scoreboard::first_outstanding() const {
 }
 
 std::string Scoreboard::summary() const {
-  static const char *const names[] = {"X FRAME", "Z FRAME", "other"};
+  static const char *const names[] = {"X FRAME", "Z FRAME", "MERGED", "other"};
   std::string text;
-  for (int k = 0; k < 3; k++) {
+  for (int k = 0; k < 4; k++) {
     int count = 0;
     const Expected *first = nullptr;
     for (const Expected &entry : queue_[k])

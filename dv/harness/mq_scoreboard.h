@@ -27,6 +27,7 @@ struct Expected {
   int order_type = 0;
   int order_frames_before = 0;
   int other_frames_before = 0;
+  bool merged_first = false;  // LOGICAL sent by the job that also sends the MERGED record
 };
 
 class Scoreboard {
@@ -50,7 +51,10 @@ class Scoreboard {
  private:
   static int record_class(const Record &record);
 
-  std::deque<Expected> queue_[3];
+  // X FRAME, Z FRAME, MERGED, and the other records. MERGED has its own queue because its job and the
+  // basis type's last job may finish in either order.
+  std::deque<Expected> queue_[4];
+  std::map<int, int> merged_received_;
   std::map<int, int> basis_of_epoch_;
   std::map<int, int> frames_expected_[2];
   std::map<int, int> frames_received_[2];

@@ -21,10 +21,17 @@ int measured_type(int merge_xx) { return merge_xx ? 0 : 1; }
 
 // Noiseless values of one experiment's results
 struct Truth {
+  bool checked = true;
   bool merge = false;
   bool measured_basis = false;
   int merged = 0;
   int logical[2] = {0, 0};
+};
+
+// Results as reported, -1 until their record arrives
+struct Reported {
+  int merged = -1;
+  int logical[2] = {-1, -1};
 };
 
 // Compares the MERGED and LOGICAL records that the scoreboard has accepted with the sampler's truth.
@@ -38,7 +45,7 @@ class TruthCheck {
 
   // Call for every FIRST header sent, with the truth when the experiment is expected to finish
   void started(const Truth *truth) {
-    if (truth != nullptr) pending_[next_seq_ & 0xFFFF] = *truth;
+    if (truth != nullptr) pending_[next_seq_ & 0xFFFF] = Pending{*truth, Reported()};
     next_seq_++;
   }
   void restart_count() { next_seq_ = 0; }
@@ -51,12 +58,15 @@ class TruthCheck {
   void finish(int limit_percent) {
     if (!pending_.empty()) {
       char text[96];
-      snprintf(text, sizeof text, "%zu experiments without both LOGICAL records, first SEQ %d", pending_.size(),
+      snprintf(text, sizeof text, "%zu experiments without all their LOGICAL and MERGED records, first SEQ %d",
+               pending_.size(),
                pending_.begin()->first);
       tb_.fail(text);
     }
-    printf("STAT %s: experiments=%d merges=%d merged_wrong=%d logical_wrong=%d\n", tb_.options().name.c_str(),
-           experiments_, merges_, merged_wrong_, logical_wrong_);
+    printf("STAT %s: experiments=%d merged_records=%d checked_experiments=%d checked_merges=%d merged_wrong=%d "
+           "logical_wrong=%d\n",
+           tb_.options().name.c_str(), finished_, merged_records_, experiments_, merges_, merged_wrong_,
+           logical_wrong_);
     int wrong = merged_wrong_ + logical_wrong_;
     int results = merges_ + experiments_;
     if (100 * wrong > limit_percent * results) {
@@ -71,46 +81,56 @@ class TruthCheck {
   void observe(const Record &record) {
     uint64_t header = record[0];
     int kind = record_kind(header);
-    int seq = record_seq(header);
     if (kind == kRecordError) {
       last_error_ = record_code(header);
       errors_seen_++;
     }
     if (kind != kRecordMerged && kind != kRecordLogical) return;
-    auto found = pending_.find(seq);
+    auto found = pending_.find(record_seq(header));
     if (found == pending_.end()) return;
-    Truth &truth = found->second;
+    Reported &result = found->second.result;
     if (kind == kRecordMerged) {
       merged_records_++;
-      merges_++;
-      if (!truth.merge) tb_.fail("MERGED record in an experiment without a merge");
-      if (record_outcome(header) != truth.merged) merged_wrong_++;
-      return;
+      if (!found->second.truth.merge) tb_.fail("MERGED record in an experiment without a merge");
+      if (result.merged >= 0) tb_.fail("second MERGED record in one experiment");
+      result.merged = record_outcome(header);
+    } else {
+      int patch = int((header >> 5) & 1);
+      if (patch != (result.logical[0] >= 0 ? 1 : 0)) tb_.fail("LOGICAL records not in the order A, B");
+      result.logical[patch] = record_outcome(header);
     }
-    int patch = int((header >> 5) & 1);
-    if (patch == 0) {
-      outcome_a_[seq] = record_outcome(header);
-      return;
-    }
-    if (outcome_a_.count(seq) == 0) tb_.fail("LOGICAL record of patch B without one of patch A");
-    int a = outcome_a_[seq];
-    int b = record_outcome(header);
-    // After a merge in the basis of O only the sum of the two outcomes is decided
-    bool right = truth.merge && !truth.measured_basis ? (a ^ b) == (truth.logical[0] ^ truth.logical[1])
-                                                       : a == truth.logical[0] && b == truth.logical[1];
-    if (!right) logical_wrong_++;
-    experiments_++;
-    outcome_a_.erase(seq);
+    if (result.logical[1] < 0 || (found->second.truth.merge && result.merged < 0)) return;
+    judge(found->second.truth, result);
     pending_.erase(found);
   }
 
+  // The merged parity, and the outcomes, or after a merge in the basis of O only their sum
+  void judge(const Truth &truth, const Reported &result) {
+    finished_++;
+    if (!truth.checked) return;
+    experiments_++;
+    if (truth.merge) {
+      merges_++;
+      if (result.merged != truth.merged) merged_wrong_++;
+    }
+    int a = result.logical[0], b = result.logical[1];
+    bool right = truth.merge && !truth.measured_basis ? (a ^ b) == (truth.logical[0] ^ truth.logical[1])
+                                                       : a == truth.logical[0] && b == truth.logical[1];
+    if (!right) logical_wrong_++;
+  }
+
+  struct Pending {
+    Truth truth;
+    Reported result;
+  };
+
   Testbench &tb_;
-  std::map<int, Truth> pending_;
-  std::map<int, int> outcome_a_;
+  std::map<int, Pending> pending_;
   int next_seq_ = 0;
   int last_error_ = 0;
   int errors_seen_ = 0;
   int merged_records_ = 0;
+  int finished_ = 0;
   int experiments_ = 0;
   int merges_ = 0;
   int merged_wrong_ = 0;
@@ -159,9 +179,11 @@ void start_two_patches(Testbench &tb, int d, int rounds, int basis, int merge_xx
   }
 }
 
-Truth truth_of(const Testbench &tb, const SurgeryShot &shot) {
+Truth truth_of(Testbench &tb, const SurgeryShot &shot) {
   Truth truth;
   truth.merge = shot.merge_round >= 0;
+  // A merge of fewer than d rounds is not fault tolerant, so only its records are compared
+  truth.checked = !truth.merge || shot.split_round - shot.merge_round >= tb.config().d;
   truth.measured_basis = tb.options().basis == measured_type(tb.options().merge_xx);
   truth.merged = shot.true_merged;
   truth.logical[0] = shot.true_logical[0];
@@ -199,11 +221,15 @@ void send_surgery_shot(Testbench &tb, TruthCheck &truth, const SurgeryShot &shot
   for (int round = 0; round <= stop; round++) tb.send(surgery_packet(tb, shot, round));
 }
 
-// Random merge and split rounds, and one shot in eight without a merge
+// Random merge and split rounds, and one shot in eight without a merge. Where the rounds leave room,
+// three merges in four last at least d rounds, so that the truth check applies to them.
 SurgeryShot random_shot(Testbench &tb, SurgerySampler &sampler, int rounds) {
-  if (tb.rng()() % 8 == 0) return sampler.sample(rounds, -1, -1);
-  int merge = 1 + int(tb.rng()() % uint64_t(rounds - 2));
-  int split = merge + 1 + int(tb.rng()() % uint64_t(rounds - 1 - merge));
+  uint64_t draw = tb.rng()() % 8;
+  if (draw == 0) return sampler.sample(rounds, -1, -1);
+  int d = tb.config().d;
+  int shortest = draw > 2 && rounds >= d + 2 ? d : 1;
+  int merge = 1 + int(tb.rng()() % uint64_t(rounds - 1 - shortest));
+  int split = merge + shortest + int(tb.rng()() % uint64_t(rounds - merge - shortest));
   return sampler.sample(rounds, merge, split);
 }
 
@@ -311,8 +337,8 @@ int test_surgery_strip(Testbench &tb) {
     int basis = (opt.basis + shot) % 2;
     set_basis(tb, basis);
     SurgerySampler sampler(d, basis, opt.merge_xx, noise_of(opt.noise), 0.0, opt.seed + uint64_t(shot));
-    int merge = 1 + int(tb.rng()() % uint64_t(rounds - 3));
-    int split = merge + 1 + int(tb.rng()() % uint64_t(rounds - 1 - merge));
+    int merge = 1 + int(tb.rng()() % uint64_t(d));
+    int split = merge + d + int(tb.rng()() % uint64_t(rounds - merge - d));
     int row = int(tb.rng()() % uint64_t(d));
     std::vector<SurgeryFault> faults;
     if (shot % 3 == 1) faults.push_back({SurgeryFault::StripReadout, split, row});
@@ -381,10 +407,11 @@ int test_surgery_soft_reset(Testbench &tb) {
   }
   tb.soft_reset_finished();
 
-  tb.expect_read(kRegMergeCfg, kMergeCfgTwoPatches | (opt.merge_xx ? kMergeCfgXx : 0), "MERGE_CFG kept");
   tb.check(read(tb, kRegCntRounds) >= rounds_before, "CNT_ROUNDS cleared by soft reset");
   send_surgery_shot(tb, truth, random_shot(tb, sampler, rounds));
   tb.drain("experiment after soft reset");
+  tb.wait_idle();
+  tb.expect_read(kRegMergeCfg, kMergeCfgTwoPatches | (opt.merge_xx ? kMergeCfgXx : 0), "MERGE_CFG kept");
   truth.finish(opt.truth_limit);
   return 0;
 }
@@ -458,7 +485,8 @@ int test_surgery_headers(Testbench &tb) {
     tb.drain(std::string("experiment after ") + c.name);
   }
   truth.finish(opt.truth_limit);
-  tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
+  if (!opt.loopback)
+    tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
   return 0;
 }
 
@@ -508,7 +536,8 @@ int test_surgery_bad_kind(Testbench &tb) {
     truth.started(nullptr);
     tb.drain(std::string("experiment after ") + c.name);
   }
-  tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
+  if (!opt.loopback)
+    tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
   return 0;
 }
 

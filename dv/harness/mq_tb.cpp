@@ -222,7 +222,7 @@ void Testbench::sample() {
       Record record;
       record.swap(sink_record_);
       sink_header_seen_ = false;
-      record_received(record);
+      if (!opt_.loopback) record_received(record);
     }
   } else if (valid) {
     sink_held_ = true;
@@ -311,6 +311,8 @@ void Testbench::packet_sent(const TxPacket &packet) {
   }
   std::string error = board_.expect(records, epoch_, cfg_.basis);
   if (!error.empty()) fail(error);
+  if (opt_.loopback)
+    for (const Record &record : records) record_received(record);
 }
 
 void Testbench::record_received(const Record &record) {
@@ -402,8 +404,11 @@ void Testbench::drain(const std::string &what) {
 
 void Testbench::wait_idle() {
   drain("records before reconfiguration");
+  // A loopback run also waits out the block's own error handling, which the model does not share
+  uint32_t wait_mask = kStatusBusy | (opt_.loopback ? kStatusAborting : 0);
+  if (opt_.loopback) run(64);
   for (int poll = 0;; poll++) {
-    if (!(apb_read(kRegStatus).rdata & kStatusBusy)) return;
+    if (!(apb_read(kRegStatus).rdata & wait_mask)) return;
     if (poll > 20000) fail("STATUS.BUSY stays 1 after the last record");
     run(8);
   }
@@ -520,8 +525,11 @@ void Testbench::soft_reset_started() {
   if (partial) {
     const Packet &beats = source_queue_.front().beats;
     model_->push(Packet(beats.begin(), beats.begin() + long(source_beat_)));
-    std::string error = board_.expect(model_->take_records(), epoch_, cfg_.basis);
+    std::vector<Record> records = model_->take_records();
+    std::string error = board_.expect(records, epoch_, cfg_.basis);
     if (!error.empty()) fail(error);
+    if (opt_.loopback)
+      for (const Record &record : records) record_received(record);
   }
   if (!source_queue_.empty() && (source_beat_ > 0 || source_valid_)) {
     source_queue_.front().to_model = false;

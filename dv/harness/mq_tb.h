@@ -72,6 +72,7 @@ struct Options {
   long total_rounds = 0;   // perf: stop after this many rounds
   bool shots_given = false;
   bool lsx = false;
+  bool loopback = false;   // the model's records stand in for the block's, to check a test's own logic
   bool verbose = false;
   int argc = 0;
   char **argv = nullptr;

@@ -71,6 +71,7 @@ void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round) {
 
 // counters after clean traffic
 void check_counters(Testbench &tb) {
+  if (tb.options().loopback) return;
   // BUSY falls once the last record is out and the last job is cleared. A
   // clear after a touched-list overflow sweeps the whole window, so we allow
   // one sweep of the largest build.
