@@ -27,11 +27,12 @@ watchdog               A test fails when nothing moves on any port for a number 
 Record comparison
 ~~~~~~~~~~~~~~~~~
 
-The model returns the records of each packet in canonical order. The scoreboard splits them into three queues: the FRAME records of the X graph, the FRAME records of the Z graph, and the LOGICAL, ERROR and ABORT records. Each queue must match the block's records of that class exactly, header and payload, in order. Within these queues the interleaving of the two types is free, as :doc:`interface` allows.
+The model returns the records of each packet in canonical order. The scoreboard splits them into four queues: the FRAME records of the X graph, the FRAME records of the Z graph, the MERGED records, and the LOGICAL, ERROR and ABORT records. Each queue must match the block's records of that class exactly, header and payload, in order. Across these queues the interleaving is free, as :doc:`interface` allows. MERGED has a queue of its own because the job that sends it may belong to the other type and finish after the basis type's last job.
 
 These ordering rules are checked on top:
 
 * A LOGICAL record comes after exactly as many basis-type FRAME records of its experiment as the canonical order puts before it, so after the earlier windows and before the last window.
+* A MERGED record comes after exactly as many FRAME records of the measured type as the canonical order puts before it, so before the FRAME records of the job that commits round t_m. When that job is also the basis type's last, MERGED must come before the LOGICAL records.
 * Every record of an experiment has been sent before a FIRST header is taken (the last beat may go out in the same cycle), and no record of an experiment comes while a record of an earlier experiment is still due.
 * While TVALID is high and TREADY low, TDATA and TLAST hold and TVALID stays high.
 * While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0.
@@ -72,10 +73,16 @@ option              meaning
 --watchdog          WATCHDOG register value, 0x10000 by default (d = 17 tests use 0xFFFFFF)
 --period            cycles from one round packet's header to the next, 0 (back to back) by default
 --total-rounds      ``perf`` only: stop after the shot that reaches this many rounds (10,000 by default)
+--merge             two-patch tests: ``xx`` (the default) or ``zz``, written to MERGE_CFG.XX
+--truth-limit       two-patch tests: percentage of results allowed to differ from the sampler's truth, 10 by
+                    default
+--loopback          the model's records stand in for the block's, see below
 --verbose           print every record with its cycle
 ==================  ===========================================================================================
 
 A test prints ``PASS name``, or ``FAIL name: options: cycle N: expected ..., observed ...`` with the options needed to replay it. Only the first failure is reported.
+
+With ``--loopback`` each packet's model records are fed to the scoreboard as if the block had sent them, and the block's own records are dropped. The DUT still takes every packet and answers every APB access, so register checks still see the RTL. We use it to check a new test's stimulus and its checks before the RTL supports them. A loopback run ends with ``LOOPBACK name`` instead of ``PASS name``, so it can never count as a pass.
 
 Random tests
 ------------
@@ -288,6 +295,65 @@ top_lsx_random_d9              d = 9, X basis, phenomenological p = 0.002, R = 1
 top_lsx_last_window_open_d9    top_last_window_open at d = 9
 =============================  ===============================================================================
 
+Two-patch mode
+~~~~~~~~~~~~~~
+
+The two-patch tests set MERGE_CFG.TWO_PATCHES and XX after DISTANCE, and draw their shots from the lattice-surgery sampler (``dv/sampler/mq_surgery.h``). A shot is sent as FIRST and BULK packets with MERGE at round t_m and SPLIT at round t_s, the SPLIT packet carrying the strip beat, then a FINAL packet with the 2d^2 patch qubits. Every record is compared with the model as above, which covers the FRAME records of 2d^2 + d bits, the LOGICAL records of A and B with their PATCH bit, the MERGED record with RAW, CORR and OUTCOME, and the ERROR records with BAD_MERGE.
+
+On top, the records that the scoreboard has accepted are compared with the sampler's noiseless values. The merged parity must equal the truth. Each patch's outcome must too, except after a merge in the basis of O, where only the sum of the two outcomes is decided. A merge of fewer than d rounds is not fault tolerant (a measurement error of a seam plaquette in a single merged round is invisible), so for such shots only the model comparison applies. A test fails when more than ``--truth-limit`` percent of the compared results are wrong, and an experiment whose LOGICAL or MERGED records never came fails too. The STAT line gives the counts.
+
+In the random tests R is drawn from 3 to 3d + 2 unless the line fixes it. One shot in eight has no merge, and where R leaves room three merges in four last at least d rounds. Weight writes follow the two-patch index ranges of :doc:`interface`.
+
+===================================  =====================================================================
+test                                 stimulus and checks
+===================================  =====================================================================
+top_lsx_merge_zz_d3_phen             ZZ merge, d = 3, Z basis (M), phenomenological p = 0.005, random R
+                                     and merge rounds, 20 shots, truth limit 20 %
+top_lsx_merge_xx_d3_circuit          XX merge, d = 3, X basis (M), circuit noise p = 0.002, 20 shots,
+                                     truth limit 20 %
+top_lsx_merge_xx_d5_phen             XX merge, d = 5, Z basis (O), phenomenological p = 0.005, 10 shots
+top_lsx_merge_zz_d5_circuit          ZZ merge, d = 5, X basis (O), circuit noise p = 0.001, 8 shots
+top_lsx_merge_zz_d7_phen             ZZ merge, d = 7, Z basis (M), phenomenological p = 0.003, 4 shots
+top_lsx_merge_xx_d7_circuit          XX merge, d = 7, X basis (M), circuit noise p = 0.001, 3 shots
+top_lsx_merge_xx_d11_phen            XX merge, d = 11, Z basis (O), phenomenological p = 0.002, R = 23,
+                                     2 shots
+top_lsx_merge_zz_d11_circuit         ZZ merge, d = 11, Z basis (M), circuit noise p = 0.0005, R = 23,
+                                     2 shots
+top_lsx_merge_weighted_d5            XX merge at d = 5 with every entry of the two-patch weight table
+                                     random, so no truth limit
+top_lsx_merge_consecutive            ZZ merge at d = 5, t_s = t_m + 1 with t_m stepping through 1 to
+                                     R - 2 (R = 3d + 1), records only
+top_lsx_merge_phases_d3              XX merge at d = 3, R = 4d, every pair 1 <= t_m < t_s <= R - 1, so
+                                     both rounds fall at every phase of the window and on the commit line
+top_lsx_merge_phases_d5              ZZ merge at d = 5, R = 4d, every t_m with t_s from t_m + 1 to
+                                     t_m + d at alternating parity, so t_s covers every phase too
+top_lsx_seam_error_xx_d3             One X or Z data error on column d - 1 or d + 1, every row, before
+                                     round t_m - 2, t_m - 1 or t_m, no other noise, t_s = t_m + d. Every
+                                     result must equal the truth.
+top_lsx_seam_error_zz_d5             The same for a ZZ merge at d = 5
+top_lsx_split_strip                  XX merge at d = 5, basis alternating between X and Z, random strip
+                                     readout, and in two shots of three a flipped strip readout or a
+                                     strip qubit prepared in the wrong O eigenstate. Every result must
+                                     equal the truth.
+top_lsx_merged_abort                 ABORT right after the MERGE packet and after 1, d and 2d - 1 merged
+                                     rounds, each followed by a complete experiment
+top_lsx_merged_soft_reset            Soft reset inside a BULK packet of the merged patch, then a complete
+                                     experiment. MERGE_CFG must be kept.
+top_lsx_merge_headers                Every illegal sequence of the header table of :doc:`interface`:
+                                     MERGE and SPLIT with no experiment (NO_FIRST), MERGE at round 0, MERGE
+                                     and SPLIT out of order, MERGE and SPLIT at R and FINAL not at R while
+                                     merged (BAD_ROUND), MERGE at R - 1, MERGE while merged, a second
+                                     merge, SPLIT while split, a second SPLIT and FINAL while merged
+                                     (BAD_MERGE), and a SPLIT without its strip beat (EARLY_TLAST). The
+                                     last ERROR record must carry the named code, and a complete
+                                     experiment follows each case.
+top_merge_bad_kind                   mem build: MERGE_CFG writes refused, then MERGE and SPLIT headers
+                                     with and without an experiment and at R, each refused with BAD_KIND
+top_lsx_merge_bad_kind_one_patch     The same on the lsx build with MERGE_CFG.XX set and TWO_PATCHES clear
+===================================  =====================================================================
+
+Every two-patch test except the two BAD_KIND tests fails on today's RTL and is listed in ``dv/known_failures.txt``. In loopback all of them ran to their end except two, which stop at a register the RTL does not have yet: top_lsx_merge_weighted_d5 at its first WEIGHT_ADDR write outside the one-patch range, and top_lsx_merged_soft_reset at its final MERGE_CFG read.
+
 Unit testbenches
 ----------------
 
@@ -328,4 +394,4 @@ Not covered yet
 
 top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. No test aims at an overflow of the frontier list at the top level. CNT_FALLBACK counts overflows of both lists without telling them apart. It read 0 after the last ``make perf``.
 
-The lsx build's merge and split are not built. Their tests are planned with the merge controller: a ZZ merge after a single data error on a seam column that was corrected before the merge, which must not invert the merged parity, and a split whose strip readout is random, which must give no false defects on the seam plaquettes. The sampler must then draw random values for every outcome that is random in the real experiment.
+The two-patch tests have run only in loopback against the model, because the merge controller is not built. The truth limits were set from those runs, so they may need a second look once the RTL passes the model comparison.

@@ -405,7 +405,7 @@ void Testbench::drain(const std::string &what) {
 void Testbench::wait_idle() {
   drain("records before reconfiguration");
   // A loopback run also waits out the block's own error handling, which the model does not share
-  uint32_t wait_mask = kStatusBusy | (opt_.loopback ? kStatusAborting : 0);
+  uint32_t wait_mask = kStatusBusy | (opt_.loopback ? uint32_t(kStatusAborting) : 0u);
   if (opt_.loopback) run(64);
   for (int poll = 0;; poll++) {
     if (!(apb_read(kRegStatus).rdata & wait_mask)) return;
