@@ -48,19 +48,16 @@ class TruthCheck {
     if (truth != nullptr) pending_[next_seq_ & 0xFFFF] = Pending{*truth, Reported()};
     next_seq_++;
   }
-  void restart_count() { next_seq_ = 0; }
 
   int last_error() const { return last_error_; }
   int errors_seen() const { return errors_seen_; }
-  int merged_records() const { return merged_records_; }
 
   // Every finished experiment has been seen, and the share of wrong results is within the limit
   void finish(int limit_percent) {
     if (!pending_.empty()) {
-      char text[96];
+      char text[128];
       snprintf(text, sizeof text, "%zu experiments without all their LOGICAL and MERGED records, first SEQ %d",
-               pending_.size(),
-               pending_.begin()->first);
+               pending_.size(), pending_.begin()->first);
       tb_.fail(text);
     }
     printf("STAT %s: experiments=%d merged_records=%d checked_experiments=%d checked_merges=%d merged_wrong=%d "
