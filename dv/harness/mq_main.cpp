@@ -12,11 +12,14 @@ void usage() {
           "usage: mq_tb --name NAME --test TEST [--seed N] [--d N] [--basis 0|1] [--noise cc|phen|circuit]\n"
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
           "             [--weights uniform|random|noise] [--stall-limit CYCLES] [--watchdog CYCLES]\n"
-          "             [--period CYCLES] [--total-rounds N] [--verbose]\n"
+          "             [--period CYCLES] [--total-rounds N] [--merge xx|zz] [--truth-limit PERCENT]\n"
+          "             [--loopback] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
           "       abort_stall truncated overlong malformed reset_state truncated_final registers\n"
           "       weight_table watchdog perf carry_chain time_space_corner backlog_burst\n"
-          "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n");
+          "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n"
+          "       surgery_random surgery_phases surgery_seam_error surgery_strip surgery_abort\n"
+          "       surgery_soft_reset surgery_headers surgery_bad_kind\n");
 }
 
 }  // namespace
@@ -32,6 +35,10 @@ int main(int argc, char **argv) {
     if (key.rfind("+", 0) == 0) continue;
     if (key == "--verbose") {
       opt.verbose = true;
+      continue;
+    }
+    if (key == "--loopback") {
+      opt.loopback = true;
       continue;
     }
     if (k + 1 >= argc) {
@@ -59,6 +66,8 @@ int main(int argc, char **argv) {
     else if (key == "--watchdog") opt.watchdog = uint32_t(strtoul(value.c_str(), nullptr, 0));
     else if (key == "--period") opt.period = atoi(value.c_str());
     else if (key == "--total-rounds") opt.total_rounds = atol(value.c_str());
+    else if (key == "--merge" && (value == "xx" || value == "zz")) opt.merge_xx = value == "xx" ? 1 : 0;
+    else if (key == "--truth-limit") opt.truth_limit = atoi(value.c_str());
     else {
       usage();
       return 2;
@@ -71,7 +80,8 @@ int main(int argc, char **argv) {
     mq::Testbench tb(opt);
     mq::run_test(tb);
     tb.print_statistics();
-    printf("PASS %s\n", opt.name.c_str());
+    // A loopback run never touches the block's results, so it must not read as a pass
+    printf("%s %s\n", opt.loopback ? "LOOPBACK" : "PASS", opt.name.c_str());
     return 0;
   } catch (const mq::TestFailure &failure) {
     printf("FAIL %s:%s: %s\n", opt.name.c_str(), replay.c_str(), failure.what());

@@ -10,8 +10,9 @@ std::string describe_record(const Record &record) {
   uint64_t header = record[0];
   int kind = record_kind(header);
   char text[160];
-  snprintf(text, sizeof text, "%s type=%d round=%d code=%d seq=%d out=%d raw=%d corr=%d hdr=%016llx",
-           kind <= 5 ? names[kind] : "KIND?", record_type(header), record_round(header), record_code(header),
+  snprintf(text, sizeof text, "%s type=%d patch=%d round=%d code=%d seq=%d out=%d raw=%d corr=%d hdr=%016llx",
+           kind <= 5 ? names[kind] : "KIND?", record_type(header), int((header >> 5) & 1), record_round(header),
+           record_code(header),
            record_seq(header), record_outcome(header), int((header >> 49) & 1), int((header >> 50) & 1),
            (unsigned long long)header);
   std::string out = text;
@@ -27,7 +28,9 @@ std::string describe_record(const Record &record) {
 }
 
 int Scoreboard::record_class(const Record &record) {
-  return record_kind(record[0]) == kRecordFrame ? record_type(record[0]) : 2;
+  int kind = record_kind(record[0]);
+  if (kind == kRecordFrame) return record_type(record[0]);
+  return kind == kRecordMerged ? 2 : 3;
 }
 
 std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, int basis) {
@@ -39,6 +42,7 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
     if (!record.empty() && record_kind(record[0]) == kRecordAbort) aborts = true;
   if (aborts) make_outstanding_optional();
 
+  bool merged_in_batch = false;
   for (const Record &record : records) {
     if (record.empty()) return "model gave an empty record";
     Expected entry;
@@ -48,10 +52,14 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
     bool kept = kind == kRecordAbort || (kind == kRecordError && record_code(record[0]) != 6);
     entry.optional = aborts && !kept;
     if (kind == kRecordFrame) frames_expected_[record_type(record[0])][epoch]++;
-    if (kind == kRecordLogical) {
-      entry.basis_frames_before = frames_expected_[basis][epoch];
-      entry.other_frames_before = frames_expected_[1 - basis][epoch];
+    if (kind == kRecordLogical || kind == kRecordMerged) {
+      entry.order_type = kind == kRecordLogical ? basis : record_type(record[0]);
+      entry.order_frames_before = frames_expected_[entry.order_type][epoch];
+      entry.other_frames_before = frames_expected_[1 - entry.order_type][epoch];
     }
+    // A job that commits round t_m and is the basis type's last sends MERGED before LOGICAL
+    if (kind == kRecordMerged && record_type(record[0]) == basis) merged_in_batch = true;
+    if (kind == kRecordLogical) entry.merged_first = merged_in_batch;
     queue_[record_class(record)].push_back(entry);
   }
   return "";
@@ -81,16 +89,20 @@ std::string Scoreboard::observe(const Record &record) {
 
   int kind = record_kind(record[0]);
   if (kind == kRecordFrame) frames_received_[record_type(record[0])][entry.epoch]++;
-  if (kind == kRecordLogical) {
-    int basis = basis_of_epoch_[entry.epoch];
-    int received = frames_received_[basis][entry.epoch];
-    if (received != entry.basis_frames_before) {
+  if (kind == kRecordLogical || kind == kRecordMerged) {
+    int type = entry.order_type;
+    int received = frames_received_[type][entry.epoch];
+    if (received != entry.order_frames_before) {
       char text[160];
-      snprintf(text, sizeof text, "LOGICAL after %d basis-type FRAME records, expected after %d: ", received,
-               entry.basis_frames_before);
+      snprintf(text, sizeof text, "%s after %d %s-type FRAME records, expected after %d: ",
+               kind == kRecordLogical ? "LOGICAL" : "MERGED", received, kind == kRecordLogical ? "basis" : "measured",
+               entry.order_frames_before);
       return text + describe_record(record);
     }
-    if (frames_received_[1 - basis][entry.epoch] < entry.other_frames_before) preempted_++;
+    if (kind == kRecordLogical && frames_received_[1 - type][entry.epoch] < entry.other_frames_before) preempted_++;
+    if (kind == kRecordLogical && entry.merged_first && merged_received_[entry.epoch] == 0)
+      return "LOGICAL before the MERGED record of its job: " + describe_record(record);
+    if (kind == kRecordMerged) merged_received_[entry.epoch]++;
   }
   if (kind == kRecordAbort && !entry.optional) purge_optional();
   return "";
@@ -141,9 +153,9 @@ std::string Scoreboard::first_outstanding() const {
 }
 
 std::string Scoreboard::summary() const {
-  static const char *const names[] = {"X FRAME", "Z FRAME", "other"};
+  static const char *const names[] = {"X FRAME", "Z FRAME", "MERGED", "other"};
   std::string text;
-  for (int k = 0; k < 3; k++) {
+  for (int k = 0; k < 4; k++) {
     int count = 0;
     const Expected *first = nullptr;
     for (const Expected &entry : queue_[k])

@@ -64,12 +64,15 @@ struct Options {
   int backpressure = 0;  // percent of cycles with m_axis_tready low
   int gap = 0;           // percent of cycles with a TVALID gap
   std::string weights = "uniform";
+  int merge_xx = 1;        // two-patch tests: 1 XX merge, 0 ZZ merge
+  int truth_limit = 10;    // two-patch tests: percent of results allowed to differ from the sampler's truth
   uint64_t stall_limit = 100000;
   uint32_t watchdog = 0x10000;
   int period = 0;          // cycles between round packets, 0 for back to back
   long total_rounds = 0;   // perf: stop after this many rounds
   bool shots_given = false;
   bool lsx = false;
+  bool loopback = false;   // the model's records stand in for the block's, to check a test's own logic
   bool verbose = false;
   int argc = 0;
   char **argv = nullptr;
