@@ -294,14 +294,12 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] nt_slot;
   wire [MQ_DIRS-1:0] nt_exists;
   wire [MQ_DIRS-1:0] nt_boundary;
-  wire [MQ_DIRS*MQ_LAYER_W-1:0] nt_far_layers;
-  wire [MQ_DIRS*MQ_ROW_W-1:0] nt_far_rows;
-  wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
   wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
   wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
-  wire [MQ_LAYER_W-1:0] nt_far_layer[0:MQ_DIRS-1];
-  wire [MQ_ROW_W-1:0] nt_far_row[0:MQ_DIRS-1];
-  wire [MQ_SLOT_W-1:0] nt_far_slot[0:MQ_DIRS-1];
+  wire [MQ_DIR_W-1:0] step_dir;
+  wire [MQ_LAYER_W-1:0] step_layer;
+  wire [MQ_ROW_W-1:0] step_row;
+  wire [MQ_SLOT_W-1:0] step_slot;
 
   mq_peeler_locate #(
       .D_MAX(D_MAX)
@@ -315,9 +313,9 @@ module mq_peeler (
       .conv_start(conv_start),
       .conv_addr(prefetch_issue ? prefetch_addr : x_addr_reg),
       .conv_load(claim_next),
-      .conv_load_layer(nt_far_layer[claim_dir]),
-      .conv_load_row(nt_far_row[claim_dir]),
-      .conv_load_slot(nt_far_slot[claim_dir]),
+      .conv_load_layer(step_layer),
+      .conv_load_row(step_row),
+      .conv_load_slot(step_slot),
       .conv_done(conv_done),
       .conv_layer(conv_layer),
       .conv_row(conv_row),
@@ -334,18 +332,16 @@ module mq_peeler (
       .nt_slot(nt_slot),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
-      .nt_far_layers(nt_far_layers),
-      .nt_far_rows(nt_far_rows),
-      .nt_far_slots(nt_far_slots),
-      .nt_far_addrs(nt_far_addrs)
+      .nt_far_addrs(nt_far_addrs),
+      .step_dir(step_dir),
+      .step_layer(step_layer),
+      .step_row(step_row),
+      .step_slot(step_slot)
   );
 
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
       assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
-      assign nt_far_layer[direction] = nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W];
-      assign nt_far_row[direction] = nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W];
-      assign nt_far_slot[direction] = nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W];
     end
   endgenerate
 
@@ -440,7 +436,7 @@ module mq_peeler (
   // A child claimed while the queue is empty and nothing is prefetched is the
   // next detector searched. It bypasses the queue, and its reads start at once
   // with the coordinates the neighbour table already has.
-  reg next_known_reg;
+  reg  next_known_reg;
   assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
 
@@ -467,19 +463,11 @@ module mq_peeler (
   wire answers_in;
   wire enter_ready;
   wire [MQ_VADDR_W-1:0] cur_addr;
-  wire [MQ_LAYER_W-1:0] cur_layer;
-  wire [MQ_ROW_W-1:0] cur_row;
-  wire [MQ_SLOT_W-1:0] cur_slot;
   wire [MQ_DIR_W-1:0] cur_dir;
+  wire [MQ_DIR_W-1:0] move_dir;
   wire [MQ_DIRS-1:0] cur_children;
   wire [MQ_VADDR_W-1:0] up_addr;
-  wire [MQ_LAYER_W-1:0] up_layer;
-  wire [MQ_ROW_W-1:0] up_row;
-  wire [MQ_SLOT_W-1:0] up_slot;
   wire [MQ_VADDR_W-1:0] down_addr;
-  wire [MQ_LAYER_W-1:0] down_layer;
-  wire [MQ_ROW_W-1:0] down_row;
-  wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
   wire parent_cached;
   wire parent_done;
@@ -504,6 +492,9 @@ module mq_peeler (
   assign up_cached = walk_up && parent_cached;
   assign nt_ahead = search_ahead || walk_down_ahead;
 
+  // Far-end coordinates of a claimed child or of the walk's next detector
+  assign step_dir = (state_reg == ST_PROBE) ? claim_dir : move_dir;
+
   // A cached parent with no child left is left in the next cycle.
   wire [STATE_W-1:0] up_state = !parent_cached ? ST_UP_WAIT : parent_done ? ST_LEAVE : ST_NEXT;
 
@@ -522,14 +513,17 @@ module mq_peeler (
   // cycle, the write moves to the other bank's port.
   wire parity_write = (state_reg == ST_ENTER_WAIT) && enter_ready && !walk_search_reg && !cur_is_root &&
       (cur_children != 0);
-  wire [MQ_UF_W-1:0] parity_word = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
+  wire [MQ_UF_W-1:0] parity_word = {
+    WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})
+  };
   wire parity_second = parity_write && dive;
 
   // Second raw request, a clear, a claim or a parity write
   wire second_valid = clear_valid || claim_now || parity_second;
   wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : parity_second ? cur_addr : clear_addr;
-  wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
-      parity_second ? parity_word : {MQ_UF_W{1'b0}};
+  wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(
+      claim_dir
+  ), {MQ_DIRS{1'b0}}} : parity_second ? parity_word : {MQ_UF_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) clear_held_reg <= 1'b0;
@@ -544,7 +538,8 @@ module mq_peeler (
   // neighbourhood read, so the scan waits until every clear has had one.
   always @(posedge clk) begin
     if (!rst_n) clear_debt_reg <= 3'd0;
-    else clear_debt_reg <= clear_debt_reg + {2'b00, clear_valid} - {2'b00, !nb_valid && (clear_debt_reg != 0)};
+    else
+      clear_debt_reg <= clear_debt_reg + {2'b00, clear_valid} - {2'b00, !nb_valid && (clear_debt_reg != 0)};
   end
 
   mq_peeler_walk #(
@@ -557,9 +552,6 @@ module mq_peeler (
       .walk_search(walk_search_reg),
       .enter_ready(enter_ready),
       .root_addr(root_addr_reg),
-      .root_layer(root_layer_reg),
-      .root_row(root_row_reg),
-      .root_slot(root_slot_reg),
       .bound_addr(bound_addr_reg),
       .bound_layer(bound_layer_reg),
       .bound_row(bound_row_reg),
@@ -571,23 +563,15 @@ module mq_peeler (
       .ra_mask(ra_answer[MQ_DIRS-1:0]),
       .nb_back_engine(nb_back_engine),
       .nb_defect(nb_self[SELF_DEFECT_BIT]),
-      .nt_far_layers(nt_far_layers),
-      .nt_far_rows(nt_far_rows),
-      .nt_far_slots(nt_far_slots),
+      .nt_layer(nt_layer),
+      .nt_row(nt_row),
+      .nt_slot(nt_slot),
       .nt_far_addrs(nt_far_addrs),
       .cur_addr(cur_addr),
-      .cur_layer(cur_layer),
-      .cur_row(cur_row),
-      .cur_slot(cur_slot),
       .cur_dir(cur_dir),
+      .move_dir(move_dir),
       .up_addr(up_addr),
-      .up_layer(up_layer),
-      .up_row(up_row),
-      .up_slot(up_slot),
       .down_addr(down_addr),
-      .down_layer(down_layer),
-      .down_row(down_row),
-      .down_slot(down_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .parent_cached(parent_cached),
@@ -641,7 +625,7 @@ module mq_peeler (
         if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_addr_next = root_addr_reg;
+          ra_addr_next  = root_addr_reg;
           ra_wdata_next = {WORD_MARK, MQ_DIR_NONE, {MQ_DIRS{1'b0}}};
         end
       end
@@ -651,17 +635,17 @@ module mq_peeler (
       ST_NODE_ISSUE: begin
         sl_valid_next = prefetch_read;
         ra_valid_next = 1'b1;
-        ra_addr_next = x_addr_reg;
+        ra_addr_next  = x_addr_reg;
         if (!node_prefetched_reg) nb_addr_next = x_addr_reg;
       end
       ST_PROBE: begin
         ra_valid_next = probe_issue;
-        ra_kind_next = TAG_PROBE;
-        ra_addr_next = nt_far_addr[probe_dir];
+        ra_kind_next  = TAG_PROBE;
+        ra_addr_next  = nt_far_addr[probe_dir];
         if (close_now) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_addr_next = x_addr_reg;
+          ra_addr_next  = x_addr_reg;
           ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
         end
         if (claim_now) begin
@@ -674,18 +658,18 @@ module mq_peeler (
       ST_CLOSE: begin
         ra_valid_next = 1'b1;
         ra_write_next = 1'b1;
-        ra_addr_next = x_addr_reg;
+        ra_addr_next  = x_addr_reg;
         ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
       end
       ST_ENTER: begin
         ra_valid_next = 1'b1;
-        nb_addr_next = cur_addr;
+        nb_addr_next  = cur_addr;
       end
       ST_ENTER_WAIT: begin
         if (dive) begin
           ra_valid_next = 1'b1;
-          ra_addr_next = down_addr;
-          nb_addr_next = down_addr;
+          ra_addr_next  = down_addr;
+          nb_addr_next  = down_addr;
         end else if (parity_write) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
@@ -694,12 +678,12 @@ module mq_peeler (
       end
       ST_NEXT: begin
         ra_valid_next = walk_down;
-        ra_addr_next = down_addr;
+        ra_addr_next  = down_addr;
         if (walk_down) nb_addr_next = down_addr;
       end
       ST_LEAVE: begin
         ra_valid_next = walk_up && !parent_cached;
-        ra_addr_next = up_addr;
+        ra_addr_next  = up_addr;
       end
       default: ;
     endcase
@@ -708,7 +692,7 @@ module mq_peeler (
   end
 
   // Outstanding reads of the current detector
-  reg [4:0] pending_set;
+  reg  [4:0] pending_set;
   wire [4:0] pending_clear = {nt_done, conv_done, wrd_back, ra_back_self, nb_back_engine};
 
   // Answers are registered as they arrive, so a wait can end in the cycle of
@@ -716,24 +700,24 @@ module mq_peeler (
   // neighbourhood answer may still be arriving, and its defect bit is taken
   // straight from the port.
   assign pending_left = pending_reg & ~pending_clear;
-  assign answers_in = pending_left == 5'd0;
-  assign enter_ready = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
+  assign answers_in   = pending_left == 5'd0;
+  assign enter_ready  = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
 
   always @(*) begin
     pending_set = 5'd0;
     if (search_ahead) pending_set[PEND_NT] = 1'b1;
     if (prefetch_issue || claim_next) begin
-      pending_set[PEND_NB] = 1'b1;
+      pending_set[PEND_NB]   = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
-      pending_set[PEND_WRD] = 1'b1;
+      pending_set[PEND_WRD]  = 1'b1;
     end
     case (state_reg)
       ST_NODE_ISSUE: begin
         pending_set[PEND_NT] = !node_ahead;
         if (!node_prefetched_reg) begin
-          pending_set[PEND_NB] = 1'b1;
+          pending_set[PEND_NB]   = 1'b1;
           pending_set[PEND_CONV] = 1'b1;
-          pending_set[PEND_WRD] = 1'b1;
+          pending_set[PEND_WRD]  = 1'b1;
         end
       end
       default: ;
@@ -752,9 +736,9 @@ module mq_peeler (
   // Main sequence
   always @(*) begin
     nt_start = 1'b0;
-    nt_layer_next = cur_layer;
-    nt_row_next = cur_row;
-    nt_slot_next = cur_slot;
+    nt_layer_next = step_layer;
+    nt_row_next = step_row;
+    nt_slot_next = step_slot;
     // A prefetched detector whose coordinates are ready starts its neighbour
     // table together with its vertex word read.
     if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg && !ahead_started_reg) ||
@@ -765,20 +749,18 @@ module mq_peeler (
       nt_slot_next = conv_slot;
     end else if (search_ahead) begin
       nt_layer_next = conv_layer;
-      nt_row_next = conv_row;
-      nt_slot_next = conv_slot;
+      nt_row_next   = conv_row;
+      nt_slot_next  = conv_slot;
     end else if (state_reg == ST_ENTER) begin
+      // every walk enters at the root
       nt_start = 1'b1;
+      nt_layer_next = root_layer_reg;
+      nt_row_next = root_row_reg;
+      nt_slot_next = root_slot_reg;
     end else if (walk_down) begin
       nt_start = walk_search_reg;
-      nt_layer_next = down_layer;
-      nt_row_next = down_row;
-      nt_slot_next = down_slot;
     end else if (walk_up) begin
       nt_start = !parent_cached;
-      nt_layer_next = up_layer;
-      nt_row_next = up_row;
-      nt_slot_next = up_slot;
     end
   end
 
@@ -942,7 +924,7 @@ module mq_peeler (
 
       if (close_now) begin
         node_prefetched_reg <= next_ready;
-        prefetch_ready_reg <= 1'b0;
+        prefetch_ready_reg  <= 1'b0;
         if (walk_search_reg) state_reg <= ST_LEAVE;
         else if (next_ready) state_reg <= ST_NODE_ISSUE;
         else state_reg <= ST_POP;
@@ -968,7 +950,7 @@ module mq_peeler (
 
     if ((state_reg == ST_POP_WAIT) && sl_back) begin
       x_addr_reg <= head_entry[MQ_VADDR_W-1:0];
-      head_reg <= head_reg + 1'b1;
+      head_reg   <= head_reg + 1'b1;
     end
 
     if (prefetch_read) begin
@@ -979,7 +961,8 @@ module mq_peeler (
     if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
     if (state_reg == ST_NODE_ISSUE) next_known_reg <= prefetch_read;
     if (claim_next) next_known_reg <= 1'b1;
-    if (close_now && next_ready) x_addr_reg <= claim_next ? claim_entry[MQ_VADDR_W-1:0] : next_addr_reg;
+    if (close_now && next_ready)
+      x_addr_reg <= claim_next ? claim_entry[MQ_VADDR_W-1:0] : next_addr_reg;
 
     if (claim_now && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
@@ -997,11 +980,11 @@ module mq_peeler (
     if (close_now) begin
       if (!bound_found_reg && bound_any) begin
         bound_found_reg <= 1'b1;
-        bound_addr_reg <= x_addr_reg;
+        bound_addr_reg  <= x_addr_reg;
         bound_layer_reg <= nt_layer;
-        bound_row_reg <= nt_row;
-        bound_slot_reg <= nt_slot;
-        bound_dir_reg <= bound_first_dir;
+        bound_row_reg   <= nt_row;
+        bound_slot_reg  <= nt_slot;
+        bound_dir_reg   <= bound_first_dir;
       end
     end
 
@@ -1057,7 +1040,7 @@ module mq_peeler (
   endgenerate
 
   assign rc_valid = clear_valid;
-  assign rc_addr = clear_addr;
+  assign rc_addr  = clear_addr;
 
   assign sl_valid = sl_valid_next;
   assign sl_write = sl_write_next;

@@ -3,9 +3,11 @@
 // are already known are loaded in one, and the result is held for a
 // prefetched detector that waits for its turn. The neighbour table then
 // gives, two cycles after its start, the existence, boundary flag and far-end
-// coordinates and address of every direction of the current detector. It has
-// two register sets, so the search can fill the next detector's table while
-// the current one is still in use and swap the two when it moves on.
+// address of every direction of the current detector. It has two register
+// sets, so the search can fill the next detector's table while the current
+// one is still in use and swap the two when it moves on. Far-end coordinates
+// are not kept. The step output derives them for one direction at a time from
+// the selected set's own coordinates.
 module mq_peeler_locate (
     clk,
     rst_n,
@@ -35,26 +37,63 @@ module mq_peeler_locate (
     nt_slot,
     nt_exists,
     nt_boundary,
-    nt_far_layers,
-    nt_far_rows,
-    nt_far_slots,
-    nt_far_addrs
+    nt_far_addrs,
+    step_dir,
+    step_layer,
+    step_row,
+    step_slot
 );
 
   parameter D_MAX = 17;
   `include "mq_defs.vh"
 
-  // Address to coordinates by reciprocal multiplication. The multipliers are
-  // rounded up with enough fraction bits to be exact for every address.
+  // Smallest shift for which the rounded-up reciprocal of f_divisor gives the
+  // exact quotient of every value up to f_max
+  function integer reciprocal_shift;
+    input integer f_divisor;
+    input integer f_max;
+    integer f_shift;
+    integer f_mul;
+    integer f_excess;
+    begin
+      reciprocal_shift = 24;
+      for (f_shift = 24; f_shift >= 0; f_shift = f_shift - 1) begin
+        f_mul = ((1 << f_shift) + f_divisor - 1) / f_divisor;
+        f_excess = f_mul * f_divisor - (1 << f_shift);
+        if ((f_max / f_divisor) * f_excess + (f_divisor - 1) * f_mul < (1 << f_shift))
+          reciprocal_shift = f_shift;
+      end
+    end
+  endfunction
+
+  function integer trailing_zeros;
+    input integer f_value;
+    integer f_bit;
+    begin
+      trailing_zeros = 0;
+      for (f_bit = 30; f_bit >= 0; f_bit = f_bit - 1) begin
+        if (f_value[f_bit]) trailing_zeros = f_bit;
+      end
+    end
+  endfunction
+
+  // Address to coordinates. The power of two in each divisor is shifted out
+  // first, which keeps the reciprocal products short.
   localparam REM_W = $clog2(MQ_VPL);
-  localparam LAYER_SHIFT = MQ_VADDR_W + REM_W;
-  localparam LAYER_MUL = ((1 << LAYER_SHIFT) + MQ_VPL - 1) / MQ_VPL;
+  localparam LAYER_TZ = trailing_zeros(MQ_VPL);
+  localparam LAYER_DIV = MQ_VPL >> LAYER_TZ;
+  localparam LAYER_IN_W = MQ_VADDR_W - LAYER_TZ;
+  localparam LAYER_SHIFT = reciprocal_shift(LAYER_DIV, (MQ_VERTS - 1) >> LAYER_TZ);
+  localparam LAYER_MUL = ((1 << LAYER_SHIFT) + LAYER_DIV - 1) / LAYER_DIV;
   localparam LAYER_MUL_W = $clog2(LAYER_MUL + 1);
-  localparam LAYER_PROD_W = MQ_VADDR_W + LAYER_MUL_W;
-  localparam ROW_SHIFT = REM_W + ((MQ_SLOTS > 1) ? $clog2(MQ_SLOTS) : 1);
-  localparam ROW_MUL = ((1 << ROW_SHIFT) + MQ_SLOTS - 1) / MQ_SLOTS;
+  localparam LAYER_PROD_W = LAYER_IN_W + LAYER_MUL_W;
+  localparam ROW_TZ = trailing_zeros(MQ_SLOTS);
+  localparam ROW_DIV = MQ_SLOTS >> ROW_TZ;
+  localparam ROW_IN_W = REM_W - ROW_TZ;
+  localparam ROW_SHIFT = reciprocal_shift(ROW_DIV, (MQ_VPL - 1) >> ROW_TZ);
+  localparam ROW_MUL = ((1 << ROW_SHIFT) + ROW_DIV - 1) / ROW_DIV;
   localparam ROW_MUL_W = $clog2(ROW_MUL + 1);
-  localparam ROW_PROD_W = REM_W + ROW_MUL_W;
+  localparam ROW_PROD_W = ROW_IN_W + ROW_MUL_W;
   localparam [LAYER_MUL_W-1:0] LAYER_MUL_C = LAYER_MUL[LAYER_MUL_W-1:0];
   localparam [ROW_MUL_W-1:0] ROW_MUL_C = ROW_MUL[ROW_MUL_W-1:0];
   localparam [MQ_VADDR_W-1:0] VPL_C = MQ_VPL[MQ_VADDR_W-1:0];
@@ -90,16 +129,18 @@ module mq_peeler_locate (
   output wire [MQ_SLOT_W-1:0] nt_slot;
   output wire [MQ_DIRS-1:0] nt_exists;
   output wire [MQ_DIRS-1:0] nt_boundary;
-  output wire [MQ_DIRS*MQ_LAYER_W-1:0] nt_far_layers;
-  output wire [MQ_DIRS*MQ_ROW_W-1:0] nt_far_rows;
-  output wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
   output wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
+
+  input wire [MQ_DIR_W-1:0] step_dir;
+  output wire [MQ_LAYER_W-1:0] step_layer;
+  output wire [MQ_ROW_W-1:0] step_row;
+  output wire [MQ_SLOT_W-1:0] step_slot;
 
   genvar direction;
 
   // Address to coordinates
   reg [2:0] conv_valid_reg;
-  reg [MQ_VADDR_W-1:0] conv_addr_reg;
+  reg [REM_W-1:0] conv_addr_reg;
   reg [MQ_LAYER_W-1:0] conv_layer_reg[0:1];
   reg [REM_W-1:0] conv_rem_reg;
   reg [MQ_ROW_W-1:0] conv_row_reg;
@@ -108,14 +149,17 @@ module mq_peeler_locate (
   // remainder are used.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [LAYER_PROD_W-1:0] conv_layer_prod_reg;
-  wire [LAYER_PROD_W-1:0] layer_prod = {{LAYER_MUL_W{1'b0}}, conv_addr} * {{MQ_VADDR_W{1'b0}}, LAYER_MUL_C};
-  wire [MQ_LAYER_W-1:0] layer_quotient = conv_layer_prod_reg[LAYER_SHIFT+:MQ_LAYER_W];
+  wire [LAYER_PROD_W-1:0] layer_prod = {{LAYER_MUL_W{1'b0}}, conv_addr[MQ_VADDR_W-1:LAYER_TZ]} *
+      {{LAYER_IN_W{1'b0}}, LAYER_MUL_C};
+  wire [LAYER_PROD_W-1:0] layer_quotient_full = conv_layer_prod_reg >> LAYER_SHIFT;
+  wire [MQ_LAYER_W-1:0] layer_quotient = layer_quotient_full[MQ_LAYER_W-1:0];
   wire [MQ_VADDR_W-1:0] layer_start = {{(MQ_VADDR_W - MQ_LAYER_W) {1'b0}}, layer_quotient} * VPL_C;
-  wire [MQ_VADDR_W-1:0] layer_rem = conv_addr_reg - layer_start;
-  wire [ROW_PROD_W-1:0] row_prod = {{ROW_MUL_W{1'b0}}, conv_rem_reg} * {{REM_W{1'b0}}, ROW_MUL_C};
-  wire [MQ_ROW_W-1:0] row_quotient = row_prod[ROW_SHIFT+:MQ_ROW_W];
+  wire [REM_W-1:0] layer_rem = conv_addr_reg - layer_start[REM_W-1:0];
+  wire [ROW_PROD_W-1:0] row_prod = {{ROW_MUL_W{1'b0}}, conv_rem_reg[REM_W-1:ROW_TZ]} * {{ROW_IN_W{1'b0}}, ROW_MUL_C};
+  wire [ROW_PROD_W-1:0] row_quotient_full = row_prod >> ROW_SHIFT;
+  wire [MQ_ROW_W-1:0] row_quotient = row_quotient_full[MQ_ROW_W-1:0];
   wire [REM_W-1:0] row_start = {{(REM_W - MQ_ROW_W) {1'b0}}, row_quotient} * SLOTS_C;
-  wire [REM_W-1:0] slot_rem = conv_rem_reg - row_start;
+  wire [MQ_SLOT_W-1:0] slot_rem = conv_rem_reg[MQ_SLOT_W-1:0] - row_start[MQ_SLOT_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -126,16 +170,16 @@ module mq_peeler_locate (
   always @(posedge clk) begin
     if (conv_start) begin
       conv_layer_prod_reg <= layer_prod;
-      conv_addr_reg <= conv_addr;
+      conv_addr_reg <= conv_addr[REM_W-1:0];
     end
     if (conv_valid_reg[0]) begin
       conv_layer_reg[0] <= layer_quotient;
-      conv_rem_reg <= layer_rem[REM_W-1:0];
+      conv_rem_reg <= layer_rem;
     end
     if (conv_valid_reg[1]) begin
       conv_layer_reg[1] <= conv_layer_reg[0];
       conv_row_reg <= row_quotient;
-      conv_slot_reg <= slot_rem[MQ_SLOT_W-1:0];
+      conv_slot_reg <= slot_rem;
     end
     if (conv_load) begin
       conv_layer_reg[1] <= conv_load_layer;
@@ -144,10 +188,10 @@ module mq_peeler_locate (
     end
   end
 
-  assign conv_done = conv_valid_reg[2];
+  assign conv_done  = conv_valid_reg[2];
   assign conv_layer = conv_layer_reg[1];
-  assign conv_row = conv_row_reg;
-  assign conv_slot = conv_slot_reg;
+  assign conv_row   = conv_row_reg;
+  assign conv_slot  = conv_slot_reg;
 
   // Neighbour table, two sets. The outputs show the selected set, and a start
   // ahead fills the other one.
@@ -160,7 +204,7 @@ module mq_peeler_locate (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      nt_stage_reg <= 2'd0;
+      nt_stage_reg  <= 2'd0;
       nt_select_reg <= 1'b0;
       nt_target_reg <= 1'b0;
     end else begin
@@ -178,39 +222,52 @@ module mq_peeler_locate (
   always @(posedge clk) begin
     if (nt_start || nt_ahead) begin
       nt_layer_reg[nt_start_set] <= nt_layer_next;
-      nt_row_reg[nt_start_set] <= nt_row_next;
-      nt_slot_reg[nt_start_set] <= nt_slot_next;
+      nt_row_reg[nt_start_set]   <= nt_row_next;
+      nt_slot_reg[nt_start_set]  <= nt_slot_next;
     end
   end
 
   wire [MQ_LAYER_W-1:0] fill_layer = nt_layer_reg[nt_target_reg];
-  wire [MQ_ROW_W-1:0] fill_row = nt_row_reg[nt_target_reg];
-  wire [MQ_SLOT_W-1:0] fill_slot = nt_slot_reg[nt_target_reg];
+  wire [  MQ_ROW_W-1:0] fill_row = nt_row_reg[nt_target_reg];
+  wire [ MQ_SLOT_W-1:0] fill_slot = nt_slot_reg[nt_target_reg];
 
+  function [MQ_LAYER_W-1:0] far_layer_of;
+    input [MQ_LAYER_W-1:0] f_layer;
+    input [1:0] f_step;
+    begin
+      if (f_step == MQ_STEP_DOWN) far_layer_of = f_layer - 1'b1;
+      else if (f_step == MQ_STEP_UP) far_layer_of = f_layer + 1'b1;
+      else far_layer_of = f_layer;
+    end
+  endfunction
+
+  // The far-end address is taken one cycle after the flags, from the same
+  // coordinates, which stay put until the next start.
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_nt
       localparam [MQ_DIR_W-1:0] DIR = direction;
-      reg [MQ_LAYER_W-1:0] far_layer_reg[0:1];
-      reg [MQ_ROW_W-1:0] far_row_reg[0:1];
-      reg [MQ_SLOT_W-1:0] far_slot_reg[0:1];
       reg [MQ_VADDR_W-1:0] far_addr_reg[0:1];
       reg exists_reg[0:1];
       reg boundary_reg[0:1];
-      wire [MQ_NBR_W-1:0] info = mq_neighbour(cfg_distance, job_layers, job_top_open, job_bottom_open, fill_layer,
-                                              fill_row, fill_slot, DIR);
-      wire [1:0] step = info[MQ_ROW_W+MQ_SLOT_W+:2];
-      wire [MQ_LAYER_W-1:0] far_layer = (step == MQ_STEP_DOWN) ? fill_layer - 1'b1 :
-          (step == MQ_STEP_UP) ? fill_layer + 1'b1 : fill_layer;
-      wire [MQ_VADDR_W-1:0] far_addr = mq_vaddr(far_layer_reg[nt_target_reg], far_row_reg[nt_target_reg],
-                                                far_slot_reg[nt_target_reg]);
+      wire [MQ_NBR_W-1:0] info = mq_neighbour(
+          cfg_distance,
+          job_layers,
+          job_top_open,
+          job_bottom_open,
+          fill_layer,
+          fill_row,
+          fill_slot,
+          DIR
+      );
+      wire [MQ_LAYER_W-1:0] far_layer = far_layer_of(fill_layer, info[MQ_ROW_W+MQ_SLOT_W+:2]);
+      wire [MQ_VADDR_W-1:0] far_addr = mq_vaddr(
+          far_layer, info[MQ_SLOT_W+:MQ_ROW_W], info[0+:MQ_SLOT_W]
+      );
 
       always @(posedge clk) begin
         if (nt_stage_reg == 2'd2) begin
-          exists_reg[nt_target_reg] <= info[MQ_NBR_W-1];
+          exists_reg[nt_target_reg]   <= info[MQ_NBR_W-1];
           boundary_reg[nt_target_reg] <= info[MQ_NBR_W-2];
-          far_layer_reg[nt_target_reg] <= far_layer;
-          far_row_reg[nt_target_reg] <= info[MQ_SLOT_W+:MQ_ROW_W];
-          far_slot_reg[nt_target_reg] <= info[0+:MQ_SLOT_W];
         end
         if (nt_stage_reg == 2'd1) begin
           far_addr_reg[nt_target_reg] <= far_addr;
@@ -219,16 +276,24 @@ module mq_peeler_locate (
 
       assign nt_exists[direction] = exists_reg[nt_select_reg];
       assign nt_boundary[direction] = boundary_reg[nt_select_reg];
-      assign nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W] = far_layer_reg[nt_select_reg];
-      assign nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W] = far_row_reg[nt_select_reg];
-      assign nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W] = far_slot_reg[nt_select_reg];
       assign nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W] = far_addr_reg[nt_select_reg];
     end
   endgenerate
 
-  assign nt_done = (nt_stage_reg == 2'd1);
+  assign nt_done  = (nt_stage_reg == 2'd1);
   assign nt_layer = nt_layer_reg[nt_select_reg];
-  assign nt_row = nt_row_reg[nt_select_reg];
-  assign nt_slot = nt_slot_reg[nt_select_reg];
+  assign nt_row   = nt_row_reg[nt_select_reg];
+  assign nt_slot  = nt_slot_reg[nt_select_reg];
+
+  // Far end of one direction of the selected set
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MQ_NBR_W-1:0] step_info = mq_neighbour(
+      cfg_distance, job_layers, job_top_open, job_bottom_open, nt_layer, nt_row, nt_slot, step_dir
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign step_layer = far_layer_of(nt_layer, step_info[MQ_ROW_W+MQ_SLOT_W+:2]);
+  assign step_row   = step_info[MQ_SLOT_W+:MQ_ROW_W];
+  assign step_slot  = step_info[0+:MQ_SLOT_W];
 
 endmodule

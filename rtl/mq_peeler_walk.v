@@ -5,7 +5,9 @@
 // walk also counts the depth for the level walks of the fallback search, and it
 // registers every correction edge it emits. Going down, it keeps the parent's
 // word, so a child that is left without having gone further down returns to
-// its parent without reading it again.
+// its parent without reading it again. The walk keeps addresses only. The
+// coordinates of the detector it stands on are those of the selected
+// neighbour table set, and the step to the next one is derived outside.
 module mq_peeler_walk (
     clk,
     rst_n,
@@ -14,9 +16,6 @@ module mq_peeler_walk (
     walk_search,
     enter_ready,
     root_addr,
-    root_layer,
-    root_row,
-    root_slot,
     bound_addr,
     bound_layer,
     bound_row,
@@ -28,23 +27,15 @@ module mq_peeler_walk (
     ra_mask,
     nb_back_engine,
     nb_defect,
-    nt_far_layers,
-    nt_far_rows,
-    nt_far_slots,
+    nt_layer,
+    nt_row,
+    nt_slot,
     nt_far_addrs,
     cur_addr,
-    cur_layer,
-    cur_row,
-    cur_slot,
     cur_dir,
+    move_dir,
     up_addr,
-    up_layer,
-    up_row,
-    up_slot,
     down_addr,
-    down_layer,
-    down_row,
-    down_slot,
     cur_children,
     cur_is_root,
     parent_cached,
@@ -84,9 +75,6 @@ module mq_peeler_walk (
   input wire enter_ready;
 
   input wire [MQ_VADDR_W-1:0] root_addr;
-  input wire [MQ_LAYER_W-1:0] root_layer;
-  input wire [MQ_ROW_W-1:0] root_row;
-  input wire [MQ_SLOT_W-1:0] root_slot;
   input wire [MQ_VADDR_W-1:0] bound_addr;
   input wire [MQ_LAYER_W-1:0] bound_layer;
   input wire [MQ_ROW_W-1:0] bound_row;
@@ -100,24 +88,16 @@ module mq_peeler_walk (
   input wire nb_back_engine;
   input wire nb_defect;
 
-  input wire [MQ_DIRS*MQ_LAYER_W-1:0] nt_far_layers;
-  input wire [MQ_DIRS*MQ_ROW_W-1:0] nt_far_rows;
-  input wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
+  input wire [MQ_LAYER_W-1:0] nt_layer;
+  input wire [MQ_ROW_W-1:0] nt_row;
+  input wire [MQ_SLOT_W-1:0] nt_slot;
   input wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
 
   output wire [MQ_VADDR_W-1:0] cur_addr;
-  output wire [MQ_LAYER_W-1:0] cur_layer;
-  output wire [MQ_ROW_W-1:0] cur_row;
-  output wire [MQ_SLOT_W-1:0] cur_slot;
   output wire [MQ_DIR_W-1:0] cur_dir;
+  output wire [MQ_DIR_W-1:0] move_dir;
   output wire [MQ_VADDR_W-1:0] up_addr;
-  output wire [MQ_LAYER_W-1:0] up_layer;
-  output wire [MQ_ROW_W-1:0] up_row;
-  output wire [MQ_SLOT_W-1:0] up_slot;
   output wire [MQ_VADDR_W-1:0] down_addr;
-  output wire [MQ_LAYER_W-1:0] down_layer;
-  output wire [MQ_ROW_W-1:0] down_row;
-  output wire [MQ_SLOT_W-1:0] down_slot;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire parent_cached;
@@ -152,16 +132,10 @@ module mq_peeler_walk (
   endfunction
 
   // Far ends of the current detector
-  wire [MQ_LAYER_W-1:0] nt_far_layer[0:MQ_DIRS-1];
-  wire [MQ_ROW_W-1:0] nt_far_row[0:MQ_DIRS-1];
-  wire [MQ_SLOT_W-1:0] nt_far_slot[0:MQ_DIRS-1];
   wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
 
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
-      assign nt_far_layer[direction] = nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W];
-      assign nt_far_row[direction] = nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W];
-      assign nt_far_slot[direction] = nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W];
       assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
     end
   endgenerate
@@ -176,9 +150,6 @@ module mq_peeler_walk (
 
   // Walk registers
   reg [MQ_VADDR_W-1:0] cur_addr_reg;
-  reg [MQ_LAYER_W-1:0] cur_layer_reg;
-  reg [MQ_ROW_W-1:0] cur_row_reg;
-  reg [MQ_SLOT_W-1:0] cur_slot_reg;
   reg [MQ_DIR_W-1:0] cur_dir_reg;
   reg [MQ_DIRS-1:0] cur_children_reg;
   reg [MQ_DIR_W:0] cur_position_reg;
@@ -194,7 +165,7 @@ module mq_peeler_walk (
   wire [MQ_DIRS-1:0] ra_children = ra_mask & ~mq_dir_bit(ra_dir);
   wire ra_saved = |(ra_mask & mq_dir_bit(ra_dir));
 
-  assign cur_is_root = cur_dir_reg == MQ_DIR_NONE;
+  assign cur_is_root  = cur_dir_reg == MQ_DIR_NONE;
   assign children_any = children_left != 0;
 
   // Parent of the current detector
@@ -211,7 +182,7 @@ module mq_peeler_walk (
   wire walk_down = (((state == ST_NEXT) && (children_left != 0)) || dive) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
-  assign parent_done = (cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)) == 0;
+  assign parent_done   = (cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)) == 0;
 
   always @(posedge clk) begin
     if (!rst_n) cache_valid_reg <= 1'b0;
@@ -240,21 +211,21 @@ module mq_peeler_walk (
   reg [MQ_DIR_W-1:0] emit_dir;
 
   always @(*) begin
-    emit_now = 1'b0;
-    emit_layer = cur_layer_reg;
-    emit_row = cur_row_reg;
-    emit_slot = cur_slot_reg;
-    emit_dir = cur_dir_reg;
+    emit_now   = 1'b0;
+    emit_layer = nt_layer;
+    emit_row   = nt_row;
+    emit_slot  = nt_slot;
+    emit_dir   = cur_dir_reg;
     case (state)
       ST_LEAVE: emit_now = !walk_search && !cur_is_root && (parity_reg != cur_saved_reg);
       ST_BOUND: begin
-        emit_now = 1'b1;
+        emit_now   = 1'b1;
         emit_layer = bound_layer;
-        emit_row = bound_row;
-        emit_slot = bound_slot;
-        emit_dir = bound_dir;
+        emit_row   = bound_row;
+        emit_slot  = bound_slot;
+        emit_dir   = bound_dir;
       end
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -271,9 +242,6 @@ module mq_peeler_walk (
     // walk from the root down the child masks
     if (walk_start) begin
       cur_addr_reg <= root_addr;
-      cur_layer_reg <= root_layer;
-      cur_row_reg <= root_row;
-      cur_slot_reg <= root_slot;
       parity_reg <= 1'b0;
       depth_reg <= {MQ_VADDR_W{1'b0}};
       level_reg <= {{(MQ_VADDR_W - 1) {1'b0}}, 1'b1};
@@ -316,9 +284,6 @@ module mq_peeler_walk (
 
     if (((state == ST_NEXT) || dive) && (children_left != 0)) begin
       cur_addr_reg <= nt_far_addr[child_dir];
-      cur_layer_reg <= nt_far_layer[child_dir];
-      cur_row_reg <= nt_far_row[child_dir];
-      cur_slot_reg <= nt_far_slot[child_dir];
     end
 
     if ((state == ST_LEAVE) && !cur_is_root && parent_cached) begin
@@ -330,33 +295,22 @@ module mq_peeler_walk (
 
     if ((state == ST_LEAVE) && !cur_is_root) begin
       cur_addr_reg <= nt_far_addr[cur_dir_reg];
-      cur_layer_reg <= nt_far_layer[cur_dir_reg];
-      cur_row_reg <= nt_far_row[cur_dir_reg];
-      cur_slot_reg <= nt_far_slot[cur_dir_reg];
       cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
     end
 
     if (emit_now) begin
       ce_layer_reg <= emit_layer;
-      ce_row_reg <= emit_row;
-      ce_slot_reg <= emit_slot;
-      ce_dir_reg <= emit_dir;
+      ce_row_reg   <= emit_row;
+      ce_slot_reg  <= emit_slot;
+      ce_dir_reg   <= emit_dir;
     end
   end
 
   assign cur_addr = cur_addr_reg;
-  assign cur_layer = cur_layer_reg;
-  assign cur_row = cur_row_reg;
-  assign cur_slot = cur_slot_reg;
   assign cur_dir = cur_dir_reg;
+  assign move_dir = (state == ST_LEAVE) ? cur_dir_reg : child_dir;
   assign up_addr = nt_far_addr[cur_dir_reg];
-  assign up_layer = nt_far_layer[cur_dir_reg];
-  assign up_row = nt_far_row[cur_dir_reg];
-  assign up_slot = nt_far_slot[cur_dir_reg];
   assign down_addr = nt_far_addr[child_dir];
-  assign down_layer = nt_far_layer[child_dir];
-  assign down_row = nt_far_row[child_dir];
-  assign down_slot = nt_far_slot[child_dir];
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;
