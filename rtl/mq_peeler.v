@@ -207,6 +207,7 @@ module mq_peeler (
   reg [1:0] ra_tag_bank_reg;
   reg [1:0] ra_tag_kind_reg[0:1];
   reg [MQ_DIR_W-1:0] ra_tag_dir_reg[0:1];
+  reg [MQ_VADDR_W-1:0] ra_tag_addr_reg[0:1];
   reg [1:0] wrd_tag_reg;
   reg [1:0] sl_tag_reg;
 
@@ -438,7 +439,7 @@ module mq_peeler (
   // with the coordinates the neighbour table already has.
   reg  next_known_reg;
   assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
-  wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
+  wire [ENTRY_W-1:0] claim_entry = ra_tag_addr_reg[1];
 
   // The close write goes out with the last probe answer, unless that answer
   // claims a child in the same bank, which needs the bank for its own write.
@@ -1012,6 +1013,8 @@ module mq_peeler (
     ra_tag_kind_reg[1] <= ra_tag_kind_reg[0];
     ra_tag_dir_reg[0] <= ra_tag_dir_next;
     ra_tag_dir_reg[1] <= ra_tag_dir_reg[0];
+    ra_tag_addr_reg[0] <= ra_addr_next;
+    ra_tag_addr_reg[1] <= ra_tag_addr_reg[0];
   end
 
   assign peel_done = state_reg == ST_DONE;

@@ -93,8 +93,11 @@ module mq_peeler_node (
 
   // the parent is known to be visited, so it is not probed
   wire self_back = ra_back_self && ((state == ST_NODE_WAIT) || (state == ST_EVAL) || (state == ST_PROBE));
-  wire [MQ_DIRS-1:0] parent_mask = self_back ? mq_dir_bit(ra_dir) :
-      x_dir_valid_reg ? mq_dir_bit(x_dir_reg) : {MQ_DIRS{1'b0}};
+  wire [MQ_DIRS-1:0] parent_mask = self_back ? mq_dir_bit(
+      ra_dir
+  ) : x_dir_valid_reg ? mq_dir_bit(
+      x_dir_reg
+  ) : {MQ_DIRS{1'b0}};
   wire [MQ_DIRS-1:0] probe_left = probe_mask_reg & ~parent_mask;
 
   assign probe_dir = mq_first_dir(probe_left);
@@ -106,23 +109,29 @@ module mq_peeler_node (
   reg [MQ_DIRS-1:0] grown_next;
   reg [MQ_DIRS-1:0] bound_next;
   reg [MQ_WEIGHT_W-1:0] weight;
+  reg [MQ_RADIUS_W-1:0] far_radius;
   reg [MQ_RADIUS_W:0] growth;
+  reg grown;
   wire [MQ_RADIUS_W-1:0] x_radius = x_self_reg[MQ_RADIUS_W-1:0];
   wire x_erased = x_self_reg[SELF_ERASED_BIT];
   wire unused_self = x_self_reg[SELF_W-1];
 
+  // A boundary edge has no far end, so its far radius is taken as zero and the
+  // same test serves both kinds of edge.
   always @(*) begin
     for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin
       weight = (x_erased || x_erased_reg[dir]) ? {MQ_WEIGHT_W{1'b0}} : x_weights_reg[dir*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-      growth = {1'b0, x_radius} + {1'b0, x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W]};
-      grown_next[dir] = nt_exists[dir] && !nt_boundary[dir] && mq_edge_grown(growth, weight);
-      bound_next[dir] = nt_exists[dir] && nt_boundary[dir] && mq_edge_grown({1'b0, x_radius}, weight);
+      far_radius = nt_boundary[dir] ? {MQ_RADIUS_W{1'b0}} : x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W];
+      growth = {1'b0, x_radius} + {1'b0, far_radius};
+      grown = nt_exists[dir] && mq_edge_grown(growth, weight);
+      grown_next[dir] = grown && !nt_boundary[dir];
+      bound_next[dir] = grown && nt_boundary[dir];
     end
   end
 
   always @(posedge clk) begin
     if (nb_back_engine) begin
-      x_self_reg <= nb_self;
+      x_self_reg   <= nb_self;
       x_radius_reg <= nb_radius;
       x_erased_reg <= nb_erased;
     end
