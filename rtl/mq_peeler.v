@@ -184,7 +184,6 @@ module mq_peeler (
   output wire [MQ_SLOT_W-1:0] ce_slot;
   output wire [MQ_DIR_W-1:0] ce_dir;
 
-  genvar direction;
   genvar bank;
 
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
@@ -295,8 +294,7 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] nt_slot;
   wire [MQ_DIRS-1:0] nt_exists;
   wire [MQ_DIRS-1:0] nt_boundary;
-  wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
-  wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
+  wire [MQ_VADDR_W-1:0] nt_addr;
   wire [MQ_DIR_W-1:0] step_dir;
   wire [MQ_LAYER_W-1:0] step_layer;
   wire [MQ_ROW_W-1:0] step_row;
@@ -333,18 +331,13 @@ module mq_peeler (
       .nt_slot(nt_slot),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
-      .nt_far_addrs(nt_far_addrs),
+      .nt_addr(nt_addr),
       .step_dir(step_dir),
       .step_layer(step_layer),
       .step_row(step_row),
       .step_slot(step_slot)
   );
 
-  generate
-    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
-      assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
-    end
-  endgenerate
 
   // Detector being searched
   reg [4:0] pending_reg;
@@ -357,6 +350,7 @@ module mq_peeler (
   wire x_defect;
   wire probe_any;
   wire [MQ_DIR_W-1:0] probe_dir;
+  wire [MQ_VADDR_W-1:0] probe_addr;
 
   wire [MQ_DIRS-1:0] child_mask;
   wire bound_any;
@@ -382,10 +376,13 @@ module mq_peeler (
       .ra_tag_dir(ra_tag_dir_reg[1]),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
+      .nt_odd(nt_row[0]),
+      .nt_addr(nt_addr),
       .x_dir(x_dir),
       .x_defect(x_defect),
       .probe_any(probe_any),
       .probe_dir(probe_dir),
+      .probe_addr(probe_addr),
       .claim_now(claim_now),
       .claim_dir(claim_dir),
       .child_mask(child_mask),
@@ -451,7 +448,7 @@ module mq_peeler (
   // A claim writes its child's word in the cycle the probe answer arrives, so a
   // probe read for the same bank waits a cycle.
   assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
-      !(claim_now && (nt_far_addr[probe_dir][0] == claim_entry[0]));
+      !(claim_now && (probe_addr[0] == claim_entry[0]));
 
   wire head_odd = (state_reg == ST_POP_WAIT) ? head_reg[0] : prefetch_half_reg;
   // Entries are zero-extended window addresses.
@@ -567,7 +564,7 @@ module mq_peeler (
       .nt_layer(nt_layer),
       .nt_row(nt_row),
       .nt_slot(nt_slot),
-      .nt_far_addrs(nt_far_addrs),
+      .nt_addr(nt_addr),
       .cur_addr(cur_addr),
       .cur_dir(cur_dir),
       .move_dir(move_dir),
@@ -642,7 +639,7 @@ module mq_peeler (
       ST_PROBE: begin
         ra_valid_next = probe_issue;
         ra_kind_next  = TAG_PROBE;
-        ra_addr_next  = nt_far_addr[probe_dir];
+        ra_addr_next  = probe_addr;
         if (close_now) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;

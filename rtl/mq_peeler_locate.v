@@ -1,13 +1,13 @@
 // Detector geometry of the peeler. A window address is turned into layer, row
 // and slot in three cycles by reciprocal multiplication, or coordinates that
 // are already known are loaded in one, and the result is held for a
-// prefetched detector that waits for its turn. The neighbour table then
-// gives, two cycles after its start, the existence, boundary flag and far-end
-// address of every direction of the current detector. It has two register
-// sets, so the search can fill the next detector's table while the current
-// one is still in use and swap the two when it moves on. Far-end coordinates
-// are not kept. The step output derives them for one direction at a time from
-// the selected set's own coordinates.
+// prefetched detector that waits for its turn. The neighbour table holds the
+// detector's own coordinates and address and gives, two cycles after its
+// start, the existence and boundary flag of every direction. It has two
+// register sets, so the search can fill the next detector's table while the
+// current one is still in use and swap the two when it moves on. Far ends are
+// not kept. The step output derives the coordinates of one of them at a time
+// from the selected set.
 module mq_peeler_locate (
     clk,
     rst_n,
@@ -37,7 +37,7 @@ module mq_peeler_locate (
     nt_slot,
     nt_exists,
     nt_boundary,
-    nt_far_addrs,
+    nt_addr,
     step_dir,
     step_layer,
     step_row,
@@ -129,7 +129,7 @@ module mq_peeler_locate (
   output wire [MQ_SLOT_W-1:0] nt_slot;
   output wire [MQ_DIRS-1:0] nt_exists;
   output wire [MQ_DIRS-1:0] nt_boundary;
-  output wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
+  output wire [MQ_VADDR_W-1:0] nt_addr;
 
   input wire [MQ_DIR_W-1:0] step_dir;
   output wire [MQ_LAYER_W-1:0] step_layer;
@@ -200,6 +200,7 @@ module mq_peeler_locate (
   reg [MQ_LAYER_W-1:0] nt_layer_reg[0:1];
   reg [MQ_ROW_W-1:0] nt_row_reg[0:1];
   reg [MQ_SLOT_W-1:0] nt_slot_reg[0:1];
+  reg [MQ_VADDR_W-1:0] nt_addr_reg[0:1];
   reg [1:0] nt_stage_reg;
 
   always @(posedge clk) begin
@@ -224,6 +225,7 @@ module mq_peeler_locate (
       nt_layer_reg[nt_start_set] <= nt_layer_next;
       nt_row_reg[nt_start_set]   <= nt_row_next;
       nt_slot_reg[nt_start_set]  <= nt_slot_next;
+      nt_addr_reg[nt_start_set]  <= mq_vaddr(nt_layer_next, nt_row_next, nt_slot_next);
     end
   end
 
@@ -241,14 +243,13 @@ module mq_peeler_locate (
     end
   endfunction
 
-  // The far-end address is taken one cycle after the flags, from the same
-  // coordinates, which stay put until the next start.
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_nt
       localparam [MQ_DIR_W-1:0] DIR = direction;
-      reg [MQ_VADDR_W-1:0] far_addr_reg[0:1];
       reg exists_reg[0:1];
       reg boundary_reg[0:1];
+      // only the flags are kept
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [MQ_NBR_W-1:0] info = mq_neighbour(
           cfg_distance,
           job_layers,
@@ -259,24 +260,17 @@ module mq_peeler_locate (
           fill_slot,
           DIR
       );
-      wire [MQ_LAYER_W-1:0] far_layer = far_layer_of(fill_layer, info[MQ_ROW_W+MQ_SLOT_W+:2]);
-      wire [MQ_VADDR_W-1:0] far_addr = mq_vaddr(
-          far_layer, info[MQ_SLOT_W+:MQ_ROW_W], info[0+:MQ_SLOT_W]
-      );
+      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (nt_stage_reg == 2'd2) begin
           exists_reg[nt_target_reg]   <= info[MQ_NBR_W-1];
           boundary_reg[nt_target_reg] <= info[MQ_NBR_W-2];
         end
-        if (nt_stage_reg == 2'd1) begin
-          far_addr_reg[nt_target_reg] <= far_addr;
-        end
       end
 
-      assign nt_exists[direction] = exists_reg[nt_select_reg];
+      assign nt_exists[direction]   = exists_reg[nt_select_reg];
       assign nt_boundary[direction] = boundary_reg[nt_select_reg];
-      assign nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W] = far_addr_reg[nt_select_reg];
     end
   endgenerate
 
@@ -284,6 +278,7 @@ module mq_peeler_locate (
   assign nt_layer = nt_layer_reg[nt_select_reg];
   assign nt_row   = nt_row_reg[nt_select_reg];
   assign nt_slot  = nt_slot_reg[nt_select_reg];
+  assign nt_addr  = nt_addr_reg[nt_select_reg];
 
   // Far end of one direction of the selected set
   /* verilator lint_off UNUSEDSIGNAL */

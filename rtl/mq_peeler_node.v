@@ -5,7 +5,9 @@
 // back unmarked is claimed as a child in the cycle its word arrives. The
 // detector's own word, which names its parent, can still be on its way when
 // the answers are evaluated, so the parent is masked out of the probes in the
-// cycle the word arrives.
+// cycle the word arrives. To keep that word out of the address sum, the lowest
+// and the second-lowest direction left are both turned into addresses ahead,
+// and the word only picks one of the two.
 module mq_peeler_node (
     clk,
     state,
@@ -23,10 +25,13 @@ module mq_peeler_node (
     ra_tag_dir,
     nt_exists,
     nt_boundary,
+    nt_odd,
+    nt_addr,
     x_dir,
     x_defect,
     probe_any,
     probe_dir,
+    probe_addr,
     claim_now,
     claim_dir,
     child_mask,
@@ -66,11 +71,14 @@ module mq_peeler_node (
   input wire [MQ_DIR_W-1:0] ra_tag_dir;
   input wire [MQ_DIRS-1:0] nt_exists;
   input wire [MQ_DIRS-1:0] nt_boundary;
+  input wire nt_odd;
+  input wire [MQ_VADDR_W-1:0] nt_addr;
 
   output wire [MQ_DIR_W-1:0] x_dir;
   output wire x_defect;
   output wire probe_any;
   output wire [MQ_DIR_W-1:0] probe_dir;
+  output wire [MQ_VADDR_W-1:0] probe_addr;
   output wire claim_now;
   output wire [MQ_DIR_W-1:0] claim_dir;
   output wire [MQ_DIRS-1:0] child_mask;
@@ -100,10 +108,21 @@ module mq_peeler_node (
   ) : {MQ_DIRS{1'b0}};
   wire [MQ_DIRS-1:0] probe_left = probe_mask_reg & ~parent_mask;
 
-  assign probe_dir = mq_first_dir(probe_left);
-  assign claim_now = ra_back_probe && !ra_back_mark;
-  assign claim_dir = ra_tag_dir;
-  assign bound_dir = mq_first_dir(bound_mask_reg);
+  // Probe candidates from registers
+  wire [MQ_DIRS-1:0] probe_base = probe_mask_reg & ~(x_dir_valid_reg ? mq_dir_bit(
+      x_dir_reg
+  ) : {MQ_DIRS{1'b0}});
+  wire [MQ_DIR_W-1:0] first_dir = mq_first_dir(probe_base);
+  wire [MQ_DIR_W-1:0] second_dir = mq_first_dir(probe_base & ~mq_dir_bit(first_dir));
+  wire [MQ_VADDR_W-1:0] first_addr = nt_addr + mq_far_offset(nt_odd, first_dir);
+  wire [MQ_VADDR_W-1:0] second_addr = nt_addr + mq_far_offset(nt_odd, second_dir);
+  wire skip_first = self_back && (ra_dir == first_dir);
+
+  assign probe_dir  = skip_first ? second_dir : first_dir;
+  assign probe_addr = skip_first ? second_addr : first_addr;
+  assign claim_now  = ra_back_probe && !ra_back_mark;
+  assign claim_dir  = ra_tag_dir;
+  assign bound_dir  = mq_first_dir(bound_mask_reg);
 
   // Grown edges of the detector
   reg [MQ_DIRS-1:0] grown_next;

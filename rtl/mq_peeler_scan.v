@@ -82,7 +82,9 @@ module mq_peeler_scan (
   reg [MQ_SLOT_W-1:0] scan_slot_reg;
   reg [MQ_VADDR_W-1:0] scan_addr_reg;
   reg [MQ_VADDR_W-1:0] scan_row_base_reg;
-  wire [MQ_VADDR_W-1:0] scan_next_layer_addr = mq_vaddr(scan_layer_reg + 1'b1, {MQ_ROW_W{1'b0}}, {MQ_SLOT_W{1'b0}});
+  wire [MQ_VADDR_W-1:0] scan_next_layer_addr = mq_vaddr(
+      scan_layer_reg + 1'b1, {MQ_ROW_W{1'b0}}, {MQ_SLOT_W{1'b0}}
+  );
 
   // Candidates
   wire cand_in_ready;

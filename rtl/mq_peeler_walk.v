@@ -30,7 +30,7 @@ module mq_peeler_walk (
     nt_layer,
     nt_row,
     nt_slot,
-    nt_far_addrs,
+    nt_addr,
     cur_addr,
     cur_dir,
     move_dir,
@@ -91,7 +91,7 @@ module mq_peeler_walk (
   input wire [MQ_LAYER_W-1:0] nt_layer;
   input wire [MQ_ROW_W-1:0] nt_row;
   input wire [MQ_SLOT_W-1:0] nt_slot;
-  input wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
+  input wire [MQ_VADDR_W-1:0] nt_addr;
 
   output wire [MQ_VADDR_W-1:0] cur_addr;
   output wire [MQ_DIR_W-1:0] cur_dir;
@@ -117,8 +117,6 @@ module mq_peeler_walk (
   output wire [MQ_SLOT_W-1:0] ce_slot;
   output wire [MQ_DIR_W-1:0] ce_dir;
 
-  genvar direction;
-
   // directions at or above f_dir
   function [MQ_DIRS-1:0] dirs_from;
     input [MQ_DIR_W:0] f_dir;
@@ -130,15 +128,6 @@ module mq_peeler_walk (
       end
     end
   endfunction
-
-  // Far ends of the current detector
-  wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
-
-  generate
-    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
-      assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
-    end
-  endgenerate
 
   // Level walk of the fallback search
   reg [MQ_VADDR_W-1:0] depth_reg;
@@ -178,7 +167,7 @@ module mq_peeler_walk (
   // detector, unless the parity write of a non-root detector would need the
   // bank of the child's read.
   assign dive = entering && enter_ready && !walk_search && (children_left != 0) &&
-      (cur_is_root || (nt_far_addr[child_dir][0] != cur_addr_reg[0]));
+      (cur_is_root || (down_addr[0] != cur_addr_reg[0]));
   wire walk_down = (((state == ST_NEXT) && (children_left != 0)) || dive) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
@@ -283,7 +272,7 @@ module mq_peeler_walk (
     end
 
     if (((state == ST_NEXT) || dive) && (children_left != 0)) begin
-      cur_addr_reg <= nt_far_addr[child_dir];
+      cur_addr_reg <= down_addr;
     end
 
     if ((state == ST_LEAVE) && !cur_is_root && parent_cached) begin
@@ -294,7 +283,7 @@ module mq_peeler_walk (
     end
 
     if ((state == ST_LEAVE) && !cur_is_root) begin
-      cur_addr_reg <= nt_far_addr[cur_dir_reg];
+      cur_addr_reg <= up_addr;
       cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
     end
 
@@ -309,8 +298,8 @@ module mq_peeler_walk (
   assign cur_addr = cur_addr_reg;
   assign cur_dir = cur_dir_reg;
   assign move_dir = (state == ST_LEAVE) ? cur_dir_reg : child_dir;
-  assign up_addr = nt_far_addr[cur_dir_reg];
-  assign down_addr = nt_far_addr[child_dir];
+  assign up_addr = nt_addr + mq_far_offset(nt_row[0], cur_dir_reg);
+  assign down_addr = nt_addr + mq_far_offset(nt_row[0], child_dir);
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;
