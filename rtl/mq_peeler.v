@@ -248,8 +248,6 @@ module mq_peeler (
   ) scan (
       .clk(clk),
       .rst_n(rst_n),
-      .last_slot(cfg_distance[MQ_SLOT_W:1] - 1'b1),
-      .last_row(cfg_distance[MQ_ROW_W-1:0]),
       .top_layer(top_layer),
       .start((state_reg == ST_IDLE) && peel_start),
       .list_overflow(dl_overflow),

@@ -7,8 +7,6 @@
 module mq_peeler_scan (
     clk,
     rst_n,
-    last_slot,
-    last_row,
     top_layer,
     start,
     list_overflow,
@@ -39,8 +37,6 @@ module mq_peeler_scan (
 
   input wire clk;
   input wire rst_n;
-  input wire [MQ_SLOT_W-1:0] last_slot;
-  input wire [MQ_ROW_W-1:0] last_row;
   input wire [MQ_LAYER_W-1:0] top_layer;
   input wire start;
   input wire list_overflow;
@@ -77,13 +73,9 @@ module mq_peeler_scan (
   reg list_active_reg;
   reg [TOUCH_INDEX_W:0] list_index_reg;
   reg scan_active_reg;
-  reg [MQ_LAYER_W-1:0] scan_layer_reg;
-  reg [MQ_ROW_W-1:0] scan_row_reg;
-  reg [MQ_SLOT_W-1:0] scan_slot_reg;
   reg [MQ_VADDR_W-1:0] scan_addr_reg;
-  reg [MQ_VADDR_W-1:0] scan_row_base_reg;
-  wire [MQ_VADDR_W-1:0] scan_next_layer_addr = mq_vaddr(
-      scan_layer_reg + 1'b1, {MQ_ROW_W{1'b0}}, {MQ_SLOT_W{1'b0}}
+  wire [MQ_VADDR_W-1:0] scan_last = mq_vaddr(
+      top_layer, MQ_ROWS[MQ_ROW_W-1:0] - 1'b1, MQ_SLOTS[MQ_SLOT_W-1:0] - 1'b1
   );
 
   // Candidates
@@ -132,42 +124,22 @@ module mq_peeler_scan (
     else if (dl_valid) list_index_reg <= list_index_reg + 1'b1;
   end
 
-  // Overflow scan
+  // Overflow scan. It runs over every address of the window's layers, and the
+  // rows and slots beyond a smaller distance read as zero, like any detector
+  // without a defect.
   always @(posedge clk) begin
     if (!rst_n) begin
       scan_active_reg <= 1'b0;
     end else if (start) begin
       scan_active_reg <= list_overflow;
-    end else if (scan_issue && (scan_slot_reg == last_slot) && (scan_row_reg == last_row) &&
-                 (scan_layer_reg == top_layer)) begin
+    end else if (scan_issue && (scan_addr_reg == scan_last)) begin
       scan_active_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (start) begin
-      scan_layer_reg <= {MQ_LAYER_W{1'b0}};
-      scan_row_reg <= {MQ_ROW_W{1'b0}};
-      scan_slot_reg <= {MQ_SLOT_W{1'b0}};
-      scan_addr_reg <= {MQ_VADDR_W{1'b0}};
-      scan_row_base_reg <= {MQ_VADDR_W{1'b0}};
-    end else if (scan_issue) begin
-      if (scan_slot_reg != last_slot) begin
-        scan_slot_reg <= scan_slot_reg + 1'b1;
-        scan_addr_reg <= scan_addr_reg + 1'b1;
-      end else if (scan_row_reg != last_row) begin
-        scan_slot_reg <= {MQ_SLOT_W{1'b0}};
-        scan_row_reg <= scan_row_reg + 1'b1;
-        scan_addr_reg <= scan_row_base_reg + MQ_SLOTS[MQ_VADDR_W-1:0];
-        scan_row_base_reg <= scan_row_base_reg + MQ_SLOTS[MQ_VADDR_W-1:0];
-      end else begin
-        scan_slot_reg <= {MQ_SLOT_W{1'b0}};
-        scan_row_reg <= {MQ_ROW_W{1'b0}};
-        scan_layer_reg <= scan_layer_reg + 1'b1;
-        scan_addr_reg <= scan_next_layer_addr;
-        scan_row_base_reg <= scan_next_layer_addr;
-      end
-    end
+    if (start) scan_addr_reg <= {MQ_VADDR_W{1'b0}};
+    else if (scan_issue) scan_addr_reg <= scan_addr_reg + 1'b1;
   end
 
   // Tag pipelines
