@@ -47,6 +47,9 @@ module mq_peeler_node (
   localparam SELF_ERASED_BIT = 4;
   localparam SELF_DEFECT_BIT = 5;
 
+  // radius + radius + weight complement + 1
+  localparam MARGIN_W = MQ_WEIGHT_W + 2;
+
   // peeler states, shared with mq_peeler
   localparam STATE_W = 5;
   localparam [STATE_W-1:0] ST_NODE_ISSUE = 5'd5;
@@ -109,9 +112,8 @@ module mq_peeler_node (
   wire [MQ_DIRS-1:0] probe_left = probe_mask_reg & ~parent_mask;
 
   // Probe candidates from registers
-  wire [MQ_DIRS-1:0] probe_base = probe_mask_reg & ~(x_dir_valid_reg ? mq_dir_bit(
-      x_dir_reg
-  ) : {MQ_DIRS{1'b0}});
+  wire [MQ_DIRS-1:0] known_parent = mq_dir_bit(x_dir_reg) & {MQ_DIRS{x_dir_valid_reg}};
+  wire [MQ_DIRS-1:0] probe_base = probe_mask_reg & ~known_parent;
   wire [MQ_DIR_W-1:0] first_dir = mq_first_dir(probe_base);
   wire [MQ_DIR_W-1:0] second_dir = mq_first_dir(probe_base & ~mq_dir_bit(first_dir));
   wire [MQ_VADDR_W-1:0] first_addr = nt_addr + mq_far_offset(nt_odd, first_dir);
@@ -129,20 +131,27 @@ module mq_peeler_node (
   reg [MQ_DIRS-1:0] bound_next;
   reg [MQ_WEIGHT_W-1:0] weight;
   reg [MQ_RADIUS_W-1:0] far_radius;
-  reg [MQ_RADIUS_W:0] growth;
+  reg [MQ_WEIGHT_W-1:0] threshold;
+  // only the carry out of the low bits is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MARGIN_W-1:0] margin;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg grown;
   wire [MQ_RADIUS_W-1:0] x_radius = x_self_reg[MQ_RADIUS_W-1:0];
   wire x_erased = x_self_reg[SELF_ERASED_BIT];
   wire unused_self = x_self_reg[SELF_W-1];
 
   // A boundary edge has no far end, so its far radius is taken as zero and the
-  // same test serves both kinds of edge.
+  // same test serves both kinds of edge. An edge of weight 0 needs growth 1,
+  // and the test x + f >= t is made as x + f + ~t + 1 >= 2^MQ_WEIGHT_W, which
+  // needs one carry chain.
   always @(*) begin
     for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin
       weight = (x_erased || x_erased_reg[dir]) ? {MQ_WEIGHT_W{1'b0}} : x_weights_reg[dir*MQ_WEIGHT_W+:MQ_WEIGHT_W];
       far_radius = nt_boundary[dir] ? {MQ_RADIUS_W{1'b0}} : x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W];
-      growth = {1'b0, x_radius} + {1'b0, far_radius};
-      grown = nt_exists[dir] && mq_edge_grown(growth, weight);
+      threshold = (weight == {MQ_WEIGHT_W{1'b0}}) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;
+      margin = {2'b00, x_radius} + {2'b00, far_radius} + {2'b00, ~threshold} + 1'b1;
+      grown = nt_exists[dir] && (margin[MARGIN_W-1:MQ_WEIGHT_W] != 0);
       grown_next[dir] = grown && !nt_boundary[dir];
       bound_next[dir] = grown && nt_boundary[dir];
     end

@@ -34,8 +34,7 @@ module mq_peeler_walk (
     cur_addr,
     cur_dir,
     move_dir,
-    up_addr,
-    down_addr,
+    move_addr,
     cur_children,
     cur_is_root,
     parent_cached,
@@ -96,8 +95,7 @@ module mq_peeler_walk (
   output wire [MQ_VADDR_W-1:0] cur_addr;
   output wire [MQ_DIR_W-1:0] cur_dir;
   output wire [MQ_DIR_W-1:0] move_dir;
-  output wire [MQ_VADDR_W-1:0] up_addr;
-  output wire [MQ_VADDR_W-1:0] down_addr;
+  output wire [MQ_VADDR_W-1:0] move_addr;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire parent_cached;
@@ -167,7 +165,7 @@ module mq_peeler_walk (
   // detector, unless the parity write of a non-root detector would need the
   // bank of the child's read.
   assign dive = entering && enter_ready && !walk_search && (children_left != 0) &&
-      (cur_is_root || (down_addr[0] != cur_addr_reg[0]));
+      (cur_is_root || (move_addr[0] != cur_addr_reg[0]));
   wire walk_down = (((state == ST_NEXT) && (children_left != 0)) || dive) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
@@ -272,7 +270,7 @@ module mq_peeler_walk (
     end
 
     if (((state == ST_NEXT) || dive) && (children_left != 0)) begin
-      cur_addr_reg <= down_addr;
+      cur_addr_reg <= move_addr;
     end
 
     if ((state == ST_LEAVE) && !cur_is_root && parent_cached) begin
@@ -283,7 +281,7 @@ module mq_peeler_walk (
     end
 
     if ((state == ST_LEAVE) && !cur_is_root) begin
-      cur_addr_reg <= up_addr;
+      cur_addr_reg <= move_addr;
       cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
     end
 
@@ -297,9 +295,9 @@ module mq_peeler_walk (
 
   assign cur_addr = cur_addr_reg;
   assign cur_dir = cur_dir_reg;
+  // up to the parent when leaving, otherwise down to the next child
   assign move_dir = (state == ST_LEAVE) ? cur_dir_reg : child_dir;
-  assign up_addr = nt_addr + mq_far_offset(nt_row[0], cur_dir_reg);
-  assign down_addr = nt_addr + mq_far_offset(nt_row[0], child_dir);
+  assign move_addr = nt_addr + mq_far_offset(nt_row[0], move_dir);
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;
