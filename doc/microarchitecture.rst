@@ -424,7 +424,7 @@ The root is searched straight after its start-point check and never enters the q
 
 The neighbour table has two register sets. Once the prefetched detector's coordinates are known, we fill its table into the spare set while the current detector is still probing, and the two sets swap when the prefetched detector is issued. The search also no longer waits for a detector's own vertex word. Only the probes and the close write need its parent direction, and the word arrives at the latest in the first probe cycle, where the parent is masked out of the probes as the word comes in. A prefetched detector whose answers are all in therefore goes from issue to evaluation in the next cycle. Take a detector x whose parent lies in direction 2 and whose grown edges are 2 and 5. It is evaluated with both edges in its probe mask, its word arrives in the first probe cycle with direction 2, and that cycle already probes direction 5.
 
-Geometry. A neighbour table set holds the detector's own layer, row, slot and window address, and for each direction the existence and boundary flags. Far ends are not stored. A far end's address is the detector's address plus a fixed step that depends only on the direction and the parity of the row (mq_far_offset), so the probe and the walk add that step where they need an address. The search needs a far end's coordinates only for a claimed child that skips the queue, and the walk only for the detector it moves to, so a single step unit in mq_peeler_locate derives them from the selected set's coordinates and one direction. The selected set always belongs to the detector the walk stands on, which lets the walk keep addresses only and take the coordinates of an emitted edge from the table. A walk enters at the root with the coordinates the search registered when it closed the root.
+Geometry. A neighbour table set holds the detector's own layer, row, slot and window address, and for each direction the existence and boundary flags. Far ends are not stored. A far end's address is the detector's address plus a fixed step that depends only on the direction and the parity of the row (mq_far_offset), so the probe adds that step where it needs an address. The walk does not add it on the way out, because its addresses go in the same cycle to the union-find RAMs and to the address conversion in front of the radius memory. It keeps two registered addresses instead, the parent of the detector it stands on and that detector's next child. The parent is the detector the walk came down from, comes back from the parent cache on a cached return, and is formed in ST_NEXT from the parent direction after an uncached one. The next child is formed when the detector's own word arrives (the sum then ends in a register), or in ST_LEAVE from the cache when the walk returns to a cached parent. The search needs a far end's coordinates only for a claimed child that skips the queue, and the walk only for the detector it moves to, so a single step unit in mq_peeler_locate derives them from the selected set's coordinates and one direction. The selected set always belongs to the detector the walk stands on, which lets the walk keep addresses only and take the coordinates of an emitted edge from the table. A walk enters at the root with the coordinates the search registered when it closed the root.
 
 Probe address. The detector's own word comes straight from a union-find RAM and can arrive in the first probe cycle, where its parent direction removes one bit from the probe mask. To keep that answer out of the address arithmetic, we form the far addresses of the lowest and the second-lowest direction left in the mask from registers, and the arriving word only chooses between them (the second when the first is the parent). A claim takes the child's address from the tag of its probe read, and inner and boundary edges share one growth test per direction, with the far radius taken as zero on a boundary edge.
 
