@@ -462,7 +462,8 @@ module mq_peeler (
   wire [MQ_DIR_W-1:0] cur_dir;
   wire [MQ_DIR_W-1:0] move_dir;
   wire [MQ_DIRS-1:0] cur_children;
-  wire [MQ_VADDR_W-1:0] move_addr;
+  wire [MQ_VADDR_W-1:0] up_addr;
+  wire [MQ_VADDR_W-1:0] down_addr;
   wire cur_is_root;
   wire parent_cached;
   wire parent_done;
@@ -497,7 +498,7 @@ module mq_peeler (
   // read when the two sit in different banks, and otherwise waits one cycle,
   // in which the walk only waits for its reads.
   wire retire = (state_reg == ST_LEAVE) && !walk_search_reg;
-  wire clear_now = retire && (cur_is_root || parent_cached || (move_addr[0] != cur_addr[0]));
+  wire clear_now = retire && (cur_is_root || parent_cached || (up_addr[0] != cur_addr[0]));
   reg clear_held_reg;
   reg [MQ_VADDR_W-1:0] clear_held_addr_reg;
   wire clear_valid = clear_now || clear_held_reg;
@@ -565,7 +566,8 @@ module mq_peeler (
       .cur_addr(cur_addr),
       .cur_dir(cur_dir),
       .move_dir(move_dir),
-      .move_addr(move_addr),
+      .up_addr(up_addr),
+      .down_addr(down_addr),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .parent_cached(parent_cached),
@@ -662,8 +664,8 @@ module mq_peeler (
       ST_ENTER_WAIT: begin
         if (dive) begin
           ra_valid_next = 1'b1;
-          ra_addr_next  = move_addr;
-          nb_addr_next  = move_addr;
+          ra_addr_next  = down_addr;
+          nb_addr_next  = down_addr;
         end else if (parity_write) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
@@ -672,12 +674,12 @@ module mq_peeler (
       end
       ST_NEXT: begin
         ra_valid_next = walk_down;
-        ra_addr_next  = move_addr;
-        if (walk_down) nb_addr_next = move_addr;
+        ra_addr_next  = down_addr;
+        if (walk_down) nb_addr_next = down_addr;
       end
       ST_LEAVE: begin
         ra_valid_next = walk_up && !parent_cached;
-        ra_addr_next  = move_addr;
+        ra_addr_next  = up_addr;
       end
       default: ;
     endcase

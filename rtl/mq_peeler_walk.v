@@ -34,7 +34,8 @@ module mq_peeler_walk (
     cur_addr,
     cur_dir,
     move_dir,
-    move_addr,
+    up_addr,
+    down_addr,
     cur_children,
     cur_is_root,
     parent_cached,
@@ -95,7 +96,8 @@ module mq_peeler_walk (
   output wire [MQ_VADDR_W-1:0] cur_addr;
   output wire [MQ_DIR_W-1:0] cur_dir;
   output wire [MQ_DIR_W-1:0] move_dir;
-  output wire [MQ_VADDR_W-1:0] move_addr;
+  output wire [MQ_VADDR_W-1:0] up_addr;
+  output wire [MQ_VADDR_W-1:0] down_addr;
   output wire [MQ_DIRS-1:0] cur_children;
   output wire cur_is_root;
   output wire parent_cached;
@@ -137,6 +139,8 @@ module mq_peeler_walk (
 
   // Walk registers
   reg [MQ_VADDR_W-1:0] cur_addr_reg;
+  reg [MQ_VADDR_W-1:0] parent_addr_reg;
+  reg [MQ_VADDR_W-1:0] down_addr_reg;
   reg [MQ_DIR_W-1:0] cur_dir_reg;
   reg [MQ_DIRS-1:0] cur_children_reg;
   reg [MQ_DIR_W:0] cur_position_reg;
@@ -161,11 +165,13 @@ module mq_peeler_walk (
   reg [MQ_DIRS-1:0] cache_children_reg;
   reg cache_saved_reg;
   reg cache_searched_reg;
+  reg [MQ_VADDR_W-1:0] cache_parent_addr_reg;
+  reg cache_odd_reg;
   // The peel walk goes down to the first child in the cycle it has entered a
   // detector, unless the parity write of a non-root detector would need the
   // bank of the child's read.
   assign dive = entering && enter_ready && !walk_search && (children_left != 0) &&
-      (cur_is_root || (move_addr[0] != cur_addr_reg[0]));
+      (cur_is_root || (down_addr_reg[0] != cur_addr_reg[0]));
   wire walk_down = (((state == ST_NEXT) && (children_left != 0)) || dive) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
@@ -183,6 +189,39 @@ module mq_peeler_walk (
       cache_children_reg <= cur_children_reg;
       cache_saved_reg <= entering ? parity_reg : cur_saved_reg;
       cache_searched_reg <= cur_searched_reg;
+    end
+  end
+
+  // Move addresses. They are registered, because they go on to the RAM ports
+  // in the cycle of the move. The parent is where the walk came down from, or
+  // the cached grandparent on a cached return, and after an uncached return it
+  // is formed in ST_NEXT. The next child is formed as the detector's word
+  // arrives, or from the cache when the walk returns to a cached parent.
+  wire cached_return = (state == ST_LEAVE) && !cur_is_root && parent_cached;
+  wire move_down = ((state == ST_NEXT) || dive) && (children_left != 0);
+  wire word_back = ra_back_self && (entering || (state == ST_UP_WAIT) || (state == ST_EMIT));
+  wire [MQ_VADDR_W-1:0] parent_calc = nt_addr + mq_far_offset(nt_row[0], cur_dir_reg);
+  wire [MQ_DIR_W-1:0] word_child_dir = mq_first_dir(ra_children & dirs_from(first_position));
+  wire [MQ_DIR_W-1:0] cache_child_dir = mq_first_dir(
+      cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)
+  );
+  wire [MQ_VADDR_W-1:0] child_base = word_back ? nt_addr : parent_addr_reg;
+  wire child_odd = word_back ? nt_row[0] : cache_odd_reg;
+  wire [MQ_VADDR_W-1:0] child_calc = child_base + mq_far_offset(
+      child_odd, word_back ? word_child_dir : cache_child_dir
+  );
+
+  always @(posedge clk) begin
+    if (word_back || cached_return) down_addr_reg <= child_calc;
+
+    if (move_down) begin
+      parent_addr_reg <= cur_addr_reg;
+      cache_parent_addr_reg <= parent_calc;
+      cache_odd_reg <= nt_row[0];
+    end else if (state == ST_NEXT) begin
+      parent_addr_reg <= parent_calc;
+    end else if (cached_return) begin
+      parent_addr_reg <= cache_parent_addr_reg;
     end
   end
 
@@ -269,11 +308,11 @@ module mq_peeler_walk (
       end
     end
 
-    if (((state == ST_NEXT) || dive) && (children_left != 0)) begin
-      cur_addr_reg <= move_addr;
+    if (move_down) begin
+      cur_addr_reg <= down_addr_reg;
     end
 
-    if ((state == ST_LEAVE) && !cur_is_root && parent_cached) begin
+    if (cached_return) begin
       cur_dir_reg <= cache_dir_reg;
       cur_children_reg <= cache_children_reg;
       cur_saved_reg <= cache_saved_reg;
@@ -281,7 +320,7 @@ module mq_peeler_walk (
     end
 
     if ((state == ST_LEAVE) && !cur_is_root) begin
-      cur_addr_reg <= move_addr;
+      cur_addr_reg <= parent_addr_reg;
       cur_position_reg <= {1'b0, cur_back_dir} + 1'b1;
     end
 
@@ -297,7 +336,8 @@ module mq_peeler_walk (
   assign cur_dir = cur_dir_reg;
   // up to the parent when leaving, otherwise down to the next child
   assign move_dir = (state == ST_LEAVE) ? cur_dir_reg : child_dir;
-  assign move_addr = nt_addr + mq_far_offset(nt_row[0], move_dir);
+  assign up_addr = parent_addr_reg;
+  assign down_addr = down_addr_reg;
   assign cur_children = cur_children_reg;
   assign cur_searched = cur_searched_reg;
   assign level_seen = level_seen_reg;
