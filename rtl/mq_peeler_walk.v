@@ -200,26 +200,40 @@ module mq_peeler_walk (
   wire cached_return = (state == ST_LEAVE) && !cur_is_root && parent_cached;
   wire move_down = ((state == ST_NEXT) || dive) && (children_left != 0);
   wire word_back = ra_back_self && (entering || (state == ST_UP_WAIT) || (state == ST_EMIT));
-  wire [MQ_VADDR_W-1:0] parent_calc = nt_addr + mq_far_offset(nt_row[0], cur_dir_reg);
   wire [MQ_DIR_W-1:0] word_child_dir = mq_first_dir(ra_children & dirs_from(first_position));
   wire [MQ_DIR_W-1:0] cache_child_dir = mq_first_dir(
       cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)
   );
-  wire [MQ_VADDR_W-1:0] child_base = word_back ? nt_addr : parent_addr_reg;
-  wire child_odd = word_back ? nt_row[0] : cache_odd_reg;
-  wire [MQ_VADDR_W-1:0] child_calc = child_base + mq_far_offset(
-      child_odd, word_back ? word_child_dir : cache_child_dir
-  );
+
+  // One sum serves all three, as they never fall in the same cycle.
+  reg [MQ_VADDR_W-1:0] sum_base;
+  reg sum_odd;
+  reg [MQ_DIR_W-1:0] sum_dir;
+
+  always @(*) begin
+    sum_base = nt_addr;
+    sum_odd  = nt_row[0];
+    sum_dir  = cur_dir_reg;
+    if (word_back) begin
+      sum_dir = word_child_dir;
+    end else if (cached_return) begin
+      sum_base = parent_addr_reg;
+      sum_odd  = cache_odd_reg;
+      sum_dir  = cache_child_dir;
+    end
+  end
+
+  wire [MQ_VADDR_W-1:0] move_sum = sum_base + mq_far_offset(sum_odd, sum_dir);
 
   always @(posedge clk) begin
-    if (word_back || cached_return) down_addr_reg <= child_calc;
+    if (word_back || cached_return) down_addr_reg <= move_sum;
 
     if (move_down) begin
       parent_addr_reg <= cur_addr_reg;
-      cache_parent_addr_reg <= parent_calc;
+      cache_parent_addr_reg <= move_sum;
       cache_odd_reg <= nt_row[0];
     end else if (state == ST_NEXT) begin
-      parent_addr_reg <= parent_calc;
+      parent_addr_reg <= move_sum;
     end else if (cached_return) begin
       parent_addr_reg <= cache_parent_addr_reg;
     end
