@@ -1023,7 +1023,8 @@ module mq_peeler (
   assign wrd_row = conv_row;
   assign wrd_slot = conv_slot;
   assign wrd_class = layer_class(conv_layer);
-  assign wrd_class_up = (conv_layer == top_layer) ? MQ_CLASS_BULK : layer_class(conv_layer + 1'b1);
+  // The layer above is never layer 0, and a detector never lies above the top.
+  assign wrd_class_up = ((conv_layer == top_layer - 1'b1) && job_final) ? MQ_CLASS_FINAL : MQ_CLASS_BULK;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank

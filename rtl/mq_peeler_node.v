@@ -97,7 +97,7 @@ module mq_peeler_node (
   reg [MQ_DIRS*MQ_RADIUS_W-1:0] x_radius_reg;
   reg [MQ_DIRS-1:0] x_erased_reg;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] x_weights_reg;
-  reg [MQ_DIRS-1:0] bound_mask_reg;
+  reg [MQ_DIR_W-1:0] bound_dir_reg;
   reg [MQ_DIRS-1:0] probe_mask_reg;
   reg [MQ_DIRS-1:0] child_mask_reg;
   wire [MQ_DIRS-1:0] probe_dir_mask = mq_dir_bit(probe_dir);
@@ -124,7 +124,7 @@ module mq_peeler_node (
   assign probe_addr = skip_first ? second_addr : first_addr;
   assign claim_now  = ra_back_probe && !ra_back_mark;
   assign claim_dir  = ra_tag_dir;
-  assign bound_dir  = mq_first_dir(bound_mask_reg);
+  assign bound_dir  = bound_dir_reg;
 
   // Grown edges of the detector
   reg [MQ_DIRS-1:0] grown_next;
@@ -173,7 +173,7 @@ module mq_peeler_node (
     end
 
     if (state == ST_EVAL) begin
-      bound_mask_reg <= bound_next;
+      bound_dir_reg  <= mq_first_dir(bound_next);
       probe_mask_reg <= grown_next & ~parent_mask;
       child_mask_reg <= {MQ_DIRS{1'b0}};
     end
@@ -186,6 +186,6 @@ module mq_peeler_node (
   assign x_defect = x_self_reg[SELF_DEFECT_BIT];
   assign probe_any = probe_left != 0;
   assign child_mask = child_mask_reg | (claim_now ? mq_dir_bit(claim_dir) : {MQ_DIRS{1'b0}});
-  assign bound_any = bound_mask_reg != 0;
+  assign bound_any = bound_dir_reg != MQ_DIR_NONE;
 
 endmodule
