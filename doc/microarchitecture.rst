@@ -428,7 +428,7 @@ Geometry. A neighbour table set holds the detector's own layer, row, slot and wi
 
 Probe address. The detector's own word comes straight from a union-find RAM and can arrive in the first probe cycle, where its parent direction removes one bit from the probe mask. To keep that answer out of the address arithmetic, we form the far addresses of the lowest and the second-lowest direction left in the mask from registers, and the arriving word only chooses between them (the second when the first is the parent). A claim takes the child's address from the tag of its probe read, and inner and boundary edges share one growth test per direction, with the far radius taken as zero on a boundary edge.
 
-Address conversion. The layer is the address divided by MQ_VPL, and the row is the remainder divided by MQ_SLOTS. We shift out the power of two in each divisor and multiply by the smallest rounded-up reciprocal that is exact for every address in the window. At D_MAX = 17 the layer is the address shifted right by 4, times 57, shifted right by 9 (MQ_VPL is 144 = 16 x 9), and the row needs no product, because MQ_SLOTS is 8.
+Address conversion. The layer is the address divided by MQ_VPL, and the row is the remainder divided by MQ_SLOTS. We shift out the power of two in each divisor and multiply by the smallest rounded-up reciprocal that is exact for every address in the window. At D_MAX = 17 the layer is the address shifted right by 4, times 57, shifted right by 9 (MQ_VPL is 144 = 16 x 9), and the row needs no product, because MQ_SLOTS is 8. The products are short enough for the conversion to take two cycles instead of three. The first registers the layer product, and the second forms the layer, the remainder, the row and the slot, which at D_MAX = 17 costs two 8-bit carry chains.
 
 A prefetched entry that comes back from the search list while the current detector evaluates or probes starts its reads in the same cycle, and its neighbour table starts in the cycle its coordinates are ready. The close write of a detector goes out together with its last probe answer, with the child that answer claims already in the child mask. The one exception is a claim in the same bank as the detector, because the claim write needs that bank's port, and then the close takes a cycle of its own.
 
@@ -459,9 +459,10 @@ parent cache                                                5,191.2
 cached parent left at once                                  5,089.8
 next candidate taken at once                                5,051.8
 going down on entry                                         4,976.0
+two-cycle address conversion                                4,763.9
 ==========================================================  ===========
 
-In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about eight cycles), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
+In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about seven cycles with the two-cycle conversion), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every address of the window's layers in order, in the cycles the search leaves free, and queues the defects. Below D_MAX these addresses include rows and slots that hold no detector. Their radius words are zero, so they start no search. A single address counter is cheaper than counting layers, rows and slots, and we accept the longer scan (2.4 times as many reads at d = 11 in the mem build, none more at d = 17). The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
