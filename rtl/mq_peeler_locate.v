@@ -1,5 +1,5 @@
 // Detector geometry of the peeler. A window address is turned into layer, row
-// and slot in three cycles by reciprocal multiplication, or coordinates that
+// and slot in two cycles by reciprocal multiplication, or coordinates that
 // are already known are loaded in one, and the result is held for a
 // prefetched detector that waits for its turn. The neighbour table holds the
 // detector's own coordinates and address and gives, two cycles after its
@@ -139,10 +139,9 @@ module mq_peeler_locate (
   genvar direction;
 
   // Address to coordinates
-  reg [2:0] conv_valid_reg;
+  reg [1:0] conv_valid_reg;
   reg [REM_W-1:0] conv_addr_reg;
-  reg [MQ_LAYER_W-1:0] conv_layer_reg[0:1];
-  reg [REM_W-1:0] conv_rem_reg;
+  reg [MQ_LAYER_W-1:0] conv_layer_reg;
   reg [MQ_ROW_W-1:0] conv_row_reg;
   reg [MQ_SLOT_W-1:0] conv_slot_reg;
   // Only the integer part of each reciprocal product and the low bits of each
@@ -155,16 +154,16 @@ module mq_peeler_locate (
   wire [MQ_LAYER_W-1:0] layer_quotient = layer_quotient_full[MQ_LAYER_W-1:0];
   wire [MQ_VADDR_W-1:0] layer_start = {{(MQ_VADDR_W - MQ_LAYER_W) {1'b0}}, layer_quotient} * VPL_C;
   wire [REM_W-1:0] layer_rem = conv_addr_reg - layer_start[REM_W-1:0];
-  wire [ROW_PROD_W-1:0] row_prod = {{ROW_MUL_W{1'b0}}, conv_rem_reg[REM_W-1:ROW_TZ]} * {{ROW_IN_W{1'b0}}, ROW_MUL_C};
+  wire [ROW_PROD_W-1:0] row_prod = {{ROW_MUL_W{1'b0}}, layer_rem[REM_W-1:ROW_TZ]} * {{ROW_IN_W{1'b0}}, ROW_MUL_C};
   wire [ROW_PROD_W-1:0] row_quotient_full = row_prod >> ROW_SHIFT;
   wire [MQ_ROW_W-1:0] row_quotient = row_quotient_full[MQ_ROW_W-1:0];
   wire [REM_W-1:0] row_start = {{(REM_W - MQ_ROW_W) {1'b0}}, row_quotient} * SLOTS_C;
-  wire [MQ_SLOT_W-1:0] slot_rem = conv_rem_reg[MQ_SLOT_W-1:0] - row_start[MQ_SLOT_W-1:0];
+  wire [MQ_SLOT_W-1:0] slot_rem = layer_rem[MQ_SLOT_W-1:0] - row_start[MQ_SLOT_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (!rst_n) conv_valid_reg <= 3'b000;
-    else conv_valid_reg <= {conv_valid_reg[1] || conv_load, conv_valid_reg[0], conv_start};
+    if (!rst_n) conv_valid_reg <= 2'b00;
+    else conv_valid_reg <= {conv_valid_reg[0] || conv_load, conv_start};
   end
 
   always @(posedge clk) begin
@@ -173,23 +172,19 @@ module mq_peeler_locate (
       conv_addr_reg <= conv_addr[REM_W-1:0];
     end
     if (conv_valid_reg[0]) begin
-      conv_layer_reg[0] <= layer_quotient;
-      conv_rem_reg <= layer_rem;
-    end
-    if (conv_valid_reg[1]) begin
-      conv_layer_reg[1] <= conv_layer_reg[0];
-      conv_row_reg <= row_quotient;
-      conv_slot_reg <= slot_rem;
+      conv_layer_reg <= layer_quotient;
+      conv_row_reg   <= row_quotient;
+      conv_slot_reg  <= slot_rem;
     end
     if (conv_load) begin
-      conv_layer_reg[1] <= conv_load_layer;
-      conv_row_reg <= conv_load_row;
-      conv_slot_reg <= conv_load_slot;
+      conv_layer_reg <= conv_load_layer;
+      conv_row_reg   <= conv_load_row;
+      conv_slot_reg  <= conv_load_slot;
     end
   end
 
-  assign conv_done  = conv_valid_reg[2];
-  assign conv_layer = conv_layer_reg[1];
+  assign conv_done  = conv_valid_reg[1];
+  assign conv_layer = conv_layer_reg;
   assign conv_row   = conv_row_reg;
   assign conv_slot  = conv_slot_reg;
 
