@@ -621,7 +621,7 @@ module mq_peeler (
         if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_addr_next  = root_addr_reg;
+          ra_addr_next  = x_addr_reg;
           ra_wdata_next = {WORD_MARK, MQ_DIR_NONE, {MQ_DIRS{1'b0}}};
         end
       end
@@ -930,11 +930,13 @@ module mq_peeler (
 
   // Search registers
   always @(posedge clk) begin
-    if (cand_pop) root_addr_reg <= cand_addr;
+    if (cand_pop) begin
+      root_addr_reg <= cand_addr;
+      x_addr_reg <= cand_addr;
+    end
 
     // the root is searched first and never queued
     if (state_reg == ST_SEEK_WAIT) begin
-      x_addr_reg <= root_addr_reg;
       head_reg <= {QUEUE_W{1'b0}};
       tail_reg <= {QUEUE_W{1'b0}};
       root_located_reg <= 1'b0;
