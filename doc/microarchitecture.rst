@@ -464,6 +464,8 @@ two-cycle address conversion                                4,763.9
 
 In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about seven cycles with the two-cycle conversion), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
 
+The revision for area (the geometry, probe address, address conversion and overflow scan above) left the peel faster, mainly through the two-cycle conversion. ``make perf PERF_ARGS="--total-rounds 1000"`` measured 1,727.1 cycles of peel per job before it and 1,659.8 after it, and 2,828 and 2,704 at the 99th percentile.
+
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every address of the window's layers in order, in the cycles the search leaves free, and queues the defects. Below D_MAX these addresses include rows and slots that hold no detector. Their radius words are zero, so they start no search. A single address counter is cheaper than counting layers, rows and slots, and we accept the longer scan (2.4 times as many reads at d = 11 in the mem build, none more at d = 17). The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
 The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.

@@ -336,7 +336,6 @@ module mq_peeler (
       .step_slot(step_slot)
   );
 
-
   // Detector being searched
   reg [4:0] pending_reg;
   wire [4:0] pending_left;

@@ -1,8 +1,8 @@
 // Start points of the peeler. In the common case we read the load's defect
 // list in order and queue each listed address. After a touched-list overflow
-// the list is incomplete, so we scan the window's detectors in address order on
-// the neighbourhood port instead, in the cycles the search engine leaves free,
-// and queue the defects. A read is only issued while the candidate FIFO has
+// the list is incomplete, so we read every address of the window's layers in
+// order on the neighbourhood port instead, in the cycles the search engine
+// leaves free, and queue the defects. A read is only issued while the candidate FIFO has
 // room for every read still in flight.
 module mq_peeler_scan (
     clk,
