@@ -2,8 +2,8 @@
 // list in order and queue each listed address. After a touched-list overflow
 // the list is incomplete, so we read every address of the window's layers in
 // order on the neighbourhood port instead, in the cycles the search engine
-// leaves free, and queue the defects. A read is only issued while the candidate FIFO has
-// room for every read still in flight.
+// leaves free, and queue the defects. A read is only issued while the
+// candidate FIFO has room for every read still in flight.
 module mq_peeler_scan (
     clk,
     rst_n,
@@ -74,9 +74,7 @@ module mq_peeler_scan (
   reg [TOUCH_INDEX_W:0] list_index_reg;
   reg scan_active_reg;
   reg [MQ_VADDR_W-1:0] scan_addr_reg;
-  wire [MQ_VADDR_W-1:0] scan_last = mq_vaddr(
-      top_layer, MQ_ROWS[MQ_ROW_W-1:0] - 1'b1, MQ_SLOTS[MQ_SLOT_W-1:0] - 1'b1
-  );
+  wire [MQ_VADDR_W-1:0] scan_last = mq_vaddr(top_layer, MQ_ROWS[MQ_ROW_W-1:0] - 1'b1, MQ_SLOTS[MQ_SLOT_W-1:0] - 1'b1);
 
   // Candidates
   wire cand_in_ready;
