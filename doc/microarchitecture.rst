@@ -450,6 +450,12 @@ The root is searched straight after its start-point check and never enters the q
 
 The neighbour table has two register sets. Once the prefetched detector's coordinates are known, we fill its table into the spare set while the current detector is still probing, and the two sets swap when the prefetched detector is issued. The search also no longer waits for a detector's own vertex word. Only the probes and the close write need its parent direction, and the word arrives at the latest in the first probe cycle, where the parent is masked out of the probes as the word comes in. A prefetched detector whose answers are all in therefore goes from issue to evaluation in the next cycle. Take a detector x whose parent lies in direction 2 and whose grown edges are 2 and 5. It is evaluated with both edges in its probe mask, its word arrives in the first probe cycle with direction 2, and that cycle already probes direction 5.
 
+Geometry. A neighbour table set holds the detector's own layer, row, slot and window address, and for each direction the existence and boundary flags. Far ends are not stored. A far end's address is the detector's address plus a fixed step that depends only on the direction and the parity of the row (mq_far_offset), so the probe adds that step where it needs an address. The walk does not add it on the way out, because its addresses go in the same cycle to the union-find RAMs and to the address conversion in front of the radius memory. It keeps two registered addresses instead, the parent of the detector it stands on and that detector's next child. The parent is the detector the walk came down from, comes back from the parent cache on a cached return, and is formed in ST_NEXT from the parent direction after an uncached one. The next child is formed when the detector's own word arrives (the sum then ends in a register), or in ST_LEAVE from the cache when the walk returns to a cached parent. The search needs a far end's coordinates only for a claimed child that skips the queue, and the walk only for the detector it moves to, so a single step unit in mq_peeler_locate derives them from the selected set's coordinates and one direction. The selected set always belongs to the detector the walk stands on, which lets the walk keep addresses only and take the coordinates of an emitted edge from the table. A walk enters at the root with the coordinates the search registered when it closed the root.
+
+Probe address. The detector's own word comes straight from a union-find RAM and can arrive in the first probe cycle, where its parent direction removes one bit from the probe mask. To keep that answer out of the address arithmetic, we form the far addresses of the lowest and the second-lowest direction left in the mask from registers, and the arriving word only chooses between them (the second when the first is the parent). A claim takes the child's address from the tag of its probe read, and inner and boundary edges share one growth test per direction, with the far radius taken as zero on a boundary edge.
+
+Address conversion. The layer is the address divided by MQ_VPL, and the row is the remainder divided by MQ_SLOTS. We shift out the power of two in each divisor and multiply by the smallest rounded-up reciprocal that is exact for every address in the window. At D_MAX = 17 the layer is the address shifted right by 4, times 57, shifted right by 9 (MQ_VPL is 144 = 16 x 9), and the row needs no product, because MQ_SLOTS is 8. The products are short enough for the conversion to take two cycles instead of three. The first registers the layer product, and the second forms the layer, the remainder, the row and the slot, which at D_MAX = 17 costs two 8-bit carry chains.
+
 A prefetched entry that comes back from the search list while the current detector evaluates or probes starts its reads in the same cycle, and its neighbour table starts in the cycle its coordinates are ready. The close write of a detector goes out together with its last probe answer, with the child that answer claims already in the child mask. The one exception is a claim in the same bank as the detector, because the claim write needs that bank's port, and then the close takes a cycle of its own.
 
 Every answer is registered as it arrives, so a wait ends in the cycle of its last answer. The walk takes the defect bit straight from the arriving neighbourhood answer, and it leaves a detector without children in the cycle after entering it.
@@ -479,11 +485,14 @@ parent cache                                                5,191.2
 cached parent left at once                                  5,089.8
 next candidate taken at once                                5,051.8
 going down on entry                                         4,976.0
+two-cycle address conversion                                4,763.9
 ==========================================================  ===========
 
-In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about eight cycles), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
+In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about seven cycles with the two-cycle conversion), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
 
-Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
+The revision for area (the geometry, probe address, address conversion and overflow scan above) left the peel faster, mainly through the two-cycle conversion. ``make perf PERF_ARGS="--total-rounds 1000"`` measured 1,727.1 cycles of peel per job before it and 1,659.8 after it, and 2,828 and 2,704 at the 99th percentile.
+
+Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every address of the window's layers in order, in the cycles the search leaves free, and queues the defects. Below D_MAX these addresses include rows and slots that hold no detector. Their radius words are zero, so they start no search. A single address counter is cheaper than counting layers, rows and slots, and we accept the longer scan (2.4 times as many reads at d = 11 in the mem build, none more at d = 17). The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
 The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
 

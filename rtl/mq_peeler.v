@@ -184,7 +184,6 @@ module mq_peeler (
   output wire [MQ_SLOT_W-1:0] ce_slot;
   output wire [MQ_DIR_W-1:0] ce_dir;
 
-  genvar direction;
   genvar bank;
 
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
@@ -207,6 +206,7 @@ module mq_peeler (
   reg [1:0] ra_tag_bank_reg;
   reg [1:0] ra_tag_kind_reg[0:1];
   reg [MQ_DIR_W-1:0] ra_tag_dir_reg[0:1];
+  reg [MQ_VADDR_W-1:0] ra_tag_addr_reg[0:1];
   reg [1:0] wrd_tag_reg;
   reg [1:0] sl_tag_reg;
 
@@ -248,8 +248,6 @@ module mq_peeler (
   ) scan (
       .clk(clk),
       .rst_n(rst_n),
-      .last_slot(cfg_distance[MQ_SLOT_W:1] - 1'b1),
-      .last_row(cfg_distance[MQ_ROW_W-1:0]),
       .top_layer(top_layer),
       .start((state_reg == ST_IDLE) && peel_start),
       .list_overflow(dl_overflow),
@@ -294,14 +292,11 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] nt_slot;
   wire [MQ_DIRS-1:0] nt_exists;
   wire [MQ_DIRS-1:0] nt_boundary;
-  wire [MQ_DIRS*MQ_LAYER_W-1:0] nt_far_layers;
-  wire [MQ_DIRS*MQ_ROW_W-1:0] nt_far_rows;
-  wire [MQ_DIRS*MQ_SLOT_W-1:0] nt_far_slots;
-  wire [MQ_DIRS*MQ_VADDR_W-1:0] nt_far_addrs;
-  wire [MQ_VADDR_W-1:0] nt_far_addr[0:MQ_DIRS-1];
-  wire [MQ_LAYER_W-1:0] nt_far_layer[0:MQ_DIRS-1];
-  wire [MQ_ROW_W-1:0] nt_far_row[0:MQ_DIRS-1];
-  wire [MQ_SLOT_W-1:0] nt_far_slot[0:MQ_DIRS-1];
+  wire [MQ_VADDR_W-1:0] nt_addr;
+  wire [MQ_DIR_W-1:0] step_dir;
+  wire [MQ_LAYER_W-1:0] step_layer;
+  wire [MQ_ROW_W-1:0] step_row;
+  wire [MQ_SLOT_W-1:0] step_slot;
 
   mq_peeler_locate #(
       .D_MAX(D_MAX)
@@ -315,9 +310,9 @@ module mq_peeler (
       .conv_start(conv_start),
       .conv_addr(prefetch_issue ? prefetch_addr : x_addr_reg),
       .conv_load(claim_next),
-      .conv_load_layer(nt_far_layer[claim_dir]),
-      .conv_load_row(nt_far_row[claim_dir]),
-      .conv_load_slot(nt_far_slot[claim_dir]),
+      .conv_load_layer(step_layer),
+      .conv_load_row(step_row),
+      .conv_load_slot(step_slot),
       .conv_done(conv_done),
       .conv_layer(conv_layer),
       .conv_row(conv_row),
@@ -334,20 +329,12 @@ module mq_peeler (
       .nt_slot(nt_slot),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
-      .nt_far_layers(nt_far_layers),
-      .nt_far_rows(nt_far_rows),
-      .nt_far_slots(nt_far_slots),
-      .nt_far_addrs(nt_far_addrs)
+      .nt_addr(nt_addr),
+      .step_dir(step_dir),
+      .step_layer(step_layer),
+      .step_row(step_row),
+      .step_slot(step_slot)
   );
-
-  generate
-    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_far
-      assign nt_far_addr[direction] = nt_far_addrs[direction*MQ_VADDR_W+:MQ_VADDR_W];
-      assign nt_far_layer[direction] = nt_far_layers[direction*MQ_LAYER_W+:MQ_LAYER_W];
-      assign nt_far_row[direction] = nt_far_rows[direction*MQ_ROW_W+:MQ_ROW_W];
-      assign nt_far_slot[direction] = nt_far_slots[direction*MQ_SLOT_W+:MQ_SLOT_W];
-    end
-  endgenerate
 
   // Detector being searched
   reg [4:0] pending_reg;
@@ -360,6 +347,7 @@ module mq_peeler (
   wire x_defect;
   wire probe_any;
   wire [MQ_DIR_W-1:0] probe_dir;
+  wire [MQ_VADDR_W-1:0] probe_addr;
 
   wire [MQ_DIRS-1:0] child_mask;
   wire bound_any;
@@ -385,10 +373,13 @@ module mq_peeler (
       .ra_tag_dir(ra_tag_dir_reg[1]),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
+      .nt_odd(nt_row[0]),
+      .nt_addr(nt_addr),
       .x_dir(x_dir),
       .x_defect(x_defect),
       .probe_any(probe_any),
       .probe_dir(probe_dir),
+      .probe_addr(probe_addr),
       .claim_now(claim_now),
       .claim_dir(claim_dir),
       .child_mask(child_mask),
@@ -442,7 +433,7 @@ module mq_peeler (
   // with the coordinates the neighbour table already has.
   reg next_known_reg;
   assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
-  wire [ENTRY_W-1:0] claim_entry = nt_far_addr[claim_dir];
+  wire [ENTRY_W-1:0] claim_entry = ra_tag_addr_reg[1];
 
   // The close write goes out with the last probe answer, unless that answer
   // claims a child in the same bank, which needs the bank for its own write.
@@ -453,8 +444,7 @@ module mq_peeler (
 
   // A claim writes its child's word in the cycle the probe answer arrives, so a
   // probe read for the same bank waits a cycle.
-  assign probe_issue = (state_reg == ST_PROBE) && probe_any &&
-      !(claim_now && (nt_far_addr[probe_dir][0] == claim_entry[0]));
+  assign probe_issue = (state_reg == ST_PROBE) && probe_any && !(claim_now && (probe_addr[0] == claim_entry[0]));
 
   wire head_odd = (state_reg == ST_POP_WAIT) ? head_reg[0] : prefetch_half_reg;
   // Entries are zero-extended window addresses.
@@ -467,19 +457,11 @@ module mq_peeler (
   wire answers_in;
   wire enter_ready;
   wire [MQ_VADDR_W-1:0] cur_addr;
-  wire [MQ_LAYER_W-1:0] cur_layer;
-  wire [MQ_ROW_W-1:0] cur_row;
-  wire [MQ_SLOT_W-1:0] cur_slot;
   wire [MQ_DIR_W-1:0] cur_dir;
+  wire [MQ_DIR_W-1:0] move_dir;
   wire [MQ_DIRS-1:0] cur_children;
   wire [MQ_VADDR_W-1:0] up_addr;
-  wire [MQ_LAYER_W-1:0] up_layer;
-  wire [MQ_ROW_W-1:0] up_row;
-  wire [MQ_SLOT_W-1:0] up_slot;
   wire [MQ_VADDR_W-1:0] down_addr;
-  wire [MQ_LAYER_W-1:0] down_layer;
-  wire [MQ_ROW_W-1:0] down_row;
-  wire [MQ_SLOT_W-1:0] down_slot;
   wire cur_is_root;
   wire parent_cached;
   wire parent_done;
@@ -503,6 +485,9 @@ module mq_peeler (
   assign walk_down_ahead = walk_down && !walk_search_reg;
   assign up_cached = walk_up && parent_cached;
   assign nt_ahead = search_ahead || walk_down_ahead;
+
+  // Far-end coordinates of a claimed child or of the walk's next detector
+  assign step_dir = (state_reg == ST_PROBE) ? claim_dir : move_dir;
 
   // A cached parent with no child left is left in the next cycle.
   wire [STATE_W-1:0] up_state = !parent_cached ? ST_UP_WAIT : parent_done ? ST_LEAVE : ST_NEXT;
@@ -557,9 +542,6 @@ module mq_peeler (
       .walk_search(walk_search_reg),
       .enter_ready(enter_ready),
       .root_addr(root_addr_reg),
-      .root_layer(root_layer_reg),
-      .root_row(root_row_reg),
-      .root_slot(root_slot_reg),
       .bound_addr(bound_addr_reg),
       .bound_layer(bound_layer_reg),
       .bound_row(bound_row_reg),
@@ -571,23 +553,15 @@ module mq_peeler (
       .ra_mask(ra_answer[MQ_DIRS-1:0]),
       .nb_back_engine(nb_back_engine),
       .nb_defect(nb_self[SELF_DEFECT_BIT]),
-      .nt_far_layers(nt_far_layers),
-      .nt_far_rows(nt_far_rows),
-      .nt_far_slots(nt_far_slots),
-      .nt_far_addrs(nt_far_addrs),
+      .nt_layer(nt_layer),
+      .nt_row(nt_row),
+      .nt_slot(nt_slot),
+      .nt_addr(nt_addr),
       .cur_addr(cur_addr),
-      .cur_layer(cur_layer),
-      .cur_row(cur_row),
-      .cur_slot(cur_slot),
       .cur_dir(cur_dir),
+      .move_dir(move_dir),
       .up_addr(up_addr),
-      .up_layer(up_layer),
-      .up_row(up_row),
-      .up_slot(up_slot),
       .down_addr(down_addr),
-      .down_layer(down_layer),
-      .down_row(down_row),
-      .down_slot(down_slot),
       .cur_children(cur_children),
       .cur_is_root(cur_is_root),
       .parent_cached(parent_cached),
@@ -641,7 +615,7 @@ module mq_peeler (
         if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_addr_next = root_addr_reg;
+          ra_addr_next = x_addr_reg;
           ra_wdata_next = {WORD_MARK, MQ_DIR_NONE, {MQ_DIRS{1'b0}}};
         end
       end
@@ -657,7 +631,7 @@ module mq_peeler (
       ST_PROBE: begin
         ra_valid_next = probe_issue;
         ra_kind_next = TAG_PROBE;
-        ra_addr_next = nt_far_addr[probe_dir];
+        ra_addr_next = probe_addr;
         if (close_now) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
@@ -752,9 +726,9 @@ module mq_peeler (
   // Main sequence
   always @(*) begin
     nt_start = 1'b0;
-    nt_layer_next = cur_layer;
-    nt_row_next = cur_row;
-    nt_slot_next = cur_slot;
+    nt_layer_next = step_layer;
+    nt_row_next = step_row;
+    nt_slot_next = step_slot;
     // A prefetched detector whose coordinates are ready starts its neighbour
     // table together with its vertex word read.
     if ((((state_reg == ST_NODE_ISSUE) && node_prefetched_reg && !ahead_started_reg) ||
@@ -768,17 +742,15 @@ module mq_peeler (
       nt_row_next = conv_row;
       nt_slot_next = conv_slot;
     end else if (state_reg == ST_ENTER) begin
+      // every walk enters at the root
       nt_start = 1'b1;
+      nt_layer_next = root_layer_reg;
+      nt_row_next = root_row_reg;
+      nt_slot_next = root_slot_reg;
     end else if (walk_down) begin
       nt_start = walk_search_reg;
-      nt_layer_next = down_layer;
-      nt_row_next = down_row;
-      nt_slot_next = down_slot;
     end else if (walk_up) begin
       nt_start = !parent_cached;
-      nt_layer_next = up_layer;
-      nt_row_next = up_row;
-      nt_slot_next = up_slot;
     end
   end
 
@@ -952,11 +924,13 @@ module mq_peeler (
 
   // Search registers
   always @(posedge clk) begin
-    if (cand_pop) root_addr_reg <= cand_addr;
+    if (cand_pop) begin
+      root_addr_reg <= cand_addr;
+      x_addr_reg <= cand_addr;
+    end
 
     // the root is searched first and never queued
     if (state_reg == ST_SEEK_WAIT) begin
-      x_addr_reg <= root_addr_reg;
       head_reg <= {QUEUE_W{1'b0}};
       tail_reg <= {QUEUE_W{1'b0}};
       root_located_reg <= 1'b0;
@@ -1029,6 +1003,8 @@ module mq_peeler (
     ra_tag_kind_reg[1] <= ra_tag_kind_reg[0];
     ra_tag_dir_reg[0] <= ra_tag_dir_next;
     ra_tag_dir_reg[1] <= ra_tag_dir_reg[0];
+    ra_tag_addr_reg[0] <= ra_addr_next;
+    ra_tag_addr_reg[1] <= ra_tag_addr_reg[0];
   end
 
   assign peel_done = state_reg == ST_DONE;
@@ -1042,7 +1018,8 @@ module mq_peeler (
   assign wrd_row = conv_row;
   assign wrd_slot = conv_slot;
   assign wrd_class = layer_class(conv_layer);
-  assign wrd_class_up = (conv_layer == top_layer) ? MQ_CLASS_BULK : layer_class(conv_layer + 1'b1);
+  // The layer above is never layer 0, and a detector never lies above the top.
+  assign wrd_class_up = ((conv_layer == top_layer - 1'b1) && job_final) ? MQ_CLASS_FINAL : MQ_CLASS_BULK;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank

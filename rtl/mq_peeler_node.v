@@ -5,7 +5,9 @@
 // back unmarked is claimed as a child in the cycle its word arrives. The
 // detector's own word, which names its parent, can still be on its way when
 // the answers are evaluated, so the parent is masked out of the probes in the
-// cycle the word arrives.
+// cycle the word arrives. To keep that word out of the address sum, the lowest
+// and the second-lowest direction left are both turned into addresses ahead,
+// and the word only picks one of the two.
 module mq_peeler_node (
     clk,
     state,
@@ -23,10 +25,13 @@ module mq_peeler_node (
     ra_tag_dir,
     nt_exists,
     nt_boundary,
+    nt_odd,
+    nt_addr,
     x_dir,
     x_defect,
     probe_any,
     probe_dir,
+    probe_addr,
     claim_now,
     claim_dir,
     child_mask,
@@ -41,6 +46,9 @@ module mq_peeler_node (
   localparam SELF_W = 7;
   localparam SELF_ERASED_BIT = 4;
   localparam SELF_DEFECT_BIT = 5;
+
+  // radius + radius + weight complement + 1
+  localparam MARGIN_W = MQ_WEIGHT_W + 2;
 
   // peeler states, shared with mq_peeler
   localparam STATE_W = 5;
@@ -66,11 +74,14 @@ module mq_peeler_node (
   input wire [MQ_DIR_W-1:0] ra_tag_dir;
   input wire [MQ_DIRS-1:0] nt_exists;
   input wire [MQ_DIRS-1:0] nt_boundary;
+  input wire nt_odd;
+  input wire [MQ_VADDR_W-1:0] nt_addr;
 
   output wire [MQ_DIR_W-1:0] x_dir;
   output wire x_defect;
   output wire probe_any;
   output wire [MQ_DIR_W-1:0] probe_dir;
+  output wire [MQ_VADDR_W-1:0] probe_addr;
   output wire claim_now;
   output wire [MQ_DIR_W-1:0] claim_dir;
   output wire [MQ_DIRS-1:0] child_mask;
@@ -86,7 +97,7 @@ module mq_peeler_node (
   reg [MQ_DIRS*MQ_RADIUS_W-1:0] x_radius_reg;
   reg [MQ_DIRS-1:0] x_erased_reg;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] x_weights_reg;
-  reg [MQ_DIRS-1:0] bound_mask_reg;
+  reg [MQ_DIR_W-1:0] bound_dir_reg;
   reg [MQ_DIRS-1:0] probe_mask_reg;
   reg [MQ_DIRS-1:0] child_mask_reg;
   wire [MQ_DIRS-1:0] probe_dir_mask = mq_dir_bit(probe_dir);
@@ -97,26 +108,49 @@ module mq_peeler_node (
       x_dir_valid_reg ? mq_dir_bit(x_dir_reg) : {MQ_DIRS{1'b0}};
   wire [MQ_DIRS-1:0] probe_left = probe_mask_reg & ~parent_mask;
 
-  assign probe_dir = mq_first_dir(probe_left);
+  // Probe candidates from registers
+  wire [MQ_DIRS-1:0] known_parent = mq_dir_bit(x_dir_reg) & {MQ_DIRS{x_dir_valid_reg}};
+  wire [MQ_DIRS-1:0] probe_base = probe_mask_reg & ~known_parent;
+  wire [MQ_DIR_W-1:0] first_dir = mq_first_dir(probe_base);
+  wire [MQ_DIR_W-1:0] second_dir = mq_first_dir(probe_base & ~mq_dir_bit(first_dir));
+  wire [MQ_VADDR_W-1:0] first_addr = nt_addr + mq_far_offset(nt_odd, first_dir);
+  wire [MQ_VADDR_W-1:0] second_addr = nt_addr + mq_far_offset(nt_odd, second_dir);
+  wire skip_first = self_back && (ra_dir == first_dir);
+
+  assign probe_dir = skip_first ? second_dir : first_dir;
+  assign probe_addr = skip_first ? second_addr : first_addr;
   assign claim_now = ra_back_probe && !ra_back_mark;
   assign claim_dir = ra_tag_dir;
-  assign bound_dir = mq_first_dir(bound_mask_reg);
+  assign bound_dir = bound_dir_reg;
 
   // Grown edges of the detector
   reg [MQ_DIRS-1:0] grown_next;
   reg [MQ_DIRS-1:0] bound_next;
   reg [MQ_WEIGHT_W-1:0] weight;
-  reg [MQ_RADIUS_W:0] growth;
+  reg [MQ_RADIUS_W-1:0] far_radius;
+  reg [MQ_WEIGHT_W-1:0] threshold;
+  // only the carry out of the low bits is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MARGIN_W-1:0] margin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg grown;
   wire [MQ_RADIUS_W-1:0] x_radius = x_self_reg[MQ_RADIUS_W-1:0];
   wire x_erased = x_self_reg[SELF_ERASED_BIT];
   wire unused_self = x_self_reg[SELF_W-1];
 
+  // A boundary edge has no far end, so its far radius is taken as zero and the
+  // same test serves both kinds of edge. An edge of weight 0 needs growth 1,
+  // and the test x + f >= t is made as x + f + ~t + 1 >= 2^MQ_WEIGHT_W, which
+  // needs one carry chain.
   always @(*) begin
     for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin
       weight = (x_erased || x_erased_reg[dir]) ? {MQ_WEIGHT_W{1'b0}} : x_weights_reg[dir*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-      growth = {1'b0, x_radius} + {1'b0, x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W]};
-      grown_next[dir] = nt_exists[dir] && !nt_boundary[dir] && mq_edge_grown(growth, weight);
-      bound_next[dir] = nt_exists[dir] && nt_boundary[dir] && mq_edge_grown({1'b0, x_radius}, weight);
+      far_radius = nt_boundary[dir] ? {MQ_RADIUS_W{1'b0}} : x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W];
+      threshold = (weight == {MQ_WEIGHT_W{1'b0}}) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;
+      margin = {2'b00, x_radius} + {2'b00, far_radius} + {2'b00, ~threshold} + 1'b1;
+      grown = nt_exists[dir] && (margin[MARGIN_W-1:MQ_WEIGHT_W] != 0);
+      grown_next[dir] = grown && !nt_boundary[dir];
+      bound_next[dir] = grown && nt_boundary[dir];
     end
   end
 
@@ -136,7 +170,7 @@ module mq_peeler_node (
     end
 
     if (state == ST_EVAL) begin
-      bound_mask_reg <= bound_next;
+      bound_dir_reg <= mq_first_dir(bound_next);
       probe_mask_reg <= grown_next & ~parent_mask;
       child_mask_reg <= {MQ_DIRS{1'b0}};
     end
@@ -149,6 +183,6 @@ module mq_peeler_node (
   assign x_defect = x_self_reg[SELF_DEFECT_BIT];
   assign probe_any = probe_left != 0;
   assign child_mask = child_mask_reg | (claim_now ? mq_dir_bit(claim_dir) : {MQ_DIRS{1'b0}});
-  assign bound_any = bound_mask_reg != 0;
+  assign bound_any = bound_dir_reg != MQ_DIR_NONE;
 
 endmodule
