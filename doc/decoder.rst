@@ -267,9 +267,14 @@ The ten directions and their far ends are those of the one-patch table, in each 
 * A space edge exists when its data qubit is live in layer L. It goes to the far detector when that detector exists in layer L and is not eventless. It goes to the space boundary when the far plaquette lies outside the graph (v +- 1 outside 1 to 2d for M, 1 to d - 1 for O) or is not measured in round L. It is a merge-boundary edge when the far detector is eventless.
 * A time edge joins the same plaquette in two consecutive window layers when both detectors exist. DN to an eventless detector is a merge-boundary edge. UP from a detector whose plaquette is not measured in round L + 1 (a seam M detector of the last merged layer) is a time-boundary edge, the seam time boundary.
 * A diagonal edge between layers L and L + 1 exists when its data qubit takes part in the CNOTs of round L (a patch qubit, or a strip qubit in a FIRST MERGED or MERGED layer), both of its plaquettes are measured in round L, and the detector in layer L + 1 exists. When the detector in layer L is eventless, the diagonal is a merge-boundary edge of the detector in layer L + 1 with the data qubit of its direction.
+* A diagonal from the last merged layer L = t_s - 1 whose far end would be a seam M plaquette is a seam-end edge. Its data qubit takes part in the CNOTs of round L and both plaquettes are measured in round L, but the seam plaquette is not measured in round L + 1. The edge then goes to the boundary, as a USW or USE boundary edge of the detector in layer L with the data qubit of its direction. It needs layer L + 1 in the window, like every diagonal.
 * An eventless detector has no edges.
 
-The window rules are unchanged. The bottom layer is closed, the top layer of an open window has UP boundary edges, and the other type's first window has an open bottom. A merge-boundary edge from layer t_m + 1 therefore exists only in windows that hold layer t_m. A merge-boundary edge keeps the direction code, the data qubit and the weight of the edge it replaces, and its weight is 0 when the eventless detector is erased, as for the bottom-boundary edges of an open bottom. The seam time boundary has the BULK TIME weight of its detector.
+The seam-end edge stands for a data error between the two CNOTs of round t_s - 1, after the seam plaquette has touched the qubit and before the A, B or seam plaquette of the smaller row u does. Only the later plaquette sees the error, and the seam plaquette is never measured again to pair it up. Three kinds of detector have one: an A detector at v = d - 1 (even u, USE), a B detector at v = d + 2 (odd u, USW), and every seam detector but the one of row d. The seam detectors' edge crosses a strip qubit and leads toward the seam plaquette of the next row. The O graph needs no such edge, because every O plaquette is measured in every round and the strip readout gives the diagonals of the last merged layer their far ends in the FIRST SPLIT layer.
+
+The window rules are unchanged. The bottom layer is closed, the top layer of an open window has UP boundary edges, and the other type's first window has an open bottom. A merge-boundary edge from layer t_m + 1 therefore exists only in windows that hold layer t_m. A merge-boundary edge keeps the direction code, the data qubit and the weight of the edge it replaces, and its weight is 0 when the eventless detector is erased, as for the bottom-boundary edges of an open bottom. The seam time boundary has the BULK TIME weight of its detector, and a seam-end edge has the BULK DIAG weight of its data qubit, the weight the diagonal would have had.
+
+A detector still has at most five boundary edges. An A detector next to the seam in layer 1 of an open-bottom window with t_m = 1 and t_s = 2 has all five: its NE and SE merge-boundary edges, the bottom-boundary DN and DNW, and its seam-end USE. Its UP edge then goes to layer 2, because a seam-end edge needs that layer in the window. A seam detector has at most four: DN and one diagonal to the eventless layer t_m, the seam time boundary and one seam-end edge.
 
 In one-patch mode every layer is SPLIT and there are neither strip qubits nor seam M plaquettes, so these rules give the graph of the one-patch sections bit for bit.
 
@@ -301,7 +306,9 @@ SW     (2, 1)            (3, slot 0)                  (3, slot 0)               
 SE     (2, 2)            space boundary               merge boundary               (3, slot 1)
 =====  ================  ===========================  ===========================  ===========================
 
-The seam detector (u 1, slot 1), plaquette (1,3) with corners (0,2), (0,3), (1,2) and (1,3), has no edges in layer 4. In layer 5 its space edges go to (0, slot 0) in direction NW, (0, slot 1) in NE, (2, slot 0) in SW and (2, slot 1) in SE. Its DN edge is a merge-boundary edge, and so is its DNE edge toward the eventless (0, slot 1) of layer 4, which needs the space edge NE of layer 4 between two measured plaquettes. Its DNW edge goes to the live A detector (0, slot 0) of layer 4. In layer 6, the last merged layer, its UP edge is the seam time boundary, and its USW edge to the A detector (2, slot 0) of layer 7 remains. Its USE edge would end on the seam plaquette (2,4), which is not measured in round 7, so it does not exist.
+The seam detector (u 1, slot 1), plaquette (1,3) with corners (0,2), (0,3), (1,2) and (1,3), has no edges in layer 4. In layer 5 its space edges go to (0, slot 0) in direction NW, (0, slot 1) in NE, (2, slot 0) in SW and (2, slot 1) in SE. Its DN edge is a merge-boundary edge, and so is its DNE edge toward the eventless (0, slot 1) of layer 4, which needs the space edge NE of layer 4 between two measured plaquettes. Its DNW edge goes to the live A detector (0, slot 0) of layer 4. In layer 6, the last merged layer, its UP edge is the seam time boundary, and its USW edge to the A detector (2, slot 0) of layer 7 remains. Its USE edge would end on the seam plaquette (2,4), which is not measured in round 7, so it is a seam-end edge with the strip qubit (1, 3).
+
+The A detector (2, slot 0) has a seam-end edge in layer 6 too. Its SE qubit (2, 2) is the NW corner of the seam plaquette (3,3), which touches it in CNOT step 1, while A's plaquette (2,2) touches it in step 4. A Z error on (2, 2) between these steps of round 6 gives a lone event at (6, u 2, slot 0). Its USE edge (code 9) is a boundary edge of weight 1, so the defect reaches the boundary in the first growth step and the correction flips exactly (2, 2) in round 6. Without that edge the defect has no boundary edge of its own, and at d = 3 the correction it gets crosses A's logical column.
 
 In the O graph the strip qubit (r, 3) is a = 3, b = 2 - r, between rows 3 and 4. In layer 3 the SW and SE edges of row 3 and the NW and NE edges of row 4 do not exist, so A and B are apart. In layers 4 to 7 the strip qubit (1, 3) joins rows 3 and 4, and the strip qubits (2, 3) and (0, 3) give space-boundary edges of rows 3 and 4. In layer 7 (FIRST SPLIT) these edges carry the strip's readout errors. Diagonals across a strip qubit exist from layers 4, 5 and 6 to the layer above, and not from layer 7, because the strip takes no part in round 7.
 
@@ -313,7 +320,15 @@ The raw merged parity RAW is the XOR of the outcomes of the d + 1 seam M plaquet
 * every committed merge-boundary edge, and
 * every flip that the M graph commits in a round before t_m on a data qubit of column d - 1 or d + 1.
 
-The merged parity is RAW XOR CORR. For example, take an XX merge and a Z error on data qubit (r, d - 1) of patch A in round t_m - 2. The A plaquette next to it has an event in layer t_m - 2, and the seam M plaquette that shares the qubit reads it in round t_m, so RAW is wrong. In layer t_m - 2 the qubit's space edge goes to the space boundary, and its flip falls under the second term. Had the error come between rounds t_m - 1 and t_m, the same event would appear first in layer t_m, where the edge is a merge-boundary edge. A measurement error of a seam plaquette in round t_m gives one event in layer t_m + 1, matched through the merge-boundary DN edge.
+The merged parity is RAW XOR CORR. For example, take an XX merge and a Z error on data qubit (r, d - 1) of patch A in round t_m - 2. The A plaquette next to it has an event in layer t_m - 2, and the seam M plaquette that shares the qubit reads it in round t_m, so RAW is wrong. In layer t_m - 2 the qubit's space edge goes to the space boundary, and its flip falls under the second term. Had the error come between rounds t_m - 1 and t_m, the same event would appear first in layer t_m, where the edge is a merge-boundary edge. When t_s - t_m >= 2, a measurement error of a seam plaquette in round t_m gives one event in layer t_m + 1, matched through the merge-boundary DN edge.
+
+The time-like distance of the merged parity is t_s - t_m. It can tolerate k faults only when t_s - t_m >= 2k + 1 and d >= 2k + 1, so single faults need t_s - t_m >= 3, and no decoder can do better. Three cases at d = 3 with an XX merge show the limit:
+
+* With t_s = t_m + 1, a measurement error of a seam plaquette in round t_m flips RAW. Layer t_m + 1 is FIRST SPLIT and holds no seam detector, so no event shows it and CORR stays 0.
+* With t_s = t_m + 1, a Z error on (0, 2) between CNOT steps 1 and 4 of round t_m and a Z error on (0, 2) just before round t_m give the same lone event at A's (0, slot 0) in layer t_m. Only the second one flips RAW, but the merge-boundary SE edge sets CORR in both cases.
+* With t_s = t_m + 2, a measurement error of the seam plaquette (1,3) in round t_m + 1 gives the same lone event as one in round t_m. DN (code 4) wins the tie against the seam time boundary (code 5), so CORR is set and the merged parity is wrong.
+
+A merge and split on consecutive rounds therefore give a merged parity with no protection against faults at the seam. A single fault never changes the outcome of A or B, whatever the merge length.
 
 Both terms are fixed once the M type has committed layer t_m. The job of the M type that commits layer t_m sends the MERGED record (:doc:`interface`).
 
@@ -331,6 +346,8 @@ merge-boundary DNW or DNE                  if t_m < cm, flip its data qubit in r
                                            toggle the event of its upper detector
 seam time boundary                         none
 =========================================  ====================================================================
+
+A seam-end edge is committed like a space-boundary edge. If t_s - 1 < cm, it flips its data qubit in round t_s - 1. It never toggles an event, because its far detector does not exist, and it never toggles CORR, because the error it stands for came after the seam outcomes of round t_m.
 
 The window that commits layer t_m always holds layer t_m + 1, so every merge-boundary edge is decided in exactly that window.
 

@@ -174,7 +174,7 @@ STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last re
 
 Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
 
-Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. In two-patch mode the ranges are those of the type's role in :doc:`decoder` (weights of the lattice-surgery build): for the measured type a below d, b up to 2d, u up to d and s below d, and for the other type a up to 2d, b below d, u up to 2d + 1 and s up to (d - 3) / 2. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d and MERGE_CFG, so weights must be written after DISTANCE and MERGE_CFG.
+Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. In two-patch mode the ranges are those of the type's role in :doc:`decoder` (weights of the lattice-surgery build): for the measured type a below d, b up to 2d, u up to d and s below d, and for the other type a up to 2d, b below d, u up to 2d + 1 and s up to (d - 3) / 2. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. Every WEIGHT_DATA access checks WEIGHT_ADDR again against the current DISTANCE and MERGE_CFG with the same ranges, because either register may have changed since WEIGHT_ADDR was written. An access that is out of range answers PSLVERR, stores nothing and reads 0. For example, an entry with b = 20 written at d = 11 for the measured type of an XX merge is out of range once MERGE_CFG turns to a ZZ merge or clears TWO_PATCHES, and an entry with a = 8 is out of range once DISTANCE drops to 5. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d and MERGE_CFG, so weights must be written after DISTANCE and MERGE_CFG.
 
 Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
 
