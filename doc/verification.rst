@@ -106,9 +106,17 @@ model_surgery               two-patch mode at d = 3, 5, 7 and 11, ZZ and XX: wit
                             flips, so does every single fault near the seam and every tenth
                             circuit fault location at d = 5, the error rate falls from d = 3
                             to 7 with phenomenological (p = 1 %) and code-capacity (p = 2 %)
-                            noise, and the rate at circuit noise p = 0.1 % is printed
+                            noise, and the rate at circuit noise p = 0.1 % is printed. A data
+                            error between the CNOTs of the last merged round is flipped on its
+                            own qubit, and the seam faults of one- and two-round merges give
+                            the results worked in the specification
 model_surgery_headers       every legal and illegal header sequence of two-patch mode, and the
                             order of the MERGED and LOGICAL records
+model_surgery_faults        single circuit faults at d = 3 (every location) and d = 5 (every
+                            seventh) for ZZ and XX, both bases and merges of 1 to 4 rounds:
+                            no outcome changes, nor does the merged parity from 3 rounds on
+                            (in the basis of O only for faults after round 0, where it is
+                            still random), and no detector has more than five boundary edges
 ==========================  =================================================================
 
 Phase monitor

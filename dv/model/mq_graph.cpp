@@ -254,7 +254,11 @@ bool neighbour_kind(const Window &window, int l, int u, int s, int dir, int &fl,
       const int far_slot = geometry.slot(su, sv);
       const int lower = down ? l - 1 : l;
       if (!in_circuit(lower) || !present(lower, s) || !present(lower, far_slot)) return false;
-      if (!down && !present(l + 1, far_slot)) return false;
+      // Seam M plaquette that is not measured in the split round
+      if (!down && !present(l + 1, far_slot)) {
+        kind = kBoundarySeamEnd;
+        return true;
+      }
       fl = down ? l - 1 : l + 1;
       fu = su;
       fs = far_slot;

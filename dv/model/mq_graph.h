@@ -33,7 +33,7 @@ constexpr int kRadiusMax = 15;
 enum LayerMode { kModeSplit = 0, kModeFirstMerged = 1, kModeMerged = 2, kModeFirstSplit = 3 };
 
 // Kinds of boundary edge
-enum BoundaryKind { kNotBoundary = 0, kBoundarySpace, kBoundaryTime, kBoundaryBottom, kBoundaryMerge };
+enum BoundaryKind { kNotBoundary = 0, kBoundarySpace, kBoundaryTime, kBoundaryBottom, kBoundaryMerge, kBoundarySeamEnd };
 
 // Lattice of one distance in a type's local frame. One patch: d + 1 rows of (d - 1) / 2 slots.
 // Two patches: the M frame has d + 1 rows of d slots (slot (d - 1) / 2 is the seam), the O frame

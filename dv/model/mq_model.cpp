@@ -576,7 +576,7 @@ void Model::State::run_job(int type, int lo, int top, bool last) {
       case kDirUSW: case kDirUSE:
         geometry.data_qubit(edge.row, edge.slot, edge.dir, a, b);
         flip(lower, a, b);
-        if (lower + 1 == commit_end) toggle(fu, fs);
+        if (!edge.boundary && lower + 1 == commit_end) toggle(fu, fs);
         break;
       default:
         break;

@@ -70,9 +70,9 @@ SurgeryShot SurgerySampler::run(int rounds, int merge_round, int split_round, co
     fx ^= static_cast<uint8_t>((draw & 1) << 1);
     fz ^= static_cast<uint8_t>(((draw >> 1) & 1) << 1);
   };
-  auto fault_here = [&](SurgeryFault::Kind kind, int round, int index) {
+  auto fault_here = [&](SurgeryFault::Kind kind, int round, int index, int step = 0) {
     for (const SurgeryFault &fault : faults)
-      if (fault.kind == kind && fault.round == round && fault.index == index) return true;
+      if (fault.kind == kind && fault.round == round && fault.index == index && fault.step == step) return true;
     return false;
   };
   auto draw = [&](int paulis) {
@@ -162,7 +162,7 @@ SurgeryShot SurgerySampler::run(int rounds, int merge_round, int split_round, co
         if (coin(0.5)) (type == 0 ? ancilla_x : ancilla_z)[n] ^= 1;
         if (draw(1)) (type == 0 ? ancilla_z : ancilla_x)[n] ^= 2;
       }
-      for (int layer = 0; layer < 4; ++layer)
+      for (int layer = 0; layer < 4; ++layer) {
         for (int n = 0; n < ancillas; ++n) {
           if (!present(n)) continue;
           const SurgeryPlaquette &plaquette = lattice_[n];
@@ -179,6 +179,13 @@ SurgeryShot SurgerySampler::run(int rounds, int merge_round, int split_round, co
           depolarize(x[q], z[q], pair);
           depolarize(ancilla_x[n], ancilla_z[n], pair >> 2);
         }
+
+        // Data faults between CNOT layers
+        for (int q = 0; q < qubits; ++q) {
+          if (fault_here(SurgeryFault::DataX, round, q, layer + 1)) x[q] ^= 2;
+          if (fault_here(SurgeryFault::DataZ, round, q, layer + 1)) z[q] ^= 2;
+        }
+      }
       for (int n = 0; n < ancillas; ++n) {
         if (!present(n)) continue;
         const uint8_t value = lattice_[n].type == 0 ? ancilla_z[n] : ancilla_x[n];

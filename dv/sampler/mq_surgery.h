@@ -26,10 +26,13 @@ struct SurgeryShot {
 // Explicit faults. DataX and DataZ act on a two-patch data index before the given round (R for after
 // the last one), Measure flips ancilla n in a round, StripReadout flips strip row index in the split
 // round, StripPrep prepares strip row index in the wrong O eigenstate, Readout flips a final readout.
+// A DataX or DataZ fault with step 1 to 3 acts after that CNOT layer of its round instead, which only
+// circuit noise resolves.
 struct SurgeryFault {
   enum Kind { DataX, DataZ, Measure, StripReadout, StripPrep, Readout } kind;
   int round;
   int index;
+  int step = 0;
 };
 
 class SurgerySampler {

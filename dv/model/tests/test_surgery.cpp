@@ -13,6 +13,7 @@ struct Result {
   int merged_corr = 0;
   int logical[2] = {-1, -1};
   bool flips = false;  // any FRAME bit set
+  std::vector<Record> frames;
 };
 
 // Runs one shot and checks the record stream's structure; returns the reported results
@@ -34,6 +35,7 @@ Result run_checked(Check &check, Model &model, const Config &cfg, const SurgeryS
         next_round[header.type] = header.round + 1;
         if (static_cast<int>(record.size()) != 1 + surgery_frame_beats(d)) check.fail(format(label, ": FRAME length"));
         for (size_t beat = 1; beat < record.size(); ++beat) result.flips = result.flips || record[beat] != 0;
+        result.frames.push_back(record);
         break;
       case kRecordMerged:
         if (result.merged >= 0) check.fail(format(label, ": second MERGED record"));
@@ -227,6 +229,88 @@ void circuit_faults(Check &check) {
   std::printf("single circuit faults at d = 5: %d shots, %d wrong\n", shots, wrong);
 }
 
+// A data error between the CNOTs of an A or B plaquette and a seam M plaquette in the last merged round
+// is seen only by the A or B plaquette, and its seam-end diagonal must flip exactly that qubit
+void seam_end(Check &check) {
+  struct Case {
+    int r, c, step;
+  };
+  const int d = 3, rounds = 9, merge = 2, split = 6, basis_round = split - 1;
+  // A's (2, 2) is touched by seam (3, 3) at step 1 and by A (2, 2) at step 4, B's (1, 4) by seam (2, 4)
+  // at step 2 and by B (1, 5) at step 3
+  const Case cases[] = {{2, 2, 1}, {1, 4, 2}};
+  for (int merge_xx = 0; merge_xx < 2; ++merge_xx) {
+    const int measured = merge_xx ? 0 : 1;
+    for (const Case &item : cases) {
+      const Config cfg = surgery_config(d, measured, merge_xx, rounds);
+      Model model(cfg);
+      SurgerySampler sampler(d, measured, merge_xx, Noise::Circuit, 0.0, 90 + merge_xx);
+      sampler.set_random_logical(false);
+      const int qubit = surgery_qubit(d, item.r, item.c);
+      const SurgeryFault fault{merge_xx ? SurgeryFault::DataZ : SurgeryFault::DataX, basis_round, qubit, item.step};
+      const SurgeryShot shot = sampler.sample_faults(rounds, merge, split, {fault});
+      const std::string label = format("seam end d ", d, merge_xx ? " XX" : " ZZ", " qubit (", item.r, ", ", item.c,
+                                       ") after step ", item.step, " of round ", basis_round);
+      check_truth(check, cfg, shot, label);
+      const Result result = run_checked(check, model, cfg, shot, label);
+      if (result.merged != 0 || result.logical[0] != 0 || result.logical[1] != 0)
+        check.fail(format(label, ": merged ", result.merged, ", logical ", result.logical[0], result.logical[1],
+                          ", expected 0, 00"));
+      for (const Record &record : result.frames) {
+        const RecordHeader header = decode_header(record[0]);
+        const bool target = header.type == measured && header.round == basis_round;
+        for (size_t beat = 1; beat < record.size(); ++beat) {
+          const uint64_t expected = target && static_cast<int>(beat - 1) == qubit / 64 ? 1ULL << (qubit % 64) : 0;
+          if (record[beat] != expected)
+            check.fail(format(label, ": FRAME type ", header.type, " round ", header.round, " beat ", beat - 1,
+                              " is ", record[beat], ", expected ", expected));
+        }
+      }
+    }
+  }
+  std::printf("seam-end diagonals: 4 directed shots\n");
+}
+
+// Merges of one and two rounds, with single faults whose merged parity no decoder can get right. The
+// results follow the cases worked in the specification, not the sampler's truth.
+void short_merges(Check &check) {
+  const int d = 3, rounds = 9, merge = 3;
+  const std::vector<SurgeryPlaquette> lattice = surgery_lattice(d, 1);
+  int seam = -1;
+  for (size_t n = 0; n < lattice.size(); ++n)
+    if (lattice[n].patch == 2 && lattice[n].i == 1) seam = static_cast<int>(n);
+  const int corner = surgery_qubit(d, 0, 2);
+  struct Case {
+    int split;
+    SurgeryFault fault;
+    int corr;
+    bool right;
+  };
+  const Case cases[] = {
+      {merge + 1, {SurgeryFault::Measure, merge, seam}, 0, false},
+      {merge + 1, {SurgeryFault::DataZ, merge, corner, 1}, 1, false},
+      {merge + 1, {SurgeryFault::DataZ, merge, corner, 0}, 1, true},
+      {merge + 2, {SurgeryFault::Measure, merge + 1, seam}, 1, false},
+  };
+  for (const Case &item : cases) {
+    const Config cfg = surgery_config(d, 0, 1, rounds);
+    Model model(cfg);
+    SurgerySampler sampler(d, 0, 1, Noise::Circuit, 0.0, 95);
+    const SurgeryShot shot = sampler.sample_faults(rounds, merge, item.split, {item.fault});
+    const std::string label = format("short merge d 3 XX, merge ", merge, " split ", item.split, ", fault ",
+                                     static_cast<int>(item.fault.kind), " round ", item.fault.round, " index ",
+                                     item.fault.index, " step ", item.fault.step);
+    check_truth(check, cfg, shot, label);
+    const Result result = run_checked(check, model, cfg, shot, label);
+    if (result.logical[0] != shot.true_logical[0] || result.logical[1] != shot.true_logical[1])
+      check.fail(format(label, ": a logical outcome differs from the truth"));
+    if (result.merged_corr != item.corr || (result.merged == shot.true_merged) != item.right)
+      check.fail(format(label, ": CORR ", result.merged_corr, ", merged parity ", result.merged, " against truth ",
+                        shot.true_merged));
+  }
+  std::printf("short merges: 4 directed shots\n");
+}
+
 // Weights for a noise model with only some edge kinds excited: those get 4 and the others 15
 void set_weights(Config &cfg, bool time, bool diagonal) {
   for (auto &type : cfg.weights.w)
@@ -320,6 +404,8 @@ int main(int argc, char **argv) {
   if (argc > 2) check.set_verbose(true);
   const int shots = argc > 1 ? std::atoi(argv[1]) : 1000;
   noiseless(check);
+  seam_end(check);
+  short_merges(check);
   single_faults(check);
   circuit_faults(check);
   falls_with_distance(check);
