@@ -95,17 +95,28 @@ elab-%:
 		{ grep -i ': error' $(BUILD)/elab/$*.log; echo "elab $*: FAILED, log in $(BUILD)/elab/$*.log"; exit 1; }
 	@echo "elab $*: no latch, combinational loop, undriven or multiply driven net"
 
-# SRAM bits of the RAM wrappers
+# SRAM bits of the RAM wrappers, and the macros that syn/mq_ram_*_macro.v maps each one to. The
+# macro cells are the ones those files instantiate, read as black boxes from the platform's liberty.
+MACRO_SOURCES := syn/mq_ram_1r1w_macro.v syn/mq_ram_sp_macro.v
+MACRO_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACRO_CELLS = $(sort $(shell grep -Eho '^ *fake[a-z0-9_]+' $(MACRO_SOURCES)))
+
 sram:
 	@$(call each_build,sram)
 
 sram-%:
 	@$(call require_top,$*)
+	@test -n "$(MACRO_CELLS)" || { echo "sram $*: no macro cell found in $(MACRO_SOURCES)"; exit 1; }
+	@for cell in $(MACRO_CELLS); do test -f $(MACRO_LIB_DIR)/$$cell.lib || \
+		{ echo "sram $*: $(MACRO_LIB_DIR)/$$cell.lib does not exist (set FLOW_HOME or MACRO_LIB_DIR)"; exit 1; }; done
 	@mkdir -p $(BUILD)/sram
 	@yosys -q -l $(BUILD)/sram/$*.log \
 		-p "read_slang -f $(LIST_$*) --top $(TOP_$*) --keep-hierarchy $(DEFINES_$*); hierarchy -check -top $(TOP_$*); write_json $(BUILD)/sram/$*.json" || \
 		{ grep -i ': error' $(BUILD)/sram/$*.log; echo "sram $*: FAILED, log in $(BUILD)/sram/$*.log"; exit 1; }
-	@python3 syn/sram_report.py $(BUILD)/sram/$*.json $(TOP_$*)
+	@yosys -q -l $(BUILD)/sram/$*_macros.log \
+		-p "read_liberty -lib $(addprefix $(MACRO_LIB_DIR)/,$(addsuffix .lib,$(MACRO_CELLS))); read_slang -f $(LIST_$*) --top $(TOP_$*) $(DEFINES_$*) -DMQ_MACROS $(MACRO_SOURCES); hierarchy -check -top $(TOP_$*); flatten; write_json $(BUILD)/sram/$*_mapped.json; opt_clean -purge; write_json $(BUILD)/sram/$*_kept.json" || \
+		{ grep -i ': error' $(BUILD)/sram/$*_macros.log; echo "sram $*: FAILED, log in $(BUILD)/sram/$*_macros.log"; exit 1; }
+	@python3 syn/sram_report.py $(BUILD)/sram/$*.json $(BUILD)/sram/$*_mapped.json $(BUILD)/sram/$*_kept.json $(TOP_$*)
 
 # OpenROAD flow, mem build
 define run_flow
