@@ -34,8 +34,8 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       per type 52 words of one layer each, 144 events    30.0 k        8.2 k
-                                        and 144 erasures, one masked 1R1W RAM per type
+detection history      mq_history       104 words of one layer each, 144 events and 144    30.0 k        8.2 k
+                                        erasures, both types in one masked 1R1W RAM
 weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         active flag), nine banks by layer and row mod 3
@@ -43,12 +43,15 @@ union-find words       mq_union_find    16 bits per detector, two banks by addre
 frontier and dormant   mq_growth        512 x 26 bits (address and last root), lent to     13.3 k        11.3 k
                                         the peeler as its search list
 touched list           mq_growth        768 x 13 bits                                      10.0 k        8.4 k
+ingress rounds         mq_ingress       X round RAM of MQ_ROWS x SLOTS bits, Z round RAM   0.6 k         0.2 k
+                                        of MQ_ROWS x 3 SLOTS bits (outcomes, erasures and
+                                        previous outcomes)
 commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
 Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
-total                                                                                      198.1 k       69.9 k
+total                                                                                      198.7 k       70.2 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -170,7 +173,7 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
-ingress                mq_ingress, mq_ingress_ring (one per type)
+ingress                mq_ingress
 =====================  ==========================================================================
 
 A few choices made while building differ from the text above.
@@ -207,9 +210,9 @@ For example, at d = 3 global row 1 takes the Z plaquette (1, 0) and the X plaque
 
 A payload beat is held in a 64-bit shift register with a count of the elements left in it (32 outcome and erasure pairs, or 64 readout bits). A step takes its elements from the bottom of the register and shifts it by what it used. When a step needs two elements and the beat has one left, the first one is parked in a held register and the step completes with the next beat.
 
-X rows. Global row i is local X row i, so X rows are complete in order. An assembly word (outcomes and erasures of SLOTS bits each) collects row i, and the previous X round is kept in a ring of MQ_ROWS row words that rotates by one row at the end of every global row. At that point the head is the previous round's row i, so the row goes straight to the row register with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 when X is not the basis), and its outcomes enter the ring at the tail. Rows 0 to d - 1 are sent during the walk, without ``row_last``, and the step that ends a row waits while the row register is full. Row d stays in the row register, not valid, until the packet has passed its checks. The history counts a layer only at ``row_last``, and an abort or soft reset empties it, so rows of a packet that then fails never become visible. Their events are kept out of CNT_DEFECTS in the same way: while the packet is open the ingress adds them to a backlog, and once the packet has passed its checks it releases the backlog on ``ev_defects`` in pulses of at most SLOTS.
+X rows. Global row i is local X row i, so X rows are complete in order. An assembly word (outcomes and erasures of SLOTS bits each) collects row i, and the previous X round is kept in the X round RAM, one word of SLOTS bits per row. Word i + 1 is read in the step that ends row i (word 0 when the walk starts), so the previous round's row i waits at the RAM output when row i ends. The row then goes straight to the row register with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 when X is not the basis), and its outcomes are written to word i in the same cycle. Rows 0 to d - 1 are sent during the walk, without ``row_last``, and the step that ends a row waits while the row register is full. Row d stays in the row register, not valid, until the packet has passed its checks. The history counts a layer only at ``row_last``, and an abort or soft reset empties it, so rows of a packet that then fails never become visible. Their events are kept out of CNT_DEFECTS in the same way: while the packet is open the ingress adds them to a backlog, and once the packet has passed its checks it releases the backlog on ``ev_defects`` in pulses of at most SLOTS.
 
-Z rows. Global row i holds column v = d - i of the Z layer, so Z needs the whole round before any row is complete. The Z type has a ring of MQ_ROWS row words with three fields of SLOTS bits:
+Z rows. Global row i holds column v = d - i of the Z layer, so Z needs the whole round before any row is complete. The Z type has the Z round RAM, a masked 1R1W RAM of MQ_ROWS words, one per local row, with three fields of SLOTS bits:
 
 =========  =============================================================
 field      content
@@ -219,9 +222,9 @@ erasure    erasure flags of the round being walked
 prev       raw outcomes of the previous round
 =========  =============================================================
 
-Only ring positions 0 and 1 (the heads) are written, and the ring moves by rotating two rows from the heads to the tail. It rotates in every step, so step t passes local rows 2t and 2t + 1 through the heads, and the Z plaquette of the step is written into its row as the row moves to the tail. Since the walk has MQ_ROWS global rows for every d, the ring is back at its starting position when the walk ends, and so is the X ring.
+The Z plaquette of step t in global row i sits in local row 2t + 1 when i is even and 2t when i is odd. The step writes its outcome and erasure flag into that word through the mask, which selects its slot in the cur and erasure fields. One write per step is all the walk needs, so the rows no longer move.
 
-After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. A Z row is read at its head, with events ``cur ^ prev`` (the FIRST rules as for X) and erasures masked to the live slots. As the pair of rows rotates to the tail its ``prev`` takes ``cur``, so the previous raw round never needs a copy. Rows above d are rotated out at two rows a cycle and not sent. A malformed packet or a soft reset can leave the rings turned by any amount, but the next experiment starts with a FIRST round, which ignores ``prev``, so no realignment is needed.
+After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. Each Z row is read one cycle ahead, word 0 in the cycle the finished walk is seen and word u + 1 in the cycle row u goes to the row register, so a row is always waiting at the RAM output. Its events are ``cur ^ prev`` (the FIRST rules as for X) and its erasures are masked to the live slots. In the cycle row u goes to the row register, its ``cur`` field is written into its ``prev`` field through the mask, so the previous raw round never needs a copy. Rows above d are still stepped through at two rows a cycle without being sent, which keeps the end of a round at the same cycle as with the row rings of the earlier design. A malformed packet or a soft reset can leave the two RAMs holding parts of different rounds, but the next experiment starts with a FIRST round, which ignores ``prev``.
 
 Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. The register and the two kept bits are cleared by every header that starts a walk, so data row -1 reads as zeros in global row 0, and the X plaquettes of that row see only their two corners in data row 0. Bits left behind by a FINAL packet that ended early, or by the initial state after rst_n, never reach a parity. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
 
@@ -283,13 +286,13 @@ On the record side the commit-buffer word is selected into the beat in the cycle
 History and load
 ~~~~~~~~~~~~~~~~
 
-Each type's history RAM holds one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. At d = 17 a word is 288 bits, and the ring of 52 words per type keeps the total at 29,952 bits as before. The 52 x 288 wrapper maps onto five 64x64 macros per type, ten in all, where the row-word wrappers of 936 x 16 took eight 128x64 macros each (sixteen in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes.
+Both types share one history RAM of one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. Each type keeps its own ring of 3d + 1 layers, and ring position p of type t is word ``2p + t``, so the type is the lowest address bit and no adder sits in front of the RAM. At d = 17 a word is 288 bits, and the 104 words keep the total at 29,952 bits. The 104 x 288 wrapper maps onto five 128x64 macros, where the two 52 x 288 wrappers of one type each took five 64x64 macros (ten in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes. One RAM is enough because the history never needs two accesses of the same kind in a cycle. The window manager reads one layer of one type at a time, and a row write and a toggle write-back never meet, as described below.
 
-The history RAMs are ``mq_ram_1r1w_mask`` instances, which add a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
+The history RAM is a ``mq_ram_1r1w_mask`` instance, which adds a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
 A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. The write-back carries the inverted read word with a one-hot mask on the event bit, so only that bit changes. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
 
-The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. The type register moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
+The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out straight from the RAM output, so the 2 x MQ_VPL type multiplexer of the earlier two-RAM design is gone. The RAM output moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
 
 ==================  =========  ======================================================
 signal              width      meaning
