@@ -1,8 +1,9 @@
-// Detection history. Each type keeps a ring of 3d + 1 layer words in its own
-// 1R1W RAM, with events in the low half and erasures in the high half of a word.
-// Every ingress row goes straight into its layer word through the write mask.
-// Reads and toggles share the read port, and a toggle writes back only the
-// flipped event bit.
+// Detection history. Each type keeps a ring of 3d + 1 layer words, and both
+// rings share one 1R1W RAM with the type as the lowest address bit. A word has
+// the events in its low half and the erasures in its high half. Every ingress
+// row goes straight into its layer word through the write mask. Reads and
+// toggles share the read port, and a toggle writes back only the flipped event
+// bit.
 module mq_history #(
     parameter D_MAX = 17
 ) (
@@ -228,8 +229,6 @@ module mq_history #(
     end
   end
 
-  // The type moves only with an access, so the read data stay put until the
-  // next read or toggle. The load keeps a queued word in the RAM output.
   always @(posedge clk) begin
     if (hrd_valid || toggle_fire) request_type_reg <= access_type;
     if (read_enable) data_type_reg <= request_type_reg;
@@ -245,8 +244,7 @@ module mq_history #(
   end
 
   // Write mask and data
-  wire [WORD_W-1:0] ram_rd_data[0:1];
-  wire [WORD_W-1:0] read_word = ram_rd_data[data_type_reg];
+  wire [WORD_W-1:0] read_word;
   reg [MQ_ROWS-1:0] row_select;
   reg [MQ_ROWS-1:0] toggle_row_select;
   reg [MQ_SLOTS-1:0] toggle_slot_select;
@@ -276,30 +274,25 @@ module mq_history #(
   wire [MQ_VPL-1:0] write_events = toggle_write_reg ? ~read_word[MQ_VPL-1:0] : {MQ_ROWS{row_events}};
   wire [WORD_W-1:0] write_data = {{MQ_ROWS{row_erasures}}, write_events};
 
-  // Layer stores
-  genvar gt;
-  generate
-    for (gt = 0; gt < 2; gt = gt + 1) begin : g_store
-      wire toggle_here = toggle_write_reg && (data_type_reg == gt);
-      wire row_here = row_fire && (row_type == gt) && !hist_flush;
-      wire write_enable = toggle_here || row_here;
-      wire [ADDR_W-1:0] write_addr = toggle_here ? data_addr_reg : write_base_reg[gt];
+  // Layer store. The RAM output moves only with a read, so the read data stay
+  // put until the next read or toggle, and the load keeps a queued word there.
+  wire row_write = row_fire && !hist_flush;
+  wire write_type = toggle_write_reg ? data_type_reg : row_type;
+  wire [ADDR_W-1:0] write_layer = toggle_write_reg ? data_addr_reg : write_base_reg[row_type];
 
-      mq_ram_1r1w_mask #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
-      ) layer_ram (
-          .clk(clk),
-          .wr_en(write_enable),
-          .wr_addr(write_addr),
-          .wr_data(write_data),
-          .wr_mask(write_mask),
-          .rd_en(read_enable && (request_type_reg == gt)),
-          .rd_addr(request_addr_reg),
-          .rd_data(ram_rd_data[gt])
-      );
-    end
-  endgenerate
+  mq_ram_1r1w_mask #(
+      .DEPTH(2 * DEPTH),
+      .WIDTH(WORD_W)
+  ) layer_ram (
+      .clk(clk),
+      .wr_en(toggle_write_reg || row_write),
+      .wr_addr({write_layer, write_type}),
+      .wr_data(write_data),
+      .wr_mask(write_mask),
+      .rd_en(read_enable),
+      .rd_addr({request_addr_reg, request_type_reg}),
+      .rd_data(read_word)
+  );
 
   // Status
   assign hist_space = (count_reg[0] < ring_layers_reg) && (count_reg[1] < ring_layers_reg);

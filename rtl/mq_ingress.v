@@ -1,8 +1,8 @@
 // Syndrome ingress. We frame the stream by TLAST alone, check each beat in the
 // cycle after its handshake, and walk the payload in the controller's ancilla
 // order with a global row and step counter, up to two plaquettes a cycle. X rows
-// go to the history as soon as they are complete, and Z rows collect in a ring of
-// row words until the packet has passed its checks. A FINAL packet runs the same
+// go to the history as soon as they are complete, and Z rows collect in a small
+// RAM of row words until the packet has passed its checks. A FINAL packet runs the same
 // walk over the readout and writes the corner parity of each plaquette instead.
 module mq_ingress #(
     parameter D_MAX = 17
@@ -46,8 +46,7 @@ module mq_ingress #(
   localparam BEAT_W = $clog2(MQ_STAB_BEATS + 1);
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
-  localparam HEADS_W = 2 * MQ_SLOTS;
-  localparam WORDS_W = MQ_ROWS * MQ_SLOTS;
+  localparam Z_WORD_W = 3 * MQ_SLOTS;
   localparam BACKLOG_W = $clog2(MQ_SLOTS * MQ_ROWS + 1);
   localparam STEPS = MQ_ROWS / 2;
   localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
@@ -160,7 +159,6 @@ module mq_ingress #(
 
   reg [MQ_SLOTS-1:0] x_outcome_reg;
   reg [MQ_SLOTS-1:0] x_erasure_reg;
-  reg [WORDS_W-1:0] x_previous_reg;
 
   reg emit_more_reg;
   reg emit_more_next;
@@ -358,8 +356,7 @@ module mq_ingress #(
 
   wire [MQ_SLOTS-1:0] x_row_outcomes = (x_outcome_reg & ~x_write_mask) | ({MQ_SLOTS{x_outcome}} & x_write_mask);
   wire [MQ_SLOTS-1:0] x_row_erasures = (x_erasure_reg & ~x_write_mask) | ({MQ_SLOTS{x_erasure}} & x_write_mask);
-  wire [MQ_SLOTS-1:0] x_previous_head = x_previous_reg[MQ_SLOTS-1:0];
-  wire [MQ_SLOTS-1:0] x_previous_tail = row_in_code ? x_row_outcomes : x_previous_head;
+  wire [MQ_SLOTS-1:0] x_previous_head;
   wire x_silent = packet_first_reg && (cfg_basis != MQ_TYPE_X);
   wire [MQ_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : x_previous_head)) & slot_mask_reg;
 
@@ -367,17 +364,13 @@ module mq_ingress #(
   wire [MQ_D_W-1:0] emit_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, emit_row_reg};
   wire emit_pad = (emit_row > cfg_distance);
   wire emit_issue = emit_more_reg && (emit_pad || row_advance);
-  wire emit_rotate = (state_reg == S_EMIT) && emit_issue && (emit_pad || emit_row_reg[0]);
   wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
   wire emit_wrap = (emit_row_step == MQ_ROWS);
 
-  wire [HEADS_W-1:0] head_outcomes;
-  wire [HEADS_W-1:0] head_erasures;
-  wire [HEADS_W-1:0] head_previous;
-
-  wire [MQ_SLOTS-1:0] emit_outcomes = emit_row_reg[0] ? head_outcomes[HEADS_W-1:MQ_SLOTS] : head_outcomes[MQ_SLOTS-1:0];
-  wire [MQ_SLOTS-1:0] emit_erasures = emit_row_reg[0] ? head_erasures[HEADS_W-1:MQ_SLOTS] : head_erasures[MQ_SLOTS-1:0];
-  wire [MQ_SLOTS-1:0] emit_previous = emit_row_reg[0] ? head_previous[HEADS_W-1:MQ_SLOTS] : head_previous[MQ_SLOTS-1:0];
+  wire [Z_WORD_W-1:0] z_word;
+  wire [MQ_SLOTS-1:0] emit_outcomes = z_word[MQ_SLOTS-1:0];
+  wire [MQ_SLOTS-1:0] emit_erasures = z_word[2*MQ_SLOTS-1:MQ_SLOTS];
+  wire [MQ_SLOTS-1:0] emit_previous = z_word[Z_WORD_W-1:2*MQ_SLOTS];
 
   // The other type's first outcomes are random, so its layer 0 is empty
   wire emit_silent = packet_first_reg && (cfg_basis != MQ_TYPE_Z);
@@ -563,23 +556,55 @@ module mq_ingress #(
   wire payload_open_next = (state_next == S_DISCARD) || (beat_count_next == {COUNT_W{1'b0}});
   wire tready_next = in_packet_next ? payload_open_next : header_open_next;
 
-  // Z ring
-  mq_ingress_ring #(
-      .ROWS  (MQ_ROWS),
-      .SLOTS (MQ_SLOTS),
-      .SLOT_W(MQ_SLOT_W)
-  ) z_ring (
-      .clk          (clk),
-      .write_valid  (step_go && z_present),
-      .write_head   (row_even),
-      .write_slot   (z_slot[MQ_SLOT_W-1:0]),
-      .write_outcome(z_outcome),
-      .write_erasure(z_erasure),
-      .rotate       (step_go || emit_rotate),
-      .retire       (state_reg == S_EMIT),
-      .head_outcomes(head_outcomes),
-      .head_erasures(head_erasures),
-      .head_previous(head_previous)
+  // Previous X round, word i read while row i is walked
+  wire x_round_read = walk_start || (step_go && step_last && (walk_row_reg != MQ_ROWS - 1));
+  wire [MQ_ROW_W-1:0] x_round_read_row = walk_start ? {MQ_ROW_W{1'b0}} : walk_row_reg + 1'b1;
+
+  mq_ram_1r1w #(
+      .DEPTH(MQ_ROWS),
+      .WIDTH(MQ_SLOTS)
+  ) x_round_ram (
+      .clk    (clk),
+      .wr_en  (step_go && step_last && row_in_code),
+      .wr_addr(walk_row_reg),
+      .wr_data(x_row_outcomes),
+      .rd_en  (x_round_read),
+      .rd_addr(x_round_read_row),
+      .rd_data(x_previous_head)
+  );
+
+  // Z rounds. The walk writes one plaquette per step, and each row sent moves
+  // its outcomes into the previous field. Row u + 1 is read while row u is sent.
+  wire [MQ_SLOTS-1:0] z_slot_select;
+
+  generate
+    for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_z_slot
+      assign z_slot_select[gs] = (z_slot[MQ_SLOT_W-1:0] == gs);
+    end
+  endgenerate
+
+  wire z_walk_write = step_go && z_present;
+  wire z_emit_write = (state_reg == S_EMIT) && !soft_reset_req && emit_issue && !emit_pad;
+  wire [MQ_ROW_W-1:0] z_walk_row = {walk_step_reg, row_even};
+  wire [Z_WORD_W-1:0] z_write_data = z_walk_write ? {{MQ_SLOTS{1'b0}}, {MQ_SLOTS{z_erasure}}, {MQ_SLOTS{z_outcome}}} :
+      {emit_outcomes, {(2 * MQ_SLOTS) {1'b0}}};
+  wire [Z_WORD_W-1:0] z_write_mask = z_walk_write ? {{MQ_SLOTS{1'b0}}, z_slot_select, z_slot_select} :
+      {{MQ_SLOTS{1'b1}}, {(2 * MQ_SLOTS) {1'b0}}};
+  wire z_first_read = (state_reg == S_FINISH) && !soft_reset_req && walk_done_reg;
+  wire z_next_read = (state_reg == S_EMIT) && !soft_reset_req && emit_issue && !emit_wrap;
+
+  mq_ram_1r1w_mask #(
+      .DEPTH(MQ_ROWS),
+      .WIDTH(Z_WORD_W)
+  ) z_round_ram (
+      .clk    (clk),
+      .wr_en  (z_walk_write || z_emit_write),
+      .wr_addr(z_walk_write ? z_walk_row : emit_row_reg),
+      .wr_data(z_write_data),
+      .wr_mask(z_write_mask),
+      .rd_en  (z_first_read || z_next_read),
+      .rd_addr(z_first_read ? {MQ_ROW_W{1'b0}} : emit_row_step[MQ_ROW_W-1:0]),
+      .rd_data(z_word)
   );
 
   // Raw parity on the cut
@@ -716,7 +741,6 @@ module mq_ingress #(
     end
     x_outcome_reg <= x_row_outcomes;
     x_erasure_reg <= x_row_erasures;
-    if (step_go && step_last) x_previous_reg <= {x_previous_tail, x_previous_reg[WORDS_W-1:MQ_SLOTS]};
     row_type_reg <= row_type_next;
     row_index_reg <= row_index_next;
     row_events_reg <= row_events_next;
