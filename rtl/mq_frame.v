@@ -144,7 +144,8 @@ module mq_frame #(
   // beat pipeline
   reg                      beat1_valid_reg;
   reg                      beat1_from_ram_reg;
-  reg  [       BEAT_W-1:0] beat1_reg;
+  reg                      beat1_outcome_reg;
+  reg                      beat1_correction_reg;
   reg                      beat2_valid_reg;
   reg  [       BEAT_W-1:0] beat2_reg;
 
@@ -408,6 +409,18 @@ module mq_frame #(
     endcase
   end
 
+  // The header is built again a cycle after its issue, because no request,
+  // flip or round step can reach its fields before then. Only the logical
+  // accumulator can be cleared in that cycle, so its two bits are kept.
+  reg [BEAT_W-1:BEAT_LAST_BIT] beat1_flags_reg;
+  reg [63:0] late_header;
+
+  always @(*) begin
+    late_header = header;
+    late_header[MQ_HDR_OUTCOME_BIT] = beat1_outcome_reg;
+    late_header[MQ_HDR_CORR_BIT] = beat1_correction_reg;
+  end
+
   // Beat pipeline, matched to the commit buffer read latency
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -428,13 +441,14 @@ module mq_frame #(
   end
 
   always @(posedge clk) begin
-    beat1_from_ram_reg          <= payload_issue;
-    beat1_reg[63:0]             <= header;
-    beat1_reg[BEAT_LAST_BIT]    <= record_end;
-    beat1_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
-    beat1_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
-    beat2_reg[BEAT_W-1:64]      <= beat1_reg[BEAT_W-1:64];
-    beat2_reg[63:0]             <= beat1_from_ram_reg ? ram_rd_data : beat1_reg[63:0];
+    beat1_from_ram_reg                <= payload_issue;
+    beat1_flags_reg[BEAT_LAST_BIT]    <= record_end;
+    beat1_flags_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
+    beat1_flags_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
+    beat1_outcome_reg                 <= header[MQ_HDR_OUTCOME_BIT];
+    beat1_correction_reg              <= header[MQ_HDR_CORR_BIT];
+    beat2_reg[BEAT_W-1:64]            <= beat1_flags_reg;
+    beat2_reg[63:0]                   <= beat1_from_ram_reg ? ram_rd_data : late_header;
   end
 
   mq_fifo #(

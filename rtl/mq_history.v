@@ -247,7 +247,8 @@ module mq_history #(
   wire [WORD_W-1:0] read_word;
   reg [MQ_ROWS-1:0] row_select;
   reg [MQ_ROWS-1:0] toggle_row_select;
-  reg [MQ_SLOTS-1:0] toggle_slot_select;
+  reg [MQ_ROWS-1:0] row_enable;
+  reg [MQ_SLOTS-1:0] slot_enable;
   reg [WORD_W-1:0] write_mask;
   integer row;
   integer slot;
@@ -256,23 +257,34 @@ module mq_history #(
     for (row = 0; row < MQ_ROWS; row = row + 1) begin
       row_select[row] = (row_index == row[MQ_ROW_W-1:0]);
       toggle_row_select[row] = (data_row_reg == row[MQ_ROW_W-1:0]);
+      row_enable[row] = toggle_write_reg ? toggle_row_select[row] : row_select[row];
     end
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      toggle_slot_select[slot] = (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+      slot_enable[slot] = !toggle_write_reg || (data_slot_reg == slot[MQ_SLOT_W-1:0]);
     end
     for (row = 0; row < MQ_ROWS; row = row + 1) begin
       for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-        write_mask[row*MQ_SLOTS+slot] = toggle_write_reg ? (toggle_row_select[row] && toggle_slot_select[slot]) :
-            row_select[row];
+        write_mask[row*MQ_SLOTS+slot] = row_enable[row] && slot_enable[slot];
         write_mask[MQ_VPL+row*MQ_SLOTS+slot] = !toggle_write_reg && row_select[row];
       end
     end
   end
 
-  // A toggle writes the inverted read word, and the mask keeps all but the
-  // flipped bit. The row data go to every row position for the same reason.
-  wire [MQ_VPL-1:0] write_events = toggle_write_reg ? ~read_word[MQ_VPL-1:0] : {MQ_ROWS{row_events}};
-  wire [WORD_W-1:0] write_data = {{MQ_ROWS{row_erasures}}, write_events};
+  // A toggle writes its row of the read word inverted, and the mask keeps all
+  // but the flipped bit. Every row position gets the same slots, so neither a
+  // row nor a toggle needs a shifter.
+  wire [MQ_SLOTS-1:0] read_rows[0:MQ_ROWS-1];
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < MQ_ROWS; gw = gw + 1) begin : g_read_row
+      assign read_rows[gw] = read_word[gw*MQ_SLOTS+:MQ_SLOTS];
+    end
+  endgenerate
+
+  wire [MQ_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg];
+  wire [MQ_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : row_events;
+  wire [WORD_W-1:0] write_data = {{MQ_ROWS{row_erasures}}, {MQ_ROWS{write_row_events}}};
 
   // Layer store. The RAM output moves only with a read, so the read data stay
   // put until the next read or toggle, and the load keeps a queued word there.
