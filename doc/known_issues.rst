@@ -45,7 +45,7 @@ Targets not yet met or measured
    * - ingress and weight table area (budget 3,000 cells each)
      - Missed in standard cells (4,127 in the by-unit report of make synth), met in Yosys generic cells (2,479). Most of the ingress's cells are 640 flip-flops of the Z ring, the previous X rows and the beat register. The weight table gives 3,526.
    * - SRAM macro capacity
-     - The logical RAM meets the target (198.1 kbit). make synth places 83 macros with 589.8 kbit of capacity. Only the history writes rows through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row, and make sram does not report the macro count.
+     - The logical RAM meets the target (198.7 kbit). make sram counts 80 macros with 592.8 kbit of capacity that synthesis keeps. Only the history and the ingress's Z round RAM write through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row.
 
 Weaknesses
 ----------
