@@ -36,7 +36,7 @@ memory                 owner            organization                            
 =====================  ===============  =================================================  ============  ============
 detection history      mq_history       104 words of one layer each, 144 events and 144    30.0 k        8.2 k
                                         erasures, both types in one masked 1R1W RAM
-weight table           mq_weight_table  twelve masked slot-word RAMs of 36 x 48, see      20.7 k        8.6 k
+weight table           mq_weight_table  twelve masked slot-word RAMs of 36 x 48, see       20.7 k        8.6 k
                                         below
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         active flag), nine banks by layer and row mod 3

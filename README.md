@@ -41,15 +41,15 @@ The patch merge controller of the lsx build is not built yet. See [doc/known_iss
 make lint elab formal coverage mutants test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits, and `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` also prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps. `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` also prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
 
 ## Measured results
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| SRAM, mem build at d = 17 | 198.1 kbit logical in 29 RAM wrappers | under 200 kbit | `make sram` |
-| SRAM macros placed by the flow, mem build | 589.8 kbit in 83 fakeregfile macros (61 of 128x64, 22 of 64x64) | | `make synth` |
-| SRAM, lsx build at d = 11 | 69.9 kbit logical | | `make sram` |
+| SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
+| SRAM macros, mem build | 592.8 kbit in 80 fakeregfile macros (66 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
+| SRAM, lsx build at d = 11 | 70.2 kbit logical in 30 RAM wrappers, 266.0 kbit in 48 macros | | `make sram` |
 | logic, mem build at d = 17 | 72,265 standard cells after synthesis (9,713 flip-flops); 73,778 with the hierarchy kept, growth engine 34,654 and union-find 12,901 | under 45,000 cells | `make synth` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 14,038 cycles from a window becoming ready to its second job's end (mean 6,534) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
