@@ -3,7 +3,7 @@
 // banks by class, row parity and slot parity. A lane read fetches its own word
 // and its two south neighbours in the class of its layer and the class above,
 // which always fall in different banks, and picks each of the ten weights from
-// one field. APB accesses read-modify-write the owning word.
+// one field. An APB write replaces its field through the write mask.
 module mq_weight_table (
     clk,
     rst_n,
@@ -121,8 +121,10 @@ module mq_weight_table (
   reg [BANKS-1:0] ram_wr_en;
   reg [ADDR_W-1:0] ram_wr_addr;
   reg [WORD_W-1:0] ram_wr_data;
+  reg [WORD_W-1:0] ram_wr_mask;
   wire [BANKS-1:0] lane_rd_en;
   reg [BANK_W-1:0] access_bank_reg;
+  reg access_type_reg;
 
   // Lane read, cycle 0: own word and the two south words
   wire lane_odd = wrd_row[0];
@@ -172,47 +174,52 @@ module mq_weight_table (
   wire [BANK_W-1:0] own_bank = {lane_class_reg, lane_odd_reg, lane_slot_odd_reg};
 
   // An APB access reads only when no lane read follows it, so it borrows the
-  // own-word select to pick up its word.
+  // type cut and the own-word select to pick up its half word.
+  wire type_select = lane_valid_reg ? lane_type_reg : access_type_reg;
   wire [BANK_W-1:0] own_select = lane_valid_reg ? own_bank : access_bank_reg;
-  wire [WORD_W-1:0] own_word = bank_data[own_select*WORD_W+:WORD_W];
   wire [BANK_W-1:0] west_bank = {lane_class_reg, !lane_odd_reg, !lane_east_odd_reg};
   wire [BANK_W-1:0] east_bank = {lane_class_reg, !lane_odd_reg, lane_east_odd_reg};
   wire [BANK_W-1:0] up_bank = {lane_class_up_reg, lane_odd_reg, lane_slot_odd_reg};
   wire [BANK_W-1:0] up_west_bank = {lane_class_up_reg, !lane_odd_reg, !lane_east_odd_reg};
   wire [BANK_W-1:0] up_east_bank = {lane_class_up_reg, !lane_odd_reg, lane_east_odd_reg};
 
-  // Each field of every bank side by side in the lane's type, so that a bank
-  // select for a south or upper word is a plain mux
-  localparam FIELD_SPAN = BANK_SPAN * MQ_WEIGHT_W;
-  wire [FIELDS*FIELD_SPAN-1:0] field_bus;
+  // Every bank cut to the half of one type, once for all selects
+  wire [HALF_W-1:0] bank_halves[0:BANK_SPAN-1];
+  wire [MQ_WEIGHT_W-1:0] nw_fields[0:BANK_SPAN-1];
+  wire [MQ_WEIGHT_W-1:0] ne_fields[0:BANK_SPAN-1];
+  wire [MQ_WEIGHT_W-1:0] dn_fields[0:BANK_SPAN-1];
+  wire [MQ_WEIGHT_W-1:0] dnw_fields[0:BANK_SPAN-1];
+  wire [MQ_WEIGHT_W-1:0] dne_fields[0:BANK_SPAN-1];
 
   generate
-    for (lane_field = 0; lane_field < FIELDS; lane_field = lane_field + 1) begin : g_field
-      for (position = 0; position < BANK_SPAN; position = position + 1) begin : g_position
-        if (position < BANKS) begin : g_used
-          assign field_bus[lane_field*FIELD_SPAN+position*MQ_WEIGHT_W+:MQ_WEIGHT_W] =
-              lane_type_reg ? bank_data[position*WORD_W+HALF_W+lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W]
-              : bank_data[position*WORD_W+lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-        end else begin : g_pad
-          assign field_bus[lane_field*FIELD_SPAN+position*MQ_WEIGHT_W+:MQ_WEIGHT_W] = {MQ_WEIGHT_W{1'b0}};
-        end
+    for (position = 0; position < BANK_SPAN; position = position + 1) begin : g_position
+      if (position < BANKS) begin : g_used
+        assign bank_halves[position] = type_select ? bank_data[position*WORD_W+HALF_W+:HALF_W] :
+            bank_data[position*WORD_W+:HALF_W];
+      end else begin : g_pad
+        assign bank_halves[position] = {HALF_W{1'b0}};
       end
+      assign nw_fields[position]  = bank_halves[position][FIELD_NW*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      assign ne_fields[position]  = bank_halves[position][FIELD_NE*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      assign dn_fields[position]  = bank_halves[position][FIELD_DN*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      assign dnw_fields[position] = bank_halves[position][FIELD_DNW*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      assign dne_fields[position] = bank_halves[position][FIELD_DNE*MQ_WEIGHT_W+:MQ_WEIGHT_W];
     end
   endgenerate
 
   // Lane read, cycle 2: ten weights
-  wire [HALF_W-1:0] own_half = lane_type_reg ? own_word[HALF_W+:HALF_W] : own_word[0+:HALF_W];
+  wire [HALF_W-1:0] own_half = bank_halves[own_select];
   wire [MQ_WEIGHT_W-1:0] own_nw = own_half[FIELD_NW*MQ_WEIGHT_W+:MQ_WEIGHT_W];
   wire [MQ_WEIGHT_W-1:0] own_ne = own_half[FIELD_NE*MQ_WEIGHT_W+:MQ_WEIGHT_W];
   wire [MQ_WEIGHT_W-1:0] own_dn = own_half[FIELD_DN*MQ_WEIGHT_W+:MQ_WEIGHT_W];
   wire [MQ_WEIGHT_W-1:0] own_dnw = own_half[FIELD_DNW*MQ_WEIGHT_W+:MQ_WEIGHT_W];
   wire [MQ_WEIGHT_W-1:0] own_dne = own_half[FIELD_DNE*MQ_WEIGHT_W+:MQ_WEIGHT_W];
   wire [MQ_WEIGHT_W-1:0] own_sb = own_half[FIELD_SB*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-  wire [MQ_WEIGHT_W-1:0] west_ne = field_bus[FIELD_NE*FIELD_SPAN+west_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-  wire [MQ_WEIGHT_W-1:0] east_nw = field_bus[FIELD_NW*FIELD_SPAN+east_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-  wire [MQ_WEIGHT_W-1:0] up_dn = field_bus[FIELD_DN*FIELD_SPAN+up_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-  wire [MQ_WEIGHT_W-1:0] up_west_dne = field_bus[FIELD_DNE*FIELD_SPAN+up_west_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-  wire [MQ_WEIGHT_W-1:0] up_east_dnw = field_bus[FIELD_DNW*FIELD_SPAN+up_east_bank*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] west_ne = ne_fields[west_bank];
+  wire [MQ_WEIGHT_W-1:0] east_nw = nw_fields[east_bank];
+  wire [MQ_WEIGHT_W-1:0] up_dn = dn_fields[up_bank];
+  wire [MQ_WEIGHT_W-1:0] up_west_dne = dne_fields[up_west_bank];
+  wire [MQ_WEIGHT_W-1:0] up_east_dnw = dnw_fields[up_east_bank];
 
   reg wrd_rvalid_reg;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] wrd_weights_reg;
@@ -324,13 +331,22 @@ module mq_weight_table (
 
   // APB access: registered target
   reg access_ok_reg;
+  reg [FIELD_W-1:0] access_half_field_reg;
   reg [ADDR_W-1:0] access_word_reg;
   reg [FIELD_W:0] access_field_reg;
-  reg [WORD_W-1:0] access_hold_reg;
+  reg [HALF_W-1:0] access_hold_reg;
   reg wt_rsp_valid_reg;
   reg [MQ_WEIGHT_W-1:0] wt_rsp_data_reg;
   wire [ADDR_W-1:0] decode_word = word_address(decode_row[MQ_ROW_W:1], decode_slot[MQ_SLOT_W:1]);
-  wire [MQ_WEIGHT_W-1:0] access_field_value = access_hold_reg[access_field_reg*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+  wire [MQ_WEIGHT_W-1:0] hold_fields[0:FIELDS-1];
+
+  generate
+    for (lane_field = 0; lane_field < FIELDS; lane_field = lane_field + 1) begin : g_hold_field
+      assign hold_fields[lane_field] = access_hold_reg[lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+    end
+  endgenerate
+
+  wire [MQ_WEIGHT_W-1:0] access_field_value = hold_fields[access_half_field_reg];
   wire access_issue = (access_state_reg == ACCESS_ISSUE) && access_ok_reg && !wrd_valid;
 
   always @(posedge clk) begin
@@ -368,10 +384,12 @@ module mq_weight_table (
     if (access_state_reg == ACCESS_DECODE) begin
       access_ok_reg <= decode_ok;
       access_bank_reg <= {access_class, decode_row[0], decode_slot[0]};
+      access_type_reg <= access_type;
       access_word_reg <= decode_word;
       access_field_reg <= decode_field + (access_type ? FIELDS_WIDE : {(FIELD_W + 1) {1'b0}});
+      access_half_field_reg <= decode_field;
     end
-    if (access_state_reg == ACCESS_READ) access_hold_reg <= own_word;
+    if (access_state_reg == ACCESS_READ) access_hold_reg <= own_half;
     if (access_state_reg == ACCESS_ISSUE && !access_ok_reg) wt_rsp_data_reg <= {MQ_WEIGHT_W{1'b0}};
     if (access_state_reg == ACCESS_MODIFY) begin
       if (access_write_reg) wt_rsp_data_reg <= access_data_reg;
@@ -379,13 +397,12 @@ module mq_weight_table (
     end
   end
 
-  // APB access: field replaced in the held word
-  reg [WORD_W-1:0] access_merged;
+  // APB access: write mask of the field
+  reg [WORD_W-1:0] access_mask;
 
   always @(*) begin
-    access_merged = access_hold_reg;
     for (field = 0; field < 2 * FIELDS; field = field + 1) begin
-      if (access_field_reg == field[FIELD_W:0]) access_merged[field*MQ_WEIGHT_W+:MQ_WEIGHT_W] = access_data_reg;
+      access_mask[field*MQ_WEIGHT_W+:MQ_WEIGHT_W] = {MQ_WEIGHT_W{access_field_reg == field[FIELD_W:0]}};
     end
   end
 
@@ -422,7 +439,7 @@ module mq_weight_table (
       wire [ADDR_W-1:0] bank_wr_addr = ram_wr_addr;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      mq_ram_1r1w #(
+      mq_ram_1r1w_mask #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(WORD_W)
       ) word_ram (
@@ -430,6 +447,7 @@ module mq_weight_table (
           .wr_en  (ram_wr_en[bank]),
           .wr_addr(bank_wr_addr[BANK_ADDR_W-1:0]),
           .wr_data(ram_wr_data),
+          .wr_mask(ram_wr_mask),
           .rd_en  (ram_rd_en[bank]),
           .rd_addr(bank_rd_addr[BANK_ADDR_W-1:0]),
           .rd_data(bank_data[bank*WORD_W+:WORD_W])
@@ -442,9 +460,11 @@ module mq_weight_table (
     if (init_busy_reg) begin
       ram_wr_addr = init_addr_reg;
       ram_wr_data = WORD_ONES;
+      ram_wr_mask = {WORD_W{1'b1}};
     end else begin
       ram_wr_addr = access_word_reg;
-      ram_wr_data = access_merged;
+      ram_wr_data = {(2 * FIELDS) {access_data_reg}};
+      ram_wr_mask = access_mask;
     end
   end
 
