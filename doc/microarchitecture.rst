@@ -520,6 +520,20 @@ total           42,000   73,778
 
 The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
 
+The cells above were measured before the ingress, the weight table, the frame and the history were reworked for area, and ``make synth`` has not been run since. For those units we compared generic gates with the hierarchy kept, from ``yosys -p "read_liberty -lib LIBS; read_slang -f rtl/mq_mem.f --top mq_decoder_mem --keep-hierarchy -DMQ_MACROS syn/mq_ram_1r1w_macro.v syn/mq_ram_sp_macro.v; hierarchy -top mq_decoder_mem; synth -top mq_decoder_mem -noabc; abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; stat"``, where LIBS are the fakeregfile_32x46, 64x64 and 128x64 liberty files of the ASAP7 platform. A flip-flop counts as one gate here, and a flip-flop with an enable becomes two standard cells in ASAP7, so the standard cells fall by more than the table shows for the ingress, whose rings were such flip-flops.
+
+==============================================  ======  ======
+generic gates, mem build at d = 17              before  after
+==============================================  ======  ======
+ingress, with its rings or round RAM wrappers   2,549   1,876
+weight table                                    2,340   1,738
+frame, with its beat FIFO                       1,646   1,624
+history                                         1,524   1,129
+whole block                                     61,088  59,371
+==============================================  ======  ======
+
+The registers and the window manager were not changed. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes, and rewriting the counters as plain incrementers made them larger.
+
 Departures from the customer's plan
 -----------------------------------
 
