@@ -2,8 +2,9 @@
 // cycle after its handshake, and walk the payload in the controller's ancilla
 // order with a global row and step counter, up to two plaquettes a cycle. X rows
 // go to the history as soon as they are complete, and Z rows collect in a small
-// RAM of row words until the packet has passed its checks. A FINAL packet runs the same
-// walk over the readout and writes the corner parity of each plaquette instead.
+// RAM of row words until the packet has passed its checks. A FINAL packet runs
+// the same walk over the readout and writes the corner parity of each plaquette
+// instead.
 module mq_ingress #(
     parameter D_MAX = 17
 ) (
