@@ -317,7 +317,7 @@ The generic cell counts below are the module's own cells at D_MAX = 17, without 
 ==============  =====  ===========
 module          cells  flip-flops
 ==============  =====  ===========
-mq_history      1,485  81
+mq_history      1,098  81
 mq_growth_load  3,134  427
 ==============  =====  ===========
 
