@@ -282,7 +282,7 @@ Synthesis with the hierarchy kept showed that most of the frame's logic was not 
 
 The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
 
-On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
 
 History and load
 ~~~~~~~~~~~~~~~~
