@@ -146,8 +146,7 @@ module mq_frame #(
   reg                      beat1_from_ram_reg;
   reg                      beat1_outcome_reg;
   reg                      beat1_correction_reg;
-  reg                      beat2_valid_reg;
-  reg  [       BEAT_W-1:0] beat2_reg;
+  reg                      fifo_pushed_reg;
 
   // output register
   reg                      out_valid_reg;
@@ -166,7 +165,12 @@ module mq_frame #(
   wire                     flip_take = fl_valid && fl_ready;
   wire                     request_take = rq_valid && rq_ready;
   wire                     credit_free = (credits_used_reg != BEAT_CREDITS);
-  wire                     fifo_pop = fifo_m_valid && (!out_valid_reg || m_axis_tready);
+
+  // A beat enters the FIFO in the cycle after its issue. While it is the only
+  // entry it is held back for one more cycle, so it leaves when it did behind
+  // the second beat stage that the FIFO replaced.
+  wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == 3'd1));
+  wire                     fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready);
   wire                     is_frame = (kind_reg == MQ_REC_FRAME);
   wire                     dropping = drop_pending_reg || fr_drop;
   wire                     header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
@@ -425,11 +429,11 @@ module mq_frame #(
   always @(posedge clk) begin
     if (!rst_n) begin
       beat1_valid_reg  <= 1'b0;
-      beat2_valid_reg  <= 1'b0;
+      fifo_pushed_reg  <= 1'b0;
       credits_used_reg <= {BEAT_COUNT_W{1'b0}};
     end else begin
       beat1_valid_reg <= header_issue || payload_issue;
-      beat2_valid_reg <= beat1_valid_reg;
+      fifo_pushed_reg <= beat1_valid_reg;
       case ({
         header_issue || payload_issue, fifo_pop
       })
@@ -447,8 +451,6 @@ module mq_frame #(
     beat1_flags_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
     beat1_outcome_reg                 <= header[MQ_HDR_OUTCOME_BIT];
     beat1_correction_reg              <= header[MQ_HDR_CORR_BIT];
-    beat2_reg[BEAT_W-1:64]            <= beat1_flags_reg;
-    beat2_reg[63:0]                   <= beat1_from_ram_reg ? ram_rd_data : late_header;
   end
 
   mq_fifo #(
@@ -457,9 +459,9 @@ module mq_frame #(
   ) beat_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(beat2_valid_reg),
+      .s_valid(beat1_valid_reg),
       .s_ready(fifo_s_ready),
-      .s_data (beat2_reg),
+      .s_data ({beat1_flags_reg, beat1_from_ram_reg ? ram_rd_data : late_header}),
       .m_valid(fifo_m_valid),
       .m_ready(fifo_pop),
       .m_data (fifo_m_data),
@@ -471,7 +473,7 @@ module mq_frame #(
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
     end else if (!out_valid_reg || m_axis_tready) begin
-      out_valid_reg <= fifo_m_valid;
+      out_valid_reg <= fifo_head_ready;
     end
   end
 
@@ -500,6 +502,6 @@ module mq_frame #(
   assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty &&
       (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
 
-  wire unused_signals = ^{fl_type, fifo_s_ready, fifo_count, last_word_clipped};
+  wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped};
 
 endmodule
