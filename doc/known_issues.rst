@@ -43,7 +43,7 @@ Targets not yet met or measured
    * - area (45,000 cells)
      - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000), whose radius memory select and write forwarding were not reworked, and the union-find unit (12,901 against 6,000) are the largest. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
    * - ingress, weight table and frame area (budgets 3,000, 3,000 and 2,500 cells)
-     - Not yet measured in standard cells after the rework. The last by-unit report of make synth gave 4,127, 3,526 and 3,125. The ingress rounds then moved from 576 flip-flops into two small RAMs, the weight table writes through the RAM write mask and cuts each bank to one type only once, and the frame no longer registers its header beat. In Yosys generic gates the three units went from 2,549, 2,340 and 1,646 to 1,876, 1,738 and 1,624 (:doc:`microarchitecture`, cycle budgets and area). The frame's beat FIFO and output register keep about 340 flip-flops of 64-bit beats.
+     - Not yet measured in standard cells after the rework. The last by-unit report of make synth gave 4,127, 3,526 and 3,125. The ingress rounds then moved from 576 flip-flops into two small RAMs, the weight table writes through the RAM write mask and cuts each bank to one type only once, and the frame no longer registers its header beat or a second beat stage. In Yosys generic gates the three units went from 2,549, 2,340 and 1,646 to 1,876, 1,738 and 1,578 (:doc:`microarchitecture`, cycle budgets and area). The frame's beat FIFO and output register keep about 340 flip-flops of 64-bit beats.
    * - window manager, history and registers area (budget 5,000 cells together)
      - Missed. The last by-unit report of make synth gave 3,650, 1,912 and 2,233. The history now keeps both types in one RAM, which removes its 288-bit type multiplexer (1,524 to 1,129 generic gates). The window manager and the registers were not reduced.
    * - SRAM macro capacity

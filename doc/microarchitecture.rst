@@ -527,9 +527,9 @@ generic gates, mem build at d = 17              before  after
 ==============================================  ======  ======
 ingress, with its rings or round RAM wrappers   2,549   1,876
 weight table                                    2,340   1,738
-frame, with its beat FIFO                       1,646   1,624
+frame, with its beat FIFO                       1,646   1,578
 history                                         1,524   1,129
-whole block                                     61,088  59,371
+whole block                                     61,088  59,332
 ==============================================  ======  ======
 
 The registers and the window manager were not changed. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes, and rewriting the counters as plain incrementers made them larger.
