@@ -79,6 +79,7 @@ module mq_frame #(
   localparam BEAT_FIFO_DEPTH = 4;
   localparam BEAT_COUNT_W = 3;
   localparam [BEAT_COUNT_W-1:0] BEAT_CREDITS = BEAT_FIFO_DEPTH[BEAT_COUNT_W-1:0];
+  localparam [BEAT_COUNT_W-1:0] ONE_BEAT = 1;
   localparam BEAT_W = 64 + 3;
   localparam BEAT_LAST_BIT = 64;
   localparam BEAT_LOGICAL_BIT = 65;
@@ -169,7 +170,7 @@ module mq_frame #(
   // A beat enters the FIFO in the cycle after its issue. While it is the only
   // entry it is held back for one more cycle, so it leaves when it did behind
   // the second beat stage that the FIFO replaced.
-  wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == 3'd1));
+  wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == ONE_BEAT));
   wire                     fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready);
   wire                     is_frame = (kind_reg == MQ_REC_FRAME);
   wire                     dropping = drop_pending_reg || fr_drop;
