@@ -34,21 +34,25 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       per type 52 words of one layer each, 144 events    30.0 k        8.2 k
-                                        and 144 erasures, one masked 1R1W RAM per type
-weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
+detection history      mq_history       104 words of one layer each, 144 events and 144    30.0 k        8.2 k
+                                        erasures, both types in one masked 1R1W RAM
+weight table           mq_weight_table  twelve masked slot-word RAMs of 36 x 48, see       20.7 k        8.6 k
+                                        below
 radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
                                         active flag), nine banks by layer and row mod 3
 union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
 frontier and dormant   mq_growth        512 x 26 bits (address and last root), two to a    13.3 k        11.3 k
                                         row, lent to the peeler as its search list
 touched list           mq_growth        768 x 13 bits, four to a row                       10.0 k        8.4 k
+ingress rounds         mq_ingress       X round RAM of MQ_ROWS x SLOTS bits, Z round RAM   0.6 k         0.2 k
+                                        of MQ_ROWS x 3 SLOTS bits (outcomes, erasures and
+                                        previous outcomes)
 commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
 Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
-total                                                                                      198.1 k       69.9 k
+total                                                                                      198.7 k       70.2 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 80 of them (66 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 592.8 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -170,7 +174,7 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
-ingress                mq_ingress, mq_ingress_ring (one per type)
+ingress                mq_ingress
 =====================  ==========================================================================
 
 A few choices made while building differ from the text above.
@@ -207,9 +211,9 @@ For example, at d = 3 global row 1 takes the Z plaquette (1, 0) and the X plaque
 
 A payload beat is held in a 64-bit shift register with a count of the elements left in it (32 outcome and erasure pairs, or 64 readout bits). A step takes its elements from the bottom of the register and shifts it by what it used. When a step needs two elements and the beat has one left, the first one is parked in a held register and the step completes with the next beat.
 
-X rows. Global row i is local X row i, so X rows are complete in order. An assembly word (outcomes and erasures of SLOTS bits each) collects row i, and the previous X round is kept in a ring of MQ_ROWS row words that rotates by one row at the end of every global row. At that point the head is the previous round's row i, so the row goes straight to the row register with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 when X is not the basis), and its outcomes enter the ring at the tail. Rows 0 to d - 1 are sent during the walk, without ``row_last``, and the step that ends a row waits while the row register is full. Row d stays in the row register, not valid, until the packet has passed its checks. The history counts a layer only at ``row_last``, and an abort or soft reset empties it, so rows of a packet that then fails never become visible. Their events are kept out of CNT_DEFECTS in the same way: while the packet is open the ingress adds them to a backlog, and once the packet has passed its checks it releases the backlog on ``ev_defects`` in pulses of at most SLOTS.
+X rows. Global row i is local X row i, so X rows are complete in order. An assembly word (outcomes and erasures of SLOTS bits each) collects row i, and the previous X round is kept in the X round RAM, one word of SLOTS bits per row. Word i + 1 is read in the step that ends row i (word 0 when the walk starts), so the previous round's row i waits at the RAM output when row i ends. The row then goes straight to the row register with events ``cur ^ prev`` (``cur`` in a FIRST round, and 0 when X is not the basis), and its outcomes are written to word i in the same cycle. Rows 0 to d - 1 are sent during the walk, without ``row_last``, and the step that ends a row waits while the row register is full. Row d stays in the row register, not valid, until the packet has passed its checks. The history counts a layer only at ``row_last``, and an abort or soft reset empties it, so rows of a packet that then fails never become visible. Their events are kept out of CNT_DEFECTS in the same way: while the packet is open the ingress adds them to a backlog, and once the packet has passed its checks it releases the backlog on ``ev_defects`` in pulses of at most SLOTS.
 
-Z rows. Global row i holds column v = d - i of the Z layer, so Z needs the whole round before any row is complete. The Z type has a ring of MQ_ROWS row words with three fields of SLOTS bits:
+Z rows. Global row i holds column v = d - i of the Z layer, so Z needs the whole round before any row is complete. The Z type has the Z round RAM, a masked 1R1W RAM of MQ_ROWS words, one per local row, with three fields of SLOTS bits:
 
 =========  =============================================================
 field      content
@@ -219,9 +223,9 @@ erasure    erasure flags of the round being walked
 prev       raw outcomes of the previous round
 =========  =============================================================
 
-Only ring positions 0 and 1 (the heads) are written, and the ring moves by rotating two rows from the heads to the tail. It rotates in every step, so step t passes local rows 2t and 2t + 1 through the heads, and the Z plaquette of the step is written into its row as the row moves to the tail. Since the walk has MQ_ROWS global rows for every d, the ring is back at its starting position when the walk ends, and so is the X ring.
+The Z plaquette of step t in global row i sits in local row 2t + 1 when i is even and 2t when i is odd. The step writes its outcome and erasure flag into that word through the mask, which selects its slot in the cur and erasure fields. One write per step is all the walk needs, so the rows no longer move.
 
-After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. A Z row is read at its head, with events ``cur ^ prev`` (the FIRST rules as for X) and erasures masked to the live slots. As the pair of rows rotates to the tail its ``prev`` takes ``cur``, so the previous raw round never needs a copy. Rows above d are rotated out at two rows a cycle and not sent. A malformed packet or a soft reset can leave the rings turned by any amount, but the next experiment starts with a FIRST round, which ignores ``prev``, so no realignment is needed.
+After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. Each Z row is read one cycle ahead, word 0 in the cycle the finished walk is seen and word u + 1 in the cycle row u goes to the row register, so a row is always waiting at the RAM output. Its events are ``cur ^ prev`` (the FIRST rules as for X) and its erasures are masked to the live slots. In the cycle row u goes to the row register, its ``cur`` field is written into its ``prev`` field through the mask, so the previous raw round never needs a copy. Rows above d are still stepped through at two rows a cycle without being sent, which keeps the end of a round at the same cycle as with the row rings of the earlier design. A malformed packet or a soft reset can leave the two RAMs holding parts of different rounds, but the next experiment starts with a FIRST round, which ignores ``prev``.
 
 Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. The register and the two kept bits are cleared by every header that starts a walk, so data row -1 reads as zeros in global row 0, and the X plaquettes of that row see only their two corners in data row 0. Bits left behind by a FINAL packet that ended early, or by the initial state after rst_n, never reach a parity. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
 
@@ -245,7 +249,7 @@ DNE    19:16 / 43:40  diagonal edge to (u - 1, east slot), layer below
 SB     23:20 / 47:44  space edge to the boundary on the south side
 =====  =============  ================================================
 
-The words are spread over twelve 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
+The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
 A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
 
@@ -263,9 +267,9 @@ USW        c', (u + 1, w)      DNE
 USE        c', (u + 1, w + 1)  DNW
 =========  ==================  ===========================================
 
-The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. The own word is selected whole from the twelve RAM outputs and cut to the half of the lane's type, and each of the five south and upper fields is selected from the twelve RAM outputs after the type cut. Cycle 2 registers the ten weights.
+The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. Every RAM output is first cut to the half of the lane's type, and the own word and each of the five south and upper fields are then selected from these twelve halves, so the type multiplexers serve both selects. Cycle 2 registers the ten weights.
 
-An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the own-word select is free in the next cycle and picks up the word for it. The access then replaces the field and writes the word back. A lane read in the cycle of the write-back still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. A read answers with its field of that half. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
 
 The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
@@ -278,18 +282,18 @@ Synthesis with the hierarchy kept showed that most of the frame's logic was not 
 
 The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
 
-On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
 
 History and load
 ~~~~~~~~~~~~~~~~
 
-Each type's history RAM holds one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. At d = 17 a word is 288 bits, and the ring of 52 words per type keeps the total at 29,952 bits as before. The 52 x 288 wrapper maps onto five 64x64 macros per type, ten in all, where the row-word wrappers of 936 x 16 took eight 128x64 macros each (sixteen in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes.
+Both types share one history RAM of one word per layer. The low half of a word carries the detection events and the high half the erasure flags, and detector (u, s) sits at bit ``u * MQ_SLOTS + s`` of each half, which is its window address less the base of its layer. Each type keeps its own ring of 3d + 1 layers, and ring position p of type t is word ``2p + t``, so the type is the lowest address bit and no adder sits in front of the RAM. At d = 17 a word is 288 bits, and the 104 words keep the total at 29,952 bits. The 104 x 288 wrapper maps onto five 128x64 macros, where the two 52 x 288 wrappers of one type each took five 64x64 macros (ten in all), as ``syn/mq_ram_1r1w_macro.v`` picks shapes. One RAM is enough because the history never needs two accesses of the same kind in a cycle. The window manager reads one layer of one type at a time, and a row write and a toggle write-back never meet, as described below.
 
-The history RAMs are ``mq_ram_1r1w_mask`` instances, which add a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
+The history RAM is a ``mq_ram_1r1w_mask`` instance, which adds a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
 A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. The write-back carries the inverted read word with a one-hot mask on the event bit, so only that bit changes. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
 
-The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out from the RAM output through the type multiplexer. The type register moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
+The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out straight from the RAM output, so the 2 x MQ_VPL type multiplexer of the earlier two-RAM design is gone. The RAM output moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
 
 ==================  =========  ======================================================
 signal              width      meaning
@@ -317,8 +321,13 @@ The generic cell counts below are the module's own cells at D_MAX = 17, without 
 ==============  =====  ===========
 module          cells  flip-flops
 ==============  =====  ===========
+<<<<<<< HEAD
 mq_history      1,485  81
 mq_growth_load  1,649  442
+=======
+mq_history      1,098  81
+mq_growth_load  3,134  427
+>>>>>>> periph
 ==============  =====  ===========
 
 A load takes 102.5 cycles per job on average and 127 at most over the 40 jobs of ``make perf PERF_ARGS="--shots 4"`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
@@ -550,6 +559,20 @@ total           42,000   73,778
 ==============  =======  ======  ======
 
 The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
+
+The cells above were measured before the ingress, the weight table, the frame and the history were reworked for area, and ``make synth`` has not been run since. For those units we compared generic gates with the hierarchy kept, from ``yosys -p "read_liberty -lib LIBS; read_slang -f rtl/mq_mem.f --top mq_decoder_mem --keep-hierarchy -DMQ_MACROS syn/mq_ram_1r1w_macro.v syn/mq_ram_sp_macro.v; hierarchy -top mq_decoder_mem; synth -top mq_decoder_mem -noabc; abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; stat"``, where LIBS are the fakeregfile_32x46, 64x64 and 128x64 liberty files of the ASAP7 platform. A flip-flop counts as one gate here, and a flip-flop with an enable becomes two standard cells in ASAP7, so the standard cells fall by more than the table shows for the ingress, whose rings were such flip-flops.
+
+==============================================  ======  ======
+generic gates, mem build at d = 17              before  after
+==============================================  ======  ======
+ingress, with its rings or round RAM wrappers   2,549   1,876
+weight table                                    2,340   1,738
+frame, with its beat FIFO                       1,646   1,578
+history                                         1,524   1,129
+whole block                                     61,088  59,332
+==============================================  ======  ======
+
+The registers and the window manager were not changed. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes, and rewriting the counters as plain incrementers made them larger.
 
 Departures from the customer's plan
 -----------------------------------
