@@ -45,7 +45,7 @@ Targets not yet met or measured
    * - ingress and weight table area (budget 3,000 cells each)
      - Missed in standard cells (4,127 in the by-unit report of make synth), met in Yosys generic cells (2,479). Most of the ingress's cells are 640 flip-flops of the Z ring, the previous X rows and the beat register. The weight table gives 3,526.
    * - SRAM macro capacity
-     - The logical RAM meets the target (198.1 kbit). make synth places 83 macros with 589.8 kbit of capacity. Only the history writes rows through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row, and make sram does not report the macro count.
+     - The logical RAM meets the target (198.1 kbit). make synth places 83 macros with 589.8 kbit of capacity. The history writes rows and the radius memory writes single entries through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row, and make sram does not report the macro count.
 
 Weaknesses
 ----------
@@ -58,8 +58,6 @@ Weaknesses
      - effect
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
-   * - radius clear queue
-     - A radius clear waits for a cycle without a neighbourhood read. The queue holds eight clears, so a peeler that reads every cycle while it sends more than eight clears would overflow it, which the growth checker reports.
    * - union lock fairness
      - A union lane that locks one root union after union keeps the lock, and a union of the other lane on that root waits until the run ends.
    * - open bottom in the unit testbenches

@@ -379,7 +379,7 @@ The status and rewake parts send each list entry through the visit pipeline as a
 
 In scan mode the touched list is walked instead. The scan grow visit grows only active detectors, the scan settle part visits every touched detector with the final radii and so sets every flag exactly, and no rechecks are queued. A scan report visit ignores the flag, because a free detector never has the larger radius on a grown edge and so never reports one.
 
-The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane reads its neighbourhood three cycles after issue and writes the row one cycle after the data arrives. The radius memory merges writes into reads in flight, the lanes snoop writes that come later, and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
+The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane gets its neighbourhood three cycles after issue and writes its own radius entry one cycle after the data arrives. The radius memory merges writes into reads in flight (see `Radius memory and lanes`_), and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
 A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
 
@@ -406,10 +406,41 @@ signal              direction  meaning
 ``rc_idle``         out        no radius clear is queued or waiting for its write-back
 ==================  =========  ======================================================================
 
-The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear needs a read of the detector's row, so the growth engine queues it (eight entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. An answer to a read issued up to three cycles before the clear can show it cleared as well, as with any other write to the radius memory. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
+The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear writes zero to the detector's entry in the cycle after ``rc_valid``, so a neighbourhood read issued in the cycle of the clear or later sees the cleared entry. A read issued one cycle before the clear can show it cleared as well, as with any other write to the radius memory.
 
 After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The growth testbench has no peeler to retire clusters, so it sets the parameter ``PEEL_RETIRES`` of mq_growth to 0 and keeps the full clear.
 
+
+Radius memory and lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The radius memory keeps its nine banks, selected by (layer mod 3, row mod 3), and a bank word still holds one row of MQ_SLOTS entries of 7 bits at address ``(l / 3) * ROWS_PER_BANK + u / 3``, where ROWS_PER_BANK is ``(MQ_ROWS + 2) / 3``. The banks are masked RAMs (mq_ram_1r1w_mask), and every write carries one mask bit per entry. A lane writes only the entry of its own detector, the radius clears of the peeler write one entry of zeros, and the load and the clear part write whole rows. The lanes therefore never read or hold a row word, and no write can undo a later write to another entry of the same row.
+
+A visit of (l, u, s) needs eleven entries from seven rows. With w = s - 1 in odd rows and w = s in even rows, they are:
+
+==============  ===========  ===================
+row             slots        entries
+==============  ===========  ===================
+(l, u)          s            own entry
+(l, u - 1)      w, w + 1     NW, NE
+(l, u + 1)      w, w + 1     SW, SE
+(l - 1, u)      s            DN
+(l - 1, u - 1)  w, w + 1     DNW, DNE
+(l + 1, u)      s            UP
+(l + 1, u + 1)  w, w + 1     USW, USE
+==============  ===========  ===================
+
+The slot s is always w or w + 1, so every bank only has to give up the pair (w, w + 1). The seven rows fall into seven different banks, and the two banks left over are read but not used.
+
+The read still takes three cycles. In cycle 0 we form the three layers l - 1, l, l + 1 and the three rows u - 1, u, u + 1 as (quotient, remainder) pairs. Each bank address is the centre address ``lq * ROWS_PER_BANK + rq`` plus a constant (0 or plus or minus ROWS_PER_BANK for the layer, 0 or plus or minus 1 for the row) chosen by the two remainders. A bank whose row lies outside the memory is not read, and its entries belong to directions without a detector. In cycle 1 every bank output gives up its pair, the nine pairs are moved to the seven row positions (by layer remainder first, then by row remainder), and the three rows that need one slot keep the entry of s. The stage register holds the eleven entries (77 bits) instead of nine row words. Cycle 2 merges the last write, clears the entries of directions without a detector and registers the answer.
+
+Forwarding. A bank returns the old word for a write in the cycle of the read, and the answer is formed two cycles later, so every write in the three cycles of a read is merged into it. The write is matched on its row and not on the bank address. Its layer is compared with the three layers of the read and its row with the three rows, which gives the one position it can hit, and its mask bits at w and w + 1 say which entries of that position it changes. Only those entries are taken from the write, so each stage forwards at most two entries of 7 bits. Lane writes, radius clears and the row writes of the load and the clear all go through the same compare.
+
+What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read.
+
+Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
+
+Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck.
 
 Peeler
 ~~~~~~
@@ -459,9 +490,9 @@ In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every detector in address order in the cycles the search leaves free and queues the defects. The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
-The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
+The scan holds while the clears that the peeler has counted as waiting for a cycle without a neighbourhood read are not zero. The growth engine now writes every clear in the cycle after ``rc_valid`` (see `Radius memory and lanes`_), so this hold is only conservative.
 
-End of the peel. A queued clear reads its radius row and writes it back three cycles later with one entry zeroed. The clear phase that follows writes whole rows to zero, and a row write that landed between that read and that write-back would be undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase zeroed the row of e while rc(r) was still in flight, the write-back of rc(r) would restore the erased bit of e, and the next job would see weight 0 on the edges of e. The peeler therefore raises peel_done only once ``rc_idle`` is high, which means the queue is empty and the last write-back has been written. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear, so the same rule covers it. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
+End of the peel. The peeler raises peel_done only once ``rc_idle`` is high, which means the last radius clear has been written. This mattered while a clear read its row and wrote the whole row back three cycles later, because a row write of the clear phase in between would have been undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase had zeroed the row of e while rc(r) was in flight, the write-back of rc(r) would have restored the erased bit of e, and the next job would have seen weight 0 on the edges of e. A clear is now a masked write of one entry, so this cannot happen, and the wait costs at most one cycle. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
 
 The wait costs one or two cycles a job (``make perf``: 2,383.7 cycles of peel per job against 2,382.8 without it).
 
