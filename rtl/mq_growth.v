@@ -274,18 +274,19 @@ module mq_growth (
   wire [MQ_DIRS-1:0] visit_rd_exists;
   wire [ENTRY_W-1:0] mem_self;
   wire [MQ_DIRS*ENTRY_W-1:0] mem_near;
-  wire [WORD_W-1:0] mem_row_word;
   wire mem_wr_valid;
   wire [MQ_LAYER_W-1:0] mem_wr_layer_quotient;
   wire [1:0] mem_wr_layer_remainder;
   wire [MQ_ROW_W-1:0] mem_wr_row_quotient;
   wire [1:0] mem_wr_row_remainder;
+  wire [MQ_SLOTS-1:0] mem_wr_mask;
   wire [WORD_W-1:0] mem_wr_data;
   wire [LANES-1:0] lane_wr_valid;
   wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
   wire [LANES*2-1:0] lane_wr_layer_remainder;
   wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
   wire [LANES*2-1:0] lane_wr_row_remainder;
+  wire [LANES*MQ_SLOTS-1:0] lane_wr_mask;
   wire [LANES*WORD_W-1:0] lane_wr_data;
   wire clear_valid;
   wire [MQ_LAYER_W-1:0] clear_layer_quotient;
@@ -467,18 +468,12 @@ module mq_growth (
       .rd_exists(visit_rd_exists),
       .mem_self(mem_self),
       .mem_near(mem_near),
-      .mem_row_word(mem_row_word),
-      .mem_wr_valid(mem_wr_valid),
-      .mem_wr_layer_quotient(mem_wr_layer_quotient),
-      .mem_wr_layer_remainder(mem_wr_layer_remainder),
-      .mem_wr_row_quotient(mem_wr_row_quotient),
-      .mem_wr_row_remainder(mem_wr_row_remainder),
-      .mem_wr_data(mem_wr_data),
       .lane_wr_valid(lane_wr_valid),
       .lane_wr_layer_quotient(lane_wr_layer_quotient),
       .lane_wr_layer_remainder(lane_wr_layer_remainder),
       .lane_wr_row_quotient(lane_wr_row_quotient),
       .lane_wr_row_remainder(lane_wr_row_remainder),
+      .lane_wr_mask(lane_wr_mask),
       .lane_wr_data(lane_wr_data),
       .clear_valid(clear_valid),
       .clear_layer_quotient(clear_layer_quotient),
@@ -566,6 +561,7 @@ module mq_growth (
       .lane_wr_layer_remainder(lane_wr_layer_remainder),
       .lane_wr_row_quotient(lane_wr_row_quotient),
       .lane_wr_row_remainder(lane_wr_row_remainder),
+      .lane_wr_mask(lane_wr_mask),
       .lane_wr_data(lane_wr_data),
       .visit_rd_valid(visit_rd_valid),
       .visit_rd_layer_quotient(visit_rd_layer_quotient),
@@ -577,12 +573,12 @@ module mq_growth (
       .visit_rd_exists(visit_rd_exists),
       .mem_self(mem_self),
       .mem_near(mem_near),
-      .mem_row_word(mem_row_word),
       .mem_wr_valid(mem_wr_valid),
       .mem_wr_layer_quotient(mem_wr_layer_quotient),
       .mem_wr_layer_remainder(mem_wr_layer_remainder),
       .mem_wr_row_quotient(mem_wr_row_quotient),
       .mem_wr_row_remainder(mem_wr_row_remainder),
+      .mem_wr_mask(mem_wr_mask),
       .mem_wr_data(mem_wr_data),
       .nb_valid(nb_valid),
       .nb_addr(nb_addr),
@@ -626,6 +622,16 @@ module mq_growth (
 
   wire unused_tracker = |growing_count || watchdog_expired;
   wire unused_clear_queue = rc_full;
+  // the write port is only watched by the bound checkers
+  wire unused_radius_write = |{
+    mem_wr_valid,
+    mem_wr_layer_quotient,
+    mem_wr_layer_remainder,
+    mem_wr_row_quotient,
+    mem_wr_row_remainder,
+    mem_wr_mask,
+    mem_wr_data
+  };
 
   // Phase and part sequencing
   wire drained = issue_idle && stream_idle && finds_idle && uf_idle && !jn_valid && !cd_valid;

@@ -59,18 +59,12 @@ module mq_growth_issue (
     rd_exists,
     mem_self,
     mem_near,
-    mem_row_word,
-    mem_wr_valid,
-    mem_wr_layer_quotient,
-    mem_wr_layer_remainder,
-    mem_wr_row_quotient,
-    mem_wr_row_remainder,
-    mem_wr_data,
     lane_wr_valid,
     lane_wr_layer_quotient,
     lane_wr_layer_remainder,
     lane_wr_row_quotient,
     lane_wr_row_remainder,
+    lane_wr_mask,
     lane_wr_data,
     clear_valid,
     clear_layer_quotient,
@@ -176,20 +170,13 @@ module mq_growth_issue (
   output wire [MQ_DIRS-1:0] rd_exists;
   input wire [ENTRY_W-1:0] mem_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] mem_near;
-  input wire [WORD_W-1:0] mem_row_word;
-
-  input wire mem_wr_valid;
-  input wire [MQ_LAYER_W-1:0] mem_wr_layer_quotient;
-  input wire [1:0] mem_wr_layer_remainder;
-  input wire [MQ_ROW_W-1:0] mem_wr_row_quotient;
-  input wire [1:0] mem_wr_row_remainder;
-  input wire [WORD_W-1:0] mem_wr_data;
 
   output wire [LANES-1:0] lane_wr_valid;
   output wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
   output wire [LANES*2-1:0] lane_wr_layer_remainder;
   output wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
   output wire [LANES*2-1:0] lane_wr_row_remainder;
+  output wire [LANES*MQ_SLOTS-1:0] lane_wr_mask;
   output wire [LANES*WORD_W-1:0] lane_wr_data;
 
   output wire clear_valid;
@@ -455,7 +442,7 @@ module mq_growth_issue (
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       adjust_next[direction] = previous_grow_reg && p2_exists_reg[direction] && !p2_boundary_reg[direction] &&
                                (previous_offset == mq_far_offset(p2_row_reg[0],
-                                                              direction[MQ_DIR_W-1:0]));
+                                                                 direction[MQ_DIR_W-1:0]));
     end
   end
 
@@ -575,19 +562,13 @@ module mq_growth_issue (
           .in_adjust(visit_adjust),
           .in_self(mem_self),
           .in_near(mem_near),
-          .in_row_word(mem_row_word),
           .in_weights(weights_reg),
-          .snoop_valid(mem_wr_valid),
-          .snoop_layer_quotient(mem_wr_layer_quotient),
-          .snoop_layer_remainder(mem_wr_layer_remainder),
-          .snoop_row_quotient(mem_wr_row_quotient),
-          .snoop_row_remainder(mem_wr_row_remainder),
-          .snoop_data(mem_wr_data),
           .wr_valid(lane_wr_valid[lane_index]),
           .wr_layer_quotient(lane_wr_layer_quotient[lane_index*MQ_LAYER_W+:MQ_LAYER_W]),
           .wr_layer_remainder(lane_wr_layer_remainder[lane_index*2+:2]),
           .wr_row_quotient(lane_wr_row_quotient[lane_index*MQ_ROW_W+:MQ_ROW_W]),
           .wr_row_remainder(lane_wr_row_remainder[lane_index*2+:2]),
+          .wr_mask(lane_wr_mask[lane_index*MQ_SLOTS+:MQ_SLOTS]),
           .wr_data(lane_wr_data[lane_index*WORD_W+:WORD_W]),
           .share_valid(share_valid[lane_index]),
           .share_value(share_value[lane_index*MQ_RADIUS_W+:MQ_RADIUS_W]),

@@ -1,6 +1,6 @@
 // Growth lane. A lane takes one detector visit with its neighbourhood, weights
 // and step, adds the step to the radius, finds the edges that became grown,
-// offers the smallest share and writes the radius row back one cycle after the
+// offers the smallest share and writes its own radius entry one cycle after the
 // data arrives. It clears the active flag of a detector whose edges are all
 // grown. Grown edges wait in a small queue and go to the union port one per
 // cycle, and the far end of each edge a grow visit finished is queued for a
@@ -26,19 +26,13 @@ module mq_growth_lane (
     in_adjust,
     in_self,
     in_near,
-    in_row_word,
     in_weights,
-    snoop_valid,
-    snoop_layer_quotient,
-    snoop_layer_remainder,
-    snoop_row_quotient,
-    snoop_row_remainder,
-    snoop_data,
     wr_valid,
     wr_layer_quotient,
     wr_layer_remainder,
     wr_row_quotient,
     wr_row_remainder,
+    wr_mask,
     wr_data,
     share_valid,
     share_value,
@@ -72,7 +66,7 @@ module mq_growth_lane (
 
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_COUNT_W = 4;
-  localparam QUEUE_W = MQ_VADDR_W + 1 + 3 * MQ_DIRS;
+  localparam QUEUE_W = MQ_VADDR_W + 1 + 2 * MQ_DIRS;
   localparam RECHECK_COUNT_W = $clog2(RECHECK_DEPTH + 1);
   localparam RESERVE_W = 4;
   localparam [MQ_RADIUS_W-1:0] NO_SHARE = MQ_RADIUS_MAX;
@@ -99,22 +93,15 @@ module mq_growth_lane (
   input wire [MQ_DIRS-1:0] in_adjust;
   input wire [ENTRY_W-1:0] in_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] in_near;
-  input wire [WORD_W-1:0] in_row_word;
   input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] in_weights;
-
-  input wire snoop_valid;
-  input wire [MQ_LAYER_W-1:0] snoop_layer_quotient;
-  input wire [1:0] snoop_layer_remainder;
-  input wire [MQ_ROW_W-1:0] snoop_row_quotient;
-  input wire [1:0] snoop_row_remainder;
-  input wire [WORD_W-1:0] snoop_data;
 
   output wire wr_valid;
   output wire [MQ_LAYER_W-1:0] wr_layer_quotient;
   output wire [1:0] wr_layer_remainder;
   output wire [MQ_ROW_W-1:0] wr_row_quotient;
   output wire [1:0] wr_row_remainder;
-  output reg [WORD_W-1:0] wr_data;
+  output reg [MQ_SLOTS-1:0] wr_mask;
+  output wire [WORD_W-1:0] wr_data;
 
   output reg share_valid;
   output reg [MQ_RADIUS_W-1:0] share_value;
@@ -177,7 +164,6 @@ module mq_growth_lane (
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] a_threshold_reg;
   reg [MQ_DIRS-1:0] a_exists_reg;
   reg [MQ_DIRS-1:0] a_boundary_reg;
-  reg [WORD_W-1:0] a_row_word_reg;
 
   reg [MQ_RADIUS_W-1:0] step_used;
   reg [MQ_RADIUS_W-1:0] radius_new;
@@ -186,9 +172,6 @@ module mq_growth_lane (
   reg [MQ_DIRS*MQ_RADIUS_W-1:0] far_radius_next;
   reg [MQ_DIRS-1:0] far_flag_next;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] threshold_next;
-
-  wire snoop_hit = snoop_valid && (snoop_layer_quotient == in_layer_quotient) && (snoop_layer_remainder == in_layer_remainder) &&
-                   (snoop_row_quotient == in_row_quotient) && (snoop_row_remainder == in_row_remainder);
 
   always @(*) begin
     step_used = {MQ_RADIUS_W{1'b0}};
@@ -236,11 +219,10 @@ module mq_growth_lane (
     a_threshold_reg <= threshold_next;
     a_exists_reg <= in_exists;
     a_boundary_reg <= in_boundary;
-    a_row_word_reg <= snoop_hit ? snoop_data : in_row_word;
   end
 
-  // Row write-back. Grow visits always write, because a recheck may already
-  // have cleared the flag of a detector that still has to take this step.
+  // Entry write. Grow visits always write, because a recheck may already have
+  // cleared the flag of a detector that still has to take this step.
   reg [ENTRY_W-1:0] entry_new;
   reg complete;
   wire check_kind = (a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT) || (a_kind_reg == KIND_SETTLE) ||
@@ -252,11 +234,12 @@ module mq_growth_lane (
     entry_new[MQ_RADIUS_W-1:0] = a_radius_new_reg;
     if (a_kind_reg == KIND_MARK) entry_new[FLAG_BIT] = 1'b1;
     if (retire) entry_new[FLAG_BIT] = 1'b0;
-    wr_data = a_row_word_reg;
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      if (a_slot_reg == slot[MQ_SLOT_W-1:0]) wr_data[slot*ENTRY_W+:ENTRY_W] = entry_new;
+      wr_mask[slot] = (a_slot_reg == slot[MQ_SLOT_W-1:0]);
     end
   end
+
+  assign wr_data = {MQ_SLOTS{entry_new}};
 
   assign wr_valid = a_valid_reg && ((a_kind_reg == KIND_MARK) || (a_kind_reg == KIND_GROW) ||
                                     ((a_kind_reg == KIND_SILENT) && a_active_reg) || retire);
@@ -406,12 +389,18 @@ module mq_growth_lane (
     share_value <= share_minimum;
   end
 
-  // Union queue with reservations taken at issue
+  // Union queue with reservations taken at issue. Each direction is stored as
+  // two bits (none 00, edge 01, boundary edge 10, edge with a recheck 11),
+  // because a boundary edge never takes a recheck.
+  wire [MQ_DIRS-1:0] queue_code_high = b_report_reg & (b_boundary_reg | b_recheck_reg);
+  wire [MQ_DIRS-1:0] queue_code_low = b_report_reg & ~b_boundary_reg;
   wire queue_push = b_valid_reg && (b_report_reg != {MQ_DIRS{1'b0}});
   wire queue_valid;
   wire queue_space;
   wire queue_pop;
   wire [QUEUE_W-1:0] queue_data;
+  wire [MQ_DIRS-1:0] pop_code_high = queue_data[2*MQ_DIRS-1:MQ_DIRS];
+  wire [MQ_DIRS-1:0] pop_code_low = queue_data[MQ_DIRS-1:0];
   wire [QUEUE_COUNT_W-1:0] queue_count;
   reg [RESERVE_W-1:0] reserved_reg;
 
@@ -423,7 +412,7 @@ module mq_growth_lane (
       .rst_n(rst_n),
       .s_valid(queue_push),
       .s_ready(queue_space),
-      .s_data({b_addr_reg, b_row_odd_reg, b_report_reg, b_boundary_reg, b_recheck_reg}),
+      .s_data({b_addr_reg, b_row_odd_reg, queue_code_high, queue_code_low}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
@@ -508,7 +497,7 @@ module mq_growth_lane (
       out_valid_reg <= 1'b0;
     end else begin
       if (queue_pop) begin
-        emit_mask_reg <= queue_data[3*MQ_DIRS-1:2*MQ_DIRS];
+        emit_mask_reg <= pop_code_high | pop_code_low;
       end else if (emit_step) begin
         emit_mask_reg <= emit_mask_reg & ~emit_lowest;
       end
@@ -519,9 +508,9 @@ module mq_growth_lane (
   always @(posedge clk) begin
     if (queue_pop) begin
       emit_addr_reg <= queue_data[QUEUE_W-1-:MQ_VADDR_W];
-      emit_odd_reg <= queue_data[3*MQ_DIRS];
-      emit_boundary_reg <= queue_data[2*MQ_DIRS-1:MQ_DIRS];
-      emit_recheck_reg <= queue_data[MQ_DIRS-1:0];
+      emit_odd_reg <= queue_data[2*MQ_DIRS];
+      emit_boundary_reg <= pop_code_high & ~pop_code_low;
+      emit_recheck_reg <= pop_code_high & pop_code_low;
     end
     if (emit_step) begin
       out_a_reg <= emit_addr_reg;

@@ -32,6 +32,7 @@ bind mq_growth mq_growth_checker #(
     .mem_wr_layer_remainder(mem_wr_layer_remainder),
     .mem_wr_row_quotient   (mem_wr_row_quotient),
     .mem_wr_row_remainder  (mem_wr_row_remainder),
+    .mem_wr_mask           (mem_wr_mask),
     .mem_wr_data           (mem_wr_data),
     .scan_mode             (scan_mode_reg),
     .pass_end              (pass_finish),

@@ -30,6 +30,7 @@ module mq_growth_checker (
     mem_wr_layer_remainder,
     mem_wr_row_quotient,
     mem_wr_row_remainder,
+    mem_wr_mask,
     mem_wr_data,
     scan_mode,
     pass_end,
@@ -98,6 +99,7 @@ module mq_growth_checker (
   input logic [1:0] mem_wr_layer_remainder;
   input logic [MQ_ROW_W-1:0] mem_wr_row_quotient;
   input logic [1:0] mem_wr_row_remainder;
+  input logic [MQ_SLOTS-1:0] mem_wr_mask;
   input logic [WORD_W-1:0] mem_wr_data;
   input logic scan_mode;
   input logic pass_end;
@@ -328,11 +330,13 @@ module mq_growth_checker (
   always_ff @(posedge clk) begin
     if (rst_n && mem_wr_valid && row_word < ROW_WORDS) begin
       for (int slot = 0; slot < MQ_SLOTS; slot++) begin
-        if (lane_wr_valid != 2'b00) begin
-          a_radius_monotonic :
-          assert (mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W] >= shadow[row_word][slot]);
+        if (mem_wr_mask[slot]) begin
+          if (lane_wr_valid != 2'b00) begin
+            a_radius_monotonic :
+            assert (mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W] >= shadow[row_word][slot]);
+          end
+          shadow[row_word][slot] <= mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W];
         end
-        shadow[row_word][slot] <= mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W];
       end
     end
   end

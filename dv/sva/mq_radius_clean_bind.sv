@@ -10,5 +10,6 @@ bind mq_growth mq_radius_clean_checker #(
     .mem_wr_layer_remainder(mem_wr_layer_remainder),
     .mem_wr_row_quotient   (mem_wr_row_quotient),
     .mem_wr_row_remainder  (mem_wr_row_remainder),
+    .mem_wr_mask           (mem_wr_mask),
     .mem_wr_data           (mem_wr_data)
 );

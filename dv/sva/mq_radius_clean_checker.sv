@@ -10,6 +10,7 @@ module mq_radius_clean_checker #(
     mem_wr_layer_remainder,
     mem_wr_row_quotient,
     mem_wr_row_remainder,
+    mem_wr_mask,
     mem_wr_data
 );
 
@@ -27,6 +28,7 @@ module mq_radius_clean_checker #(
   input logic [1:0] mem_wr_layer_remainder;
   input logic [MQ_ROW_W-1:0] mem_wr_row_quotient;
   input logic [1:0] mem_wr_row_remainder;
+  input logic [MQ_SLOTS-1:0] mem_wr_mask;
   input logic [WORD_W-1:0] mem_wr_data;
 
   // Shadow of every row word written since rst_n
@@ -34,16 +36,23 @@ module mq_radius_clean_checker #(
   bit written[ROW_WORDS];
   int unsigned row_word;
 
+  logic [WORD_W-1:0] merged_word;
+
   always_comb begin
     row_word = (int'(mem_wr_layer_quotient) * 3 + int'(mem_wr_layer_remainder)) * MQ_ROWS
              + int'(mem_wr_row_quotient) * 3 + int'(mem_wr_row_remainder);
+    merged_word = '0;
+    if (row_word < ROW_WORDS && written[row_word]) merged_word = shadow[row_word];
+    for (int slot = 0; slot < MQ_SLOTS; slot++) begin
+      if (mem_wr_mask[slot]) merged_word[slot*ENTRY_W+:ENTRY_W] = mem_wr_data[slot*ENTRY_W+:ENTRY_W];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int row = 0; row < ROW_WORDS; row++) written[row] <= 1'b0;
     end else if (mem_wr_valid && row_word < ROW_WORDS) begin
-      shadow[row_word]  <= mem_wr_data;
+      shadow[row_word]  <= merged_word;
       written[row_word] <= 1'b1;
     end
   end
