@@ -1,9 +1,10 @@
 // Radius memory of the growth engine. Nine 1R1W banks are selected by (layer
 // mod 3, row mod 3) and each word holds one row of MQ_SLOTS entries, so the
-// seven rows around a detector sit in seven different banks. A read takes the
-// slot pair (w, w + 1) from every bank, moves the pairs to their row positions
-// and keeps the eleven entries of a visit. Writes are masked per entry, and a
-// write in any of the three cycles of a read is merged into the entries it hits.
+// seven rows around a detector sit in seven different banks. A read takes one
+// even and one odd slot from every bank, which together are the slots w and
+// w + 1 the visit needs, and moves them to their row positions. Writes are
+// masked per entry, and a write in any of the three cycles of a read is merged
+// into the entries it hits.
 module mq_radius_mem (
     clk,
     rst_n,
@@ -33,6 +34,8 @@ module mq_radius_mem (
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam PAD_SLOTS = 1 << MQ_SLOT_W;
+  localparam HALF_SLOTS = PAD_SLOTS / 2;
+  localparam HALF_W = (MQ_SLOT_W > 1) ? MQ_SLOT_W - 1 : 1;
   localparam BANKS = 9;
   localparam ROWS_PER_BANK = (MQ_ROWS + 2) / 3;
   localparam LAYERS_BANK0 = (MQ_LAYERS + 2) / 3;
@@ -44,20 +47,23 @@ module mq_radius_mem (
   // {quotient, remainder} of a layer or a row, rows padded to the layer width
   localparam CODE_W = MQ_LAYER_W + 2;
 
-  // row positions around the visit, and the entries taken from them
+  // Row positions around the visit. Self, down and up need the slot s, the
+  // others the even and the odd entry of the pair (w, w + 1).
   localparam POSITIONS = 7;
   localparam POS_SELF = 0;
-  localparam POS_NORTH = 1;
-  localparam POS_SOUTH = 2;
-  localparam POS_DOWN = 3;
-  localparam POS_DOWN_NORTH = 4;
-  localparam POS_UP = 5;
+  localparam POS_DOWN = 1;
+  localparam POS_UP = 2;
+  localparam POS_NORTH = 3;
+  localparam POS_SOUTH = 4;
+  localparam POS_DOWN_NORTH = 5;
   localparam POS_UP_SOUTH = 6;
-  localparam ENTRIES = MQ_DIRS + 1;
-  localparam ENTRY_SELF = MQ_DIRS;
-  localparam SIDE_WEST = 0;
-  localparam SIDE_EAST = 1;
-  localparam SIDE_SLOT = 2;
+  localparam SINGLE_POSITIONS = 3;
+
+  // cells 0 to 2 hold the single entries, then an even and an odd cell per pair
+  localparam CELLS = SINGLE_POSITIONS + 2 * (POSITIONS - SINGLE_POSITIONS);
+  localparam CELL_SLOT = 0;
+  localparam CELL_EVEN = 1;
+  localparam CELL_ODD = 2;
 
   input wire clk;
   input wire rst_n;
@@ -82,39 +88,27 @@ module mq_radius_mem (
   input wire [MQ_SLOTS-1:0] wr_mask;
   input wire [WORD_W-1:0] wr_data;
 
-  integer entry;
+  integer cell_index;
+  integer direction;
   integer layer_residue;
   integer row_residue;
   genvar layer_index;
   genvar row_index;
 
-  function automatic integer entry_position;
-    /* verilator lint_off UNUSEDSIGNAL */
+  function automatic integer cell_position;
     input integer index;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      case (index[MQ_DIR_W-1:0])
-        MQ_DIR_NW, MQ_DIR_NE: entry_position = POS_NORTH;
-        MQ_DIR_SW, MQ_DIR_SE: entry_position = POS_SOUTH;
-        MQ_DIR_DN: entry_position = POS_DOWN;
-        MQ_DIR_UP: entry_position = POS_UP;
-        MQ_DIR_DNW, MQ_DIR_DNE: entry_position = POS_DOWN_NORTH;
-        MQ_DIR_USW, MQ_DIR_USE: entry_position = POS_UP_SOUTH;
-        default: entry_position = POS_SELF;
-      endcase
+      if (index < SINGLE_POSITIONS) cell_position = index;
+      else cell_position = SINGLE_POSITIONS + (index - SINGLE_POSITIONS) / 2;
     end
   endfunction
 
-  function automatic integer entry_side;
-    /* verilator lint_off UNUSEDSIGNAL */
+  function automatic integer cell_kind;
     input integer index;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      case (index[MQ_DIR_W-1:0])
-        MQ_DIR_NW, MQ_DIR_SW, MQ_DIR_DNW, MQ_DIR_USW: entry_side = SIDE_WEST;
-        MQ_DIR_NE, MQ_DIR_SE, MQ_DIR_DNE, MQ_DIR_USE: entry_side = SIDE_EAST;
-        default: entry_side = SIDE_SLOT;
-      endcase
+      if (index < SINGLE_POSITIONS) cell_kind = CELL_SLOT;
+      else if ((index - SINGLE_POSITIONS) % 2 == 0) cell_kind = CELL_EVEN;
+      else cell_kind = CELL_ODD;
     end
   endfunction
 
@@ -172,16 +166,31 @@ module mq_radius_mem (
     end
   endfunction
 
-  function automatic [ENTRY_W-1:0] slot_entry;
+  // Slots 2 * index + parity of a padded row word, picked by a mux tree
+  function automatic [ENTRY_W-1:0] half_entry;
     input [PAD_SLOTS*ENTRY_W-1:0] word;
-    input [MQ_SLOT_W-1:0] index;
+    input parity;
+    input [HALF_W-1:0] index;
+    reg [HALF_SLOTS*ENTRY_W-1:0] level;
+    integer depth;
+    integer item;
     begin
-      slot_entry = word[index*ENTRY_W+:ENTRY_W];
+      for (item = 0; item < HALF_SLOTS; item = item + 1) begin
+        level[item*ENTRY_W+:ENTRY_W] = parity ? word[(2*item+1)*ENTRY_W+:ENTRY_W] :
+            word[(2*item)*ENTRY_W+:ENTRY_W];
+      end
+      for (depth = 0; depth < MQ_SLOT_W - 1; depth = depth + 1) begin
+        for (item = 0; item < (HALF_SLOTS >> (depth + 1)); item = item + 1) begin
+          level[item*ENTRY_W+:ENTRY_W] = index[depth] ? level[(2*item+1)*ENTRY_W+:ENTRY_W] :
+              level[(2*item)*ENTRY_W+:ENTRY_W];
+        end
+      end
+      half_entry = level[0+:ENTRY_W];
     end
   endfunction
 
-  // West and east slot of a visit. Slot -1 and slot MQ_SLOTS wrap, and only
-  // directions without a detector point there.
+  // West slot of a visit. Slot -1 and slot MQ_SLOTS wrap, and only directions
+  // without a detector point there.
   function automatic [MQ_SLOT_W-1:0] west_slot;
     input odd;
     input [MQ_SLOT_W-1:0] slot;
@@ -190,8 +199,71 @@ module mq_radius_mem (
     end
   endfunction
 
-  // Bank addresses of the read
-  localparam CALC_W = 16;
+  // Halves of (w, w + 1): the even slot is (w + 1) / 2 and the odd one w / 2
+  function automatic [HALF_W-1:0] even_index;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [MQ_SLOT_W-1:0] east;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      east = west_slot(odd, slot) + 1'b1;
+      even_index = east[MQ_SLOT_W-1:MQ_SLOT_W-HALF_W];
+    end
+  endfunction
+
+  function automatic [HALF_W-1:0] odd_index;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [MQ_SLOT_W-1:0] west;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      west = west_slot(odd, slot);
+      odd_index = west[MQ_SLOT_W-1:MQ_SLOT_W-HALF_W];
+    end
+  endfunction
+
+  // {odd, even} entries of a padded row word for a visit
+  function automatic [PAIR_W-1:0] slot_pair;
+    input [PAD_SLOTS*ENTRY_W-1:0] word;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    begin
+      slot_pair = {
+        half_entry(word, 1'b1, odd_index(odd, slot)), half_entry(word, 1'b0, even_index(odd, slot))
+      };
+    end
+  endfunction
+
+  function automatic [ENTRY_W-1:0] pair_cell;
+    input [PAIR_W-1:0] pair;
+    input integer kind;
+    input slot_odd;
+    begin
+      if ((kind == CELL_ODD) || ((kind == CELL_SLOT) && slot_odd))
+        pair_cell = pair[ENTRY_W+:ENTRY_W];
+      else pair_cell = pair[0+:ENTRY_W];
+    end
+  endfunction
+
+  function automatic [PAIR_W-1:0] pick_pair;
+    input [1:0] select;
+    input [PAIR_W-1:0] first;
+    input [PAIR_W-1:0] second;
+    input [PAIR_W-1:0] third;
+    begin
+      case (select)
+        2'd0: pick_pair = first;
+        2'd1: pick_pair = second;
+        default: pick_pair = third;
+      endcase
+    end
+  endfunction
+
+  // Bank addresses of the read. One bit above the bank address lets a row
+  // below zero wrap past every depth.
+  localparam CALC_W = BANK_ADDR_W + 1;
   localparam [CALC_W-1:0] ROWS_PER_BANK_C = ROWS_PER_BANK[CALC_W-1:0];
 
   wire [CALC_W-1:0] centre_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, rd_layer_quotient} *
@@ -215,7 +287,6 @@ module mq_radius_mem (
         if ((rd_row_remainder == 2'd2) && (row_residue == 0)) bank_word = bank_word + 1'b1;
         if ((rd_row_remainder == 2'd0) && (row_residue == 2)) bank_word = bank_word - 1'b1;
         depth_count = bank_layers(layer_residue) * ROWS_PER_BANK;
-        // A row below zero wraps to a large word and is not read either.
         read_enable[layer_residue*3+row_residue] = rd_valid && (bank_word < depth_count[CALC_W-1:0]);
         read_address[layer_residue*3+row_residue] = bank_word[BANK_ADDR_W-1:0];
       end
@@ -227,13 +298,13 @@ module mq_radius_mem (
   wire [CALC_W-1:0] write_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, wr_layer_quotient} *
       ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, wr_row_quotient};
   wire [BANK_ADDR_W-1:0] write_address = write_word[BANK_ADDR_W-1:0];
-  wire unused_write_word = |write_word[CALC_W-1:BANK_ADDR_W];
+  wire unused_write_word = write_word[CALC_W-1];
 
   reg [WORD_W-1:0] write_bit_mask;
 
   always @(*) begin
-    for (entry = 0; entry < MQ_SLOTS; entry = entry + 1) begin
-      write_bit_mask[entry*ENTRY_W+:ENTRY_W] = {ENTRY_W{wr_mask[entry]}};
+    for (cell_index = 0; cell_index < MQ_SLOTS; cell_index = cell_index + 1) begin
+      write_bit_mask[cell_index*ENTRY_W+:ENTRY_W] = {ENTRY_W{wr_mask[cell_index]}};
     end
   end
 
@@ -262,7 +333,7 @@ module mq_radius_mem (
   endgenerate
 
   // Write forwarding. A read compares the write's layer and row with its own
-  // three layers and rows, and takes the written entries of the pair it needs.
+  // three layers and rows, and takes the written cells of the pair it needs.
   wire [CODE_W-1:0] write_layer_code = {wr_layer_quotient, wr_layer_remainder};
   wire [CODE_W-1:0] write_row_code = {
     {(MQ_LAYER_W - MQ_ROW_W) {1'b0}}, wr_row_quotient, wr_row_remainder
@@ -276,8 +347,7 @@ module mq_radius_mem (
   };
   wire [PAD_SLOTS-1:0] write_mask_padded = {{(PAD_SLOTS - MQ_SLOTS) {1'b0}}, wr_mask};
 
-  // entries of the write that a read at this centre takes, and their data pair
-  function automatic [ENTRIES-1:0] forward_hits;
+  function automatic [CELLS-1:0] forward_hits;
     input [CODE_W-1:0] layer_code;
     input [CODE_W-1:0] row_code;
     input odd;
@@ -285,9 +355,8 @@ module mq_radius_mem (
     reg [2:0] layer_match;
     reg [2:0] row_match;
     reg [POSITIONS-1:0] position_hit;
-    reg [MQ_SLOT_W-1:0] west;
-    reg west_written;
-    reg east_written;
+    reg even_written;
+    reg odd_written;
     integer position;
     integer index;
     begin
@@ -302,42 +371,13 @@ module mq_radius_mem (
         position_hit[position] = wr_valid && layer_match[layer_step(position)+1] &&
             row_match[row_step(position)+1];
       end
-      forward_hits = {ENTRIES{1'b0}};
-      west = west_slot(odd, slot);
-      west_written = write_mask_padded[west];
-      east_written = write_mask_padded[west+1'b1];
-      for (index = 0; index < ENTRIES; index = index + 1) begin
-        case (entry_side(
-            index
-        ))
-          SIDE_WEST: forward_hits[index] = position_hit[entry_position(index)] && west_written;
-          SIDE_EAST: forward_hits[index] = position_hit[entry_position(index)] && east_written;
-          default:
-          forward_hits[index] = position_hit[entry_position(index)] &&
-              (odd ? east_written : west_written);
-        endcase
+      even_written = write_mask_padded[{even_index(odd, slot), 1'b0}];
+      odd_written  = write_mask_padded[{odd_index(odd, slot), 1'b1}];
+      for (index = 0; index < CELLS; index = index + 1) begin
+        forward_hits[index] = position_hit[cell_position(index)] &&
+            ((cell_kind(index) == CELL_ODD) || ((cell_kind(index) == CELL_SLOT) && slot[0]) ?
+             odd_written : even_written);
       end
-    end
-  endfunction
-
-  function automatic [PAIR_W-1:0] slot_pair;
-    input [PAD_SLOTS*ENTRY_W-1:0] word;
-    input odd;
-    input [MQ_SLOT_W-1:0] slot;
-    reg [MQ_SLOT_W-1:0] west;
-    begin
-      west = west_slot(odd, slot);
-      slot_pair = {slot_entry(word, west + 1'b1), slot_entry(word, west)};
-    end
-  endfunction
-
-  function automatic [ENTRY_W-1:0] pair_entry;
-    input [PAIR_W-1:0] pair;
-    input integer side;
-    input odd;
-    begin
-      if ((side == SIDE_EAST) || ((side == SIDE_SLOT) && odd)) pair_entry = pair[ENTRY_W+:ENTRY_W];
-      else pair_entry = pair[0+:ENTRY_W];
     end
   endfunction
 
@@ -354,19 +394,19 @@ module mq_radius_mem (
   reg [MQ_SLOT_W-1:0] stage2_slot_reg;
   reg [MQ_DIRS-1:0] stage1_exists_reg;
   reg [MQ_DIRS-1:0] stage2_exists_reg;
-  reg [ENTRIES-1:0] stage1_pending_reg;
+  reg [CELLS-1:0] stage1_pending_reg;
   reg [PAIR_W-1:0] stage1_pending_pair_reg;
-  reg [ENTRIES*ENTRY_W-1:0] stage2_entries_reg;
+  reg [CELLS*ENTRY_W-1:0] stage2_cells_reg;
 
   wire [CODE_W-1:0] read_layer_code = {rd_layer_quotient, rd_layer_remainder};
   wire [CODE_W-1:0] read_row_code = {
     {(MQ_LAYER_W - MQ_ROW_W) {1'b0}}, rd_row_quotient, rd_row_remainder
   };
-  wire [ENTRIES-1:0] hit0 = forward_hits(read_layer_code, read_row_code, rd_row_odd, rd_slot);
-  wire [ENTRIES-1:0] hit1 = forward_hits(
+  wire [CELLS-1:0] hit0 = forward_hits(read_layer_code, read_row_code, rd_row_odd, rd_slot);
+  wire [CELLS-1:0] hit1 = forward_hits(
       stage1_layer_code_reg, stage1_row_code_reg, stage1_odd_reg, stage1_slot_reg
   );
-  wire [ENTRIES-1:0] hit2 = forward_hits(
+  wire [CELLS-1:0] hit2 = forward_hits(
       stage2_layer_code_reg, stage2_row_code_reg, stage2_odd_reg, stage2_slot_reg
   );
   wire [PAIR_W-1:0] write_pair0 = slot_pair(write_padded, rd_row_odd, rd_slot);
@@ -403,8 +443,8 @@ module mq_radius_mem (
   reg [PAIR_W-1:0] bank_pair[0:2][0:2];
   reg [PAIR_W-1:0] layer_pair[0:2][0:2];
   reg [PAIR_W-1:0] position_pair[0:POSITIONS-1];
-  reg [ENTRIES*ENTRY_W-1:0] entries_next;
-  reg [ENTRY_W-1:0] stage1_entry;
+  reg [CELLS*ENTRY_W-1:0] cells_next;
+  reg [ENTRY_W-1:0] stage1_cell;
   integer row_position;
   integer step_index;
 
@@ -424,43 +464,92 @@ module mq_radius_mem (
     // layer step first, then row step
     for (step_index = 0; step_index < 3; step_index = step_index + 1) begin
       for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-        layer_pair[step_index][row_residue] =
-            bank_pair[residue_step(stage1_layer_code_reg[1:0], step_index-1)][row_residue];
+        layer_pair[step_index][row_residue] = pick_pair(
+          residue_step(
+            stage1_layer_code_reg[1:0], step_index - 1
+          ),
+          bank_pair[0][row_residue],
+          bank_pair[1][row_residue],
+          bank_pair[2][row_residue]
+        );
       end
     end
 
     for (row_position = 0; row_position < POSITIONS; row_position = row_position + 1) begin
-      position_pair[row_position] = layer_pair[layer_step(row_position)+1][
-          residue_step(stage1_row_code_reg[1:0], row_step(row_position))];
+      position_pair[row_position] = pick_pair(
+        residue_step(
+          stage1_row_code_reg[1:0], row_step(row_position)
+        ),
+        layer_pair[layer_step(
+          row_position
+        )+1][0],
+        layer_pair[layer_step(
+          row_position
+        )+1][1],
+        layer_pair[layer_step(
+          row_position)+1][2]
+      );
     end
 
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      stage1_entry =
-          pair_entry(position_pair[entry_position(entry)], entry_side(entry), stage1_odd_reg);
-      if (stage1_pending_reg[entry])
-        stage1_entry = pair_entry(stage1_pending_pair_reg, entry_side(entry), stage1_odd_reg);
-      if (hit1[entry]) stage1_entry = pair_entry(write_pair1, entry_side(entry), stage1_odd_reg);
-      entries_next[entry*ENTRY_W+:ENTRY_W] = stage1_entry;
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
+      stage1_cell = pair_cell(position_pair[cell_position(cell_index)], cell_kind(cell_index),
+                              stage1_slot_reg[0]);
+      if (stage1_pending_reg[cell_index])
+        stage1_cell = pair_cell(stage1_pending_pair_reg, cell_kind(cell_index), stage1_slot_reg[0]);
+      if (hit1[cell_index])
+        stage1_cell = pair_cell(write_pair1, cell_kind(cell_index), stage1_slot_reg[0]);
+      cells_next[cell_index*ENTRY_W+:ENTRY_W] = stage1_cell;
     end
   end
 
   always @(posedge clk) begin
-    stage2_entries_reg <= entries_next;
+    stage2_cells_reg <= cells_next;
   end
 
-  // Last write, then directions without a detector read as zero
+  // Last write, the cells put in direction order, and directions without a
+  // detector read as zero
+  reg [CELLS*ENTRY_W-1:0] cells_final;
+  reg [ENTRY_W-1:0] stage2_cell;
   reg [ENTRY_W-1:0] self_next;
   reg [MQ_DIRS*ENTRY_W-1:0] near_next;
-  reg [ENTRY_W-1:0] entry_value;
+  reg west_odd;
+
+  // {east, west} of a pair position, from its even and odd cells
+  function automatic [PAIR_W-1:0] west_east;
+    input [CELLS*ENTRY_W-1:0] cells;
+    input integer position;
+    input west_odd_slot;
+    reg [ENTRY_W-1:0] even_cell;
+    reg [ENTRY_W-1:0] odd_cell;
+    begin
+      even_cell = cells[(SINGLE_POSITIONS+2*(position-SINGLE_POSITIONS))*ENTRY_W+:ENTRY_W];
+      odd_cell  = cells[(SINGLE_POSITIONS+2*(position-SINGLE_POSITIONS)+1)*ENTRY_W+:ENTRY_W];
+      west_east = west_odd_slot ? {even_cell, odd_cell} : {odd_cell, even_cell};
+    end
+  endfunction
 
   always @(*) begin
-    self_next = stage2_entries_reg[ENTRY_SELF*ENTRY_W+:ENTRY_W];
-    if (hit2[ENTRY_SELF]) self_next = pair_entry(write_pair2, SIDE_SLOT, stage2_odd_reg);
-    for (entry = 0; entry < MQ_DIRS; entry = entry + 1) begin
-      entry_value = stage2_entries_reg[entry*ENTRY_W+:ENTRY_W];
-      if (hit2[entry]) entry_value = pair_entry(write_pair2, entry_side(entry), stage2_odd_reg);
-      if (!stage2_exists_reg[entry]) entry_value = {ENTRY_W{1'b0}};
-      near_next[entry*ENTRY_W+:ENTRY_W] = entry_value;
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
+      stage2_cell = stage2_cells_reg[cell_index*ENTRY_W+:ENTRY_W];
+      if (hit2[cell_index])
+        stage2_cell = pair_cell(write_pair2, cell_kind(cell_index), stage2_slot_reg[0]);
+      cells_final[cell_index*ENTRY_W+:ENTRY_W] = stage2_cell;
+    end
+
+    west_odd = stage2_odd_reg ^ stage2_slot_reg[0];
+    self_next = cells_final[POS_SELF*ENTRY_W+:ENTRY_W];
+    near_next[MQ_DIR_DN*ENTRY_W+:ENTRY_W] = cells_final[POS_DOWN*ENTRY_W+:ENTRY_W];
+    near_next[MQ_DIR_UP*ENTRY_W+:ENTRY_W] = cells_final[POS_UP*ENTRY_W+:ENTRY_W];
+    {near_next[MQ_DIR_NE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_NW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_NORTH, west_odd);
+    {near_next[MQ_DIR_SE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_SW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_SOUTH, west_odd);
+    {near_next[MQ_DIR_DNE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_DNW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_DOWN_NORTH, west_odd);
+    {near_next[MQ_DIR_USE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_USW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_UP_SOUTH, west_odd);
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      if (!stage2_exists_reg[direction]) near_next[direction*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
     end
   end
 
