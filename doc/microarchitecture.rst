@@ -430,17 +430,31 @@ row             slots        entries
 (l + 1, u + 1)  w, w + 1     USW, USE
 ==============  ===========  ===================
 
-The slot s is always w or w + 1, so every bank only has to give up the pair (w, w + 1). The seven rows fall into seven different banks, and the two banks left over are read but not used.
+The slot s is always w or w + 1, and the seven rows fall into seven different banks (the two banks left over are read but not used). Of w and w + 1 one slot is even and one is odd, so every bank gives up one even entry, at slot ``2 * ((w + 1) / 2)``, and one odd entry, at slot ``2 * (w / 2) + 1``. Each is a 4-to-1 select at d = 17. Take an even row with s = 3, so w = 3. Every bank gives slot 4 as its even entry and slot 3 as its odd entry, and NW is the odd entry of row u - 1 while NE is its even entry. Slot -1 and slot MQ_SLOTS wrap around inside the word, and only directions without a detector point there.
 
-The read still takes three cycles. In cycle 0 we form the three layers l - 1, l, l + 1 and the three rows u - 1, u, u + 1 as (quotient, remainder) pairs. Each bank address is the centre address ``lq * ROWS_PER_BANK + rq`` plus a constant (0 or plus or minus ROWS_PER_BANK for the layer, 0 or plus or minus 1 for the row) chosen by the two remainders. A bank whose row lies outside the memory is not read, and its entries belong to directions without a detector. In cycle 1 every bank output gives up its pair, the nine pairs are moved to the seven row positions (by layer remainder first, then by row remainder), and the three rows that need one slot keep the entry of s. The stage register holds the eleven entries (77 bits) instead of nine row words. Cycle 2 merges the last write, clears the entries of directions without a detector and registers the answer.
+The read still takes three cycles. In cycle 0 we form the three layers l - 1, l, l + 1 and the three rows u - 1, u, u + 1 as (quotient, remainder) pairs. Each bank address is the centre address ``lq * ROWS_PER_BANK + rq`` plus a constant (0 or plus or minus ROWS_PER_BANK for the layer, 0 or plus or minus 1 for the row) chosen by the two remainders. A bank whose row lies outside the memory is not read, and its entries belong to directions without a detector. In cycle 1 every bank output gives up its even and odd entry, the nine pairs are moved to the seven row positions (by layer remainder first, then by row remainder), and the three rows that need one slot keep the entry of s. The stage register holds eleven entries (77 bits) instead of nine row words. Cycle 2 merges the last write, puts the even and odd entries of each pair row in west and east order (by the parity of w), clears the entries of directions without a detector and registers the answer.
 
-Forwarding. A bank returns the old word for a write in the cycle of the read, and the answer is formed two cycles later, so every write in the three cycles of a read is merged into it. The write is matched on its row and not on the bank address. Its layer is compared with the three layers of the read and its row with the three rows, which gives the one position it can hit, and its mask bits at w and w + 1 say which entries of that position it changes. Only those entries are taken from the write, so each stage forwards at most two entries of 7 bits. Lane writes, radius clears and the row writes of the load and the clear all go through the same compare.
+Forwarding. A bank returns the old word for a write in the cycle of the read, and the answer is formed two cycles later, so every write in the three cycles of a read is merged into it. The write is matched on its row and not on the bank address. Its layer is compared with the three layers of the read and its row with the three rows, which gives the one position it can hit, and its mask bits at the even and the odd slot say which entries of that position it changes. Only those entries are taken from the write, so each stage forwards at most two entries of 7 bits. Lane writes, radius clears and the row writes of the load and the clear all go through the same compare.
 
 What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read.
 
 Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
 
 Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck.
+
+Area. The table gives generic gates of the mem build with the hierarchy kept, from Yosys (``synth -noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, RAM macros as black boxes), before and after this change. There is no make target for this count, and ``make synth`` has not been run on the change.
+
+===============================================  ======  ======
+part                                             before  after
+===============================================  ======  ======
+radius memory (mq_radius_mem)                    10,867  3,098
+radius ports (mq_growth_radius and its locates)  3,006   1,420
+two lanes with their union and recheck queues    7,714   7,134
+issue with its locate, probe and join queues     1,920   1,920
+total                                            23,507  13,572
+===============================================  ======  ======
+
+The radius ports now have two locates, one for the neighbourhood reads of the peeler and one for its radius clears, in place of the clear queue and the answer mask.
 
 Peeler
 ~~~~~~
@@ -545,7 +559,7 @@ top glue                 168     0
 total           42,000   73,778
 ==============  =======  ======  ======
 
-The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
+The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory and lanes were reworked after this run (see `Radius memory and lanes`_), and ``make synth`` has not been run since.
 
 Departures from the customer's plan
 -----------------------------------
