@@ -259,10 +259,10 @@ module mq_growth_lane (
   reg [MQ_DIRS-1:0] b_boundary_reg;
   reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] b_share_reg;
 
-  reg [MQ_RADIUS_W:0] sum_old;
-  reg [MQ_RADIUS_W:0] sum_new;
+  // radius this end needs to reach the weight, negative when the far end covers it
+  reg signed [MQ_RADIUS_W+1:0] need;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [MQ_RADIUS_W:0] gap;
+  reg signed [MQ_RADIUS_W+1:0] gap;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MQ_RADIUS_W-1:0] threshold;
   reg grown_old;
@@ -274,19 +274,15 @@ module mq_growth_lane (
   wire offer = !complete && ((a_kind_reg == KIND_GROW) || ((a_kind_reg == KIND_SETTLE) && a_active_reg));
 
   always @(*) begin
-    gap = {(MQ_RADIUS_W + 1) {1'b0}};
+    gap = {(MQ_RADIUS_W + 2) {1'b0}};
     complete = 1'b1;
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       threshold = a_threshold_reg[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-      if (a_boundary_reg[direction]) begin
-        sum_old = {1'b0, a_radius_old_reg};
-        sum_new = {1'b0, a_radius_new_reg};
-      end else begin
-        sum_old = {1'b0, a_radius_old_reg} + {1'b0, a_far_radius_reg[direction*MQ_RADIUS_W+:MQ_RADIUS_W]};
-        sum_new = {1'b0, a_radius_new_reg} + {1'b0, a_far_radius_reg[direction*MQ_RADIUS_W+:MQ_RADIUS_W]};
-      end
-      grown_old = (sum_old >= {1'b0, threshold});
-      grown_new = (sum_new >= {1'b0, threshold});
+      need = $signed({2'b00, threshold});
+      if (!a_boundary_reg[direction])
+        need = need - $signed({2'b00, a_far_radius_reg[direction*MQ_RADIUS_W+:MQ_RADIUS_W]});
+      grown_old = (need <= $signed({2'b00, a_radius_old_reg}));
+      grown_new = (need <= $signed({2'b00, a_radius_new_reg}));
       if (a_exists_reg[direction] && !grown_new) complete = 1'b0;
 
       // The slow path reports each grown edge once per pass from the end with
@@ -310,7 +306,7 @@ module mq_growth_lane (
         if (a_boundary_reg[direction] || !a_far_flag_reg[direction]) begin
           share_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = threshold - a_radius_new_reg;
         end else begin
-          gap = {1'b0, threshold} - sum_new + 1'b1;
+          gap = need - $signed({2'b00, a_radius_new_reg}) + 6'sd1;
           share_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = gap[MQ_RADIUS_W:1];
         end
       end
