@@ -41,7 +41,7 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - No layout has been run, and the rebuilt units have not been timed. The union-find lanes have a path of about 41 gate levels from the root select through the forwarding compare and the size add to the write data register, up from 33.
    * - area (45,000 cells)
-     - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000) and the union-find unit (12,901 against 6,000) are the largest. The growth engine's radius memory and lanes were reworked after that run and come to 13,572 generic gates against 23,507 before (:doc:`microarchitecture`, radius memory and lanes), and make synth has not been run on them. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
+     - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000) and the union-find unit (12,901 against 6,000) are the largest. The growth engine's radius memory and lanes were reworked after that run and come to 13,226 generic gates against 23,507 before (:doc:`microarchitecture`, radius memory and lanes), and make synth has not been run on them. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
    * - ingress and weight table area (budget 3,000 cells each)
      - Missed in standard cells (4,127 in the by-unit report of make synth), met in Yosys generic cells (2,479). Most of the ingress's cells are 640 flip-flops of the Z ring, the previous X rows and the beat register. The weight table gives 3,526.
    * - SRAM macro capacity

@@ -440,7 +440,7 @@ What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its
 
 Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
 
-Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck.
+Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck. For each direction the lane forms the radius it needs, the weight less the far radius (the weight alone for a boundary edge), and compares the old and the new radius with it, so the two sums of the radii are not built.
 
 Area. The table gives generic gates of the mem build with the hierarchy kept, from Yosys (``synth -noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, RAM macros as black boxes), before and after this change. There is no make target for this count, and ``make synth`` has not been run on the change.
 
@@ -449,12 +449,12 @@ part                                             before  after
 ===============================================  ======  ======
 radius memory (mq_radius_mem)                    10,867  3,098
 radius ports (mq_growth_radius and its locates)  3,006   1,420
-two lanes with their union and recheck queues    7,714   7,134
+two lanes with their union and recheck queues    7,714   6,788
 issue with its locate, probe and join queues     1,920   1,920
-total                                            23,507  13,572
+total                                            23,507  13,226
 ===============================================  ======  ======
 
-The radius ports now have two locates, one for the neighbourhood reads of the peeler and one for its radius clears, in place of the clear queue and the answer mask.
+The radius ports now have two locates, one for the neighbourhood reads of the peeler and one for its radius clears, in place of the clear queue and the answer mask. The visits see the same radii as before, so ``make perf PERF_ARGS="--total-rounds 1000"`` gives the same grow phase before and after (865.5 cycles per job on average, 1,615 at the 99th percentile), and the peel phase went from 1,727.1 to 1,726.2 cycles.
 
 Peeler
 ~~~~~~
@@ -506,7 +506,7 @@ Overflow. If the touched list overflowed during the load (``dl_overflow``), the 
 
 The scan holds while the clears that the peeler has counted as waiting for a cycle without a neighbourhood read are not zero. The growth engine now writes every clear in the cycle after ``rc_valid`` (see `Radius memory and lanes`_), so this hold is only conservative.
 
-End of the peel. The peeler raises peel_done only once ``rc_idle`` is high, which means the last radius clear has been written. This mattered while a clear read its row and wrote the whole row back three cycles later, because a row write of the clear phase in between would have been undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase had zeroed the row of e while rc(r) was in flight, the write-back of rc(r) would have restored the erased bit of e, and the next job would have seen weight 0 on the edges of e. A clear is now a masked write of one entry, so this cannot happen, and the wait costs at most one cycle. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
+End of the peel. The peeler raises peel_done only once ``rc_idle`` is high, which means the last radius clear has been written. This mattered while a clear read its row and wrote the whole row back three cycles later, because a row write of the clear phase in between would have been undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase had zeroed the row of e while rc(r) was in flight, the write-back of rc(r) would have restored the erased bit of e, and the next job would have seen weight 0 on the edges of e. A clear is now a masked write of one entry, so this cannot happen any more, and the wait is kept. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
 
 The wait costs one or two cycles a job (``make perf``: 2,383.7 cycles of peel per job against 2,382.8 without it).
 
