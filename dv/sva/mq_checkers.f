@@ -12,6 +12,7 @@ dv/sva/mq_uf_forest_checker.sv
 dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_peeler_checker.sv
 dv/sva/mq_radius_clean_checker.sv
+dv/sva/mq_radius_mem_checker.sv
 dv/sva/mq_window_manager_checker.sv
 dv/sva/mq_round_commit_checker.sv
 dv/sva/mq_commit_boundary_checker.sv
@@ -28,6 +29,7 @@ dv/sva/mq_uf_forest_bind.sv
 dv/sva/mq_uf_lock_table_bind.sv
 dv/sva/mq_peeler_bind.sv
 dv/sva/mq_radius_clean_bind.sv
+dv/sva/mq_radius_mem_bind.sv
 dv/sva/mq_window_manager_bind.sv
 dv/sva/mq_round_commit_bind.sv
 dv/sva/mq_job_queue_bind.sv
