@@ -62,8 +62,6 @@ Weaknesses
      - effect
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
-   * - radius clear queue
-     - A radius clear waits for a cycle without a neighbourhood read. The queue holds eight clears, so a peeler that reads every cycle while it sends more than eight clears would overflow it, which the growth checker reports.
    * - union lock fairness
      - A union lane that locks one root union after union keeps the lock, and a union of the other lane on that root waits until the run ends.
    * - open bottom in the unit testbenches

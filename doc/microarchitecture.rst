@@ -392,7 +392,7 @@ The status and rewake parts send each list entry through the visit pipeline as a
 
 In scan mode the touched list is walked instead. The scan grow visit grows only active detectors, the scan settle part visits every touched detector with the final radii and so sets every flag exactly, and no rechecks are queued. A scan report visit ignores the flag, because a free detector never has the larger radius on a grown edge and so never reports one.
 
-The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane reads its neighbourhood three cycles after issue and writes the row one cycle after the data arrives. The radius memory merges writes into reads in flight, the lanes snoop writes that come later, and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
+The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane gets its neighbourhood three cycles after issue and writes its own radius entry one cycle after the data arrives. The radius memory merges writes into reads in flight (see `Radius memory and lanes`_), and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
 A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
 
@@ -419,7 +419,7 @@ signal              direction  meaning
 ``rc_idle``         out        no radius clear is queued or waiting for its write-back
 ==================  =========  ======================================================================
 
-The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear needs a read of the detector's row, so the growth engine queues it (eight entries) and reads the row in a cycle when ``nb_valid`` is low. The write lands three cycles later. Until then every neighbourhood answer that leaves the engine has the pending words masked to zero, so a read issued after the clear sees the cleared word. An answer to a read issued up to three cycles before the clear can show it cleared as well, as with any other write to the radius memory. The queue drains as long as the peeler leaves one idle read cycle per clear on average, and the bound checker flags an overflow.
+The defect list is the head of the touched list, which the load fills in address order. TOUCH_INDEX_W is 10, as the touched list has 768 entries. A radius clear writes zero to the detector's entry in the cycle after ``rc_valid``, so a neighbourhood read issued in the cycle of the clear or later sees the cleared entry. A read issued one cycle before the clear can show it cleared as well, as with any other write to the radius memory.
 
 After a job whose peel ran to ``peel_done``, the clear walks only the defect list and writes the rows of those detectors to zero. The peeler has retired every detector of every cluster by then, so only erased detectors outside every cluster are left, and those are on the defect list. Without a peel, and after a touched-list overflow, the clear runs as before. The growth testbench has no peeler to retire clusters, so it sets the parameter ``PEEL_RETIRES`` of mq_growth to 0 and keeps the full clear.
 
@@ -445,6 +445,51 @@ total                                   6,998        4,975
 
 ``make perf PERF_ARGS="--total-rounds 1000"`` gave a mean load of 101.3 cycles (100.9 with the previous design), a mean grow phase of 866.9 cycles (865.5) and a worst grow phase of 1,676 cycles (1,671). A tag now stays busy until its answer is taken, which costs the status parts little. Giving each bank four tags of its own would have removed the answer multiplexers of the tag registers, but it raised the mean grow phase to 911.9 cycles in the same run, so the eight tags stay shared.
 
+
+Radius memory and lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The radius memory keeps its nine banks, selected by (layer mod 3, row mod 3), and a bank word still holds one row of MQ_SLOTS entries of 7 bits at address ``(l / 3) * ROWS_PER_BANK + u / 3``, where ROWS_PER_BANK is ``(MQ_ROWS + 2) / 3``. The banks are masked RAMs (mq_ram_1r1w_mask), and every write carries one mask bit per entry. A lane writes only the entry of its own detector, the radius clears of the peeler write one entry of zeros, and the load and the clear part write whole rows. The lanes therefore never read or hold a row word, and no write can undo a later write to another entry of the same row.
+
+A visit of (l, u, s) needs eleven entries from seven rows. With w = s - 1 in odd rows and w = s in even rows, they are:
+
+==============  ===========  ===================
+row             slots        entries
+==============  ===========  ===================
+(l, u)          s            own entry
+(l, u - 1)      w, w + 1     NW, NE
+(l, u + 1)      w, w + 1     SW, SE
+(l - 1, u)      s            DN
+(l - 1, u - 1)  w, w + 1     DNW, DNE
+(l + 1, u)      s            UP
+(l + 1, u + 1)  w, w + 1     USW, USE
+==============  ===========  ===================
+
+The slot s is always w or w + 1, and the seven rows fall into seven different banks (the two banks left over are read but not used). Of w and w + 1 one slot is even and one is odd, so every bank gives up one even entry, at slot ``2 * ((w + 1) / 2)``, and one odd entry, at slot ``2 * (w / 2) + 1``. Each is a 4-to-1 select at d = 17. Take an even row with s = 3, so w = 3. Every bank gives slot 4 as its even entry and slot 3 as its odd entry, and NW is the odd entry of row u - 1 while NE is its even entry. Slot -1 and slot MQ_SLOTS wrap around inside the word, and only directions without a detector point there.
+
+The read still takes three cycles. In cycle 0 we form the three layers l - 1, l, l + 1 and the three rows u - 1, u, u + 1 as (quotient, remainder) pairs. Each bank address is the centre address ``lq * ROWS_PER_BANK + rq`` plus a constant (0 or plus or minus ROWS_PER_BANK for the layer, 0 or plus or minus 1 for the row) chosen by the two remainders. A bank whose row lies outside the memory is not read, and its entries belong to directions without a detector. In cycle 1 every bank output gives up its even and odd entry, the nine pairs are moved to the seven row positions (by layer remainder first, then by row remainder), and the three rows that need one slot keep the entry of s. The stage register holds eleven entries (77 bits) instead of nine row words. Cycle 2 merges the last write, puts the even and odd entries of each pair row in west and east order (by the parity of w), clears the entries of directions without a detector and registers the answer.
+
+Forwarding. A bank returns the old word for a write in the cycle of the read, and the answer is formed two cycles later, so every write in the three cycles of a read is merged into it. The write is matched on its row and not on the bank address. Its layer is compared with the three layers of the read and its row with the three rows, which gives the one position it can hit, and its mask bits at the even and the odd slot say which entries of that position it changes. Only those entries are taken from the write, so each stage forwards at most two entries of 7 bits. Lane writes, radius clears and the row writes of the load and the clear all go through the same compare.
+
+What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read. The bound checker of mq_radius_mem keeps a copy of every written entry and compares each answer with it three cycles after the read, which covers the own entry, every far end inside the memory and the zero of every direction without a detector.
+
+Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
+
+Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck. For each direction the lane forms the radius it needs, the weight less the far radius (the weight alone for a boundary edge), and compares the old and the new radius with it, so the two sums of the radii are not built.
+
+Area. The table gives generic gates of the mem build with the hierarchy kept, from Yosys (``synth -noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, RAM macros as black boxes), before and after this change. There is no make target for this count, and ``make synth`` has not been run on the change.
+
+===============================================  ======  ======
+part                                             before  after
+===============================================  ======  ======
+radius memory (mq_radius_mem)                    10,867  3,098
+radius ports (mq_growth_radius and its locates)  3,006   1,420
+two lanes with their union and recheck queues    7,714   6,788
+issue with its locate, probe and join queues     1,920   1,920
+total                                            23,507  13,226
+===============================================  ======  ======
+
+The radius ports now have two locates, one for the neighbourhood reads of the peeler and one for its radius clears, in place of the clear queue and the answer mask. The visits see the same radii as before, so ``make perf PERF_ARGS="--total-rounds 1000"`` gives the same grow phase before and after (865.5 cycles per job on average, 1,615 at the 99th percentile), and the peel phase went from 1,727.1 to 1,726.2 cycles.
 
 Peeler
 ~~~~~~
@@ -503,9 +548,9 @@ The revision for area (the geometry, probe address, address conversion and overf
 
 Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every address of the window's layers in order, in the cycles the search leaves free, and queues the defects. Below D_MAX these addresses include rows and slots that hold no detector. Their radius words are zero, so they start no search. A single address counter is cheaper than counting layers, rows and slots, and we accept the longer scan (2.4 times as many reads at d = 11 in the mem build, none more at d = 17). The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
 
-The growth engine queues radius clears (eight entries) and writes one only in a cycle without a neighbourhood read. The walk leaves several such cycles per detector, but the scan would fill them all. We count the clears that have not yet had a free cycle, and the scan holds while that count is not zero.
+The scan holds while the clears that the peeler has counted as waiting for a cycle without a neighbourhood read are not zero. The growth engine now writes every clear in the cycle after ``rc_valid`` (see `Radius memory and lanes`_), so this hold is only conservative.
 
-End of the peel. A queued clear reads its radius row and writes it back three cycles later with one entry zeroed. The clear phase that follows writes whole rows to zero, and a row write that landed between that read and that write-back would be undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase zeroed the row of e while rc(r) was still in flight, the write-back of rc(r) would restore the erased bit of e, and the next job would see weight 0 on the edges of e. The peeler therefore raises peel_done only once ``rc_idle`` is high, which means the queue is empty and the last write-back has been written. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear, so the same rule covers it. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
+End of the peel. The peeler raises peel_done only once ``rc_idle`` is high, which means the last radius clear has been written. This mattered while a clear read its row and wrote the whole row back three cycles later, because a row write of the clear phase in between would have been undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase had zeroed the row of e while rc(r) was in flight, the write-back of rc(r) would have restored the erased bit of e, and the next job would have seen weight 0 on the edges of e. A clear is now a masked write of one entry, so this cannot happen any more, and the wait is kept. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
 
 The wait costs one or two cycles a job (``make perf``: 2,383.7 cycles of peel per job against 2,382.8 without it).
 
@@ -558,7 +603,7 @@ top glue                 168     0
 total           42,000   73,778
 ==============  =======  ======  ======
 
-The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory select and write forwarding were not reworked in this revision and remain its largest part.
+The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory and lanes were reworked after this run (see `Radius memory and lanes`_), and ``make synth`` has not been run since.
 
 The cells above were measured before the ingress, the weight table, the frame and the history were reworked for area, and ``make synth`` has not been run since. For those units we compared generic gates with the hierarchy kept, from ``yosys -p "read_liberty -lib LIBS; read_slang -f rtl/mq_mem.f --top mq_decoder_mem --keep-hierarchy -DMQ_MACROS syn/mq_ram_1r1w_macro.v syn/mq_ram_sp_macro.v; hierarchy -top mq_decoder_mem; synth -top mq_decoder_mem -noabc; abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; stat"``, where LIBS are the fakeregfile_32x46, 64x64 and 128x64 liberty files of the ASAP7 platform. A flip-flop counts as one gate here, and a flip-flop with an enable becomes two standard cells in ASAP7, so the standard cells fall by more than the table shows for the ingress, whose rings were such flip-flops.
 

@@ -1,9 +1,10 @@
 // Radius memory of the growth engine. Nine 1R1W banks are selected by (layer
-// mod 3, row mod 3), and each word holds one row of MQ_SLOTS detectors, so a
-// read of detector (l, u, s) gets rows u - 1 to u + 1 of layers l - 1 to l + 1
-// in a single cycle. The read is three cycles deep and merges every row write
-// up to and including its third cycle, so the caller only has to watch writes
-// that come after the data is out.
+// mod 3, row mod 3) and each word holds one row of MQ_SLOTS entries, so the
+// seven rows around a detector sit in seven different banks. A read takes one
+// even and one odd slot from every bank, which together are the slots w and
+// w + 1 the visit needs, and moves them to their row positions. Writes are
+// masked per entry, and a write in any of the three cycles of a read is merged
+// into the entries it hits.
 module mq_radius_mem (
     clk,
     rst_n,
@@ -18,12 +19,12 @@ module mq_radius_mem (
     rd_out_valid,
     rd_self,
     rd_near,
-    rd_row_word,
     wr_valid,
     wr_layer_quotient,
     wr_layer_remainder,
     wr_row_quotient,
     wr_row_remainder,
+    wr_mask,
     wr_data
 );
 
@@ -32,21 +33,37 @@ module mq_radius_mem (
 
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
+  localparam PAD_SLOTS = 1 << MQ_SLOT_W;
+  localparam HALF_SLOTS = PAD_SLOTS / 2;
+  localparam HALF_W = (MQ_SLOT_W > 1) ? MQ_SLOT_W - 1 : 1;
   localparam BANKS = 9;
   localparam ROWS_PER_BANK = (MQ_ROWS + 2) / 3;
   localparam LAYERS_BANK0 = (MQ_LAYERS + 2) / 3;
   localparam LAYERS_BANK1 = (MQ_LAYERS + 1) / 3;
   localparam LAYERS_BANK2 = MQ_LAYERS / 3;
   localparam BANK_ADDR_W = $clog2(LAYERS_BANK0 * ROWS_PER_BANK);
+  localparam PAIR_W = 2 * ENTRY_W;
 
-  // neighbourhood positions, (layer step + 1) * 3 + (row step + 1)
-  localparam POS_DOWN_NORTH = 0;
+  // {quotient, remainder} of a layer or a row, rows padded to the layer width
+  localparam CODE_W = MQ_LAYER_W + 2;
+
+  // Row positions around the visit. Self, down and up need the slot s, the
+  // others the even and the odd entry of the pair (w, w + 1).
+  localparam POSITIONS = 7;
+  localparam POS_SELF = 0;
   localparam POS_DOWN = 1;
+  localparam POS_UP = 2;
   localparam POS_NORTH = 3;
-  localparam POS_SELF = 4;
-  localparam POS_SOUTH = 5;
-  localparam POS_UP = 7;
-  localparam POS_UP_SOUTH = 8;
+  localparam POS_SOUTH = 4;
+  localparam POS_DOWN_NORTH = 5;
+  localparam POS_UP_SOUTH = 6;
+  localparam SINGLE_POSITIONS = 3;
+
+  // cells 0 to 2 hold the single entries, then an even and an odd cell per pair
+  localparam CELLS = SINGLE_POSITIONS + 2 * (POSITIONS - SINGLE_POSITIONS);
+  localparam CELL_SLOT = 0;
+  localparam CELL_EVEN = 1;
+  localparam CELL_ODD = 2;
 
   input wire clk;
   input wire rst_n;
@@ -62,39 +79,62 @@ module mq_radius_mem (
   output reg rd_out_valid;
   output reg [ENTRY_W-1:0] rd_self;
   output reg [MQ_DIRS*ENTRY_W-1:0] rd_near;
-  output reg [WORD_W-1:0] rd_row_word;
 
   input wire wr_valid;
   input wire [MQ_LAYER_W-1:0] wr_layer_quotient;
   input wire [1:0] wr_layer_remainder;
   input wire [MQ_ROW_W-1:0] wr_row_quotient;
   input wire [1:0] wr_row_remainder;
+  input wire [MQ_SLOTS-1:0] wr_mask;
   input wire [WORD_W-1:0] wr_data;
 
-  integer bank;
-  integer position;
+  integer cell_index;
+  integer direction;
+  integer layer_residue;
+  integer row_residue;
   genvar layer_index;
   genvar row_index;
 
-  // Quotient of the neighbouring layer or row with residue `target`, seen from
-  // a centre with residue `centre`. The top bit is set when it falls below 0.
-  function [MQ_LAYER_W:0] near_quotient;
-    input [MQ_LAYER_W-1:0] quotient;
-    input [1:0] centre;
-    input [1:0] target;
-    reg [MQ_LAYER_W:0] result;
+  function automatic integer cell_position;
+    input integer index;
     begin
-      result = {1'b0, quotient};
-      if ((target == centre + 2'd1) || ((centre == 2'd2) && (target == 2'd0))) begin
-        if (centre == 2'd2) result = result + 1'b1;
-      end else if (target != centre) begin
-        if (centre == 2'd0) result = result - 1'b1;
-      end
-      near_quotient = result;
+      if (index < SINGLE_POSITIONS) cell_position = index;
+      else cell_position = SINGLE_POSITIONS + (index - SINGLE_POSITIONS) / 2;
     end
   endfunction
 
-  function [1:0] residue_step;
+  function automatic integer cell_kind;
+    input integer index;
+    begin
+      if (index < SINGLE_POSITIONS) cell_kind = CELL_SLOT;
+      else if ((index - SINGLE_POSITIONS) % 2 == 0) cell_kind = CELL_EVEN;
+      else cell_kind = CELL_ODD;
+    end
+  endfunction
+
+  function automatic integer layer_step;
+    input integer position;
+    begin
+      case (position)
+        POS_DOWN, POS_DOWN_NORTH: layer_step = -1;
+        POS_UP, POS_UP_SOUTH: layer_step = 1;
+        default: layer_step = 0;
+      endcase
+    end
+  endfunction
+
+  function automatic integer row_step;
+    input integer position;
+    begin
+      case (position)
+        POS_NORTH, POS_DOWN_NORTH: row_step = -1;
+        POS_SOUTH, POS_UP_SOUTH: row_step = 1;
+        default: row_step = 0;
+      endcase
+    end
+  endfunction
+
+  function automatic [1:0] residue_step;
     input [1:0] centre;
     input integer step;
     begin
@@ -104,19 +144,20 @@ module mq_radius_mem (
     end
   endfunction
 
-  function [ENTRY_W-1:0] slot_entry;
-    input [WORD_W-1:0] word;
-    input [MQ_SLOT_W:0] index;
-    integer slot;
+  // The quotient wraps below zero, which no write can match.
+  function automatic [CODE_W-1:0] code_step;
+    input [CODE_W-1:0] code;
+    input integer step;
+    reg [CODE_W-3:0] quotient;
     begin
-      slot_entry = {ENTRY_W{1'b0}};
-      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-        if (index == slot[MQ_SLOT_W:0]) slot_entry = word[slot*ENTRY_W+:ENTRY_W];
-      end
+      quotient = code[CODE_W-1:2];
+      if ((step > 0) && (code[1:0] == 2'd2)) quotient = quotient + 1'b1;
+      if ((step < 0) && (code[1:0] == 2'd0)) quotient = quotient - 1'b1;
+      code_step = {quotient, residue_step(code[1:0], step)};
     end
   endfunction
 
-  function integer bank_layers;
+  function automatic integer bank_layers;
     input integer residue;
     begin
       if (residue == 0) bank_layers = LAYERS_BANK0;
@@ -125,51 +166,147 @@ module mq_radius_mem (
     end
   endfunction
 
-  // Bank addresses of the read
-  localparam CALC_W = 16;
+  // Slots 2 * index + parity of a padded row word, picked by a mux tree
+  function automatic [ENTRY_W-1:0] half_entry;
+    input [PAD_SLOTS*ENTRY_W-1:0] word;
+    input parity;
+    input [HALF_W-1:0] index;
+    reg [HALF_SLOTS*ENTRY_W-1:0] level;
+    integer depth;
+    integer item;
+    begin
+      for (item = 0; item < HALF_SLOTS; item = item + 1) begin
+        level[item*ENTRY_W+:ENTRY_W] = parity ? word[(2*item+1)*ENTRY_W+:ENTRY_W] :
+            word[(2*item)*ENTRY_W+:ENTRY_W];
+      end
+      for (depth = 0; depth < MQ_SLOT_W - 1; depth = depth + 1) begin
+        for (item = 0; item < (HALF_SLOTS >> (depth + 1)); item = item + 1) begin
+          level[item*ENTRY_W+:ENTRY_W] = index[depth] ? level[(2*item+1)*ENTRY_W+:ENTRY_W] :
+              level[(2*item)*ENTRY_W+:ENTRY_W];
+        end
+      end
+      half_entry = level[0+:ENTRY_W];
+    end
+  endfunction
+
+  // West slot of a visit. Slot -1 and slot MQ_SLOTS wrap, and only directions
+  // without a detector point there.
+  function automatic [MQ_SLOT_W-1:0] west_slot;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    begin
+      west_slot = odd ? slot - 1'b1 : slot;
+    end
+  endfunction
+
+  // Halves of (w, w + 1): the even slot is (w + 1) / 2 and the odd one w / 2
+  function automatic [HALF_W-1:0] even_index;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [MQ_SLOT_W-1:0] east;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      east = west_slot(odd, slot) + 1'b1;
+      even_index = east[MQ_SLOT_W-1:MQ_SLOT_W-HALF_W];
+    end
+  endfunction
+
+  function automatic [HALF_W-1:0] odd_index;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [MQ_SLOT_W-1:0] west;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      west = west_slot(odd, slot);
+      odd_index = west[MQ_SLOT_W-1:MQ_SLOT_W-HALF_W];
+    end
+  endfunction
+
+  // {odd, even} entries of a padded row word for a visit
+  function automatic [PAIR_W-1:0] slot_pair;
+    input [PAD_SLOTS*ENTRY_W-1:0] word;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    begin
+      slot_pair = {
+        half_entry(word, 1'b1, odd_index(odd, slot)), half_entry(word, 1'b0, even_index(odd, slot))
+      };
+    end
+  endfunction
+
+  function automatic [ENTRY_W-1:0] pair_cell;
+    input [PAIR_W-1:0] pair;
+    input integer kind;
+    input slot_odd;
+    begin
+      if ((kind == CELL_ODD) || ((kind == CELL_SLOT) && slot_odd))
+        pair_cell = pair[ENTRY_W+:ENTRY_W];
+      else pair_cell = pair[0+:ENTRY_W];
+    end
+  endfunction
+
+  function automatic [PAIR_W-1:0] pick_pair;
+    input [1:0] select;
+    input [PAIR_W-1:0] first;
+    input [PAIR_W-1:0] second;
+    input [PAIR_W-1:0] third;
+    begin
+      case (select)
+        2'd0: pick_pair = first;
+        2'd1: pick_pair = second;
+        default: pick_pair = third;
+      endcase
+    end
+  endfunction
+
+  // Bank addresses of the read. One bit above the bank address lets a row
+  // below zero wrap past every depth.
+  localparam CALC_W = BANK_ADDR_W + 1;
   localparam [CALC_W-1:0] ROWS_PER_BANK_C = ROWS_PER_BANK[CALC_W-1:0];
 
+  wire [CALC_W-1:0] centre_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, rd_layer_quotient} *
+      ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, rd_row_quotient};
+
   reg [BANK_ADDR_W-1:0] read_address[0:BANKS-1];
-  reg [MQ_LAYER_W:0] bank_layer_quotient;
-  reg [MQ_LAYER_W:0] bank_row_quotient;
+  reg [BANKS-1:0] read_enable;
   reg [CALC_W-1:0] bank_word;
-  reg [CALC_W-1:0] bank_depth;
   /* verilator lint_off UNUSEDSIGNAL */
   integer depth_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer layer_residue;
-  integer row_residue;
 
   always @(*) begin
     for (layer_residue = 0; layer_residue < 3; layer_residue = layer_residue + 1) begin
       for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-        bank = layer_residue * 3 + row_residue;
-        bank_layer_quotient =
-            near_quotient(rd_layer_quotient, rd_layer_remainder, layer_residue[1:0]);
-        bank_row_quotient = near_quotient({{(MQ_LAYER_W - MQ_ROW_W) {1'b0}}, rd_row_quotient},
-                                          rd_row_remainder, row_residue[1:0]);
-        bank_word = {{(CALC_W - MQ_LAYER_W - 1) {1'b0}}, bank_layer_quotient} * ROWS_PER_BANK_C
-                  + {{(CALC_W - MQ_LAYER_W - 1) {1'b0}}, bank_row_quotient};
+        bank_word = centre_word;
+        if ((rd_layer_remainder == 2'd2) && (layer_residue == 0))
+          bank_word = bank_word + ROWS_PER_BANK_C;
+        if ((rd_layer_remainder == 2'd0) && (layer_residue == 2))
+          bank_word = bank_word - ROWS_PER_BANK_C;
+        if ((rd_row_remainder == 2'd2) && (row_residue == 0)) bank_word = bank_word + 1'b1;
+        if ((rd_row_remainder == 2'd0) && (row_residue == 2)) bank_word = bank_word - 1'b1;
         depth_count = bank_layers(layer_residue) * ROWS_PER_BANK;
-        bank_depth = depth_count[CALC_W-1:0];
-        // Rows below the window or past the last row are masked later, but the
-        // address is kept in range for the RAM model.
-        if (bank_layer_quotient[MQ_LAYER_W] || bank_row_quotient[MQ_LAYER_W] ||
-            (bank_row_quotient >= ROWS_PER_BANK_C[MQ_LAYER_W:0]) || (bank_word >= bank_depth)) begin
-          read_address[bank] = {BANK_ADDR_W{1'b0}};
-        end else begin
-          read_address[bank] = bank_word[BANK_ADDR_W-1:0];
-        end
+        read_enable[layer_residue*3+row_residue] = rd_valid && (bank_word < depth_count[CALC_W-1:0]);
+        read_address[layer_residue*3+row_residue] = bank_word[BANK_ADDR_W-1:0];
       end
     end
   end
 
   // Write decode
   wire [3:0] write_bank = {2'b00, wr_layer_remainder} * 4'd3 + {2'b00, wr_row_remainder};
-  wire [CALC_W-1:0] write_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, wr_layer_quotient} * ROWS_PER_BANK_C
-                               + {{(CALC_W - MQ_ROW_W) {1'b0}}, wr_row_quotient};
+  wire [CALC_W-1:0] write_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, wr_layer_quotient} *
+      ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, wr_row_quotient};
   wire [BANK_ADDR_W-1:0] write_address = write_word[BANK_ADDR_W-1:0];
-  wire unused_write_word = |write_word[CALC_W-1:BANK_ADDR_W];
+  wire unused_write_word = write_word[CALC_W-1];
+
+  reg [WORD_W-1:0] write_bit_mask;
+
+  always @(*) begin
+    for (cell_index = 0; cell_index < MQ_SLOTS; cell_index = cell_index + 1) begin
+      write_bit_mask[cell_index*ENTRY_W+:ENTRY_W] = {ENTRY_W{wr_mask[cell_index]}};
+    end
+  end
 
   // Banks
   wire [WORD_W-1:0] bank_data[0:BANKS-1];
@@ -177,7 +314,7 @@ module mq_radius_mem (
   generate
     for (layer_index = 0; layer_index < 3; layer_index = layer_index + 1) begin : g_layer
       for (row_index = 0; row_index < 3; row_index = row_index + 1) begin : g_row
-        mq_ram_1r1w #(
+        mq_ram_1r1w_mask #(
             .DEPTH (bank_layers(layer_index) * ROWS_PER_BANK),
             .WIDTH (WORD_W),
             .ADDR_W(BANK_ADDR_W)
@@ -186,7 +323,8 @@ module mq_radius_mem (
             .wr_en(wr_valid && (write_bank == layer_index * 3 + row_index)),
             .wr_addr(write_address),
             .wr_data(wr_data),
-            .rd_en(rd_valid),
+            .wr_mask(write_bit_mask),
+            .rd_en(read_enable[layer_index*3+row_index]),
             .rd_addr(read_address[layer_index*3+row_index]),
             .rd_data(bank_data[layer_index*3+row_index])
         );
@@ -194,39 +332,86 @@ module mq_radius_mem (
     end
   endgenerate
 
+  // Write forwarding. A read compares the write's layer and row with its own
+  // three layers and rows, and takes the written cells of the pair it needs.
+  wire [CODE_W-1:0] write_layer_code = {wr_layer_quotient, wr_layer_remainder};
+  wire [CODE_W-1:0] write_row_code = {
+    {(MQ_LAYER_W - MQ_ROW_W) {1'b0}}, wr_row_quotient, wr_row_remainder
+  };
+  wire [CODE_W-1:0] write_layer_down = code_step(write_layer_code, -1);
+  wire [CODE_W-1:0] write_layer_up = code_step(write_layer_code, 1);
+  wire [CODE_W-1:0] write_row_down = code_step(write_row_code, -1);
+  wire [CODE_W-1:0] write_row_up = code_step(write_row_code, 1);
+  wire [PAD_SLOTS*ENTRY_W-1:0] write_padded = {
+    {((PAD_SLOTS - MQ_SLOTS) * ENTRY_W) {1'b0}}, wr_data
+  };
+  wire [PAD_SLOTS-1:0] write_mask_padded = {{(PAD_SLOTS - MQ_SLOTS) {1'b0}}, wr_mask};
+
+  function automatic [CELLS-1:0] forward_hits;
+    input [CODE_W-1:0] layer_code;
+    input [CODE_W-1:0] row_code;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    reg [2:0] layer_match;
+    reg [2:0] row_match;
+    reg [POSITIONS-1:0] position_hit;
+    reg even_written;
+    reg odd_written;
+    integer position;
+    integer index;
+    begin
+      // a read layer one below the write sees it one layer up, and so on
+      layer_match[0] = (layer_code == write_layer_up);
+      layer_match[1] = (layer_code == write_layer_code);
+      layer_match[2] = (layer_code == write_layer_down);
+      row_match[0]   = (row_code == write_row_up);
+      row_match[1]   = (row_code == write_row_code);
+      row_match[2]   = (row_code == write_row_down);
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        position_hit[position] = wr_valid && layer_match[layer_step(position)+1] &&
+            row_match[row_step(position)+1];
+      end
+      even_written = write_mask_padded[{even_index(odd, slot), 1'b0}];
+      odd_written  = write_mask_padded[{odd_index(odd, slot), 1'b1}];
+      for (index = 0; index < CELLS; index = index + 1) begin
+        forward_hits[index] = position_hit[cell_position(index)] &&
+            ((cell_kind(index) == CELL_ODD) || ((cell_kind(index) == CELL_SLOT) && slot[0]) ?
+             odd_written : even_written);
+      end
+    end
+  endfunction
+
   // Read pipeline state
   reg stage1_valid_reg;
   reg stage2_valid_reg;
-  reg [1:0] stage1_layer_remainder_reg;
-  reg [1:0] stage2_layer_remainder_reg;
-  reg [1:0] stage1_row_remainder_reg;
-  reg [1:0] stage2_row_remainder_reg;
+  reg [CODE_W-1:0] stage1_layer_code_reg;
+  reg [CODE_W-1:0] stage2_layer_code_reg;
+  reg [CODE_W-1:0] stage1_row_code_reg;
+  reg [CODE_W-1:0] stage2_row_code_reg;
   reg stage1_odd_reg;
   reg stage2_odd_reg;
   reg [MQ_SLOT_W-1:0] stage1_slot_reg;
   reg [MQ_SLOT_W-1:0] stage2_slot_reg;
   reg [MQ_DIRS-1:0] stage1_exists_reg;
   reg [MQ_DIRS-1:0] stage2_exists_reg;
-  reg [BANK_ADDR_W-1:0] stage1_address_reg[0:BANKS-1];
-  reg [BANK_ADDR_W-1:0] stage2_address_reg[0:BANKS-1];
-  reg [BANKS-1:0] stage1_pending_reg;
-  reg [BANKS-1:0] stage2_pending_reg;
-  reg [WORD_W-1:0] stage1_pending_data_reg[0:BANKS-1];
-  reg [WORD_W-1:0] stage2_pending_data_reg[0:BANKS-1];
-  reg [WORD_W-1:0] stage2_data_reg[0:BANKS-1];
+  reg [CELLS-1:0] stage1_pending_reg;
+  reg [PAIR_W-1:0] stage1_pending_pair_reg;
+  reg [CELLS*ENTRY_W-1:0] stage2_cells_reg;
 
-  // Write hits in each stage
-  reg [BANKS-1:0] hit0;
-  reg [BANKS-1:0] hit1;
-  reg [BANKS-1:0] hit2;
-
-  always @(*) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      hit0[bank] = wr_valid && (write_bank == bank[3:0]) && (write_address == read_address[bank]);
-      hit1[bank] = wr_valid && (write_bank == bank[3:0]) && (write_address == stage1_address_reg[bank]);
-      hit2[bank] = wr_valid && (write_bank == bank[3:0]) && (write_address == stage2_address_reg[bank]);
-    end
-  end
+  wire [CODE_W-1:0] read_layer_code = {rd_layer_quotient, rd_layer_remainder};
+  wire [CODE_W-1:0] read_row_code = {
+    {(MQ_LAYER_W - MQ_ROW_W) {1'b0}}, rd_row_quotient, rd_row_remainder
+  };
+  wire [CELLS-1:0] hit0 = forward_hits(read_layer_code, read_row_code, rd_row_odd, rd_slot);
+  wire [CELLS-1:0] hit1 = forward_hits(
+      stage1_layer_code_reg, stage1_row_code_reg, stage1_odd_reg, stage1_slot_reg
+  );
+  wire [CELLS-1:0] hit2 = forward_hits(
+      stage2_layer_code_reg, stage2_row_code_reg, stage2_odd_reg, stage2_slot_reg
+  );
+  wire [PAIR_W-1:0] write_pair0 = slot_pair(write_padded, rd_row_odd, rd_slot);
+  wire [PAIR_W-1:0] write_pair1 = slot_pair(write_padded, stage1_odd_reg, stage1_slot_reg);
+  wire [PAIR_W-1:0] write_pair2 = slot_pair(write_padded, stage2_odd_reg, stage2_slot_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -238,75 +423,133 @@ module mq_radius_mem (
     end
   end
 
-  // The RAM returns old data for a write in the request cycle, so that write
-  // and the one in the next cycle are held beside the RAM word.
   always @(posedge clk) begin
-    stage1_layer_remainder_reg <= rd_layer_remainder;
-    stage1_row_remainder_reg <= rd_row_remainder;
+    stage1_layer_code_reg <= read_layer_code;
+    stage1_row_code_reg <= read_row_code;
     stage1_odd_reg <= rd_row_odd;
     stage1_slot_reg <= rd_slot;
     stage1_exists_reg <= rd_exists;
     stage1_pending_reg <= hit0;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      stage1_address_reg[bank] <= read_address[bank];
-      stage1_pending_data_reg[bank] <= wr_data;
-    end
+    stage1_pending_pair_reg <= write_pair0;
 
-    stage2_layer_remainder_reg <= stage1_layer_remainder_reg;
-    stage2_row_remainder_reg <= stage1_row_remainder_reg;
+    stage2_layer_code_reg <= stage1_layer_code_reg;
+    stage2_row_code_reg <= stage1_row_code_reg;
     stage2_odd_reg <= stage1_odd_reg;
     stage2_slot_reg <= stage1_slot_reg;
     stage2_exists_reg <= stage1_exists_reg;
-    stage2_pending_reg <= stage1_pending_reg | hit1;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      stage2_address_reg[bank] <= stage1_address_reg[bank];
-      stage2_data_reg[bank] <= bank_data[bank];
-      stage2_pending_data_reg[bank] <= hit1[bank] ? wr_data : stage1_pending_data_reg[bank];
-    end
   end
 
-  // Merge, rotate and pick the slots
-  reg [WORD_W-1:0] merged[0:BANKS-1];
-  reg [WORD_W-1:0] near_word[0:BANKS-1];
-  reg [MQ_SLOT_W:0] slot_west;
-  reg [MQ_SLOT_W:0] slot_east;
-  reg [MQ_SLOT_W:0] slot_centre;
-  reg [3:0] source_bank;
-  reg [ENTRY_W-1:0] self_next;
-  reg [MQ_DIRS*ENTRY_W-1:0] near_next;
+  // Pairs of every bank, moved to the row positions
+  reg [PAIR_W-1:0] bank_pair[0:2][0:2];
+  reg [PAIR_W-1:0] layer_pair[0:2][0:2];
+  reg [PAIR_W-1:0] position_pair[0:POSITIONS-1];
+  reg [CELLS*ENTRY_W-1:0] cells_next;
+  reg [ENTRY_W-1:0] stage1_cell;
+  integer row_position;
+  integer step_index;
 
   always @(*) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (hit2[bank]) merged[bank] = wr_data;
-      else if (stage2_pending_reg[bank]) merged[bank] = stage2_pending_data_reg[bank];
-      else merged[bank] = stage2_data_reg[bank];
-    end
-
     for (layer_residue = 0; layer_residue < 3; layer_residue = layer_residue + 1) begin
       for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-        source_bank = {2'b00, residue_step(stage2_layer_remainder_reg, layer_residue - 1)} * 4'd3 +
-            {2'b00, residue_step(stage2_row_remainder_reg, row_residue - 1)};
-        near_word[layer_residue*3+row_residue] = merged[source_bank];
+        bank_pair[layer_residue][row_residue] = slot_pair(
+          {
+            {((PAD_SLOTS - MQ_SLOTS) * ENTRY_W) {1'b0}}, bank_data[layer_residue*3+row_residue]
+          },
+          stage1_odd_reg,
+          stage1_slot_reg
+        );
       end
     end
 
-    slot_centre = {1'b0, stage2_slot_reg};
-    slot_west = stage2_odd_reg ? slot_centre - 1'b1 : slot_centre;
-    slot_east = stage2_odd_reg ? slot_centre : slot_centre + 1'b1;
+    // layer step first, then row step
+    for (step_index = 0; step_index < 3; step_index = step_index + 1) begin
+      for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
+        layer_pair[step_index][row_residue] = pick_pair(
+          residue_step(
+            stage1_layer_code_reg[1:0], step_index - 1
+          ),
+          bank_pair[0][row_residue],
+          bank_pair[1][row_residue],
+          bank_pair[2][row_residue]
+        );
+      end
+    end
 
-    self_next = slot_entry(near_word[POS_SELF], slot_centre);
-    near_next[MQ_DIR_NW*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_NORTH], slot_west);
-    near_next[MQ_DIR_NE*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_NORTH], slot_east);
-    near_next[MQ_DIR_SW*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_SOUTH], slot_west);
-    near_next[MQ_DIR_SE*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_SOUTH], slot_east);
-    near_next[MQ_DIR_DN*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_DOWN], slot_centre);
-    near_next[MQ_DIR_UP*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_UP], slot_centre);
-    near_next[MQ_DIR_DNW*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_DOWN_NORTH], slot_west);
-    near_next[MQ_DIR_DNE*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_DOWN_NORTH], slot_east);
-    near_next[MQ_DIR_USW*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_UP_SOUTH], slot_west);
-    near_next[MQ_DIR_USE*ENTRY_W+:ENTRY_W] = slot_entry(near_word[POS_UP_SOUTH], slot_east);
-    for (position = 0; position < MQ_DIRS; position = position + 1) begin
-      if (!stage2_exists_reg[position]) near_next[position*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+    for (row_position = 0; row_position < POSITIONS; row_position = row_position + 1) begin
+      position_pair[row_position] = pick_pair(
+        residue_step(
+          stage1_row_code_reg[1:0], row_step(row_position)
+        ),
+        layer_pair[layer_step(
+          row_position
+        )+1][0],
+        layer_pair[layer_step(
+          row_position
+        )+1][1],
+        layer_pair[layer_step(
+          row_position)+1][2]
+      );
+    end
+
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
+      stage1_cell = pair_cell(position_pair[cell_position(cell_index)], cell_kind(cell_index),
+                              stage1_slot_reg[0]);
+      if (stage1_pending_reg[cell_index])
+        stage1_cell = pair_cell(stage1_pending_pair_reg, cell_kind(cell_index), stage1_slot_reg[0]);
+      if (hit1[cell_index])
+        stage1_cell = pair_cell(write_pair1, cell_kind(cell_index), stage1_slot_reg[0]);
+      cells_next[cell_index*ENTRY_W+:ENTRY_W] = stage1_cell;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage2_cells_reg <= cells_next;
+  end
+
+  // Last write, the cells put in direction order, and directions without a
+  // detector read as zero
+  reg [CELLS*ENTRY_W-1:0] cells_final;
+  reg [ENTRY_W-1:0] stage2_cell;
+  reg [ENTRY_W-1:0] self_next;
+  reg [MQ_DIRS*ENTRY_W-1:0] near_next;
+  reg west_odd;
+
+  // {east, west} of a pair position, from its even and odd cells
+  function automatic [PAIR_W-1:0] west_east;
+    input [CELLS*ENTRY_W-1:0] cells;
+    input integer position;
+    input west_odd_slot;
+    reg [ENTRY_W-1:0] even_cell;
+    reg [ENTRY_W-1:0] odd_cell;
+    begin
+      even_cell = cells[(SINGLE_POSITIONS+2*(position-SINGLE_POSITIONS))*ENTRY_W+:ENTRY_W];
+      odd_cell  = cells[(SINGLE_POSITIONS+2*(position-SINGLE_POSITIONS)+1)*ENTRY_W+:ENTRY_W];
+      west_east = west_odd_slot ? {even_cell, odd_cell} : {odd_cell, even_cell};
+    end
+  endfunction
+
+  always @(*) begin
+    for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
+      stage2_cell = stage2_cells_reg[cell_index*ENTRY_W+:ENTRY_W];
+      if (hit2[cell_index])
+        stage2_cell = pair_cell(write_pair2, cell_kind(cell_index), stage2_slot_reg[0]);
+      cells_final[cell_index*ENTRY_W+:ENTRY_W] = stage2_cell;
+    end
+
+    west_odd = stage2_odd_reg ^ stage2_slot_reg[0];
+    self_next = cells_final[POS_SELF*ENTRY_W+:ENTRY_W];
+    near_next[MQ_DIR_DN*ENTRY_W+:ENTRY_W] = cells_final[POS_DOWN*ENTRY_W+:ENTRY_W];
+    near_next[MQ_DIR_UP*ENTRY_W+:ENTRY_W] = cells_final[POS_UP*ENTRY_W+:ENTRY_W];
+    {near_next[MQ_DIR_NE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_NW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_NORTH, west_odd);
+    {near_next[MQ_DIR_SE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_SW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_SOUTH, west_odd);
+    {near_next[MQ_DIR_DNE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_DNW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_DOWN_NORTH, west_odd);
+    {near_next[MQ_DIR_USE*ENTRY_W+:ENTRY_W], near_next[MQ_DIR_USW*ENTRY_W+:ENTRY_W]} =
+        west_east(cells_final, POS_UP_SOUTH, west_odd);
+    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
+      if (!stage2_exists_reg[direction]) near_next[direction*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
     end
   end
 
@@ -321,7 +564,6 @@ module mq_radius_mem (
   always @(posedge clk) begin
     rd_self <= self_next;
     rd_near <= near_next;
-    rd_row_word <= near_word[POS_SELF];
   end
 
 endmodule
