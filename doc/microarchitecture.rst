@@ -324,6 +324,8 @@ Union-find unit
 
 Each union lane holds up to two unions at once in a ring of two slots. A request is taken from ``un_*`` into a free slot in the cycle it arrives, so a lane accepts a new union every cycle while a slot is free. Every slot has two walkers, one per end, and a walker keeps the address it has reached and, once it stops, the word there. The walkers issue reads on their own, the oldest slot first, and a new slot issues its first reads in the cycle it is filled. The lane completes its slots strictly in arrival order, so a union waits on its finds only while it is the oldest in the lane, and the younger slot's finds overlap its completion.
 
+Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros instead of twenty, and its output select picks one of five tiles instead of one of twenty. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank still takes one read and one write per cycle, so the lanes, the status engines, the load, the raw ports and the sweep share the ports as before, and the raw ports still answer two cycles after the request.
+
 A union goes through these stages:
 
 =========  ==============================================================================
@@ -345,7 +347,9 @@ post       the commit stage puts the event into the lane's event register
 
 A join to a cluster whose root the slot already knows therefore takes one lock cycle and one write cycle, and the next slot can lock in the write cycle of the one before.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit compares those two writes with the read address of each bank and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. From then on the walker compares every granted write with its address. A stopped walker takes the new word, and a root that has just become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit compares those two writes with the read address of each bank and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The write of the issue cycle is registered and compared with the registered read address a cycle later, so the read and the write arbitration of one cycle never meet in a compare. From then on the walker compares every granted write with its address. A stopped walker takes the new word, and a root that has just become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+
+Path halving. A walker halves only from a child word it has just read. A root that becomes a child in the cycle its word arrives is still followed, but that step writes nothing, so the halving registers never wait for a snooped write. Halving only shortens paths, and the partition is the same.
 
 Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
