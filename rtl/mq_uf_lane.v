@@ -193,6 +193,17 @@ module mq_uf_lane (
     end
   end
 
+  // Path halving takes only a child word just read. A root that turns into a
+  // child in its arrival cycle is still followed, but not halved, which keeps
+  // the snooped write off the halving registers.
+  reg [WALKERS-1:0] halve;
+
+  always @(*) begin
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin
+      halve[walker] = arrive[walker] && phase_reg[walker] && base_word[walker][MQ_UF_CHILD_BIT];
+    end
+  end
+
   assign s_ready = !slot_valid_reg[tail_reg];
   wire accept = s_valid && s_ready;
 
@@ -411,7 +422,7 @@ module mq_uf_lane (
 
       // path halving
       if (halve_written || !lane_active) halve_valid_reg <= 1'b0;
-      if (|(arrive & to_parent & phase_reg)) halve_valid_reg <= 1'b1;
+      if (|halve) halve_valid_reg <= 1'b1;
 
       // commit
       if (commit_valid_reg) write_valid_reg <= write_valid_reg & ~slot_written;
@@ -453,9 +464,9 @@ module mq_uf_lane (
     end
 
     for (walker = WALKERS - 1; walker >= 0; walker = walker - 1) begin
-      if (arrive[walker] && to_parent[walker] && phase_reg[walker]) begin
+      if (halve[walker]) begin
         halve_addr_reg   <= prev_reg[walker];
-        halve_parent_reg <= target[walker];
+        halve_parent_reg <= base_word[walker][MQ_VADDR_W-1:0];
       end
     end
 

@@ -49,6 +49,11 @@ module mq_union_find (
   localparam BANK_W = $clog2(BANK_DEPTH);
   localparam JOIN_DEPTH = 4;
   localparam JOIN_COUNT_W = 3;
+  localparam ROW_WORDS = 4;
+  localparam SELECT_W = 2;
+  localparam ROW_W = ROW_WORDS * MQ_UF_W;
+  localparam ROW_DEPTH = (BANK_DEPTH + ROW_WORDS - 1) / ROW_WORDS;
+  localparam ROW_ADDR_W = BANK_W - SELECT_W;
   localparam [BANK_W-1:0] LAST_WORD = BANK_DEPTH[BANK_W-1:0] - 1'b1;
   localparam [MQ_UF_W-1:0] FREE_WORD = {MQ_UF_W{1'b0}};
   localparam [MQ_UF_W-1:0] DEFECT_WORD = {3'b001, {(MQ_UF_SIZE_W - 1) {1'b0}}, 1'b1};
@@ -105,7 +110,6 @@ module mq_union_find (
   reg [BANKS*BANK_W-1:0] bank_rd_addr;
   reg [BANKS-1:0] bank_wr_en;
   reg [BANKS*MQ_UF_W-1:0] bank_wr_data;
-  wire [MQ_UF_W-1:0] bank_rd_data[0:BANKS-1];
   reg [MQ_UF_W-1:0] bank_word_reg[0:BANKS-1];
 
   reg [BANKS*MQ_VADDR_W-1:0] bank_wr_vertex;
@@ -117,25 +121,42 @@ module mq_union_find (
   wire [2*LANES*MQ_VADDR_W-1:0] lock_held_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Four words share a row of the bank, written through the mask and picked
+  // from the row by the select registered with the read.
+  reg [SELECT_W-1:0] read_select_reg[0:BANKS-1];
+  reg [ROW_W-1:0] bank_wr_mask[0:BANKS-1];
+  wire [ROW_W-1:0] bank_row[0:BANKS-1];
+  integer word;
+
+  always @(*) begin
+    for (index = 0; index < BANKS; index = index + 1) begin
+      for (word = 0; word < ROW_WORDS; word = word + 1) begin
+        bank_wr_mask[index][word*MQ_UF_W+:MQ_UF_W] = {MQ_UF_W{bank_wr_vertex[index*MQ_VADDR_W+1+:SELECT_W] == word[SELECT_W-1:0]}};
+      end
+    end
+  end
+
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      mq_ram_1r1w #(
-          .DEPTH (BANK_DEPTH),
-          .WIDTH (MQ_UF_W),
-          .ADDR_W(BANK_W)
+      mq_ram_1r1w_mask #(
+          .DEPTH (ROW_DEPTH),
+          .WIDTH (ROW_W),
+          .ADDR_W(ROW_ADDR_W)
       ) words (
           .clk    (clk),
           .wr_en  (bank_wr_en[bank]),
-          .wr_addr(bank_wr_vertex[bank*MQ_VADDR_W+1+:BANK_W]),
-          .wr_data(bank_wr_data[bank*MQ_UF_W+:MQ_UF_W]),
+          .wr_addr(bank_wr_vertex[bank*MQ_VADDR_W+1+SELECT_W+:ROW_ADDR_W]),
+          .wr_data({ROW_WORDS{bank_wr_data[bank*MQ_UF_W+:MQ_UF_W]}}),
+          .wr_mask(bank_wr_mask[bank]),
           .rd_en  (bank_rd_en[bank]),
-          .rd_addr(bank_rd_addr[bank*BANK_W+:BANK_W]),
-          .rd_data(bank_rd_data[bank])
+          .rd_addr(bank_rd_addr[bank*BANK_W+SELECT_W+:ROW_ADDR_W]),
+          .rd_data(bank_row[bank])
       );
 
       always @(posedge clk) begin
-        bank_word_reg[bank] <= bank_rd_data[bank];
+        if (bank_rd_en[bank]) read_select_reg[bank] <= bank_rd_addr[bank*BANK_W+:SELECT_W];
+        bank_word_reg[bank] <= bank_row[bank][read_select_reg[bank]*MQ_UF_W+:MQ_UF_W];
       end
     end
   endgenerate
@@ -144,9 +165,12 @@ module mq_union_find (
 
   // Lane read data. A read returns the word as it was before the writes of
   // its own cycle and the next, so we forward those two writes here, and the
-  // lanes see every write up to the cycle before their data arrives.
+  // lanes see every write up to the cycle before their data arrives. The
+  // write of the issue cycle is compared a cycle later from registers, to
+  // keep both arbiters off the compare.
   reg [BANK_W-1:0] read1_addr_reg[0:BANKS-1];
-  reg [BANKS-1:0] forward1_valid_reg;
+  reg [BANKS-1:0] write1_valid_reg;
+  reg [BANK_W-1:0] write1_addr_reg[0:BANKS-1];
   reg [BANKS-1:0] forward2_valid_reg;
   reg [MQ_UF_W-1:0] forward1_data_reg[0:BANKS-1];
   reg [MQ_UF_W-1:0] forward2_data_reg[0:BANKS-1];
@@ -156,7 +180,7 @@ module mq_union_find (
 
   always @(*) begin
     for (index = 0; index < BANKS; index = index + 1) begin
-      write_hits_issue[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == bank_rd_addr[index*BANK_W+:BANK_W]);
+      write_hits_issue[index] = write1_valid_reg[index] && (write1_addr_reg[index] == read1_addr_reg[index]);
       write_hits_flight[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == read1_addr_reg[index]);
       lane_word[index*MQ_UF_W+:MQ_UF_W] = forward2_valid_reg[index] ? forward2_data_reg[index] : bank_word_reg[index];
     end
@@ -164,17 +188,18 @@ module mq_union_find (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      forward1_valid_reg <= {BANKS{1'b0}};
+      write1_valid_reg   <= {BANKS{1'b0}};
       forward2_valid_reg <= {BANKS{1'b0}};
     end else begin
-      forward1_valid_reg <= write_hits_issue;
-      forward2_valid_reg <= write_hits_flight | forward1_valid_reg;
+      write1_valid_reg   <= bank_wr_en;
+      forward2_valid_reg <= write_hits_flight | write_hits_issue;
     end
   end
 
   always @(posedge clk) begin
     for (index = 0; index < BANKS; index = index + 1) begin
       read1_addr_reg[index] <= bank_rd_addr[index*BANK_W+:BANK_W];
+      write1_addr_reg[index] <= bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W];
       forward1_data_reg[index] <= bank_wr_data[index*MQ_UF_W+:MQ_UF_W];
       forward2_data_reg[index] <= write_hits_flight[index] ? bank_wr_data[index*MQ_UF_W+:MQ_UF_W] : forward1_data_reg[index];
     end
