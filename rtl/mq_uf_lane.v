@@ -1,9 +1,10 @@
 // One union lane. Two unions wait in a ring of slots, each with a walker per
 // end that finds its root with path halving, and the walkers compare every
-// granted write of the unit with their address, so the words they hold stay
-// current. The oldest slot locks its roots once both walkers have stopped,
-// decides the link in the grant cycle and hands the writes and the event to a
-// commit stage, so the next slot can lock in the cycle those writes land.
+// write of the unit with their address a cycle after it, so the words they
+// hold stay current. The oldest slot locks its roots once both walkers have
+// stopped, decides the link in the grant cycle and hands the writes and the
+// event to a commit stage, so the next slot can lock in the cycle those writes
+// land.
 module mq_uf_lane (
     clk,
     rst_n,
@@ -50,6 +51,7 @@ module mq_uf_lane (
   localparam WALKER_W = SLOT_W + 1;
 
   localparam PAD_W = MQ_UF_SIZE_W - MQ_VADDR_W;
+  localparam [MQ_UF_W-1:0] FREE_WORD = {MQ_UF_W{1'b0}};
   localparam [1:0] DELTA_ZERO = 2'd0;
   localparam [1:0] DELTA_MINUS_ONE = 2'b11;
 
@@ -144,7 +146,6 @@ module mq_uf_lane (
   reg [WALKERS-1:0] to_root;
   reg [WALKERS-1:0] want;
   reg [MQ_UF_W-1:0] base_word[0:WALKERS-1];
-  reg [MQ_UF_W-1:0] root_word[0:WALKERS-1];
   reg [MQ_VADDR_W-1:0] target[0:WALKERS-1];
   reg [MQ_VADDR_W-1:0] issue_addr[0:WALKERS-1];
   reg [MQ_UF_W-1:0] seen_data[0:WALKERS-1];
@@ -152,11 +153,11 @@ module mq_uf_lane (
   reg [MQ_UF_W-1:0] slot_data;
   reg walker_bank;
 
-  // Read data arrives with every write up to the cycle before forwarded. A
-  // child is followed in the same cycle, because a write next to it can only
-  // halve that child and its parent is still an ancestor. A root or free word
-  // takes a snooped write of the arrival cycle, and a held root that becomes a
-  // child walks on.
+  // Read data arrives with every write up to the cycle before forwarded, and
+  // the snoop shows the write of that cycle, so an arriving word needs no
+  // snoop. A child is followed in the same cycle, because a write next to it
+  // can only halve that child and its parent is still an ancestor. A held
+  // root takes a snooped write, and a held root that became a child walks on.
   always @(*) begin
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin
       live[walker] = slot_valid_reg[walker/ENDS] && ((walker % ENDS == 0) || !slot_boundary_reg[walker/ENDS]);
@@ -168,7 +169,6 @@ module mq_uf_lane (
       arrive[walker] = pending_reg[walker] && read2_valid_reg[walker_bank] && (read2_walker_reg[walker_bank] == walker[WALKER_W-1:0]);
 
       base_word[walker] = walker_bank ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W];
-      root_word[walker] = snoop_cur[walker] ? slot_data : base_word[walker];
       to_parent[walker] = 1'b0;
       to_root[walker] = 1'b0;
       target[walker] = cur_reg[walker];
@@ -176,9 +176,6 @@ module mq_uf_lane (
         if (base_word[walker][MQ_UF_CHILD_BIT]) begin
           to_parent[walker] = 1'b1;
           target[walker] = base_word[walker][MQ_VADDR_W-1:0];
-        end else if (root_word[walker][MQ_UF_CHILD_BIT]) begin
-          to_parent[walker] = 1'b1;
-          target[walker] = root_word[walker][MQ_VADDR_W-1:0];
         end else begin
           to_root[walker] = 1'b1;
         end
@@ -190,17 +187,6 @@ module mq_uf_lane (
       want[walker] = live[walker] && ((!have_reg[walker] && !pending_reg[walker]) || (arrive[walker] && base_word[walker][MQ_UF_CHILD_BIT]));
       issue_addr[walker] = arrive[walker] ? base_word[walker][MQ_VADDR_W-1:0] : cur_reg[walker];
 
-    end
-  end
-
-  // Path halving takes only a child word just read. A root that turns into a
-  // child in its arrival cycle is still followed, but not halved, which keeps
-  // the snooped write off the halving registers.
-  reg [WALKERS-1:0] halve;
-
-  always @(*) begin
-    for (walker = 0; walker < WALKERS; walker = walker + 1) begin
-      halve[walker] = arrive[walker] && phase_reg[walker] && base_word[walker][MQ_UF_CHILD_BIT];
     end
   end
 
@@ -218,7 +204,7 @@ module mq_uf_lane (
   wire hint = hint_valid_reg && (s_a == last_a_reg);
   wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !to_parent[last_walker]) || to_root[last_walker]);
   wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
-  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? root_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
+  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? base_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
 
   // A new slot asks for its reads in the cycle it is filled, the youngest of
   // all, unless it starts from the hint.
@@ -271,25 +257,31 @@ module mq_uf_lane (
   wire [WALKER_W-1:0] head_a = {head_reg, 1'b0};
   wire [WALKER_W-1:0] head_b = {head_reg, 1'b1};
   wire head_boundary = slot_boundary_reg[head_reg];
-  wire head_stopped = slot_valid_reg[head_reg] && (have_reg[head_a] || !live[head_a]) && (have_reg[head_b] || !live[head_b]);
+  wire stopped_a = (have_reg[head_a] && !to_parent[head_a]) || !live[head_a];
+  wire stopped_b = (have_reg[head_b] && !to_parent[head_b]) || !live[head_b];
+  wire head_stopped = slot_valid_reg[head_reg] && stopped_a && stopped_b;
   wire [MQ_VADDR_W-1:0] root_a = cur_reg[head_a];
   wire [MQ_VADDR_W-1:0] root_b = cur_reg[head_b];
 
   // The commit stage writes its words in the cycle this slot may lock. The
   // new parent word in write slot 1 is forwarded, and a slot whose root is
   // the target of write slot 0 (a new child or a marked root) waits a cycle.
+  // The snooped write of the cycle before is forwarded behind it, because the
+  // walkers take it only at the end of this cycle.
   wire forward_a = commit_valid_reg && write_valid_reg[1] && (write_addr_reg[1] == root_a);
   wire forward_b = commit_valid_reg && write_valid_reg[1] && !head_boundary && (write_addr_reg[1] == root_b);
-  wire [MQ_UF_W-1:0] word_a = forward_a ? write_data_reg[1] : word_reg[head_a];
-  wire [MQ_UF_W-1:0] word_b = forward_b ? write_data_reg[1] : word_reg[head_b];
+  wire [MQ_UF_W-1:0] word_a = forward_a ? write_data_reg[1] : (snoop_cur[head_a] ? seen_data[head_a] : word_reg[head_a]);
+  wire [MQ_UF_W-1:0] word_b = forward_b ? write_data_reg[1] : (snoop_cur[head_b] ? seen_data[head_b] : word_reg[head_b]);
   wire forward_block = commit_valid_reg && write_valid_reg[0] && ((write_addr_reg[0] == root_a) || (!head_boundary && (write_addr_reg[0] == root_b)));
 
   // Link decision
   wire same_root = (root_a == root_b);
   wire [MQ_UF_SIZE_W-1:0] size_a = word_a[MQ_UF_SIZE_W-1:0];
   wire [MQ_UF_SIZE_W-1:0] size_b = word_b[MQ_UF_SIZE_W-1:0];
-  wire free_a = (word_a == {MQ_UF_W{1'b0}});
-  wire free_b = (word_b == {MQ_UF_W{1'b0}});
+  // A forwarded parent word is never free, so the free test runs on the
+  // sources beside the compares rather than behind the forward.
+  wire free_a = !forward_a && (snoop_cur[head_a] ? (seen_data[head_a] == FREE_WORD) : (word_reg[head_a] == FREE_WORD));
+  wire free_b = !forward_b && (snoop_cur[head_b] ? (seen_data[head_b] == FREE_WORD) : (word_reg[head_b] == FREE_WORD));
   wire fast = free_a ^ free_b;
   wire a_under_b = free_a || (!free_b && ((size_a < size_b) || ((size_a == size_b) && (root_a > root_b))));
   wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? root_a : root_b;
@@ -422,7 +414,7 @@ module mq_uf_lane (
 
       // path halving
       if (halve_written || !lane_active) halve_valid_reg <= 1'b0;
-      if (|halve) halve_valid_reg <= 1'b1;
+      if (|(arrive & to_parent & phase_reg)) halve_valid_reg <= 1'b1;
 
       // commit
       if (commit_valid_reg) write_valid_reg <= write_valid_reg & ~slot_written;
@@ -442,7 +434,7 @@ module mq_uf_lane (
   // Datapath
   always @(posedge clk) begin
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin
-      if (to_root[walker]) word_reg[walker] <= root_word[walker];
+      if (to_root[walker]) word_reg[walker] <= base_word[walker];
       else if (snoop_cur[walker] && have_reg[walker]) word_reg[walker] <= seen_data[walker];
       if (to_parent[walker]) begin
         cur_reg[walker] <= target[walker];
@@ -464,9 +456,9 @@ module mq_uf_lane (
     end
 
     for (walker = WALKERS - 1; walker >= 0; walker = walker - 1) begin
-      if (halve[walker]) begin
+      if (arrive[walker] && to_parent[walker] && phase_reg[walker]) begin
         halve_addr_reg   <= prev_reg[walker];
-        halve_parent_reg <= base_word[walker][MQ_VADDR_W-1:0];
+        halve_parent_reg <= target[walker];
       end
     end
 

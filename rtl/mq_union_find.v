@@ -178,6 +178,10 @@ module mq_union_find (
   reg [BANKS-1:0] write_hits_flight;
   reg [2*MQ_UF_W-1:0] lane_word;
 
+  // The lanes snoop the registered write.
+  wire [BANKS*MQ_VADDR_W-1:0] write1_vertex = {write1_addr_reg[1], 1'b1, write1_addr_reg[0], 1'b0};
+  wire [BANKS*MQ_UF_W-1:0] write1_data = {forward1_data_reg[1], forward1_data_reg[0]};
+
   always @(*) begin
     for (index = 0; index < BANKS; index = index + 1) begin
       write_hits_issue[index] = write1_valid_reg[index] && (write1_addr_reg[index] == read1_addr_reg[index]);
@@ -432,9 +436,9 @@ module mq_union_find (
           .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
           .wr_data     (lane_wr_data[lane*BANKS*MQ_UF_W+:BANKS*MQ_UF_W]),
           .wr_grant    (lane_wr_grant[lane*BANKS+:BANKS]),
-          .snoop_valid (bank_wr_en),
-          .snoop_addr  (bank_wr_vertex),
-          .snoop_data  (bank_wr_data),
+          .snoop_valid (write1_valid_reg),
+          .snoop_addr  (write1_vertex),
+          .snoop_data  (write1_data),
           .lock_request(lock_request[lane]),
           .lock_first  (lock_first[lane*MQ_VADDR_W+:MQ_VADDR_W]),
           .lock_second (lock_second[lane*MQ_VADDR_W+:MQ_VADDR_W]),
