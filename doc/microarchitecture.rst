@@ -347,7 +347,7 @@ post       the commit stage puts the event into the lane's event register
 
 A join to a cluster whose root the slot already knows therefore takes one lock cycle and one write cycle, and the next slot can lock in the write cycle of the one before.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word, and a root that has become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the oldest slot's decision forwards the snooped write itself, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. The extra read costs three cycles in this rare case and spares every walker a second path to a new address. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the oldest slot's decision forwards the snooped write itself, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
 
 Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
