@@ -143,6 +143,7 @@ module mq_uf_lane (
   reg [WALKERS-1:0] arrive;
   reg [WALKERS-1:0] snoop_cur;
   reg [WALKERS-1:0] to_parent;
+  reg [WALKERS-1:0] lost;
   reg [WALKERS-1:0] to_root;
   reg [WALKERS-1:0] want;
   reg [MQ_UF_W-1:0] base_word[0:WALKERS-1];
@@ -179,10 +180,8 @@ module mq_uf_lane (
         end else begin
           to_root[walker] = 1'b1;
         end
-      end else if (have_reg[walker] && snoop_cur[walker] && slot_data[MQ_UF_CHILD_BIT]) begin
-        to_parent[walker] = 1'b1;
-        target[walker] = slot_data[MQ_VADDR_W-1:0];
       end
+      lost[walker] = have_reg[walker] && snoop_cur[walker] && slot_data[MQ_UF_CHILD_BIT];
 
       want[walker] = live[walker] && ((!have_reg[walker] && !pending_reg[walker]) || (arrive[walker] && base_word[walker][MQ_UF_CHILD_BIT]));
       issue_addr[walker] = arrive[walker] ? base_word[walker][MQ_VADDR_W-1:0] : cur_reg[walker];
@@ -202,7 +201,7 @@ module mq_uf_lane (
   reg hint_valid_reg;
   wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
   wire hint = hint_valid_reg && (s_a == last_a_reg);
-  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !to_parent[last_walker]) || to_root[last_walker]);
+  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !lost[last_walker]) || to_root[last_walker]);
   wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
   wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? base_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
 
@@ -257,8 +256,8 @@ module mq_uf_lane (
   wire [WALKER_W-1:0] head_a = {head_reg, 1'b0};
   wire [WALKER_W-1:0] head_b = {head_reg, 1'b1};
   wire head_boundary = slot_boundary_reg[head_reg];
-  wire stopped_a = (have_reg[head_a] && !to_parent[head_a]) || !live[head_a];
-  wire stopped_b = (have_reg[head_b] && !to_parent[head_b]) || !live[head_b];
+  wire stopped_a = (have_reg[head_a] && !lost[head_a]) || !live[head_a];
+  wire stopped_b = (have_reg[head_b] && !lost[head_b]) || !live[head_b];
   wire head_stopped = slot_valid_reg[head_reg] && stopped_a && stopped_b;
   wire [MQ_VADDR_W-1:0] root_a = cur_reg[head_a];
   wire [MQ_VADDR_W-1:0] root_b = cur_reg[head_b];
@@ -343,7 +342,7 @@ module mq_uf_lane (
   // Only the unit testbench reads this, to count roots that moved under a
   // waiting slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire root_moved = |(have_reg & to_parent);
+  wire root_moved = |lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Event
@@ -380,11 +379,13 @@ module mq_uf_lane (
           have_reg[walker] <= 1'b1;
           pending_reg[walker] <= 1'b0;
         end
+        if (lost[walker]) begin
+          have_reg[walker]  <= 1'b0;
+          phase_reg[walker] <= 1'b0;
+        end
         if (to_parent[walker]) begin
-          have_reg[walker] <= 1'b0;
           pending_reg[walker] <= granted[walker];
-          if (!arrive[walker]) phase_reg[walker] <= 1'b0;
-          else phase_reg[walker] <= !phase_reg[walker];
+          phase_reg[walker]   <= !phase_reg[walker];
         end else if (granted[walker]) begin
           pending_reg[walker] <= 1'b1;
         end
@@ -438,7 +439,7 @@ module mq_uf_lane (
       else if (snoop_cur[walker] && have_reg[walker]) word_reg[walker] <= seen_data[walker];
       if (to_parent[walker]) begin
         cur_reg[walker] <= target[walker];
-        if (arrive[walker] && !phase_reg[walker]) prev_reg[walker] <= cur_reg[walker];
+        if (!phase_reg[walker]) prev_reg[walker] <= cur_reg[walker];
       end
     end
 
