@@ -62,7 +62,6 @@ module mq_uf_status (
   reg [SLOT_W-1:0] free_slot;
   reg [SLOT_W-1:0] issue_slot;
   reg issue_any;
-  reg [SLOT_W-1:0] candidate;
 
   integer index;
 
@@ -74,16 +73,36 @@ module mq_uf_status (
     end
   end
 
-  // Round-robin issue from the slot after the last one issued
-  always @(*) begin
-    issue_any  = 1'b0;
-    issue_slot = {SLOT_W{1'b0}};
-    for (index = SLOTS - 1; index >= 0; index = index - 1) begin
-      candidate = turn_reg + index[SLOT_W-1:0];
-      if (busy_reg[candidate] && !issued_reg[candidate]) begin
-        issue_any  = 1'b1;
-        issue_slot = candidate;
+  // Round-robin issue from the slot after the last one issued, found as the
+  // lowest waiting slot at or above the turn pointer or else the lowest one
+  reg [SLOTS-1:0] waiting;
+  reg [SLOTS-1:0] waiting_upper;
+  reg [SLOTS-1:0] issue_pick;
+  reg [MQ_VADDR_W-1:0] issue_addr;
+
+  function [SLOTS-1:0] lowest_slot;
+    input [SLOTS-1:0] slots;
+    integer position;
+    begin
+      lowest_slot = {SLOTS{1'b0}};
+      for (position = SLOTS - 1; position >= 0; position = position - 1) begin
+        if (slots[position]) lowest_slot = {{(SLOTS - 1) {1'b0}}, 1'b1} << position;
       end
+    end
+  endfunction
+
+  always @(*) begin
+    waiting = busy_reg & ~issued_reg;
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      waiting_upper[index] = waiting[index] && (index[SLOT_W-1:0] >= turn_reg);
+    end
+    issue_pick = (|waiting_upper) ? lowest_slot(waiting_upper) : lowest_slot(waiting);
+    issue_any  = |waiting;
+    issue_slot = {SLOT_W{1'b0}};
+    issue_addr = {MQ_VADDR_W{1'b0}};
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      issue_slot = issue_slot | (index[SLOT_W-1:0] & {SLOT_W{issue_pick[index]}});
+      issue_addr = issue_addr | (addr_reg[index] & {MQ_VADDR_W{issue_pick[index]}});
     end
   end
 
@@ -95,7 +114,7 @@ module mq_uf_status (
 
   assign s_ready = !(&busy_reg);
   assign rd_request = issue_any;
-  assign rd_addr = addr_reg[issue_slot];
+  assign rd_addr = issue_addr;
 
   always @(posedge clk) begin
     if (!rst_n) begin

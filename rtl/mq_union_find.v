@@ -284,56 +284,59 @@ module mq_union_find (
   reg [BANKS-1:0] status_rd_grant;
 
   // Read arbitration per bank, readers 0 and 1 are the lanes and 2 and 3 the
-  // status engines
+  // status engines. Raw reads go first, then the first reader from the turn
+  // pointer on, which is the lowest request at or above the pointer or else
+  // the lowest request. The one-hot pick selects the address by AND-OR.
   reg [READERS-1:0] reader_request;
+  reg [READERS-1:0] reader_upper;
+  reg [READERS-1:0] reader_pick;
   reg [READERS*MQ_VADDR_W-1:0] reader_addr;
+  reg [BANK_W-1:0] picked_addr;
   reg [1:0] read_turn_reg[0:BANKS-1];
   reg [1:0] read_turn_next[0:BANKS-1];
-  reg [1:0] reader;
-  reg [BANKS-1:0] raw_bank;
-  reg [BANKS-1:0] read_taken;
-  reg [1:0] read_winner[0:BANKS-1];
-  integer offset;
+  integer reader;
+
+  function [READERS-1:0] lowest_reader;
+    input [READERS-1:0] requests;
+    integer position;
+    begin
+      lowest_reader = {READERS{1'b0}};
+      for (position = READERS - 1; position >= 0; position = position - 1) begin
+        if (requests[position]) lowest_reader = {{(READERS - 1) {1'b0}}, 1'b1} << position;
+      end
+    end
+  endfunction
 
   always @(*) begin
     lane_rd_grant   = {LANES * BANKS{1'b0}};
     status_rd_grant = {BANKS{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
-      raw_bank[index] = raw_read[index];
-      bank_rd_en[index] = raw_bank[index];
-      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[index*MQ_VADDR_W+1+:BANK_W];
-      read_turn_next[index] = read_turn_reg[index];
-      read_taken[index] = 1'b0;
-      read_winner[index] = 2'd0;
-
       reader_request[0] = lane_rd_request[index];
       reader_request[1] = lane_rd_request[BANKS+index];
       reader_request[2] = status_rd_request[0] && (status_rd_addr[0] == index[0]);
       reader_request[3] = status_rd_request[1] && (status_rd_addr[MQ_VADDR_W] == index[0]);
+      reader_request = reader_request & {READERS{!init_busy_reg && !raw_read[index]}};
       reader_addr[0+:MQ_VADDR_W] = lane_rd_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
       reader_addr[MQ_VADDR_W+:MQ_VADDR_W] = lane_rd_addr[(BANKS+index)*MQ_VADDR_W+:MQ_VADDR_W];
       reader_addr[2*MQ_VADDR_W+:2*MQ_VADDR_W] = status_rd_addr;
 
-      // raw reads first, then the lowest offset from the turn pointer
-      for (offset = READERS - 1; offset >= 0; offset = offset - 1) begin
-        reader = read_turn_reg[index] + offset[1:0];
-        if (!init_busy_reg && !raw_bank[index] && reader_request[reader]) begin
-          read_taken[index]  = 1'b1;
-          read_winner[index] = reader;
-        end
+      for (reader = 0; reader < READERS; reader = reader + 1) begin
+        reader_upper[reader] = reader_request[reader] && (reader[1:0] >= read_turn_reg[index]);
+      end
+      reader_pick = (|reader_upper) ? lowest_reader(reader_upper) : lowest_reader(reader_request);
+
+      picked_addr = {BANK_W{1'b0}};
+      read_turn_next[index] = read_turn_reg[index];
+      for (reader = 0; reader < READERS; reader = reader + 1) begin
+        picked_addr = picked_addr | (reader_addr[reader*MQ_VADDR_W+1+:BANK_W] & {BANK_W{reader_pick[reader]}});
+        if (reader_pick[reader]) read_turn_next[index] = reader[1:0] + 1'b1;
       end
 
-      if (read_taken[index]) begin
-        bank_rd_en[index] = 1'b1;
-        bank_rd_addr[index*BANK_W+:BANK_W] = reader_addr[read_winner[index]*MQ_VADDR_W+1+:BANK_W];
-        read_turn_next[index] = read_winner[index] + 1'b1;
-        case (read_winner[index])
-          2'd0: lane_rd_grant[index] = 1'b1;
-          2'd1: lane_rd_grant[BANKS+index] = 1'b1;
-          2'd2: status_rd_grant[0] = 1'b1;
-          default: status_rd_grant[1] = 1'b1;
-        endcase
-      end
+      bank_rd_en[index] = raw_read[index] || (|reader_pick);
+      bank_rd_addr[index*BANK_W+:BANK_W] = raw_read[index] ? ra_addr[index*MQ_VADDR_W+1+:BANK_W] : picked_addr;
+      lane_rd_grant[index] = reader_pick[0];
+      lane_rd_grant[BANKS+index] = reader_pick[1];
+      status_rd_grant = status_rd_grant | reader_pick[3:2];
     end
   end
 
