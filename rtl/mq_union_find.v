@@ -1,8 +1,8 @@
 // Union-find unit of the growth engine. The vertex words sit in two banks by
-// address parity, and two union lanes, two status find engines, the load port,
-// the raw ports and the init sweep share their read and write ports. Load, raw
-// and sweep accesses have fixed timing and always win, and the lanes and status
-// engines take turns on what is left.
+// address parity, four words to a 64-bit row, and two union lanes, two status
+// find engines, the load port, the raw ports and the init sweep share their
+// read and write ports. Load, raw and sweep accesses have fixed timing and
+// always win, and the lanes and status engines take turns on what is left.
 module mq_union_find (
     clk,
     rst_n,

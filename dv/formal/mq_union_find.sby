@@ -13,7 +13,7 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I rtl rtl/mq_ram_1r1w.v rtl/mq_fifo.v rtl/mq_uf_lock_table.v rtl/mq_uf_lane.v rtl/mq_uf_status.v rtl/mq_union_find.v dv/sva/mq_uf_forest_checker.sv dv/formal/mq_union_find_formal.sv --top mq_union_find_formal -G D_MAX=3
+read_slang -I rtl rtl/mq_ram_1r1w_mask.v rtl/mq_fifo.v rtl/mq_uf_lock_table.v rtl/mq_uf_lane.v rtl/mq_uf_status.v rtl/mq_union_find.v dv/sva/mq_uf_forest_checker.sv dv/formal/mq_union_find_formal.sv --top mq_union_find_formal -G D_MAX=3
 prep -flatten -top mq_union_find_formal
 memory_map
 opt -fast
@@ -26,7 +26,7 @@ prove: setundef -anyseq
 
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh
-rtl/mq_ram_1r1w.v rtl/mq_ram_1r1w.v
+rtl/mq_ram_1r1w_mask.v rtl/mq_ram_1r1w_mask.v
 rtl/mq_fifo.v rtl/mq_fifo.v
 rtl/mq_uf_lock_table.v rtl/mq_uf_lock_table.v
 rtl/mq_uf_lane.v rtl/mq_uf_lane.v
