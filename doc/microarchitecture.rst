@@ -361,12 +361,14 @@ Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_
 
 Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
 
-==================  ==============================  ==============================
-stream              one union at a time per lane    two slots per lane
-==================  ==============================  ==============================
-joins per cycle     0.12                            0.50
-merges per cycle    0.11                            0.32
-==================  ==============================  ==============================
+==================  ==============================  ==================  ==================
+stream              one union at a time per lane    two slots per lane  registered snoop
+==================  ==============================  ==================  ==================
+joins per cycle     0.12                            0.50                0.48
+merges per cycle    0.11                            0.32                0.23
+==================  ==============================  ==================  ==================
+
+The registered snoop and the re-read of a moved root cost the merge chain, whose roots keep moving under waiting unions, about a quarter of its rate. The growth engine hardly sees it. ``make perf PERF_ARGS="--total-rounds 1000"`` measured a mean grow phase of 867 cycles (1,625 at the 99th percentile) with the snoop against 866 (1,615) without it.
 
 Growth engine
 ~~~~~~~~~~~~~
