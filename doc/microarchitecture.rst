@@ -338,37 +338,39 @@ find       each walker steps to the parent on a child word, in the cycle the wor
 lock       the oldest slot, with both walkers stopped, asks the lock table for its two
            roots (a join asks for its root and the free detector, a boundary union for
            its root alone)
-decide     in the cycle of the grant the slot picks the child and the parent, computes
-           the merged word and the event, hands them to the commit stage and is freed
+take       in the cycle of the grant the slot's roots and words move into the decide
+           stage, and the slot is freed
+decide     in the next cycle the decide stage picks the child and the parent, computes
+           the merged word and the event and hands them to the commit stage
 write      the commit stage writes the child word and the parent word from the next
            cycle on and releases the lock with its last write
 post       the commit stage puts the event into the lane's event register
 =========  ==============================================================================
 
-A join to a cluster whose root the slot already knows therefore takes one lock cycle and one write cycle, and the next slot can lock in the write cycle of the one before.
+A join to a cluster whose root the slot already knows therefore takes a lock cycle, a decide cycle and a write cycle. The next slot can lock in the write cycle of the one before, so a lane links at most one union every two cycles, which is what the two bank write ports carry for both lanes together. The decide stage keeps the size order and the size add behind a register, away from the forwarding compares and the lock.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. The extra read costs three cycles in this rare case and spares every walker a second path to a new address. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the oldest slot's decision forwards the snooped write itself, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. The extra read costs three cycles in this rare case and spares every walker a second path to a new address. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the words that the oldest slot takes at its grant include the snooped write, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
 
 Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
-Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot decides in the cycle of its grant from words that carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land in the decide cycle, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
+Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot takes its words in the cycle of its grant, and they carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land before the decide stage is done with them, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
 
 Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot without a lock. Path halving, union by size and the rule for equal sizes are unchanged.
 
-Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
+Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, for one cycle while the decide stage holds the union before it, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
 
 Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. The peeler drives both ports, and the growth engine's clear goes to the port of its address bank.
 
 Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
 
-==================  ==============================  ==================  ==================
-stream              one union at a time per lane    two slots per lane  registered snoop
-==================  ==============================  ==================  ==================
-joins per cycle     0.12                            0.50                0.48
-merges per cycle    0.11                            0.32                0.23
-==================  ==============================  ==================  ==================
+==================  ==============================  ==================  ==========================
+stream              one union at a time per lane    two slots per lane  decide stage and snoop
+==================  ==============================  ==================  ==========================
+joins per cycle     0.12                            0.50                0.37
+merges per cycle    0.11                            0.32                0.21
+==================  ==============================  ==================  ==========================
 
-The registered snoop and the re-read of a moved root cost the merge chain, whose roots keep moving under waiting unions, about a quarter of its rate. The growth engine hardly sees it. ``make perf PERF_ARGS="--total-rounds 1000"`` measured a mean grow phase of 867 cycles (1,625 at the 99th percentile) with the snoop against 866 (1,615) without it.
+The decide stage costs the join runs about a quarter of their rate, because joins to one root now follow each other two cycles apart. The registered snoop and the re-read of a moved root cost the merge chain, whose roots keep moving under waiting unions, most of its third. The growth engine sees little of this. ``make perf PERF_ARGS="--total-rounds 1000"`` measured a mean grow phase of 881 cycles (1,655 at the 99th percentile) against 866 (1,615) with the lanes of the table's middle column.
 
 Growth engine
 ~~~~~~~~~~~~~
