@@ -273,37 +273,51 @@ module mq_uf_lane (
   wire [MQ_UF_W-1:0] word_b = forward_b ? write_data_reg[1] : (snoop_cur[head_b] ? seen_data[head_b] : word_reg[head_b]);
   wire forward_block = commit_valid_reg && write_valid_reg[0] && ((write_addr_reg[0] == root_a) || (!head_boundary && (write_addr_reg[0] == root_b)));
 
-  // Link decision
+  // Lock check on the head words
   wire same_root = (root_a == root_b);
-  wire [MQ_UF_SIZE_W-1:0] size_a = word_a[MQ_UF_SIZE_W-1:0];
-  wire [MQ_UF_SIZE_W-1:0] size_b = word_b[MQ_UF_SIZE_W-1:0];
   // A forwarded parent word is never free, so the free test runs on the
   // sources beside the compares rather than behind the forward.
   wire free_a = !forward_a && (snoop_cur[head_a] ? (seen_data[head_a] == FREE_WORD) : (word_reg[head_a] == FREE_WORD));
   wire free_b = !forward_b && (snoop_cur[head_b] ? (seen_data[head_b] == FREE_WORD) : (word_reg[head_b] == FREE_WORD));
-  wire fast = free_a ^ free_b;
-  wire a_under_b = free_a || (!free_b && ((size_a < size_b) || ((size_a == size_b) && (root_a > root_b))));
-  wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? root_a : root_b;
-  wire [MQ_VADDR_W-1:0] parent_addr = a_under_b ? root_b : root_a;
+  wire need_write = head_boundary ? (!free_a && !word_a[MQ_UF_BOUNDARY_BIT]) : (!same_root && !(free_a && free_b));
+
+  // Decide stage. The granted slot's roots and words wait here for a cycle,
+  // and the link is worked out from these registers, so the size order and
+  // the size add never follow the forwarding compares.
+  reg decide_valid_reg;
+  reg decide_boundary_reg;
+  reg [MQ_VADDR_W-1:0] decide_root_a_reg;
+  reg [MQ_VADDR_W-1:0] decide_root_b_reg;
+  reg [MQ_UF_W-1:0] decide_word_a_reg;
+  reg [MQ_UF_W-1:0] decide_word_b_reg;
+  reg decide_free_a_reg;
+  reg decide_free_b_reg;
+
+  // Link decision
+  wire [MQ_UF_SIZE_W-1:0] size_a = decide_word_a_reg[MQ_UF_SIZE_W-1:0];
+  wire [MQ_UF_SIZE_W-1:0] size_b = decide_word_b_reg[MQ_UF_SIZE_W-1:0];
+  wire fast = decide_free_a_reg ^ decide_free_b_reg;
+  wire a_under_b = decide_free_a_reg || (!decide_free_b_reg && ((size_a < size_b) || ((size_a == size_b) && (decide_root_a_reg > decide_root_b_reg))));
+  wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? decide_root_a_reg : decide_root_b_reg;
+  wire [MQ_VADDR_W-1:0] parent_addr = a_under_b ? decide_root_b_reg : decide_root_a_reg;
   wire [MQ_UF_SIZE_W-1:0] merged_size = size_a + size_b + {{(MQ_UF_SIZE_W - 1) {1'b0}}, fast};
-  wire parity_a = word_a[MQ_UF_PARITY_BIT];
-  wire parity_b = word_b[MQ_UF_PARITY_BIT];
-  wire edge_a = word_a[MQ_UF_BOUNDARY_BIT];
-  wire edge_b = word_b[MQ_UF_BOUNDARY_BIT];
+  wire parity_a = decide_word_a_reg[MQ_UF_PARITY_BIT];
+  wire parity_b = decide_word_b_reg[MQ_UF_PARITY_BIT];
+  wire edge_a = decide_word_a_reg[MQ_UF_BOUNDARY_BIT];
+  wire edge_b = decide_word_b_reg[MQ_UF_BOUNDARY_BIT];
   wire grows_a = parity_a && !edge_a;
   wire grows_b = parity_b && !edge_b;
   wire grows_merged = (parity_a ^ parity_b) && !(edge_a || edge_b);
   wire [1:0] merged_delta = {1'b0, grows_merged} - {1'b0, grows_a} - {1'b0, grows_b};
   wire [MQ_UF_W-1:0] merged_word = {1'b0, edge_a || edge_b, parity_a ^ parity_b, merged_size};
   wire [MQ_UF_W-1:0] child_word = {1'b1, 2'b00, {PAD_W{1'b0}}, parent_addr};
-  wire [MQ_UF_W-1:0] marked_word = word_a | ({{(MQ_UF_W - 1) {1'b0}}, 1'b1} << MQ_UF_BOUNDARY_BIT);
-  wire need_write = head_boundary ? (!free_a && !edge_a) : (!same_root && !(free_a && free_b));
+  wire [MQ_UF_W-1:0] marked_word = decide_word_a_reg | ({{(MQ_UF_W - 1) {1'b0}}, 1'b1} << MQ_UF_BOUNDARY_BIT);
 
   // Commit stage. Slot 0 holds the child or the marked root and slot 1 the
   // new parent word, and slot 0 goes first when both sit in one bank.
   reg [BANKS-1:0] write_slot;
   reg [1:0] slot_written;
-  wire lane_active = (|slot_valid_reg) || commit_valid_reg;
+  wire lane_active = (|slot_valid_reg) || decide_valid_reg || commit_valid_reg;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
@@ -329,9 +343,11 @@ module mq_uf_lane (
   wire commit_free = !commit_valid_reg || commit_done;
 
   // Lock. The commit stage releases it with its last write, and the next slot
-  // may take its own lock in that cycle.
-  wire retire_quiet = head_stopped && !forward_block && !need_write;
-  assign lock_request = head_stopped && !forward_block && need_write && commit_free;
+  // may take its own lock in that cycle. The head waits while the decide stage
+  // is full, because the words it holds do not show that union yet.
+  wire head_ready = head_stopped && !forward_block && !decide_valid_reg;
+  wire retire_quiet = head_ready && !need_write;
+  assign lock_request = head_ready && need_write && commit_free;
   assign lock_first = root_a;
   assign lock_second = root_b;
   assign lock_pair = !head_boundary;
@@ -368,6 +384,7 @@ module mq_uf_lane (
       read1_valid_reg <= {BANKS{1'b0}};
       read2_valid_reg <= {BANKS{1'b0}};
       halve_valid_reg <= 1'b0;
+      decide_valid_reg <= 1'b0;
       commit_valid_reg <= 1'b0;
       write_valid_reg <= 2'b00;
       plan_valid_reg <= 1'b0;
@@ -420,10 +437,11 @@ module mq_uf_lane (
       // commit
       if (commit_valid_reg) write_valid_reg <= write_valid_reg & ~slot_written;
       if (commit_done) commit_valid_reg <= 1'b0;
-      if (link) begin
+      decide_valid_reg <= link;
+      if (decide_valid_reg) begin
         commit_valid_reg <= 1'b1;
-        write_valid_reg <= head_boundary ? 2'b01 : 2'b11;
-        plan_valid_reg   <= head_boundary ? grows_a : (fast || (merged_delta != DELTA_ZERO) || grows_merged);
+        write_valid_reg <= decide_boundary_reg ? 2'b01 : 2'b11;
+        plan_valid_reg   <= decide_boundary_reg ? grows_a : (fast || (merged_delta != DELTA_ZERO) || grows_merged);
       end
 
       // event
@@ -464,8 +482,18 @@ module mq_uf_lane (
     end
 
     if (link) begin
-      if (head_boundary) begin
-        write_addr_reg[0] <= root_a;
+      decide_boundary_reg <= head_boundary;
+      decide_root_a_reg   <= root_a;
+      decide_root_b_reg   <= root_b;
+      decide_word_a_reg   <= word_a;
+      decide_word_b_reg   <= word_b;
+      decide_free_a_reg   <= free_a;
+      decide_free_b_reg   <= free_b;
+    end
+
+    if (decide_valid_reg) begin
+      if (decide_boundary_reg) begin
+        write_addr_reg[0] <= decide_root_a_reg;
         write_data_reg[0] <= marked_word;
         plan_join_reg <= 1'b0;
         plan_delta_reg <= DELTA_MINUS_ONE;
