@@ -39,7 +39,7 @@ Targets not yet met or measured
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - No layout has been run, and the rebuilt units have not been timed. A first make floorplan found the union lane's path into the halving register about 1,000 ps over the clock. The lanes now snoop a registered bank write, so that path and the walkers' other registers no longer start at the bank arbiters. The union-find unit's longest paths left are the link decision, from the root select through the forwarding compare and the size add to the commit registers, and the read issue, from a walker's arriving word through the lane and bank arbiters to the grant.
+     - No layout has been run, and the rebuilt units have not been timed. A first make floorplan found the union lane's path into the halving register about 1,000 ps over the clock. The lanes now snoop a registered bank write, so that path and the walkers' other registers no longer start at the bank arbiters. The link decision now starts at the decide stage's registers. The union-find unit's longest paths left are the size order and the size add from those registers to the commit registers, and the read issue, from a walker's arriving word through the lane and bank arbiters to the grant.
    * - area (45,000 cells)
      - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000), whose radius memory select and write forwarding were not reworked, and the union-find unit (12,901 against 6,000) are the largest. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
    * - ingress and weight table area (budget 3,000 cells each)
