@@ -34,7 +34,7 @@ mq_uf_lock_table       mq_uf_lock_table             D_MAX 3               unboun
 mq_job_queue           mq_job_queue                 D_MAX 3, d 3,         unbounded
                                                     R from 1 to 10
 mq_history             mq_history, mq_ram_1r1w      D_MAX 3, d 3          unbounded
-mq_union_find          mq_union_find and its lanes  D_MAX 3 (24           12 cycles
+mq_union_find          mq_union_find and its lanes  D_MAX 3 (24           13 cycles
                                                     detectors)
 mq_window_manager      mq_window_manager,           D_MAX 3, d 3,         27 cycles
                        mq_job_queue,                R from 1 to 8
@@ -169,7 +169,7 @@ sizes, parities    each time the unit goes idle, every root's size field equals 
 
 Together the first two show that the forest is acyclic: a parent pointer either ends at a root or leads to a vertex with a later stamp. Sizes and parities are checked when ``uf_idle`` rises, because a union writes its child and its root word in separate cycles.
 
-The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself. The proof is bounded at 12 cycles. The covers, run to 13 cycles, reach the check at idle after a first join in step 11 and after a first link of two roots in step 12, so the proof checks a join but stops one cycle short of the first checked link. Bounds of 13 and 18 cycles did not finish within 600 s on the pipelined lanes. Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by the proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
+The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself. The proof is bounded at 13 cycles. The covers, run to 14 cycles, reach the check at idle after a first join in step 12 and after a first link of two roots in step 13, because the lanes' decide stage adds a cycle to every union, so the proof checks a join but stops one cycle short of the first checked link. A bound of 14 cycles did not finish within 600 s. Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by the proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
 
 Round commits
 -------------

@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 12
+prove: depth 13
 cover: mode cover
-cover: depth 13
+cover: depth 14
 
 [engines]
 prove: abc bmc3
