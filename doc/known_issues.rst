@@ -17,7 +17,7 @@ Features not built
    * - two-patch top-level tests (lsx)
      - The 18 two-patch tests in dv/known_failures.txt fail, because the merge controller is not built. At d = 3 the first MERGE header is refused with BAD_KIND, at larger d the longer two-patch FIRST packet ends with LATE_TLAST, and the weighted test stops at a WEIGHT_ADDR write outside the one-patch range.
    * - proofs of the three invariants
-     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 12 cycles (a first join is checked, a first link only in simulation), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
+     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles (a first join is checked, a first link only in simulation), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader
      - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input
@@ -41,7 +41,7 @@ Targets not yet met or measured
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - No layout has been run, and the rebuilt units have not been timed. The union-find lanes have a path of about 41 gate levels from the root select through the forwarding compare and the size add to the write data register, up from 33.
+     - No layout has been run, and the rebuilt units have not been timed. A first make floorplan found the union lane's path into the halving register about 1,000 ps over the clock. The lanes now snoop a registered bank write, so that path and the walkers' other registers no longer start at the bank arbiters. The link decision now starts at the decide stage's registers. The union-find unit's longest paths left are the size order and the size add from those registers to the commit registers, and the read issue, from a walker's arriving word through the lane and bank arbiters to the grant.
    * - area (45,000 cells)
      - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000), whose radius memory select and write forwarding were not reworked, and the union-find unit (12,901 against 6,000) are the largest. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
    * - ingress, weight table and frame area (budgets 3,000, 3,000 and 2,500 cells)
@@ -73,4 +73,4 @@ Weaknesses
    * - WEIGHT_DATA after a DISTANCE change
      - :doc:`interface` asks for PSLVERR on a WEIGHT_DATA access whose WEIGHT_ADDR is out of range for the current DISTANCE and MERGE_CFG. A probe of both builds wrote the entry a = 8, b = 9 at the largest d, lowered DISTANCE to 5 and then read and wrote WEIGHT_DATA. The read returned 0 and the write stored nothing, as specified, but neither access answered PSLVERR. The MERGE_CFG case needs the merge controller.
    * - proof run time
-     - make formal takes about eight minutes, and the forest proof alone about 220 s on an idle machine, against the script's limit of 600 s per task.
+     - make formal takes about eight minutes, against the script's limit of 600 s per task. The forest proof, now bounded at 13 cycles, took 171 s and its covers 119 s when run with sby directly on a busy machine.

@@ -321,13 +321,8 @@ The generic cell counts below are the module's own cells at D_MAX = 17, without 
 ==============  =====  ===========
 module          cells  flip-flops
 ==============  =====  ===========
-<<<<<<< HEAD
-mq_history      1,485  81
-mq_growth_load  1,649  442
-=======
 mq_history      1,098  81
-mq_growth_load  3,134  427
->>>>>>> periph
+mq_growth_load  1,649  442
 ==============  =====  ===========
 
 A load takes 102.5 cycles per job on average and 127 at most over the 40 jobs of ``make perf PERF_ARGS="--shots 4"`` (d = 17, p = 0.1 %), counted from ``load_start`` to ``load_done`` by a monitor bound to mq_growth. Keeping the next word in the RAM output instead of a second register did not change these counts, because the load still holds two words.
@@ -336,6 +331,8 @@ Union-find unit
 ~~~~~~~~~~~~~~~
 
 Each union lane holds up to two unions at once in a ring of two slots. A request is taken from ``un_*`` into a free slot in the cycle it arrives, so a lane accepts a new union every cycle while a slot is free. Every slot has two walkers, one per end, and a walker keeps the address it has reached and, once it stops, the word there. The walkers issue reads on their own, the oldest slot first, and a new slot issues its first reads in the cycle it is filled. The lane completes its slots strictly in arrival order, so a union waits on its finds only while it is the oldest in the lane, and the younger slot's finds overlap its completion.
+
+Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros instead of twenty, and its output select picks one of five tiles instead of one of twenty. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank still takes one read and one write per cycle, so the lanes, the status engines, the load, the raw ports and the sweep share the ports as before, and the raw ports still answer two cycles after the request.
 
 A union goes through these stages:
 
@@ -349,35 +346,39 @@ find       each walker steps to the parent on a child word, in the cycle the wor
 lock       the oldest slot, with both walkers stopped, asks the lock table for its two
            roots (a join asks for its root and the free detector, a boundary union for
            its root alone)
-decide     in the cycle of the grant the slot picks the child and the parent, computes
-           the merged word and the event, hands them to the commit stage and is freed
+take       in the cycle of the grant the slot's roots and words move into the decide
+           stage, and the slot is freed
+decide     in the next cycle the decide stage picks the child and the parent, computes
+           the merged word and the event and hands them to the commit stage
 write      the commit stage writes the child word and the parent word from the next
            cycle on and releases the lock with its last write
 post       the commit stage puts the event into the lane's event register
 =========  ==============================================================================
 
-A join to a cluster whose root the slot already knows therefore takes one lock cycle and one write cycle, and the next slot can lock in the write cycle of the one before.
+A join to a cluster whose root the slot already knows therefore takes a lock cycle, a decide cycle and a write cycle. The next slot can lock in the write cycle of the one before, so a lane links at most one union every two cycles, which is what the two bank write ports carry for both lanes together. The decide stage keeps the size order and the size add behind a register, away from the forwarding compares and the lock.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit compares those two writes with the read address of each bank and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. From then on the walker compares every granted write with its address. A stopped walker takes the new word, and a root that has just become a child sends the walker on to the new parent, so a union whose roots were merged away while it waited finds the new root without a retry. The commit stage's new parent word is forwarded into the oldest slot's decision in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. The extra read costs three cycles in this rare case and spares every walker a second path to a new address. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the words that the oldest slot takes at its grant include the snooped write, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
 
 Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
-Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot decides in the cycle of its grant from words that carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land in the decide cycle, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
+Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot takes its words in the cycle of its grant, and they carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land before the decide stage is done with them, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
 
 Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot without a lock. Path halving, union by size and the rule for equal sizes are unchanged.
 
-Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
+Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, for one cycle while the decide stage holds the union before it, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
 
 Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. The peeler drives both ports, and the growth engine's clear goes to the port of its address bank.
 
 Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
 
-==================  ==============================  ==============================
-stream              one union at a time per lane    two slots per lane
-==================  ==============================  ==============================
-joins per cycle     0.12                            0.50
-merges per cycle    0.11                            0.32
-==================  ==============================  ==============================
+==================  ==============================  ==================  ==========================
+stream              one union at a time per lane    two slots per lane  decide stage and snoop
+==================  ==============================  ==================  ==========================
+joins per cycle     0.12                            0.50                0.37
+merges per cycle    0.11                            0.32                0.21
+==================  ==============================  ==================  ==========================
+
+The decide stage costs the join runs about a quarter of their rate, because joins to one root now follow each other two cycles apart. The registered snoop and the re-read of a moved root cost the merge chain, whose roots keep moving under waiting unions, most of its third. The growth engine sees little of this. ``make perf PERF_ARGS="--total-rounds 1000"`` measured a mean grow phase of 881 cycles (1,655 at the 99th percentile) against 866 (1,615) with the lanes of the table's middle column.
 
 Growth engine
 ~~~~~~~~~~~~~

@@ -1,9 +1,10 @@
 // One union lane. Two unions wait in a ring of slots, each with a walker per
 // end that finds its root with path halving, and the walkers compare every
-// granted write of the unit with their address, so the words they hold stay
-// current. The oldest slot locks its roots once both walkers have stopped,
-// decides the link in the grant cycle and hands the writes and the event to a
-// commit stage, so the next slot can lock in the cycle those writes land.
+// write of the unit with their address a cycle after it, so the words they
+// hold stay current. The oldest slot locks its roots once both walkers have
+// stopped, decides the link in the grant cycle and hands the writes and the
+// event to a commit stage, so the next slot can lock in the cycle those writes
+// land.
 module mq_uf_lane (
     clk,
     rst_n,
@@ -50,6 +51,7 @@ module mq_uf_lane (
   localparam WALKER_W = SLOT_W + 1;
 
   localparam PAD_W = MQ_UF_SIZE_W - MQ_VADDR_W;
+  localparam [MQ_UF_W-1:0] FREE_WORD = {MQ_UF_W{1'b0}};
   localparam [1:0] DELTA_ZERO = 2'd0;
   localparam [1:0] DELTA_MINUS_ONE = 2'b11;
 
@@ -141,10 +143,10 @@ module mq_uf_lane (
   reg [WALKERS-1:0] arrive;
   reg [WALKERS-1:0] snoop_cur;
   reg [WALKERS-1:0] to_parent;
+  reg [WALKERS-1:0] lost;
   reg [WALKERS-1:0] to_root;
   reg [WALKERS-1:0] want;
   reg [MQ_UF_W-1:0] base_word[0:WALKERS-1];
-  reg [MQ_UF_W-1:0] root_word[0:WALKERS-1];
   reg [MQ_VADDR_W-1:0] target[0:WALKERS-1];
   reg [MQ_VADDR_W-1:0] issue_addr[0:WALKERS-1];
   reg [MQ_UF_W-1:0] seen_data[0:WALKERS-1];
@@ -152,11 +154,11 @@ module mq_uf_lane (
   reg [MQ_UF_W-1:0] slot_data;
   reg walker_bank;
 
-  // Read data arrives with every write up to the cycle before forwarded. A
-  // child is followed in the same cycle, because a write next to it can only
-  // halve that child and its parent is still an ancestor. A root or free word
-  // takes a snooped write of the arrival cycle, and a held root that becomes a
-  // child walks on.
+  // Read data arrives with every write up to the cycle before forwarded, and
+  // the snoop shows the write of that cycle, so an arriving word needs no
+  // snoop. A child is followed in the same cycle, because a write next to it
+  // can only halve that child and its parent is still an ancestor. A held
+  // root takes a snooped write, and a held root that became a child walks on.
   always @(*) begin
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin
       live[walker] = slot_valid_reg[walker/ENDS] && ((walker % ENDS == 0) || !slot_boundary_reg[walker/ENDS]);
@@ -168,7 +170,6 @@ module mq_uf_lane (
       arrive[walker] = pending_reg[walker] && read2_valid_reg[walker_bank] && (read2_walker_reg[walker_bank] == walker[WALKER_W-1:0]);
 
       base_word[walker] = walker_bank ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W];
-      root_word[walker] = snoop_cur[walker] ? slot_data : base_word[walker];
       to_parent[walker] = 1'b0;
       to_root[walker] = 1'b0;
       target[walker] = cur_reg[walker];
@@ -176,16 +177,11 @@ module mq_uf_lane (
         if (base_word[walker][MQ_UF_CHILD_BIT]) begin
           to_parent[walker] = 1'b1;
           target[walker] = base_word[walker][MQ_VADDR_W-1:0];
-        end else if (root_word[walker][MQ_UF_CHILD_BIT]) begin
-          to_parent[walker] = 1'b1;
-          target[walker] = root_word[walker][MQ_VADDR_W-1:0];
         end else begin
           to_root[walker] = 1'b1;
         end
-      end else if (have_reg[walker] && snoop_cur[walker] && slot_data[MQ_UF_CHILD_BIT]) begin
-        to_parent[walker] = 1'b1;
-        target[walker] = slot_data[MQ_VADDR_W-1:0];
       end
+      lost[walker] = have_reg[walker] && snoop_cur[walker] && slot_data[MQ_UF_CHILD_BIT];
 
       want[walker] = live[walker] && ((!have_reg[walker] && !pending_reg[walker]) || (arrive[walker] && base_word[walker][MQ_UF_CHILD_BIT]));
       issue_addr[walker] = arrive[walker] ? base_word[walker][MQ_VADDR_W-1:0] : cur_reg[walker];
@@ -205,9 +201,9 @@ module mq_uf_lane (
   reg hint_valid_reg;
   wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
   wire hint = hint_valid_reg && (s_a == last_a_reg);
-  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !to_parent[last_walker]) || to_root[last_walker]);
+  wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !lost[last_walker]) || to_root[last_walker]);
   wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
-  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? root_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
+  wire [MQ_UF_W-1:0] hint_word = to_root[last_walker] ? base_word[last_walker] : (snoop_cur[last_walker] ? seen_data[last_walker] : word_reg[last_walker]);
 
   // A new slot asks for its reads in the cycle it is filled, the youngest of
   // all, unless it starts from the hint.
@@ -260,48 +256,68 @@ module mq_uf_lane (
   wire [WALKER_W-1:0] head_a = {head_reg, 1'b0};
   wire [WALKER_W-1:0] head_b = {head_reg, 1'b1};
   wire head_boundary = slot_boundary_reg[head_reg];
-  wire head_stopped = slot_valid_reg[head_reg] && (have_reg[head_a] || !live[head_a]) && (have_reg[head_b] || !live[head_b]);
+  wire stopped_a = (have_reg[head_a] && !lost[head_a]) || !live[head_a];
+  wire stopped_b = (have_reg[head_b] && !lost[head_b]) || !live[head_b];
+  wire head_stopped = slot_valid_reg[head_reg] && stopped_a && stopped_b;
   wire [MQ_VADDR_W-1:0] root_a = cur_reg[head_a];
   wire [MQ_VADDR_W-1:0] root_b = cur_reg[head_b];
 
   // The commit stage writes its words in the cycle this slot may lock. The
   // new parent word in write slot 1 is forwarded, and a slot whose root is
   // the target of write slot 0 (a new child or a marked root) waits a cycle.
+  // The snooped write of the cycle before is forwarded behind it, because the
+  // walkers take it only at the end of this cycle.
   wire forward_a = commit_valid_reg && write_valid_reg[1] && (write_addr_reg[1] == root_a);
   wire forward_b = commit_valid_reg && write_valid_reg[1] && !head_boundary && (write_addr_reg[1] == root_b);
-  wire [MQ_UF_W-1:0] word_a = forward_a ? write_data_reg[1] : word_reg[head_a];
-  wire [MQ_UF_W-1:0] word_b = forward_b ? write_data_reg[1] : word_reg[head_b];
+  wire [MQ_UF_W-1:0] word_a = forward_a ? write_data_reg[1] : (snoop_cur[head_a] ? seen_data[head_a] : word_reg[head_a]);
+  wire [MQ_UF_W-1:0] word_b = forward_b ? write_data_reg[1] : (snoop_cur[head_b] ? seen_data[head_b] : word_reg[head_b]);
   wire forward_block = commit_valid_reg && write_valid_reg[0] && ((write_addr_reg[0] == root_a) || (!head_boundary && (write_addr_reg[0] == root_b)));
 
-  // Link decision
+  // Lock check on the head words
   wire same_root = (root_a == root_b);
-  wire [MQ_UF_SIZE_W-1:0] size_a = word_a[MQ_UF_SIZE_W-1:0];
-  wire [MQ_UF_SIZE_W-1:0] size_b = word_b[MQ_UF_SIZE_W-1:0];
-  wire free_a = (word_a == {MQ_UF_W{1'b0}});
-  wire free_b = (word_b == {MQ_UF_W{1'b0}});
-  wire fast = free_a ^ free_b;
-  wire a_under_b = free_a || (!free_b && ((size_a < size_b) || ((size_a == size_b) && (root_a > root_b))));
-  wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? root_a : root_b;
-  wire [MQ_VADDR_W-1:0] parent_addr = a_under_b ? root_b : root_a;
+  // A forwarded parent word is never free, so the free test runs on the
+  // sources beside the compares rather than behind the forward.
+  wire free_a = !forward_a && (snoop_cur[head_a] ? (seen_data[head_a] == FREE_WORD) : (word_reg[head_a] == FREE_WORD));
+  wire free_b = !forward_b && (snoop_cur[head_b] ? (seen_data[head_b] == FREE_WORD) : (word_reg[head_b] == FREE_WORD));
+  wire need_write = head_boundary ? (!free_a && !word_a[MQ_UF_BOUNDARY_BIT]) : (!same_root && !(free_a && free_b));
+
+  // Decide stage. The granted slot's roots and words wait here for a cycle,
+  // and the link is worked out from these registers, so the size order and
+  // the size add never follow the forwarding compares.
+  reg decide_valid_reg;
+  reg decide_boundary_reg;
+  reg [MQ_VADDR_W-1:0] decide_root_a_reg;
+  reg [MQ_VADDR_W-1:0] decide_root_b_reg;
+  reg [MQ_UF_W-1:0] decide_word_a_reg;
+  reg [MQ_UF_W-1:0] decide_word_b_reg;
+  reg decide_free_a_reg;
+  reg decide_free_b_reg;
+
+  // Link decision
+  wire [MQ_UF_SIZE_W-1:0] size_a = decide_word_a_reg[MQ_UF_SIZE_W-1:0];
+  wire [MQ_UF_SIZE_W-1:0] size_b = decide_word_b_reg[MQ_UF_SIZE_W-1:0];
+  wire fast = decide_free_a_reg ^ decide_free_b_reg;
+  wire a_under_b = decide_free_a_reg || (!decide_free_b_reg && ((size_a < size_b) || ((size_a == size_b) && (decide_root_a_reg > decide_root_b_reg))));
+  wire [MQ_VADDR_W-1:0] child_addr = a_under_b ? decide_root_a_reg : decide_root_b_reg;
+  wire [MQ_VADDR_W-1:0] parent_addr = a_under_b ? decide_root_b_reg : decide_root_a_reg;
   wire [MQ_UF_SIZE_W-1:0] merged_size = size_a + size_b + {{(MQ_UF_SIZE_W - 1) {1'b0}}, fast};
-  wire parity_a = word_a[MQ_UF_PARITY_BIT];
-  wire parity_b = word_b[MQ_UF_PARITY_BIT];
-  wire edge_a = word_a[MQ_UF_BOUNDARY_BIT];
-  wire edge_b = word_b[MQ_UF_BOUNDARY_BIT];
+  wire parity_a = decide_word_a_reg[MQ_UF_PARITY_BIT];
+  wire parity_b = decide_word_b_reg[MQ_UF_PARITY_BIT];
+  wire edge_a = decide_word_a_reg[MQ_UF_BOUNDARY_BIT];
+  wire edge_b = decide_word_b_reg[MQ_UF_BOUNDARY_BIT];
   wire grows_a = parity_a && !edge_a;
   wire grows_b = parity_b && !edge_b;
   wire grows_merged = (parity_a ^ parity_b) && !(edge_a || edge_b);
   wire [1:0] merged_delta = {1'b0, grows_merged} - {1'b0, grows_a} - {1'b0, grows_b};
   wire [MQ_UF_W-1:0] merged_word = {1'b0, edge_a || edge_b, parity_a ^ parity_b, merged_size};
   wire [MQ_UF_W-1:0] child_word = {1'b1, 2'b00, {PAD_W{1'b0}}, parent_addr};
-  wire [MQ_UF_W-1:0] marked_word = word_a | ({{(MQ_UF_W - 1) {1'b0}}, 1'b1} << MQ_UF_BOUNDARY_BIT);
-  wire need_write = head_boundary ? (!free_a && !edge_a) : (!same_root && !(free_a && free_b));
+  wire [MQ_UF_W-1:0] marked_word = decide_word_a_reg | ({{(MQ_UF_W - 1) {1'b0}}, 1'b1} << MQ_UF_BOUNDARY_BIT);
 
   // Commit stage. Slot 0 holds the child or the marked root and slot 1 the
   // new parent word, and slot 0 goes first when both sit in one bank.
   reg [BANKS-1:0] write_slot;
   reg [1:0] slot_written;
-  wire lane_active = (|slot_valid_reg) || commit_valid_reg;
+  wire lane_active = (|slot_valid_reg) || decide_valid_reg || commit_valid_reg;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
@@ -327,9 +343,11 @@ module mq_uf_lane (
   wire commit_free = !commit_valid_reg || commit_done;
 
   // Lock. The commit stage releases it with its last write, and the next slot
-  // may take its own lock in that cycle.
-  wire retire_quiet = head_stopped && !forward_block && !need_write;
-  assign lock_request = head_stopped && !forward_block && need_write && commit_free;
+  // may take its own lock in that cycle. The head waits while the decide stage
+  // is full, because the words it holds do not show that union yet.
+  wire head_ready = head_stopped && !forward_block && !decide_valid_reg;
+  wire retire_quiet = head_ready && !need_write;
+  assign lock_request = head_ready && need_write && commit_free;
   assign lock_first = root_a;
   assign lock_second = root_b;
   assign lock_pair = !head_boundary;
@@ -340,7 +358,7 @@ module mq_uf_lane (
   // Only the unit testbench reads this, to count roots that moved under a
   // waiting slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire root_moved = |(have_reg & to_parent);
+  wire root_moved = |lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Event
@@ -366,6 +384,7 @@ module mq_uf_lane (
       read1_valid_reg <= {BANKS{1'b0}};
       read2_valid_reg <= {BANKS{1'b0}};
       halve_valid_reg <= 1'b0;
+      decide_valid_reg <= 1'b0;
       commit_valid_reg <= 1'b0;
       write_valid_reg <= 2'b00;
       plan_valid_reg <= 1'b0;
@@ -377,11 +396,13 @@ module mq_uf_lane (
           have_reg[walker] <= 1'b1;
           pending_reg[walker] <= 1'b0;
         end
+        if (lost[walker]) begin
+          have_reg[walker]  <= 1'b0;
+          phase_reg[walker] <= 1'b0;
+        end
         if (to_parent[walker]) begin
-          have_reg[walker] <= 1'b0;
           pending_reg[walker] <= granted[walker];
-          if (!arrive[walker]) phase_reg[walker] <= 1'b0;
-          else phase_reg[walker] <= !phase_reg[walker];
+          phase_reg[walker]   <= !phase_reg[walker];
         end else if (granted[walker]) begin
           pending_reg[walker] <= 1'b1;
         end
@@ -416,10 +437,11 @@ module mq_uf_lane (
       // commit
       if (commit_valid_reg) write_valid_reg <= write_valid_reg & ~slot_written;
       if (commit_done) commit_valid_reg <= 1'b0;
-      if (link) begin
+      decide_valid_reg <= link;
+      if (decide_valid_reg) begin
         commit_valid_reg <= 1'b1;
-        write_valid_reg <= head_boundary ? 2'b01 : 2'b11;
-        plan_valid_reg   <= head_boundary ? grows_a : (fast || (merged_delta != DELTA_ZERO) || grows_merged);
+        write_valid_reg <= decide_boundary_reg ? 2'b01 : 2'b11;
+        plan_valid_reg   <= decide_boundary_reg ? grows_a : (fast || (merged_delta != DELTA_ZERO) || grows_merged);
       end
 
       // event
@@ -431,11 +453,11 @@ module mq_uf_lane (
   // Datapath
   always @(posedge clk) begin
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin
-      if (to_root[walker]) word_reg[walker] <= root_word[walker];
+      if (to_root[walker]) word_reg[walker] <= base_word[walker];
       else if (snoop_cur[walker] && have_reg[walker]) word_reg[walker] <= seen_data[walker];
       if (to_parent[walker]) begin
         cur_reg[walker] <= target[walker];
-        if (arrive[walker] && !phase_reg[walker]) prev_reg[walker] <= cur_reg[walker];
+        if (!phase_reg[walker]) prev_reg[walker] <= cur_reg[walker];
       end
     end
 
@@ -460,8 +482,18 @@ module mq_uf_lane (
     end
 
     if (link) begin
-      if (head_boundary) begin
-        write_addr_reg[0] <= root_a;
+      decide_boundary_reg <= head_boundary;
+      decide_root_a_reg   <= root_a;
+      decide_root_b_reg   <= root_b;
+      decide_word_a_reg   <= word_a;
+      decide_word_b_reg   <= word_b;
+      decide_free_a_reg   <= free_a;
+      decide_free_b_reg   <= free_b;
+    end
+
+    if (decide_valid_reg) begin
+      if (decide_boundary_reg) begin
+        write_addr_reg[0] <= decide_root_a_reg;
         write_data_reg[0] <= marked_word;
         plan_join_reg <= 1'b0;
         plan_delta_reg <= DELTA_MINUS_ONE;

@@ -1,8 +1,8 @@
 // Union-find unit of the growth engine. The vertex words sit in two banks by
-// address parity, and two union lanes, two status find engines, the load port,
-// the raw ports and the init sweep share their read and write ports. Load, raw
-// and sweep accesses have fixed timing and always win, and the lanes and status
-// engines take turns on what is left.
+// address parity, four words to a 64-bit row, and two union lanes, two status
+// find engines, the load port, the raw ports and the init sweep share their
+// read and write ports. Load, raw and sweep accesses have fixed timing and
+// always win, and the lanes and status engines take turns on what is left.
 module mq_union_find (
     clk,
     rst_n,
@@ -49,6 +49,11 @@ module mq_union_find (
   localparam BANK_W = $clog2(BANK_DEPTH);
   localparam JOIN_DEPTH = 4;
   localparam JOIN_COUNT_W = 3;
+  localparam ROW_WORDS = 4;
+  localparam SELECT_W = 2;
+  localparam ROW_W = ROW_WORDS * MQ_UF_W;
+  localparam ROW_DEPTH = (BANK_DEPTH + ROW_WORDS - 1) / ROW_WORDS;
+  localparam ROW_ADDR_W = BANK_W - SELECT_W;
   localparam [BANK_W-1:0] LAST_WORD = BANK_DEPTH[BANK_W-1:0] - 1'b1;
   localparam [MQ_UF_W-1:0] FREE_WORD = {MQ_UF_W{1'b0}};
   localparam [MQ_UF_W-1:0] DEFECT_WORD = {3'b001, {(MQ_UF_SIZE_W - 1) {1'b0}}, 1'b1};
@@ -105,7 +110,6 @@ module mq_union_find (
   reg [BANKS*BANK_W-1:0] bank_rd_addr;
   reg [BANKS-1:0] bank_wr_en;
   reg [BANKS*MQ_UF_W-1:0] bank_wr_data;
-  wire [MQ_UF_W-1:0] bank_rd_data[0:BANKS-1];
   reg [MQ_UF_W-1:0] bank_word_reg[0:BANKS-1];
 
   reg [BANKS*MQ_VADDR_W-1:0] bank_wr_vertex;
@@ -117,25 +121,42 @@ module mq_union_find (
   wire [2*LANES*MQ_VADDR_W-1:0] lock_held_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Four words share a row of the bank, written through the mask and picked
+  // from the row by the select registered with the read.
+  reg [SELECT_W-1:0] read_select_reg[0:BANKS-1];
+  reg [ROW_W-1:0] bank_wr_mask[0:BANKS-1];
+  wire [ROW_W-1:0] bank_row[0:BANKS-1];
+  integer word;
+
+  always @(*) begin
+    for (index = 0; index < BANKS; index = index + 1) begin
+      for (word = 0; word < ROW_WORDS; word = word + 1) begin
+        bank_wr_mask[index][word*MQ_UF_W+:MQ_UF_W] = {MQ_UF_W{bank_wr_vertex[index*MQ_VADDR_W+1+:SELECT_W] == word[SELECT_W-1:0]}};
+      end
+    end
+  end
+
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      mq_ram_1r1w #(
-          .DEPTH (BANK_DEPTH),
-          .WIDTH (MQ_UF_W),
-          .ADDR_W(BANK_W)
+      mq_ram_1r1w_mask #(
+          .DEPTH (ROW_DEPTH),
+          .WIDTH (ROW_W),
+          .ADDR_W(ROW_ADDR_W)
       ) words (
           .clk    (clk),
           .wr_en  (bank_wr_en[bank]),
-          .wr_addr(bank_wr_vertex[bank*MQ_VADDR_W+1+:BANK_W]),
-          .wr_data(bank_wr_data[bank*MQ_UF_W+:MQ_UF_W]),
+          .wr_addr(bank_wr_vertex[bank*MQ_VADDR_W+1+SELECT_W+:ROW_ADDR_W]),
+          .wr_data({ROW_WORDS{bank_wr_data[bank*MQ_UF_W+:MQ_UF_W]}}),
+          .wr_mask(bank_wr_mask[bank]),
           .rd_en  (bank_rd_en[bank]),
-          .rd_addr(bank_rd_addr[bank*BANK_W+:BANK_W]),
-          .rd_data(bank_rd_data[bank])
+          .rd_addr(bank_rd_addr[bank*BANK_W+SELECT_W+:ROW_ADDR_W]),
+          .rd_data(bank_row[bank])
       );
 
       always @(posedge clk) begin
-        bank_word_reg[bank] <= bank_rd_data[bank];
+        if (bank_rd_en[bank]) read_select_reg[bank] <= bank_rd_addr[bank*BANK_W+:SELECT_W];
+        bank_word_reg[bank] <= bank_row[bank][read_select_reg[bank]*MQ_UF_W+:MQ_UF_W];
       end
     end
   endgenerate
@@ -144,9 +165,12 @@ module mq_union_find (
 
   // Lane read data. A read returns the word as it was before the writes of
   // its own cycle and the next, so we forward those two writes here, and the
-  // lanes see every write up to the cycle before their data arrives.
+  // lanes see every write up to the cycle before their data arrives. The
+  // write of the issue cycle is compared a cycle later from registers, to
+  // keep both arbiters off the compare.
   reg [BANK_W-1:0] read1_addr_reg[0:BANKS-1];
-  reg [BANKS-1:0] forward1_valid_reg;
+  reg [BANKS-1:0] write1_valid_reg;
+  reg [BANK_W-1:0] write1_addr_reg[0:BANKS-1];
   reg [BANKS-1:0] forward2_valid_reg;
   reg [MQ_UF_W-1:0] forward1_data_reg[0:BANKS-1];
   reg [MQ_UF_W-1:0] forward2_data_reg[0:BANKS-1];
@@ -154,9 +178,13 @@ module mq_union_find (
   reg [BANKS-1:0] write_hits_flight;
   reg [2*MQ_UF_W-1:0] lane_word;
 
+  // The lanes snoop the registered write.
+  wire [BANKS*MQ_VADDR_W-1:0] write1_vertex = {write1_addr_reg[1], 1'b1, write1_addr_reg[0], 1'b0};
+  wire [BANKS*MQ_UF_W-1:0] write1_data = {forward1_data_reg[1], forward1_data_reg[0]};
+
   always @(*) begin
     for (index = 0; index < BANKS; index = index + 1) begin
-      write_hits_issue[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == bank_rd_addr[index*BANK_W+:BANK_W]);
+      write_hits_issue[index] = write1_valid_reg[index] && (write1_addr_reg[index] == read1_addr_reg[index]);
       write_hits_flight[index] = bank_wr_en[index] && (bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W] == read1_addr_reg[index]);
       lane_word[index*MQ_UF_W+:MQ_UF_W] = forward2_valid_reg[index] ? forward2_data_reg[index] : bank_word_reg[index];
     end
@@ -164,17 +192,18 @@ module mq_union_find (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      forward1_valid_reg <= {BANKS{1'b0}};
+      write1_valid_reg   <= {BANKS{1'b0}};
       forward2_valid_reg <= {BANKS{1'b0}};
     end else begin
-      forward1_valid_reg <= write_hits_issue;
-      forward2_valid_reg <= write_hits_flight | forward1_valid_reg;
+      write1_valid_reg   <= bank_wr_en;
+      forward2_valid_reg <= write_hits_flight | write_hits_issue;
     end
   end
 
   always @(posedge clk) begin
     for (index = 0; index < BANKS; index = index + 1) begin
       read1_addr_reg[index] <= bank_rd_addr[index*BANK_W+:BANK_W];
+      write1_addr_reg[index] <= bank_wr_vertex[index*MQ_VADDR_W+1+:BANK_W];
       forward1_data_reg[index] <= bank_wr_data[index*MQ_UF_W+:MQ_UF_W];
       forward2_data_reg[index] <= write_hits_flight[index] ? bank_wr_data[index*MQ_UF_W+:MQ_UF_W] : forward1_data_reg[index];
     end
@@ -255,56 +284,59 @@ module mq_union_find (
   reg [BANKS-1:0] status_rd_grant;
 
   // Read arbitration per bank, readers 0 and 1 are the lanes and 2 and 3 the
-  // status engines
+  // status engines. Raw reads go first, then the first reader from the turn
+  // pointer on, which is the lowest request at or above the pointer or else
+  // the lowest request. The one-hot pick selects the address by AND-OR.
   reg [READERS-1:0] reader_request;
+  reg [READERS-1:0] reader_upper;
+  reg [READERS-1:0] reader_pick;
   reg [READERS*MQ_VADDR_W-1:0] reader_addr;
+  reg [BANK_W-1:0] picked_addr;
   reg [1:0] read_turn_reg[0:BANKS-1];
   reg [1:0] read_turn_next[0:BANKS-1];
-  reg [1:0] reader;
-  reg [BANKS-1:0] raw_bank;
-  reg [BANKS-1:0] read_taken;
-  reg [1:0] read_winner[0:BANKS-1];
-  integer offset;
+  integer reader;
+
+  function [READERS-1:0] lowest_reader;
+    input [READERS-1:0] requests;
+    integer position;
+    begin
+      lowest_reader = {READERS{1'b0}};
+      for (position = READERS - 1; position >= 0; position = position - 1) begin
+        if (requests[position]) lowest_reader = {{(READERS - 1) {1'b0}}, 1'b1} << position;
+      end
+    end
+  endfunction
 
   always @(*) begin
     lane_rd_grant   = {LANES * BANKS{1'b0}};
     status_rd_grant = {BANKS{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
-      raw_bank[index] = raw_read[index];
-      bank_rd_en[index] = raw_bank[index];
-      bank_rd_addr[index*BANK_W+:BANK_W] = ra_addr[index*MQ_VADDR_W+1+:BANK_W];
-      read_turn_next[index] = read_turn_reg[index];
-      read_taken[index] = 1'b0;
-      read_winner[index] = 2'd0;
-
       reader_request[0] = lane_rd_request[index];
       reader_request[1] = lane_rd_request[BANKS+index];
       reader_request[2] = status_rd_request[0] && (status_rd_addr[0] == index[0]);
       reader_request[3] = status_rd_request[1] && (status_rd_addr[MQ_VADDR_W] == index[0]);
+      reader_request = reader_request & {READERS{!init_busy_reg && !raw_read[index]}};
       reader_addr[0+:MQ_VADDR_W] = lane_rd_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
       reader_addr[MQ_VADDR_W+:MQ_VADDR_W] = lane_rd_addr[(BANKS+index)*MQ_VADDR_W+:MQ_VADDR_W];
       reader_addr[2*MQ_VADDR_W+:2*MQ_VADDR_W] = status_rd_addr;
 
-      // raw reads first, then the lowest offset from the turn pointer
-      for (offset = READERS - 1; offset >= 0; offset = offset - 1) begin
-        reader = read_turn_reg[index] + offset[1:0];
-        if (!init_busy_reg && !raw_bank[index] && reader_request[reader]) begin
-          read_taken[index]  = 1'b1;
-          read_winner[index] = reader;
-        end
+      for (reader = 0; reader < READERS; reader = reader + 1) begin
+        reader_upper[reader] = reader_request[reader] && (reader[1:0] >= read_turn_reg[index]);
+      end
+      reader_pick = (|reader_upper) ? lowest_reader(reader_upper) : lowest_reader(reader_request);
+
+      picked_addr = {BANK_W{1'b0}};
+      read_turn_next[index] = read_turn_reg[index];
+      for (reader = 0; reader < READERS; reader = reader + 1) begin
+        picked_addr = picked_addr | (reader_addr[reader*MQ_VADDR_W+1+:BANK_W] & {BANK_W{reader_pick[reader]}});
+        if (reader_pick[reader]) read_turn_next[index] = reader[1:0] + 1'b1;
       end
 
-      if (read_taken[index]) begin
-        bank_rd_en[index] = 1'b1;
-        bank_rd_addr[index*BANK_W+:BANK_W] = reader_addr[read_winner[index]*MQ_VADDR_W+1+:BANK_W];
-        read_turn_next[index] = read_winner[index] + 1'b1;
-        case (read_winner[index])
-          2'd0: lane_rd_grant[index] = 1'b1;
-          2'd1: lane_rd_grant[BANKS+index] = 1'b1;
-          2'd2: status_rd_grant[0] = 1'b1;
-          default: status_rd_grant[1] = 1'b1;
-        endcase
-      end
+      bank_rd_en[index] = raw_read[index] || (|reader_pick);
+      bank_rd_addr[index*BANK_W+:BANK_W] = raw_read[index] ? ra_addr[index*MQ_VADDR_W+1+:BANK_W] : picked_addr;
+      lane_rd_grant[index] = reader_pick[0];
+      lane_rd_grant[BANKS+index] = reader_pick[1];
+      status_rd_grant = status_rd_grant | reader_pick[3:2];
     end
   end
 
@@ -407,9 +439,9 @@ module mq_union_find (
           .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
           .wr_data     (lane_wr_data[lane*BANKS*MQ_UF_W+:BANKS*MQ_UF_W]),
           .wr_grant    (lane_wr_grant[lane*BANKS+:BANKS]),
-          .snoop_valid (bank_wr_en),
-          .snoop_addr  (bank_wr_vertex),
-          .snoop_data  (bank_wr_data),
+          .snoop_valid (write1_valid_reg),
+          .snoop_addr  (write1_vertex),
+          .snoop_data  (write1_data),
           .lock_request(lock_request[lane]),
           .lock_first  (lock_first[lane*MQ_VADDR_W+:MQ_VADDR_W]),
           .lock_second (lock_second[lane*MQ_VADDR_W+:MQ_VADDR_W]),
