@@ -12,6 +12,8 @@ module mq_union_find_formal (
 );
 
   parameter D_MAX = 3;
+  // 1 ties the second lane idle
+  parameter LANES_USED = 2;
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;
@@ -42,6 +44,9 @@ module mq_union_find_formal (
   logic ra_rvalid;
   logic [MQ_UF_W-1:0] ra_rdata;
   logic uf_init_done;
+  logic [1:0] un_driven;
+
+  assign un_driven = LANES_USED == 1 ? {1'b0, un_valid[0]} : un_valid;
 
   // Reset in the first cycle. The solver starts every trace from this
   // initial value, which is how the first cycle is found.
@@ -82,7 +87,7 @@ module mq_union_find_formal (
       .sfr_tag      (sfr_tag),
       .sfr_root     (sfr_root),
       .sfr_grow     (sfr_grow),
-      .un_valid     (un_valid),
+      .un_valid     (un_driven),
       .un_ready     (un_ready),
       .un_a         (un_a),
       .un_b         (un_b),
@@ -130,7 +135,7 @@ module mq_union_find_formal (
       unions_begun <= 1'b0;
     end else begin
       if (ld_valid) loaded[ld_addr] <= 1'b1;
-      if (|un_valid) unions_begun <= 1'b1;
+      if (|un_driven) unions_begun <= 1'b1;
     end
   end
 
@@ -144,7 +149,7 @@ module mq_union_find_formal (
     if (!rst_n) begin
       un_wait <= '0;
     end else begin
-      un_wait <= un_valid & ~un_ready;
+      un_wait <= un_driven & ~un_ready;
     end
     un_a_last        <= un_a;
     un_b_last        <= un_b;
@@ -155,10 +160,10 @@ module mq_union_find_formal (
   always_comb begin
     assume (!(ld_valid && (!ready || unions_begun || loaded[ld_addr] || int'(ld_addr) >= MQ_VERTS)));
     for (int lane = 0; lane < 2; lane++) begin
-      assume (!(un_valid[lane] && (!ready || ld_valid)));
-      assume (!un_valid[lane] || (int'(un_a[lane*VA+:VA]) < MQ_VERTS && loaded[un_a[lane*VA+:VA]]));
-      assume (!un_valid[lane] || (int'(un_b[lane*VA+:VA]) < MQ_VERTS && un_b[lane*VA+:VA] != un_a[lane*VA+:VA]));
-      assume (!un_wait[lane] || (un_valid[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
+      assume (!(un_driven[lane] && (!ready || ld_valid)));
+      assume (!un_driven[lane] || (int'(un_a[lane*VA+:VA]) < MQ_VERTS && loaded[un_a[lane*VA+:VA]]));
+      assume (!un_driven[lane] || (int'(un_b[lane*VA+:VA]) < MQ_VERTS && un_b[lane*VA+:VA] != un_a[lane*VA+:VA]));
+      assume (!un_wait[lane] || (un_driven[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
                                    un_b[lane*VA+:VA] == un_b_last[lane*VA+:VA] &&
                                    un_boundary[lane] == un_boundary_last[lane]));
     end
@@ -167,14 +172,20 @@ module mq_union_find_formal (
   // Reachability
   logic linked;
   logic joined;
+  logic followed;
+  logic unite;
+
+  assign unite = forest_checker.link[0] || forest_checker.link[1] || forest_checker.attach[0] || forest_checker.attach[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      linked <= 1'b0;
-      joined <= 1'b0;
+      linked   <= 1'b0;
+      joined   <= 1'b0;
+      followed <= 1'b0;
     end else begin
       if (forest_checker.link[0] || forest_checker.link[1]) linked <= 1'b1;
       if (forest_checker.attach[0] || forest_checker.attach[1]) joined <= 1'b1;
+      if (linked && unite) followed <= 1'b1;
     end
   end
 
@@ -182,6 +193,7 @@ module mq_union_find_formal (
     if (started && rst_n) begin
       cover (forest_checker.roots_checked && linked);
       cover (forest_checker.roots_checked && joined);
+      if (LANES_USED == 1) cover (forest_checker.roots_checked && followed);
     end
   end
 

@@ -1,0 +1,37 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 14
+cover: mode cover
+cover: depth 14
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -I rtl rtl/mq_ram_1r1w.v rtl/mq_fifo.v rtl/mq_uf_lock_table.v rtl/mq_uf_lane.v rtl/mq_uf_status.v rtl/mq_union_find.v dv/sva/mq_uf_forest_checker.sv dv/formal/mq_union_find_formal.sv --top mq_union_find_formal -G D_MAX=3 -G LANES_USED=1
+prep -flatten -top mq_union_find_formal
+memory_map
+opt -fast
+setundef -zero -init
+prove: opt -full
+prove: techmap
+prove: opt -fast
+prove: setundef -undriven -anyseq
+prove: setundef -anyseq
+
+[files]
+rtl/mq_defs.vh rtl/mq_defs.vh
+rtl/mq_ram_1r1w.v rtl/mq_ram_1r1w.v
+rtl/mq_fifo.v rtl/mq_fifo.v
+rtl/mq_uf_lock_table.v rtl/mq_uf_lock_table.v
+rtl/mq_uf_lane.v rtl/mq_uf_lane.v
+rtl/mq_uf_status.v rtl/mq_uf_status.v
+rtl/mq_union_find.v rtl/mq_union_find.v
+dv/sva/mq_uf_forest_checker.sv dv/sva/mq_uf_forest_checker.sv
+dv/sva/mq_uf_forest_bind.sv
+dv/formal/mq_union_find_formal.sv dv/formal/mq_union_find_formal.sv
