@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Seven proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. The other three prove the invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated:
+Eight proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. The other four prove the three invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated. The forest invariant has two proofs, one with both union lanes and a deeper one with a single lane.
 
 1. The boundary of the committed correction equals the committed defect set (commit filter, with an abstract peeler).
 2. Each round of each type is committed exactly once, in order (window manager, with an abstract engine).
@@ -20,28 +20,30 @@ Yosys reads the RTL and the wrapper with ``read_slang``, which takes immediate a
 
 The three invariants are bound checkers with auxiliary state, and the proofs read the very same checker files as the simulations, so there is one copy of each property. A checker keeps what the invariant talks about (a shadow forest, committed-round counters, parity accumulators per detector) and asserts a single expression over that state.
 
-Each ``.sby`` file has two tasks. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` (``btor btormc`` for the history) to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks.
+Each ``.sby`` file has two tasks, and the two forest proofs have a third, described with the forest checker. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` (``btor btormc`` for the history) to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover but one is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks. The exception is the link cover of the two-lane forest proof, and the one-lane forest proof reaches that cover within its own bound.
 
 Three proofs use ``prep -flatten`` and, for the bounded task, lower the design to gates before ``abc bmc3``. The union-find proof also maps its RAMs to flip-flops, because the two write slots of a union lane are read from one array through two ports, and the merged memory cell looks like a combinational loop to the SMT back end.
 
 We also checked the unit proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
 
-=====================  ===========================  ====================  ==================
-proof                  units                        sizes                 bound
-=====================  ===========================  ====================  ==================
-mq_fifo                mq_fifo                      DEPTH 4, WIDTH 2      unbounded
-mq_uf_lock_table       mq_uf_lock_table             D_MAX 3               unbounded
-mq_job_queue           mq_job_queue                 D_MAX 3, d 3,         unbounded
-                                                    R from 1 to 10
-mq_history             mq_history, mq_ram_1r1w      D_MAX 3, d 3          unbounded
-mq_union_find          mq_union_find and its lanes  D_MAX 3 (24           12 cycles
-                                                    detectors)
-mq_window_manager      mq_window_manager,           D_MAX 3, d 3,         27 cycles
-                       mq_job_queue,                R from 1 to 8
-                       mq_commit_filter
-mq_commit_filter       mq_commit_filter             D_MAX 3, d 3,         8 cycles
-                                                    4-layer window
-=====================  ===========================  ====================  ==================
+=======================  ===========================  ====================  ==================
+proof                    units                        sizes                 bound
+=======================  ===========================  ====================  ==================
+mq_fifo                  mq_fifo                      DEPTH 4, WIDTH 2      unbounded
+mq_uf_lock_table         mq_uf_lock_table             D_MAX 3               unbounded
+mq_job_queue             mq_job_queue                 D_MAX 3, d 3,         unbounded
+                                                      R from 1 to 10
+mq_history               mq_history, mq_ram_1r1w      D_MAX 3, d 3          unbounded
+mq_union_find            mq_union_find and its lanes  D_MAX 3 (24           12 cycles
+                                                      detectors)
+mq_union_find_one_lane   mq_union_find, one lane      D_MAX 3 (24           14 cycles
+                         driven                       detectors)
+mq_window_manager        mq_window_manager,           D_MAX 3, d 3,         27 cycles
+                         mq_job_queue,                R from 1 to 8
+                         mq_commit_filter
+mq_commit_filter         mq_commit_filter             D_MAX 3, d 3,         8 cycles
+                                                      4-layer window
+=======================  ===========================  ====================  ==================
 
 FIFO
 ----
@@ -169,7 +171,17 @@ sizes, parities    each time the unit goes idle, every root's size field equals 
 
 Together the first two show that the forest is acyclic: a parent pointer either ends at a root or leads to a vertex with a later stamp. Sizes and parities are checked when ``uf_idle`` rises, because a union writes its child and its root word in separate cycles.
 
-The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself. The proof is bounded at 12 cycles. The covers, run to 13 cycles, reach the check at idle after a first join in step 11 and after a first link of two roots in step 12, so the proof checks a join but stops one cycle short of the first checked link. Bounds of 13 and 18 cycles did not finish within 600 s on the pipelined lanes. Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by the proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
+The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself.
+
+Two proofs use this wrapper. ``mq_union_find`` drives both lanes and is bounded at 12 cycles. Its covers, run to 13 cycles, reach the check at idle after a first join in step 11 and after a first link of two roots in step 12, so it checks a join but stops one cycle short of the first checked link. Bounds of 13 and 18 cycles in a single task did not finish within 600 s on the pipelined lanes.
+
+``mq_union_find_one_lane`` sets the wrapper parameter LANES_USED to 1, which holds ``un_valid`` of the second lane low, and is bounded at 14 cycles. Its covers reach the check at idle after a first join in step 11, after a first link of two roots in step 12 and after a further union that follows that link in step 13. So this proof checks every assertion of the checker through a complete link of two roots and the union after it. It leaves out whatever happens between the two lanes: the lock table only ever serves one lane, the write ports never choose between lanes, no walker snoops a write of the other lane, and ``a_forest_links_apart`` never sees two unions in one cycle. These are checked by ``mq_union_find`` up to its bound, by the lock table proof for the table alone and by the simulations.
+
+Both proofs split the bounded check into two tasks with the same bound. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows without any assumption of its own that they hold in every trace up to the bound. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lanes rather than by the checker.
+
+On one lane a bound of 15 cycles did not finish ``prove`` within 600 s on a busy machine, and ``sums`` took nearly all of it. Other engines did not go deeper: ``smtbmc`` with bitwuzla or yices, ``bmc3`` with Glucose or CaDiCaL, and a ``scorr`` pass ahead of ``bmc3``. ``pdr`` was still at frame 7 after four minutes. Loading from the first cycle out of reset moves every event one cycle earlier but costs the same time for the same events, so the wrapper keeps its extra cycle.
+
+Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by either proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
 
 Round commits
 -------------

@@ -15,7 +15,7 @@ Features not built
    * - patch merge controller (lsx)
      - Not built. The lsx build decodes one patch of d up to 11 and rejects MERGE and SPLIT headers with BAD_KIND. The merged-parity and split rules of :doc:`decoder` are specified but not implemented.
    * - proofs of the three invariants
-     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 12 cycles (a first join is checked, a first link only in simulation), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
+     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 12 cycles with both lanes (a first join is checked) and to 14 cycles with one lane (a first link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader
      - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input

@@ -1,28 +1,34 @@
 [tasks]
 prove
+sums
 cover
 
 [options]
 prove: mode bmc
 prove: depth 14
+sums: mode bmc
+sums: depth 14
 cover: mode cover
 cover: depth 14
 
 [engines]
 prove: abc bmc3
+sums: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang -I rtl rtl/mq_ram_1r1w.v rtl/mq_fifo.v rtl/mq_uf_lock_table.v rtl/mq_uf_lane.v rtl/mq_uf_status.v rtl/mq_union_find.v dv/sva/mq_uf_forest_checker.sv dv/formal/mq_union_find_formal.sv --top mq_union_find_formal -G D_MAX=3 -G LANES_USED=1
 prep -flatten -top mq_union_find_formal
+prove: chformal -remove c:*a_forest_root_sums
+sums: chformal -assert2assume c:*g_write* c:*a_forest_links_apart
 memory_map
 opt -fast
 setundef -zero -init
-prove: opt -full
-prove: techmap
-prove: opt -fast
-prove: setundef -undriven -anyseq
-prove: setundef -anyseq
+~cover: opt -full
+~cover: techmap
+~cover: opt -fast
+~cover: setundef -undriven -anyseq
+~cover: setundef -anyseq
 
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh
