@@ -193,6 +193,7 @@ module mq_union_find_formal (
     if (started && rst_n) begin
       cover (forest_checker.roots_checked && linked);
       cover (forest_checker.roots_checked && joined);
+      // The two-lane covers stop one cycle short of this one.
       if (LANES_USED == 1) cover (forest_checker.roots_checked && followed);
     end
   end
