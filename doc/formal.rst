@@ -22,7 +22,7 @@ The three invariants are bound checkers with auxiliary state, and the proofs rea
 
 Each ``.sby`` file has two tasks, and the two forest proofs have a third, described with the forest checker. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` (``btor btormc`` for the history) to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover but one is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks. The exception is the link cover of the two-lane forest proof, and the one-lane forest proof reaches that cover within its own bound.
 
-Three proofs use ``prep -flatten`` and, for the bounded task, lower the design to gates before ``abc bmc3``. The union-find proof also maps its RAMs to flip-flops, because the two write slots of a union lane are read from one array through two ports, and the merged memory cell looks like a combinational loop to the SMT back end.
+Four proofs use ``prep -flatten`` and, for their bounded tasks, lower the design to gates before ``abc bmc3``. The union-find proofs also map their RAMs to flip-flops, because the two write slots of a union lane are read from one array through two ports, and the merged memory cell looks like a combinational loop to the SMT back end.
 
 We also checked the unit proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
 
@@ -177,7 +177,7 @@ Two proofs use this wrapper. ``mq_union_find`` drives both lanes and is bounded 
 
 ``mq_union_find_one_lane`` sets the wrapper parameter LANES_USED to 1, which holds ``un_valid`` of the second lane low, and is bounded at 14 cycles. Its covers reach the check at idle after a first join in step 11, after a first link of two roots in step 12 and after a further union that follows that link in step 13. So this proof checks every assertion of the checker through a complete link of two roots and the union after it. It leaves out whatever happens between the two lanes: the lock table only ever serves one lane, the write ports never choose between lanes, no walker snoops a write of the other lane, and ``a_forest_links_apart`` never sees two unions in one cycle. These are checked by ``mq_union_find`` up to its bound, by the lock table proof for the table alone and by the simulations.
 
-Both proofs split the bounded check into two tasks with the same bound. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows without any assumption of its own that they hold in every trace up to the bound. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lanes rather than by the checker.
+Both proofs split the bounded check into two tasks with the same bound. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows, without assuming anything of ``sums``, that they hold in every trace up to the bound. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lanes rather than by the checker.
 
 On one lane a bound of 15 cycles did not finish ``prove`` within 600 s on a busy machine, and ``sums`` took nearly all of it. Other engines did not go deeper: ``smtbmc`` with bitwuzla or yices, ``bmc3`` with Glucose or CaDiCaL, and a ``scorr`` pass ahead of ``bmc3``. ``pdr`` was still at frame 7 after four minutes. Loading from the first cycle out of reset moves every event one cycle earlier but costs the same time for the same events, so the wrapper keeps its extra cycle.
 
