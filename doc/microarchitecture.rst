@@ -472,7 +472,7 @@ The read still takes three cycles. In cycle 0 we form the three layers l - 1, l,
 
 Forwarding. A bank returns the old word for a write in the cycle of the read, and the answer is formed two cycles later, so every write in the three cycles of a read is merged into it. The write is matched on its row and not on the bank address. Its layer is compared with the three layers of the read and its row with the three rows, which gives the one position it can hit, and its mask bits at the even and the odd slot say which entries of that position it changes. Only those entries are taken from the write, so each stage forwards at most two entries of 7 bits. Lane writes, radius clears and the row writes of the load and the clear all go through the same compare.
 
-What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read. The bound checker of mq_radius_mem keeps a copy of every written entry and compares each answer with it three cycles after the read, which covers the own entry, every far end inside the memory and the zero of every direction without a detector.
+What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read, so the issue never sends a recheck right behind a grow visit of the same detector. Such a recheck would read the entry before the grow visit's step lands and, finding the detector complete, write the old radius back. It waits one cycle instead, and then the memory merges the step. The bound checker of mq_radius_mem keeps a copy of every written entry and compares each answer with it three cycles after the read, which covers the own entry, every far end inside the memory and the zero of every direction without a detector.
 
 Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
 

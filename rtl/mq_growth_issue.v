@@ -205,6 +205,7 @@ module mq_growth_issue (
   output wire probes_idle;
 
   integer direction;
+  integer recheck_lane;
 
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
@@ -286,6 +287,19 @@ module mq_growth_issue (
   wire source_is_lane = (source_kind != KIND_CLEAR) && (source_kind != KIND_PROBE);
   wire lane_issue = p2_valid_reg;
 
+  // A recheck right behind a grow visit of the same detector would read its
+  // entry before that visit's write lands and write the old radius back, so it
+  // waits one cycle.
+  reg [LANES-1:0] recheck_go;
+
+  always @(*) begin
+    for (recheck_lane = 0; recheck_lane < LANES; recheck_lane = recheck_lane + 1) begin
+      recheck_go[recheck_lane] = recheck_valid[recheck_lane] &&
+          !(p1_valid_reg && (p1_kind_reg == KIND_GROW) &&
+            (recheck_addr[recheck_lane*MQ_VADDR_W+:MQ_VADDR_W] == p1_addr_reg));
+    end
+  end
+
   // Next visit, joins first and rechecks second
   always @(*) begin
     source_valid = 1'b0;
@@ -304,13 +318,13 @@ module mq_growth_issue (
       source_kind = KIND_MARK;
       source_addr = join_data;
       join_pop = 1'b1;
-    end else if (recheck_valid[0]) begin
+    end else if (recheck_go[0]) begin
       source_valid = 1'b1;
       source_credit = 1'b0;
       source_kind = KIND_RECHECK;
       source_addr = recheck_addr[0+:MQ_VADDR_W];
       recheck_pop[0] = 1'b1;
-    end else if (recheck_valid[1]) begin
+    end else if (recheck_go[1]) begin
       source_valid = 1'b1;
       source_credit = 1'b0;
       source_kind = KIND_RECHECK;
