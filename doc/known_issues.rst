@@ -13,7 +13,7 @@ Features not built
    * - item
      - state
    * - patch merge controller (lsx)
-     - Not built. The lsx build decodes one patch of d up to 11, ignores MERGE_CFG.TWO_PATCHES and rejects MERGE and SPLIT headers with BAD_KIND. The two-patch mode of :doc:`decoder` and :doc:`interface` is specified, and the reference model and the sampler follow it, but no RTL implements it.
+     - Not built. The lsx build decodes one patch of d up to 11, ignores MERGE_CFG.TWO_PATCHES and rejects MERGE and SPLIT headers with BAD_KIND. The two-patch mode of :doc:`decoder` and :doc:`interface` is specified, the reference model and the sampler follow it, and :doc:`microarchitecture` (two-patch mode) gives its hardware design, but no RTL implements it.
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 12 cycles (a first join is checked, a first link only in simulation), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader

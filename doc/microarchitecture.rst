@@ -24,7 +24,7 @@ The engine runs one job at a time. A job is one window of one type and has four 
 Parameters and addressing
 -------------------------
 
-Every unit takes the parameter D_MAX (17 in the mem build, 11 in the lsx build) and includes ``mq_defs.vh``. Work memories are addressed by window address ``l * MQ_VPL + u * MQ_SLOTS + s`` with the strides of D_MAX, so window layer l, row u and slot s need no multiply by the live d. At d = 17 this is dense (4,896 detectors in 34 layers).
+Every unit takes the parameter D_MAX (17 in the mem build, 11 in the lsx build) and includes ``mq_defs.vh``. Work memories are addressed by window address ``l * MQ_VPL + u * MQ_SLOTS + s`` with the strides of D_MAX, so window layer l, row u and slot s need no multiply by the live d. At d = 17 this is dense (4,896 detectors in 34 layers). The lsx build's two-patch mode gives each type its own row stride (`Two-patch mode`_).
 
 The live distance, the window height ``layers`` (1 to 2d), the open-top and open-bottom flags and the type travel with each job. ``mq_neighbour`` gives the far end of any direction, and ``mq_data_qubit`` the data qubit of a space or diagonal direction, both as in :doc:`decoder`.
 
@@ -34,21 +34,21 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       per type 52 words of one layer each, 144 events    30.0 k        8.2 k
+detection history      mq_history       per type 52 words of one layer each, 144 events    30.0 k        18.0 k
                                         and 144 erasures, one masked 1R1W RAM per type
-weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        8.6 k
-radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
+weight table           mq_weight_table  twelve slot-word RAMs of 36 x 48, see below        20.7 k        19.0 k
+radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        20.3 k
                                         active flag), nine banks by layer and row mod 3
-union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
-frontier and dormant   mq_growth        512 x 26 bits (address and last root), lent to     13.3 k        11.3 k
+union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        46.5 k
+frontier and dormant   mq_growth        512 x 26 bits (address and last root), lent to     13.3 k        12.3 k
                                         the peeler as its search list
-touched list           mq_growth        768 x 13 bits                                      10.0 k        8.4 k
-commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
-Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
-total                                                                                      198.1 k       69.9 k
+touched list           mq_growth        768 x 13 bits                                      10.0 k        9.2 k
+commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        5.6 k
+Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.5 k
+total                                                                                      198.1 k       131.4 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. FIFOs and queues are flip-flops. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The mem figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx figures are computed from the two-patch shapes of `Two-patch mode`_, which no RTL builds yet, and ``make sram`` gave 69.9 k for the one-patch shapes they replace. FIFOs and queues are flip-flops. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -475,6 +475,284 @@ port                           direction  meaning
 ``rc_idle``                    in         no radius clear is queued or waiting for its write-back
 ``ra_*[b]``                    out / in   raw access of union-find bank b, request address bit 0 = b
 =============================  =========  ==============================================================
+
+Two-patch mode
+--------------
+
+The lsx build decodes the two-patch lattice of :doc:`decoder` (lattice-surgery build) on the one-patch engine. A job is still one window of one type. The measured type M is a graph of d + 1 rows of d slots, and the other type O is a graph of 2d + 2 rows of (d - 1) / 2 slots. We size the lsx build's memories for both shapes at D_MAX = 11, carry each window's layer modes in its job descriptor, and add one unit, mq_merge_ctrl, for the header sequence, the merge rounds and the merged parity. Every unit takes the parameter LSX, and with LSX = 0 every new term is a constant, so the mem build keeps its parameters, its RAM shapes and its logic.
+
+Geometry
+~~~~~~~~
+
+``mq_defs.vh`` derives the strides from D_MAX and LSX. With LSX = 0 every constant keeps its present value, MQ_PATCH_SLOTS and MQ_PATCH_ROWS equal MQ_SLOTS and MQ_ROWS, and MQ_FOLD_SLOT is not used. With LSX = 1, MQ_SLOTS and MQ_ROWS describe the widest row and the tallest graph, and the new constants keep the one-patch sizes:
+
+==================  =======================  ==========  ==========  ===============================================
+constant            LSX = 1                  lsx d = 11  mem d = 17  used for
+==================  =======================  ==========  ==========  ===============================================
+MQ_SLOTS            D_MAX                    11          8           row stride of M, entries in a row word
+MQ_PATCH_SLOTS      (D_MAX - 1) / 2          5           8           row stride of O and of one patch
+MQ_ROWS             2 D_MAX + 2              24          18          rows of the O graph
+MQ_PATCH_ROWS       D_MAX + 1                12          18          ingress walk, radius and weight table rows
+MQ_VPL              D_MAX (D_MAX + 1)        132         144         layer stride of both graphs
+MQ_FOLD_SLOT        (D_MAX + 1) / 2          6           none        slot offset of a folded O row
+MQ_QUBITS           2 D_MAX^2 + D_MAX        253         289         FRAME payload bits
+MQ_ANCILLAS         2 D_MAX^2 + D_MAX - 1    252         288         stabilizer payload elements
+==================  =======================  ==========  ==========  ===============================================
+
+The widths follow from these. In the lsx build MQ_SLOT_W is 4, MQ_ROW_W 5, MQ_VADDR_W 12 (2,904 detectors in 22 layers) and MQ_QADDR_W 8.
+
+Window addresses. An address is ``l * MQ_VPL + u * stride + s``. The stride is MQ_SLOTS for an M job in two-patch mode and MQ_PATCH_SLOTS for an O job and for both types in one-patch mode. A new descriptor bit, ``job_measured``, is set for the M job and picks the stride. Both graphs use the layer stride of 132, so the M graph fills a layer (12 rows of 11) and the O graph uses 120 positions (24 rows of 5) and leaves the last 12 empty. The stride table of :doc:`decoder` gives 132 detectors a layer for O, and we take it as this shared stride. Addresses stay in the order of layer, row and slot, which the start points of the peel rely on. mq_vaddr, mq_far_offset, the growth locate and the peeler's address conversion take ``job_measured`` and choose between two constant strides, which are the same constant in the mem build.
+
+Folded rows. The radius memory and the weight table are addressed by row and slot, and a word holds one row of MQ_SLOTS entries, of which an O row fills 5. We keep O row u >= MQ_PATCH_ROWS in the upper entries of row u - MQ_PATCH_ROWS, at slot s + MQ_FOLD_SLOT. At d = 11 rows 12 to 23 go into entries 6 to 10 of rows 0 to 11, and entry 5 stays free. MQ_PATCH_ROWS is a multiple of 3 and MQ_FOLD_SLOT is even, so a folded row keeps its row mod 3, its row parity and its slot parity. Every bank rule therefore holds as before. The seven rows of a radius read still fall into seven banks, and the three weight words of a lane visit into three. Only O graphs from d = 7 on have rows to fold, and no M row or one-patch row reaches MQ_PATCH_ROWS, so the fold depends on the row alone.
+
+The table compares the choices by the memories they size, at d = 11 in bits:
+
+====================  ======================  ==================  ================
+memory                strides by type, fold   strides by type     one stride of 11
+====================  ======================  ==================  ================
+history               18.0 k                  18.0 k              35.9 k
+radius memory         20.3 k                  40.7 k              40.7 k
+weight table          19.0 k                  38.0 k              38.0 k
+union-find words      46.5 k                  46.5 k              92.9 k
+frontier and touched  21.5 k                  21.5 k              23.3 k
+total                 125.3 k                 164.7 k             230.8 k
+====================  ======================  ==================  ================
+
+With one stride of 11, a layer of O would take 264 positions. Strides by type cost a choice between two constants wherever an address is formed or split, and the fold costs a half bit per row position in the radius memory and an offset of 3 on two weight word addresses. We take the first column.
+
+The mem build. With LSX = 0, ``job_measured`` and the layer modes are tied to constants, the fold never applies, mq_merge_ctrl is not instantiated, and the two-patch paths of the ingress, the commit filter, the window manager and the frame sit behind generate blocks on LSX. Every RAM keeps its shape. Each work item below checks that the mem build's generic gate count per unit stays the same.
+
+Layer modes
+~~~~~~~~~~~
+
+An experiment has at most one merge, so the mode of every layer follows from t_m and t_s. mq_merge_ctrl keeps the two rounds and nothing stores a mode per layer. The history needs none, because the ingress writes the seam M slots of split layers as zero, and the seam M detectors of the FIRST MERGED layer with event 0 and their erasure flags. An eventless detector has no edges, so its stored 0 never counts as an event.
+
+For each type, mq_merge_ctrl registers both rounds relative to that type's commit line, which is window layer 0 of the type's next job. The two values are ``merge_layer = t_m - line`` and ``split_layer = t_s - line``, clamped to the range -1 to MQ_LAYERS + 1 and held as signed values of MQ_LAYER_W + 1 bits. A round not yet seen reads MQ_LAYERS + 1. At a job start the window manager copies the pair of the job's type into ``job_merge_layer`` and ``job_split_layer``. The registers trail a MERGE or SPLIT header by a cycle, which does no harm, because no window can hold layer t_m or t_s before the rows of that round's packet are in the history.
+
+Window layer l is FIRST MERGED when l equals ``job_merge_layer``, FIRST SPLIT when it equals ``job_split_layer``, MERGED between the two, and SPLIT otherwise. A new function ``mq_layer_modes`` in ``mq_defs.vh`` gives the modes of l - 1, l and l + 1 (2 bits each) from six small compares. Each user of the neighbour rule calls it from the register that already holds the layer and passes the six bits to mq_neighbour in the same cycle:
+
+* the growth issue, from ``p1_layer_reg``,
+* the peel neighbour mask of mq_growth_radius, from ``peel_layer_reg``,
+* the neighbour table fill of mq_peeler_locate, from ``fill_layer``,
+* the commit filter, from ``edge_layer_reg``.
+
+No RAM is read for a mode. mq_neighbour also takes ``job_measured`` and applies the edge rules of :doc:`decoder`. The detector itself and its space edges need mode(l), DN, DNW and DNE need mode(l - 1), and UP, USW and USE need mode(l) and mode(l + 1). In the M graph the seam is slot (d - 1) / 2 and the last slot is d - 1, and the strip is column d of the M frame and data row d of the O frame. The result gets one more bit, ``merge``, and becomes {exists, boundary, merge, step, far row, far slot}. The added compares sit beside the open-bottom terms, and their timing has not been measured.
+
+Take the example of :doc:`decoder` at d = 3 with t_m = 4 and t_s = 7, in the window at line 3. ``job_merge_layer`` is 1 and ``job_split_layer`` is 4, so window layers 0 to 5 are SPLIT, FIRST MERGED, MERGED, MERGED, FIRST SPLIT and SPLIT.
+
+A merge-boundary edge, like a bottom-boundary edge, takes weight 0 from the erasure flag of the detector it replaces. The growth lanes and the peel neighbour mask already read that far entry for a boundary edge in MQ_DIRS_BELOW, and ``merge`` becomes a second case of the same rule. The eventless detector has a radius entry, because the load lists it when it is erased.
+
+Merge controller
+~~~~~~~~~~~~~~~~
+
+mq_merge_ctrl sits between the ingress, the window manager and the commit filter. It checks each MERGE, SPLIT and FINAL header against the merge state, keeps t_m and t_s, turns them into window layers, and sums RAW from the ingress and CORR from the commit filter until the window manager hands the MERGED record to the frame.
+
+====================================  ===  ===========  ================================================================
+port                                  dir  width        meaning
+====================================  ===  ===========  ================================================================
+``cfg_two_patches``                   in   1            MERGE_CFG.TWO_PATCHES
+``cfg_merge_xx``                      in   1            MERGE_CFG.XX
+``cfg_rounds``                        in   ROUND_W      R
+``hd_valid``                          in   1            the ingress is checking a header (``header_step``)
+``hd_kind``                           in   4            its KIND
+``hd_round``                          in   ROUND_W      its ROUND
+``hd_bad_merge``                      out  1            the header breaks the merge sequence, in the same cycle
+``hd_accept``                         in   1            pulse, the header passed every check and was taken
+``ing_first``                         in   1            pulse, a FIRST header was taken
+``ing_seam_valid``                    in   1            pulse, the MERGE packet passed its checks
+``ing_seam_parity``                   in   1            XOR of its d + 1 seam M outcomes
+``mc_merged``                         out  1            a MERGE was taken and no SPLIT yet
+``line_x``, ``line_z``                in   LINE_W       commit lines of the window manager
+``merge_layer_x``, ``merge_layer_z``  out  LAYER_W + 1  t_m less the type's line, clamped, registered
+``split_layer_x``, ``split_layer_z``  out  LAYER_W + 1  t_s less the type's line, clamped, registered
+``cf_corr``                           in   1            pulse from the commit filter, toggle CORR
+``job_measured``                      in   1            from the job descriptor
+``job_merge_layer``                   in   LAYER_W + 1  from the job descriptor
+``job_commit_layers``                 in   LAYER_W      from the job descriptor
+``mc_merged_due``                     out  1            the running job commits layer t_m and no MERGED record was taken
+``mc_merged_taken``                   in   1            pulse, the frame took the MERGED request
+``mc_merge_round``                    out  ROUND_W      t_m
+``mc_raw``, ``mc_corr``               out  1            RAW and CORR
+``mc_clear``                          in   1            pulse, abort or soft reset
+====================================  ===  ===========  ================================================================
+
+=====================  ============  ====================================================
+register               width         content
+=====================  ============  ====================================================
+``state_reg``          2             ST_SPLIT, ST_MERGED, ST_AFTER (split after a merge)
+``merge_round_reg``    ROUND_W       t_m
+``split_round_reg``    ROUND_W       t_s
+``last_round_reg``     ROUND_W       R - 1, taken from ``cfg_rounds`` every cycle
+``raw_reg``            1             RAW
+``corr_reg``           1             CORR
+``sent_reg``           1             the MERGED record of this experiment was taken
+four layer registers   LAYER_W + 1   ``merge_layer_x`` to ``split_layer_z``
+=====================  ============  ====================================================
+
+Reset, ``ing_first`` and ``mc_clear`` return the unit to ST_SPLIT with RAW, CORR and ``sent_reg`` at 0. In one-patch mode it stays in ST_SPLIT and never flags a header.
+
+Header sequence. The ingress checks BAD_KIND, NO_FIRST and BAD_ROUND as it does now, with the round rule of BULK for MERGE and SPLIT, and takes ``hd_bad_merge`` as the last of its header checks, with the new code MQ_ERR_BAD_MERGE (7). A BAD_MERGE header aborts like every other header error. ``hd_bad_merge`` comes from the state and one compare of ROUND with ``last_round_reg``:
+
+=======  ==================================  ===============  ===============
+KIND     ST_SPLIT                            ST_MERGED        ST_AFTER
+=======  ==================================  ===============  ===============
+MERGE    BAD_MERGE at R - 1, else ST_MERGED  BAD_MERGE        BAD_MERGE
+SPLIT    BAD_MERGE                           ST_AFTER         BAD_MERGE
+BULK     taken                               taken            taken
+FINAL    taken                               BAD_MERGE        taken
+=======  ==================================  ===============  ===============
+
+The state moves on ``hd_accept``, and ``merge_round_reg`` or ``split_round_reg`` takes ROUND at the same time. A packet that then fails its length check aborts the experiment, and ``mc_clear`` undoes the move.
+
+RAW. The ingress XORs the seam M outcomes while it walks the MERGE packet and raises ``ing_seam_valid`` with ``ing_round_done`` once the packet has passed its checks. ``raw_reg`` takes the parity then.
+
+CORR. The commit filter raises ``cf_corr`` for an edge of an M job in two-patch mode in the cycle its input register advances (``edge_advance``), when either of these holds:
+
+* the edge is a merge-boundary edge and its lower layer is committed,
+* the edge flips a data qubit of column d - 1 or d + 1 (local b of the M frame) in a round below t_m, that is, with ``lower_layer < job_merge_layer``.
+
+The two never hold together, because a merge-boundary edge flips a qubit in round t_m or not at all. Before the MERGE header ``job_merge_layer`` reads MQ_LAYERS + 1, so every committed round of such a job counts, as the model does. ``corr_reg`` toggles at the end of the cycle. The window manager leaves STATE_DRAIN only when ``filter_empty`` is high, and that is low in the cycle of the pulse, so CORR holds every edge of the job when the records are requested. A job that is abandoned, discarded or ended by the watchdog sends no edges.
+
+MERGED record. ``mc_merged_due`` is high while ``job_measured`` is set, the state is not ST_SPLIT, ``sent_reg`` is 0 and ``job_merge_layer`` lies from 0 to ``job_commit_layers - 1``. The window manager tests it in STATE_COMMIT and then goes to a new state STATE_MERGED before STATE_LOGICAL and STATE_FRAME. There it requests kind MERGED with ``mc_merge_round``, ``mc_raw`` and ``mc_corr``, and it pulses ``mc_merged_taken`` when the frame takes the request. RAW is in by then, because the job loaded layer t_m. A watchdog job that commits t_m still sends the MERGED record, ahead of its FRAME and ERROR records.
+
+Ingress
+~~~~~~~
+
+In two-patch mode the ingress walks a stabilizer packet in three passes. Pass A is the one-patch walk over A's ancillas, pass B the same walk over B's, and the seam pass takes the d + 1 seam M ancillas, one per step. The element stream runs on from pass to pass, so the beat register and the held element work as now. The walk reads M for X and O for Z, and places by role:
+
+=========  ========  =====================================  =====================================
+pass       role      row                                    slot
+=========  ========  =====================================  =====================================
+A          M         i                                      one-patch X slot
+A          O         j                                      one-patch Z slot
+B          M         i                                      one-patch X slot + (d + 1) / 2
+B          O         j' + d + 1 (j' in B's own frame)       one-patch Z slot
+seam       M         i                                      (d - 1) / 2
+=========  ========  =====================================  =====================================
+
+Each pass still covers MQ_PATCH_ROWS global rows of MQ_PATCH_ROWS / 2 steps, so pass B only adds two offsets to the one-patch counters. Neither graph has a complete row before the packet ends, because B and the seam come last. Both roles are therefore kept like the Z rows of one patch, in round RAMs with the fields cur, erasure and prev. The identity-frame RAM grows to MQ_PATCH_ROWS words of 3 x MQ_SLOTS bits (12 x 33) and the turned-frame RAM to MQ_ROWS words of 3 x MQ_PATCH_SLOTS bits (24 x 15). A step writes its plaquettes through the write mask, one word in each RAM. In one-patch mode the lsx build sends X rows during the walk as before and uses only the prev field of the identity RAM. This builds on the round RAMs of the ingress's area revision.
+
+After a clean packet the ingress sends M rows 0 to d and then O rows 0 to 2d + 1, one a cycle, each row read one cycle ahead, with ``row_last`` on the last row of each type. ``row_type`` is the role's type (M is X for an XX merge). Events are ``cur ^ prev`` with the FIRST rules, and ``prev`` takes ``cur`` as each row goes out. The round's mode is set at its header from KIND and ``mc_merged``. MERGE gives FIRST MERGED, SPLIT gives FIRST SPLIT, BULK gives MERGED while ``mc_merged`` is high, and the rest are SPLIT. The mode changes two things:
+
+* The seam slot of every M row has event 0 in a FIRST MERGED round and keeps its erasure flag. In SPLIT and FIRST SPLIT rounds both bits are 0, whatever the packet carried.
+* In a FIRST SPLIT round, O rows d and d + 1 take the strip readout. The SPLIT packet's strip beat goes into a register of D_MAX bits, and slot s of row d is XORed with ``strip[d - 2 - 2s] ^ strip[d - 1 - 2s]`` and slot s of row d + 1 with ``strip[d - 3 - 2s] ^ strip[d - 2 - 2s]``. These are the two strip corners of A's seam plaquette (d - 1 - 2s, d) and B's (d - 2 - 2s, d + 1).
+
+For example, at d = 3 O row 3 is A's plaquette (2, 3) and takes ``strip[1] ^ strip[2]``, and O row 4 is B's (1, 4) and takes ``strip[0] ^ strip[1]``.
+
+Final readout. The FINAL walk runs passes A and B over readout bits 0 to d^2 - 1 and d^2 to 2d^2 - 1 and has no seam pass. The data-row shift register and the two kept bits are cleared at the start of pass B, as at a header, so that B's data row -1 reads as zeros. Only the basis type's rows go out, M rows with the seam slot at 0 or O rows 0 to 2d + 1. Pass A sums A's raw parity and pass B sums B's, with the cut rule of the basis role (column 0 for M, data row d - 1 for O). When the basis is O and the state is ST_AFTER, B's parity also takes ``strip[d - 1]``, the readout of strip qubit (d - 1, d). ``ing_final_done`` carries both parities.
+
+==========================  ===========================  =====================
+packet                      payload beats                at d = 3, 5, 7, 9, 11
+==========================  ===========================  =====================
+FIRST, BULK, MERGE          ceil((2d^2 + d - 1) / 32)    1, 2, 4, 6, 8
+SPLIT                       one more, the strip readout  2, 3, 5, 7, 9
+FINAL                       ceil(2d^2 / 64)              1, 1, 2, 3, 4
+==========================  ===========================  =====================
+
+A stabilizer round at d = 11 takes two walks of 72 steps, 12 seam steps, 8 beat gaps and 36 rows, about 200 cycles.
+
+History, weight table, growth engine and peeler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+History. A layer word holds 2 x MQ_VPL bits (264 in the lsx build), and row u of a type sits at bit ``u * stride + s`` with the stride of that type's role. A row write repeats the row at that stride and the mask selects it, so the history has two repeat patterns and two mask decodes, chosen by the row's type and MERGE_CFG. The toggle port uses the same position. The rings keep 3d + 1 layers a type. With both types in one RAM, as in the revised history, that is 68 words of 264 bits.
+
+Load. The row flags cover MQ_ROWS rows, and the row register takes its row through one of two multiplexers by stride. The live mask is rows 0 to d and slots 0 to d - 1 for M, rows 0 to 2d + 1 and slots 0 to (d - 3) / 2 for O. A row write to the radius memory carries the mask of its half (entries 0 to 4 of an O row below MQ_PATCH_ROWS, entries 6 to 10 of a folded row, all entries otherwise), so that two rows sharing a word never overwrite each other. This builds on the load's row register and on masked radius banks.
+
+Radius memory. A word holds MQ_SLOTS entries of 7 bits (77 bits). The banks keep 4 rows each, since rows are folded to MQ_PATCH_ROWS, so they stay 32 and 28 words deep as in today's lsx build, and the init sweep keeps its length. The locate gives the row quotient q = u / 3 from 0 to 7. The bank address uses q mod 4, and q >= 4 is the half bit, which adds MQ_FOLD_SLOT to the slot. With the even and odd entry select of the revised radius memory, the half bit adds 3 to both entry indices of its row position. The range check of a read row and the write forwarding use the row before the fold, so a row past the graph is still q >= MQ_ROWS / 3. Rows 11 and 12 of an O read are neighbours in different halves, and each row position carries its own half bit.
+
+Weight table. The folded grid is MQ_PATCH_ROWS rows of MQ_SLOTS slots, so the even-slot banks are 36 words deep and the odd-slot banks 30 at d = 11. A word still holds both types, and each half follows its type's role. For a folded O word, ``s >> 1`` gains 3 in the word address, which the own word and the two south words each compute from their own row. SB is taken at slot d - 1 for M. The DIAG entries of boundary qubits stay in the north fields of row 0 at slot a >> 2. M has d of them (slots 0 to 2 at d = 11), and O has 2d + 1, up to slot 5, which is the free entry between the two halves. WEIGHT_ADDR decodes by role, with the ranges of :doc:`interface`. The init sweep takes 36 cycles instead of 18.
+
+Union-find unit. Only the widths change. 2,904 words fit the 13-bit parent and size fields.
+
+Peeler. The address conversion takes the layer from the reciprocal of 132 and the row from the reciprocal of 11 or 5, chosen by ``job_measured``. The neighbour table takes its flags from mq_neighbour with the modes, and ``nb_erased`` follows the far-entry rule above. This builds on the conversion and far offsets of the revised peeler.
+
+Commit filter, window manager and frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN is not a time boundary, so it toggles its own detector when t_m + 1 is the commit line, and the seam time boundary toggles nothing. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The two squares are registered from ``cfg_distance``. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
+
+========================  ===============================  ===================================
+basis role                A's cut                          B's cut
+========================  ===============================  ===================================
+M                         b = 0                            b = d + 1
+O                         b = 0 and a < d                  b = 0 and a >= d (the strip at a = d)
+========================  ===============================  ===================================
+
+b = 0 is a western edge from slot 0 of an odd row, as now. The commit filter also raises ``cf_corr`` as described under the merge controller.
+
+Window manager. The job descriptor gets ``job_measured``, ``job_merge_layer`` and ``job_split_layer``. The request port gets ``rq_patch`` and ``rq_corr``. STATE_LOGICAL sends two requests in two-patch mode, A and then B, each with its patch's raw parity from ``ing_final_done``, and the new STATE_MERGED comes before it. The records of a job then go MERGED, LOGICAL of A, LOGICAL of B, FRAME, as :doc:`interface` orders them.
+
+Frame. The commit buffer keeps MQ_LAYERS rounds of MQ_DATA_BEATS words, 22 x 4 at d = 11. A FRAME record has ceil((2d^2 + d) / 64) beats, which at every odd d up to 11 equals the FINAL beat count. Two logical accumulators take the two cut bits of each flip. The header of a LOGICAL record carries PATCH from ``rq_patch`` and the accumulator of that patch, and a MERGED record carries TYPE (0 for XX, 1 for ZZ), ROUND t_m, RAW from ``rq_raw_parity`` and CORR from ``rq_corr``, with OUTCOME their XOR.
+
+Registers
+~~~~~~~~~
+
+MERGE_CFG gets bit 1, TWO_PATCHES, next to XX. Both bits can be written in the lsx build while BUSY is 0, and every MERGE_CFG write is refused in the mem build. mq_csr checks WEIGHT_ADDR against the ranges of the type's role when TWO_PATCHES is set. ``cfg_two_patches`` goes with ``cfg_merge_xx`` to the ingress, the history, the weight table, mq_merge_ctrl, the window manager, the commit filter and the frame. No counter is added. MERGE and SPLIT packets count in CNT_ROUNDS, their events in CNT_DEFECTS and BAD_MERGE in CNT_ERRORS.
+
+Budgets of the lsx build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lsx build has no target of its own. The mem build's targets stay as they are, and no shared unit may grow in the mem build.
+
+SRAM at d = 11, from the shapes above:
+
+=====================  ===========  ==================================  ==========
+memory                 one patch    two-patch shape                     bits
+=====================  ===========  ==================================  ==========
+detection history      8.2 k        68 x 264                            18.0 k
+weight table           8.6 k        3 x 2 x (36 + 30) words of 48       19.0 k
+radius memory          9.2 k        264 words of 77                     20.3 k
+union-find words       21.1 k       2,904 x 16                          46.5 k
+frontier and dormant   11.3 k       512 x 24                            12.3 k
+touched list           8.4 k        768 x 12                            9.2 k
+commit buffer          2.8 k        22 x 4 x 64                         5.6 k
+Pauli frame            0.3 k        2 x 4 x 64                          0.5 k
+ingress round RAMs     0.2 k        12 x 33 and 24 x 15                 0.8 k
+total                  70.2 k                                           132.2 k
+=====================  ===========  ==================================  ==========
+
+The one-patch column is the present lsx build with the ingress round RAMs of the area revision. The list depths stay at 512 and 768, because a two-patch window at d = 11 holds 2,904 detectors against 4,896 at d = 17.
+
+Cells. These are budgets for the two-patch logic over the lsx build of today, not measurements:
+
+=====================  ======  ===================================================================
+unit                   budget  for
+=====================  ======  ===================================================================
+mq_merge_ctrl          600     state, two rounds, four clamped differences, sequence compares
+neighbour rule users   600     modes and two strides in four places
+ingress                1,200   pass B offsets, seam pass, three-field M rows, strip, two parities
+history                200     second stride
+weight table           300     fold, role ranges
+growth engine          1,500   two row tables in the locate, half bits, load stride and masks
+peeler                 300     second row conversion
+commit filter          400     two-patch qubit index, two cuts, CORR terms
+window manager, frame  300     two states, second accumulator, MERGED header
+registers              100     TWO_PATCHES, role ranges
+total                  5,500
+=====================  ======  ===================================================================
+
+The wider words cost more than this logic. The lsx build's layers of 132 detectors, rows of 11 entries and 12-bit addresses come close to the mem build's 144, 8 and 13, so its shared units come close to the mem build's sizes.
+
+Cycles. A two-patch window at d = 11 holds 2,904 detectors, 2.2 times a one-patch window at the same d and 0.59 times a window at d = 17. At the same noise a job has about 2.2 times the defects of a one-patch job, and the load, the frontier streams of each pass, the peel and the clear grow with them. The number of passes depends on the largest cluster and changes little. A stabilizer round takes about 200 ingress cycles against about 90, and the union-find sweep grows with the bank depth by 2.2 times.
+
+Work items
+~~~~~~~~~~
+
+The units are built in this order. Each item ends with ``make lint elab``, its tests, and a Yosys count of the mem build's generic gates per unit with the hierarchy kept, which must not change.
+
+#. Constants and the LSX parameter. ``mq_defs.vh`` as above and LSX on every module. Each use of MQ_SLOTS and MQ_ROWS that means the one-patch shape (the row stride, the ingress walk, HALF_ROWS of the weight table, the rows per radius bank) moves to MQ_PATCH_SLOTS or MQ_PATCH_ROWS. The lsx build then has the two-patch RAM shapes and decodes one patch with the layer stride of 132 and the results of today. Tests: all of ``make test``, and ``make sram`` for both builds.
+#. Geometry functions. ``mq_layer_modes``, mq_neighbour with modes, ``merge`` and ``job_measured``, mq_vaddr and mq_far_offset by stride, mq_data_qubit by role. Tests: a unit test that compares every function at d = 3 to 11 with the model's ``neighbour_kind``, ``data_qubit`` and ``raster`` for every mode of three layers, every row, slot and direction, and with open top and bottom.
+#. mq_csr. Tests: TWO_PATCHES written and read in the lsx build, refused in the mem build and while BUSY, WEIGHT_ADDR ranges of both roles.
+#. mq_merge_ctrl with a bound checker, wired in mq_decoder under LSX and listed in ``mq_lsx.f`` only. Tests: a unit test of the header table in every state, BAD_MERGE at R - 1, the clamped layers at lines around t_m and t_s, CORR pulses, the due window against ``job_commit_layers``, clear by abort, soft reset and FIRST. The checker asserts the state moves only on ``hd_accept``, CORR moves only on ``cf_corr``, one MERGED record per experiment and RAW taken before it.
+#. Ingress. Tests: the ingress unit test against the model's history layers of both graphs for XX and ZZ at d = 3 to 11, MERGE and SPLIT on consecutive rounds, a random strip readout, the FINAL parities of both patches, every BAD_MERGE case, and MERGE and SPLIT refused with BAD_KIND in the mem build and in one-patch mode.
+#. History. Tests: rows and toggles of both strides in the history unit test, both types in one experiment.
+#. Weight table. Tests: APB write and read of every entry of both roles, lane reads against the model's weights on folded and unfolded rows.
+#. Growth engine. Tests: the growth unit tests on two-patch windows from the model, with t_m and t_s at every layer of the window and on the commit line, erased eventless detectors, and an overflow that runs the scan.
+#. Peeler. Tests: the peeler unit test on the same windows against the model's correction.
+#. Commit filter, window manager and frame. Tests: the commit filter unit test for merge-boundary edges and CORR, then the top-level tests below.
+#. Top level, every record bit-exact against the model: ZZ and XX merges at d = 3, 5, 7 and 11, merge and split on consecutive rounds, merge and split at every phase of the window and on the commit line, a pre-merge error on a seam column, a split with random strip readout, abort and soft reset while merged, and MERGE and SPLIT rejected in the mem build.
+
+Open points. The timing of mq_neighbour with the mode terms is not known until layout. The design assumes four area revisions of the shared units: masked radius banks with the even and odd entry select, the load's row register, the ingress round RAMs and the history in one RAM. The fold needs the first two, and the other two only change the counts above.
 
 Cycle budgets and area
 ----------------------
