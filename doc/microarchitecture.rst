@@ -518,7 +518,7 @@ frontier and touched  21.5 k                  21.5 k              23.3 k
 total                 125.3 k                 164.7 k             230.8 k
 ====================  ======================  ==================  ================
 
-With one stride of 11, a layer of O would take 264 positions. Strides by type cost a choice between two constants wherever an address is formed or split, and the fold costs a half bit per row position in the radius memory and an offset of 3 on two weight word addresses. We take the first column.
+With one stride of 11, a layer of O would take 264 positions. Strides by type cost a choice between two constants wherever an address is formed or split, and the fold costs a half bit per row position in the radius memory, a half mask on every radius write and an offset of 3 on two weight word addresses. We take the first column.
 
 The mem build. With LSX = 0, ``job_measured`` and the layer modes are tied to constants, the fold never applies, mq_merge_ctrl is not instantiated, and the two-patch paths of the ingress, the commit filter, the window manager and the frame sit behind generate blocks on LSX. Every RAM keeps its shape. Each work item below checks that the mem build's generic gate count per unit stays the same.
 
@@ -540,7 +540,9 @@ No RAM is read for a mode. mq_neighbour also takes ``job_measured`` and applies 
 
 Take the example of :doc:`decoder` at d = 3 with t_m = 4 and t_s = 7, in the window at line 3. ``job_merge_layer`` is 1 and ``job_split_layer`` is 4, so window layers 0 to 5 are SPLIT, FIRST MERGED, MERGED, MERGED, FIRST SPLIT and SPLIT.
 
-A merge-boundary edge, like a bottom-boundary edge, takes weight 0 from the erasure flag of the detector it replaces. The growth lanes and the peel neighbour mask already read that far entry for a boundary edge in MQ_DIRS_BELOW, and ``merge`` becomes a second case of the same rule. The eventless detector has a radius entry, because the load lists it when it is erased.
+A merge-boundary edge, like a bottom-boundary edge, takes weight 0 from the erasure flag of the detector it replaces. Unlike the bottom-boundary edges, merge-boundary edges of the M graph come in seven directions: NW, NE, SW and SE of a detector in layer t_m whose far plaquette is a seam M plaquette, and DN, DNW and DNE of a detector in layer t_m + 1. The open-bottom rule of the lanes and the peel neighbour mask keys on MQ_DIRS_BELOW, so ``merge`` must not be added to it as a second case. We key the far erased bit on the edge kind instead. A direction takes it when mq_neighbour reports a merge-boundary edge, in any direction, or a bottom-boundary edge in MQ_DIRS_BELOW. The far entry is always in the read, because a space edge ends in row u - 1 or u + 1 of the same layer and a downward edge in layer l - 1. The eventless detector has a radius entry, because the load lists it when it is erased, and only its erased bit is used. Its radius and flags read as zero, as for the open bottom. In the lanes a merge-boundary edge is a boundary edge, so the radius it needs is its weight alone, and it never takes a recheck.
+
+Take the example above with every X BULK weight at 4 except the SPACE weight 2 of qubit (2, 2), the erasure flag of seam ancilla (1, 3) set in the MERGE packet, and a Z error on qubit (1, 2) just before round 4. The only defect is A's plaquette (2, 2) in layer 4, window layer 1. Its NE edge (qubit (1, 2)) ends on the erased eventless (1, slot 1) and has weight 0, and its SE edge (qubit (2, 2)) ends on the unerased (3, slot 1) and keeps weight 2. The cluster reaches the merge boundary through NE in the first pass, so the job flips qubit (1, 2) in round 4 and toggles CORR. With NE at its table weight of 4, SE would grow first and the job would flip qubit (2, 2) instead. The MERGED record is the same either way, so only the FRAME record and the radii show the difference.
 
 Merge controller
 ~~~~~~~~~~~~~~~~
@@ -656,15 +658,23 @@ History, weight table, growth engine and peeler
 
 History. A layer word holds 2 x MQ_VPL bits (264 in the lsx build), and row u of a type sits at bit ``u * stride + s`` with the stride of that type's role. A row write repeats the row at that stride and the mask selects it, so the history has two repeat patterns and two mask decodes, chosen by the row's type and MERGE_CFG. The toggle port uses the same position. The rings keep 3d + 1 layers a type. With both types in one RAM, as in the revised history, that is 68 words of 264 bits.
 
-Load. The row flags cover MQ_ROWS rows, and the row register takes its row through one of two multiplexers by stride. The live mask is rows 0 to d and slots 0 to d - 1 for M, rows 0 to 2d + 1 and slots 0 to (d - 3) / 2 for O. A row write to the radius memory carries the mask of its half (entries 0 to 4 of an O row below MQ_PATCH_ROWS, entries 6 to 10 of a folded row, all entries otherwise), so that two rows sharing a word never overwrite each other. This builds on the load's row register and on masked radius banks.
+Load. The row flags cover MQ_ROWS rows, and the row register takes its row through one of two multiplexers by stride. The live mask is rows 0 to d and slots 0 to d - 1 for M, rows 0 to 2d + 1 and slots 0 to (d - 3) / 2 for O. A row write to the radius memory carries the mask of its half (entries 0 to 4 of an O row below MQ_PATCH_ROWS, entries 6 to 10 of a folded row, all entries otherwise), so that two rows sharing a word never overwrite each other. The row writes of the clear phase take the same mask. This builds on the load's row register and on masked radius banks.
 
-Radius memory. A word holds MQ_SLOTS entries of 7 bits (77 bits). The banks keep 4 rows each, since rows are folded to MQ_PATCH_ROWS, so they stay 32 and 28 words deep as in today's lsx build, and the init sweep keeps its length. The locate gives the row quotient q = u / 3 from 0 to 7. The bank address uses q mod 4, and q >= 4 is the half bit, which adds MQ_FOLD_SLOT to the slot. With the even and odd entry select of the revised radius memory, the half bit adds 3 to both entry indices of its row position. The range check of a read row and the write forwarding use the row before the fold, so a row past the graph is still q >= MQ_ROWS / 3. Rows 11 and 12 of an O read are neighbours in different halves, and each row position carries its own half bit.
+Radius memory. A word holds MQ_SLOTS entries of 7 bits (77 bits). The banks keep 4 rows each, since rows are folded to MQ_PATCH_ROWS, so they stay 32 and 28 words deep as in today's lsx build, and the init sweep keeps its length. The locate gives the row quotient q = u / 3 from 0 to 7. The bank address uses q mod 4, and q >= 4 is the half bit, which adds MQ_FOLD_SLOT to the slot. With the even and odd entry select of the revised radius memory, the half bit adds 3 to both entry indices of its row position. The range check of a read row uses the row before the fold, so a row past the graph is still q >= MQ_ROWS / 3. Rows 11 and 12 of an O read are neighbours in different halves, and each row position carries its own half bit.
+
+Writes to a folded word. An O word holds rows u and u + MQ_PATCH_ROWS, and both can be live in the same pass, so every write must change its own half and nothing else. We build on the area revision of the radius memory (subsection "Radius memory and lanes"), in which every write already carries one mask bit per entry, a lane writes only the entry of its own detector and a radius clear of the peeler writes one entry of zeros. With the fold, a lane write and a radius clear put their mask bit at s + MQ_FOLD_SLOT when the half bit of their own locate is set. The load and the clear phase write rows with the mask of their half, as given under Load, instead of the whole-row mask of that revision. No write of an O job then reaches the other half, and nothing reads a word and writes it back whole.
+
+Forwarding compares the folded word, not the row before the fold. The write's layer is compared with the three layers of the read and its folded row (q mod 4 and u mod 3) with the folded rows of the three row positions. Three neighbouring rows stay distinct after the fold, so a write can still hit only one position. Its mask bits at that position's even and odd entries, which include the position's half offset, decide which entries are taken. A write to the other half of the word matches but has no mask bit there, so it changes nothing, and the compare is right whatever mask a writer uses. The issue's step for a far end issued in the previous cycle compares window addresses, which the fold does not touch. The lanes hold no row word, so there is nothing for them to snoop.
+
+For example, take d = 11 and an O job whose window holds only x = (layer 5, u 2, slot 0) and y = (layer 5, u 14, slot 0), with every weight 1. Both sit in the radius word of layer 5 and row 2, x in entry 0 and y in entry 6. The first pass issues x in cycle t and y in cycle t + 1. Lane 0 writes entry 0 in cycle t + 4 and lane 1 writes entry 6 in cycle t + 5, each with the mask of that entry alone, so both radii are 1 after the pass. Had lane 1 written back the word it read in cycle t + 1, r(x) would have returned to 0.
 
 Weight table. The folded grid is MQ_PATCH_ROWS rows of MQ_SLOTS slots, so the even-slot banks are 36 words deep and the odd-slot banks 30 at d = 11. A word still holds both types, and each half follows its type's role. For a folded O word, ``s >> 1`` gains 3 in the word address, which the own word and the two south words each compute from their own row. SB is taken at slot d - 1 for M. The DIAG entries of boundary qubits stay in the north fields of row 0 at slot a >> 2. M has d of them (slots 0 to 2 at d = 11), and O has 2d + 1, up to slot 5, which is the free entry between the two halves. WEIGHT_ADDR decodes by role, with the ranges of :doc:`interface`. The init sweep takes 36 cycles instead of 18.
 
+The fold never puts two entries of one type in a word, because a folded O row moves to other slots of the grid. The word of a folded position holds O row u + MQ_PATCH_ROWS in its O half and M row u in its M half, just as every word holds two types. An APB access reads the word, replaces one field and writes the word back before ``wt_req_ready`` rises again, and the init sweep runs before any access, so the other half is always written back as it was read.
+
 Union-find unit. Only the widths change. 2,904 words fit the 13-bit parent and size fields.
 
-Peeler. The address conversion takes the layer from the reciprocal of 132 and the row from the reciprocal of 11 or 5, chosen by ``job_measured``. The neighbour table takes its flags from mq_neighbour with the modes, and ``nb_erased`` follows the far-entry rule above. This builds on the conversion and far offsets of the revised peeler.
+Peeler. The address conversion takes the layer from the reciprocal of 132 and the row from the reciprocal of 11 or 5, chosen by ``job_measured``. The neighbour table takes its flags from mq_neighbour with the modes. ``nb_erased`` carries the far erased bit of every merge-boundary edge, in the space directions of layer t_m as well as in DN, DNW and DNE of layer t_m + 1, and ``nb_radius`` stays zero there. The peeler takes weight 0 for such an edge when that bit is set, as it does for the bottom-boundary edges. This builds on the conversion and far offsets of the revised peeler.
 
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,18 +751,18 @@ Work items
 The units are built in this order. Each item ends with ``make lint elab``, its tests, and a Yosys count of the mem build's generic gates per unit with the hierarchy kept, which must not change.
 
 #. Constants and the LSX parameter. ``mq_defs.vh`` as above and LSX on every module. Each use of MQ_SLOTS and MQ_ROWS that means the one-patch shape (the row stride, the ingress walk, HALF_ROWS of the weight table, the rows per radius bank) moves to MQ_PATCH_SLOTS or MQ_PATCH_ROWS. The lsx build then has the two-patch RAM shapes and decodes one patch with the layer stride of 132 and the results of today. Tests: all of ``make test``, and ``make sram`` for both builds.
-#. Geometry functions. ``mq_layer_modes``, mq_neighbour with modes, ``merge`` and ``job_measured``, mq_vaddr and mq_far_offset by stride, mq_data_qubit by role. Tests: a unit test that compares every function at d = 3 to 11 with the model's ``neighbour_kind``, ``data_qubit`` and ``raster`` for every mode of three layers, every row, slot and direction, and with open top and bottom.
+#. Geometry functions. ``mq_layer_modes``, mq_neighbour with modes, ``merge`` and ``job_measured``, mq_vaddr and mq_far_offset by stride, mq_data_qubit by role. Tests: a unit test that compares every function at d = 3 to 11 with the model's ``neighbour_kind``, ``data_qubit`` and ``raster`` for every mode of three layers, every row, slot and direction, and with open top and bottom. It also checks that the far erased bit is taken in exactly the directions where the model's edge replaces a detector, the space merge-boundary edges of layer t_m included.
 #. mq_csr. Tests: TWO_PATCHES written and read in the lsx build, refused in the mem build and while BUSY, WEIGHT_ADDR ranges of both roles.
 #. mq_merge_ctrl with a bound checker, wired in mq_decoder under LSX and listed in ``mq_lsx.f`` only. Tests: a unit test of the header table in every state, BAD_MERGE at R - 1, the clamped layers at lines around t_m and t_s, CORR pulses, the due window against ``job_commit_layers``, clear by abort, soft reset and FIRST. The checker asserts the state moves only on ``hd_accept``, CORR moves only on ``cf_corr``, one MERGED record per experiment and RAW taken before it.
 #. Ingress. Tests: the ingress unit test against the model's history layers of both graphs for XX and ZZ at d = 3 to 11, MERGE and SPLIT on consecutive rounds, a random strip readout, the FINAL parities of both patches, every BAD_MERGE case, and MERGE and SPLIT refused with BAD_KIND in the mem build and in one-patch mode.
 #. History. Tests: rows and toggles of both strides in the history unit test, both types in one experiment.
 #. Weight table. Tests: APB write and read of every entry of both roles, lane reads against the model's weights on folded and unfolded rows.
-#. Growth engine. Tests: the growth unit tests on two-patch windows from the model, with t_m and t_s at every layer of the window and on the commit line, erased eventless detectors, and an overflow that runs the scan.
-#. Peeler. Tests: the peeler unit test on the same windows against the model's correction.
+#. Growth engine. Tests: the growth unit tests on two-patch windows from the model, with t_m and t_s at every layer of the window and on the commit line, erased eventless detectors, and an overflow that runs the scan. For the merge boundary, a seam ancilla erased in the MERGE packet with uneven weights as in the example under Layer modes, for XX and ZZ, with the defect on either side of the seam. For the fold, windows at d = 7 and d = 11 with defects in rows u and u + 12 of one layer issued back to back, in the first pass and in a later pass, and every radius compared with the model after each pass. The checker that every radius row is zero at the next load runs on the same windows, and a new assertion checks that no radius write of an O job in two-patch mode has mask bits in both halves.
+#. Peeler. Tests: the peeler unit test on the same windows against the model's correction, with ``nb_erased`` compared per direction on the erased seam ancillas.
 #. Commit filter, window manager and frame. Tests: the commit filter unit test for merge-boundary edges and CORR, then the top-level tests below.
-#. Top level, every record bit-exact against the model: ZZ and XX merges at d = 3, 5, 7 and 11, merge and split on consecutive rounds, merge and split at every phase of the window and on the commit line, a pre-merge error on a seam column, a split with random strip readout, abort and soft reset while merged, and MERGE and SPLIT rejected in the mem build.
+#. Top level, every record bit-exact against the model: ZZ and XX merges at d = 3, 5, 7 and 11, merge and split on consecutive rounds, merge and split at every phase of the window and on the commit line, a pre-merge error on a seam column, an erased seam ancilla in the MERGE packet with the defect on either side, a split with random strip readout, abort and soft reset while merged, and MERGE and SPLIT rejected in the mem build.
 
-Open points. The timing of mq_neighbour with the mode terms is not known until layout. The design assumes four area revisions of the shared units: masked radius banks with the even and odd entry select, the load's row register, the ingress round RAMs and the history in one RAM. The fold needs the first two, and the other two only change the counts above.
+Open points. The timing of mq_neighbour with the mode terms is not known until layout. The design assumes four area revisions of the shared units: masked radius banks with the even and odd entry select, the load's row register, the ingress round RAMs and the history in one RAM. The fold needs the first two, because it relies on writes of one entry or one half and on forwarding by row and entry, and the other two only change the counts above.
 
 Cycle budgets and area
 ----------------------
