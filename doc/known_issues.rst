@@ -13,7 +13,7 @@ Features not built
    * - item
      - state
    * - patch merge controller (lsx)
-     - Not built. The lsx build decodes one patch of d up to 11, ignores MERGE_CFG.TWO_PATCHES and rejects MERGE and SPLIT headers with BAD_KIND. The two-patch mode of :doc:`decoder` and :doc:`interface` is specified, and the reference model and the sampler follow it, but no RTL implements it.
+     - Not built. The lsx build decodes one patch of d up to 11, ignores MERGE_CFG.TWO_PATCHES and rejects MERGE and SPLIT headers with BAD_KIND. The two-patch mode of :doc:`decoder` and :doc:`interface` is specified, the reference model and the sampler follow it, and :doc:`microarchitecture` (two-patch mode) gives its hardware design, but no RTL implements it.
    * - two-patch top-level tests (lsx)
      - The 18 two-patch tests in dv/known_failures.txt fail, because the merge controller is not built. At d = 3 the first MERGE header is refused with BAD_KIND, at larger d the longer two-patch FIRST packet ends with LATE_TLAST, and the weighted test stops at a WEIGHT_ADDR write outside the one-patch range.
    * - proofs of the three invariants
