@@ -70,7 +70,5 @@ Weaknesses
      - No test times an abort into the peeler's walk. The wait for ``rc_idle`` before peel_done is checked by the peeler testbench and by assertions only.
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
-   * - WEIGHT_DATA after a DISTANCE change
-     - :doc:`interface` asks for PSLVERR on a WEIGHT_DATA access whose WEIGHT_ADDR is out of range for the current DISTANCE and MERGE_CFG. A probe of both builds wrote the entry a = 8, b = 9 at the largest d, lowered DISTANCE to 5 and then read and wrote WEIGHT_DATA. The read returned 0 and the write stored nothing, as specified, but neither access answered PSLVERR. The MERGE_CFG case needs the merge controller.
    * - proof run time
      - make formal takes about eight minutes, against the script's limit of 600 s per task. The forest proof, now bounded at 13 cycles, took 171 s and its covers 119 s when run with sby directly on a busy machine.

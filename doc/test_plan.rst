@@ -184,8 +184,9 @@ top_registers              Reset values of every register, PSLVERR for unmapped 
                            4'b1111, DISTANCE even, below 3 or above D_MAX, DISTANCE below BACKLOG_LIMIT,
                            BACKLOG_LIMIT 0 or above d, WATCHDOG below 1024, MERGE_CFG in the mem build, WEIGHT_ADDR
                            with class or kind 3 or an index out of range, every configuration write while BUSY,
-                           WEIGHT_DATA keeping bits 3:0, writes to read-only registers, the DONE and ERROR
-                           interrupts with irq, write-1-to-clear, and CLEAR_COUNTERS.
+                           WEIGHT_DATA keeping bits 3:0, WEIGHT_DATA refused with PSLVERR after DISTANCE left its
+                           WEIGHT_ADDR out of range (the entry kept), writes to read-only registers, the DONE and
+                           ERROR interrupts with irq, write-1-to-clear, and CLEAR_COUNTERS.
 top_weight_table           Every WEIGHT_ADDR entry at d = 17 is written and read back in four passes. Pass k writes
                            nibble k of the entry's sequence number to every entry before the reads, so two entries
                            that share a field read back wrong in at least one pass.

@@ -205,28 +205,34 @@ module mq_csr #(
   wire [MQ_ROUND_W-1:0] write_rounds = s_apb_pwdata[MQ_ROUND_W-1:0];
   wire [    MQ_D_W-1:0] write_backlog_limit = s_apb_pwdata[MQ_D_W-1:0];
   wire [MQ_CYCLE_W-1:0] write_watchdog = s_apb_pwdata[MQ_CYCLE_W-1:0];
-  wire [           4:0] write_weight_low = s_apb_pwdata[4:0];
-  wire [           4:0] write_weight_high = s_apb_pwdata[9:5];
-  wire [           1:0] write_weight_kind = s_apb_pwdata[11:10];
-  wire [           1:0] write_weight_class = s_apb_pwdata[13:12];
   wire [    MQ_D_W-1:0] last_slot = (distance_reg - 6'd3) >> 1;
 
-  reg                   weight_addr_bad;
+  // An address is checked when WEIGHT_ADDR is written and again at every
+  // WEIGHT_DATA access, because DISTANCE may have changed in between.
+  function automatic weight_addr_bad;
+    input [13:0] f_addr;
+    reg [4:0] f_low;
+    reg [4:0] f_high;
+    begin
+      f_low = f_addr[4:0];
+      f_high = f_addr[9:5];
+      weight_addr_bad = (f_addr[13:12] == WEIGHT_CLASS_BAD);
+      case (f_addr[11:10])
+        WEIGHT_KIND_SPACE, WEIGHT_KIND_DIAG: begin
+          if ({1'b0, f_high} >= distance_reg) weight_addr_bad = 1'b1;
+          if ({1'b0, f_low} >= distance_reg) weight_addr_bad = 1'b1;
+        end
+        WEIGHT_KIND_TIME: begin
+          if ({1'b0, f_high} > distance_reg) weight_addr_bad = 1'b1;
+          if ({1'b0, f_low} > last_slot) weight_addr_bad = 1'b1;
+        end
+        default: weight_addr_bad = 1'b1;
+      endcase
+    end
+  endfunction
 
-  always @(*) begin
-    weight_addr_bad = (write_weight_class == WEIGHT_CLASS_BAD);
-    case (write_weight_kind)
-      WEIGHT_KIND_SPACE, WEIGHT_KIND_DIAG: begin
-        if ({1'b0, write_weight_high} >= distance_reg) weight_addr_bad = 1'b1;
-        if ({1'b0, write_weight_low} >= distance_reg) weight_addr_bad = 1'b1;
-      end
-      WEIGHT_KIND_TIME: begin
-        if ({1'b0, write_weight_high} > distance_reg) weight_addr_bad = 1'b1;
-        if ({1'b0, write_weight_low} > last_slot) weight_addr_bad = 1'b1;
-      end
-      default: weight_addr_bad = 1'b1;
-    endcase
-  end
+  wire write_weight_addr_bad = weight_addr_bad(s_apb_pwdata[13:0]);
+  wire stored_weight_addr_bad = weight_addr_bad(weight_addr_reg[13:0]);
 
   always @(*) begin
     setup_index       = s_apb_paddr[11:2];
@@ -263,7 +269,7 @@ module mq_csr #(
       end
       REG_WEIGHT_ADDR: begin
         setup_config = 1'b1;
-        setup_range_error = weight_addr_bad;
+        setup_range_error = write_weight_addr_bad;
       end
       REG_WEIGHT_DATA: setup_config = 1'b1;
       default: setup_known = 1'b0;
@@ -315,7 +321,8 @@ module mq_csr #(
         access_index_reg <= setup_index;
         access_write_reg <= s_apb_pwrite;
         access_error_reg <= !setup_known ||
-            (s_apb_pwrite && (setup_read_only || setup_range_error || (s_apb_pstrb != 4'b1111)));
+            (s_apb_pwrite && (setup_read_only || setup_range_error || (s_apb_pstrb != 4'b1111))) ||
+            ((setup_index == REG_WEIGHT_DATA) && stored_weight_addr_bad);
         access_config_reg <= s_apb_pwrite && setup_config;
         access_weight_reg <= setup_known && (setup_index == REG_WEIGHT_DATA) &&
             !(s_apb_pwrite && (s_apb_pstrb != 4'b1111));

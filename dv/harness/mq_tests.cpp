@@ -617,6 +617,21 @@ int test_registers(Testbench &tb) {
   tb.write_ok(kRegWeightAddr, weight_addr(1, 2, 1, 3, 0), "WEIGHT_ADDR back");
   tb.expect_read(kRegWeightData, 7, "stored weight");
   tb.config().weights.w[1][2][1][3][0] = 7;
+
+  // WEIGHT_DATA checks WEIGHT_ADDR again against the DISTANCE of its access
+  tb.write_ok(kRegDistance, d_max, "DISTANCE at D_MAX");
+  tb.write_ok(kRegWeightAddr, weight_addr(0, 1, 0, d_max - 1, d_max - 2), "WEIGHT_ADDR at D_MAX");
+  tb.write_ok(kRegWeightData, 9, "WEIGHT_DATA at D_MAX");
+  tb.write_ok(kRegDistance, 5, "DISTANCE 5");
+  ApbResult stale = tb.apb_read(kRegWeightData);
+  tb.check(stale.slverr, "WEIGHT_DATA read with an out-of-range WEIGHT_ADDR without PSLVERR");
+  tb.check(stale.rdata == 0, "WEIGHT_DATA read with an out-of-range WEIGHT_ADDR not 0");
+  tb.write_refused(kRegWeightData, 4, "WEIGHT_DATA with an out-of-range WEIGHT_ADDR");
+  tb.write_ok(kRegDistance, d_max, "DISTANCE at D_MAX");
+  tb.expect_read(kRegWeightData, 9, "weight after refused WEIGHT_DATA accesses");
+  tb.write_ok(kRegWeightAddr, weight_addr(1, 2, 1, 3, 0), "WEIGHT_ADDR back");
+  tb.write_ok(kRegDistance, 3, "DISTANCE 3");
+  tb.config().weights.w[0][1][0][d_max - 1][d_max - 2] = 9;
   tb.update_model_config();
 
   // read-only registers ignore writes
