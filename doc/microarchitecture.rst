@@ -222,7 +222,7 @@ prev       raw outcomes of the previous round
 
 The Z plaquette of step t in global row i sits in local row 2t + 1 when i is even and 2t when i is odd. The step writes its outcome and erasure flag into that word through the mask, which selects its slot in the cur and erasure fields. One write per step is all the walk needs, so the rows no longer move.
 
-After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. Each Z row is read one cycle ahead, word 0 in the cycle the finished walk is seen and word u + 1 in the cycle row u goes to the row register, so a row is always waiting at the RAM output. Its events are ``cur ^ prev`` (the FIRST rules as for X) and its erasures are masked to the live slots. In the cycle row u goes to the row register, its ``cur`` field is written into its ``prev`` field through the mask, so the previous raw round never needs a copy. Rows above d are still stepped through at two rows a cycle without being sent, which keeps the end of a round at the same cycle as with the row rings of the earlier design. A malformed packet or a soft reset can leave the two RAMs holding parts of different rounds, but the next experiment starts with a FIRST round, which ignores ``prev``.
+After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. Each Z row is read one cycle ahead, word 0 in the cycle the finished walk is seen and word u + 1 in the cycle row u goes to the row register, so a row is always waiting at the RAM output. Its events are ``cur ^ prev`` (the FIRST rules as for X), and its events and erasures are both masked to the live slots, because slots beyond d hold whatever an earlier distance or the reset state left there. In the cycle row u goes to the row register, its ``cur`` field is written into its ``prev`` field through the mask, so the previous raw round never needs a copy. Rows above d are still stepped through at two rows a cycle without being sent, which keeps the end of a round at the same cycle as with the row rings of the earlier design. A malformed packet or a soft reset can leave the two RAMs holding parts of different rounds, but the next experiment starts with a FIRST round, which ignores ``prev``.
 
 Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. The register and the two kept bits are cleared by every header that starts a walk, so data row -1 reads as zeros in global row 0, and the X plaquettes of that row see only their two corners in data row 0. Bits left behind by a FINAL packet that ended early, or by the initial state after rst_n, never reach a parity. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
 

@@ -5,9 +5,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 13
+prove: depth 14
 sums: mode bmc
-sums: depth 13
+sums: depth 14
 cover: mode cover
 cover: depth 14
 

@@ -5,11 +5,11 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 14
+prove: depth 17
 sums: mode bmc
-sums: depth 14
+sums: depth 17
 cover: mode cover
-cover: depth 15
+cover: depth 17
 
 [engines]
 prove: abc bmc3
