@@ -356,7 +356,9 @@ A join to a cluster whose root the slot already knows therefore takes a lock cyc
 
 Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. The extra read costs three cycles in this rare case and spares every walker a second path to a new address. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the words that the oldest slot takes at its grant include the snooped write, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
 
-Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, with its word if it has stopped, so it does not repeat the walk. Any ancestor of a is a valid start. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
+Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, so it does not repeat the walk. Any ancestor of a is a valid start, because a child never becomes a root again. The new walker also takes over the word and counts as stopped, but only while the previous slot still holds its union, because a walker snoops the writes only while its slot is occupied. Once that slot has been freed, at its grant or when it retires without a lock, the new walker reads the hinted address again. The read is forwarded like any other, so it sees a root that the freed union or the other lane has turned into a child in the meantime. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
+
+The unit testbench replays this case. Two unions of one lane start from the same a, the first merges a's root R into a larger root of the same bank, and the second joins a free detector 1 to 12 cycles later, while the other lane adds an event or moves R itself. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
 
 Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot takes its words in the cycle of its grant, and they carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land before the decide stage is done with them, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
 
