@@ -358,7 +358,7 @@ Forwarding. A bank read returns the word as it was before the writes of its own 
 
 Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, so it does not repeat the walk. Any ancestor of a is a valid start, because a child never becomes a root again. The new walker also takes over the word and counts as stopped, but only while the previous slot still holds its union, because a walker snoops the writes only while its slot is occupied. Once that slot has been freed, at its grant or when it retires without a lock, the new walker reads the hinted address again. The read is forwarded like any other, so it sees a root that the freed union or the other lane has turned into a child in the meantime. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
 
-The unit testbench replays this case. Two unions of one lane start from the same a, the first merges a's root R into a larger root of the same bank, and the second joins a free detector 1 to 12 cycles later, while the other lane adds an event or moves R itself. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
+The unit testbench replays this case in three shapes. In each, two unions of one lane start from the same a, and the second joins a free detector 1 to 12 cycles after the first is sent. In the first shape the first union merges a's root R into a larger root of the same bank while the other lane posts an event, which holds back the lane's own event. In the other two the first union stays inside R's cluster while the other lane, or an older union of the same lane, merges R away. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
 
 Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot takes its words in the cycle of its grant, and they carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land before the decide stage is done with them, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
 
