@@ -192,11 +192,11 @@ module mq_uf_lane (
   assign s_ready = !slot_valid_reg[tail_reg];
   wire accept = s_valid && s_ready;
 
-  // Start hint. Consecutive requests of one visit share their end a, so a new
-  // slot with the same a starts where the last slot's walker of a stands and
-  // takes over that walker's step and snoop of this cycle. Any ancestor of a
-  // is a valid start, and the hint is dropped while the lane is idle, because
-  // the raw ports and the sweep may rewrite the words then.
+  // Start hint. A new slot with the same a as the last one starts where that
+  // slot's walker of a stands, since any ancestor of a is a valid start. Only
+  // a live walker snoops, so its word is taken only while its slot is occupied
+  // and a freed slot's hint reads its address again. The hint is dropped while
+  // the lane is idle, because the raw ports and the sweep rewrite words then.
   reg [MQ_VADDR_W-1:0] last_a_reg;
   reg hint_valid_reg;
   wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
@@ -355,10 +355,11 @@ module mq_uf_lane (
   wire link = lock_request && lock_grant;
   wire retire = retire_quiet || link;
 
-  // Only the unit testbench reads this, to count roots that moved under a
-  // waiting slot.
+  // Only the unit testbench reads these, to count roots that moved under a
+  // waiting slot and hints taken after their slot was freed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire root_moved = |lost;
+  wire hint_after_free = accept && hint && !slot_valid_reg[last_walker[WALKER_W-1:1]];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Event

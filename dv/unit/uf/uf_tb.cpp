@@ -26,6 +26,7 @@ constexpr int kStreamLinks = 24;
 constexpr int kRawCycles = 1500;
 constexpr uint64_t kIdleLimit = 20000;
 constexpr uint64_t kCycleLimit = 4000000;
+constexpr uint64_t kNever = ~uint64_t{0};
 
 using Unit = Bench<Vuf_tb>;
 
@@ -215,14 +216,17 @@ class Tester {
       sweep();
       check_zero("init sweep after experiment " + std::to_string(experiment));
     }
+    if (!failed()) hint_replays();
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
                       collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
                       stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0 ||
-                      shared_joins_same_cycle_ == 0 || shared_joins_next_cycle_ == 0))
+                      shared_joins_same_cycle_ == 0 || shared_joins_next_cycle_ == 0 ||
+                      hint_freed_ == 0 || hint_freed_moved_ == 0))
       fail("whole run",
            "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams, "
-           "joins into one cluster from both lanes and roots moved under a waiting union",
+           "joins into one cluster from both lanes, roots moved under a waiting union and hints "
+           "from a freed slot, also after its root moved",
            summary());
   }
 
@@ -246,7 +250,9 @@ class Tester {
            rate(stream_merges_, merge_cycles_) + " per cycle), " + count(shared_joins_same_cycle_) +
            " joins into one cluster from both lanes in one cycle and " +
            count(shared_joins_next_cycle_) + " in consecutive cycles, " + count(top_.root_moves) +
-           " roots moved under a waiting union";
+           " roots moved under a waiting union; hint replays: " + count(hint_replays_) + " with " +
+           count(hint_freed_) + " hints from a freed slot, " + count(hint_freed_moved_) +
+           " of them after its root moved";
   }
 
  private:
@@ -363,6 +369,11 @@ class Tester {
         raw_reads_[port].push_back(
             RawRead{port ? top_.ra_addr_1 : top_.ra_addr_0, now, raw_expect_[port]});
     }
+
+    for (int port = 0; port < 2; ++port)
+      if ((top_.write_valid >> port & 1) && watched_ >= 0 && watched_written_ == kNever &&
+          (port ? top_.write_vertex_1 : top_.write_vertex_0) == watched_)
+        watched_written_ = now;
 
     idle_ = idle && last_union_cycle_ != now && !lanes_[0].busy && !lanes_[1].busy;
     init_done_ = top_.uf_init_done;
@@ -552,7 +563,7 @@ class Tester {
       }
   }
 
-  void start_experiment() {
+  void clear_experiment() {
     model_.clear();
     std::fill(joins_.begin(), joins_.end(), 0);
     std::fill(established_flag_.begin(), established_flag_.end(), false);
@@ -564,6 +575,11 @@ class Tester {
     last_b_ = -1;
     hot_members_.clear();
     hot_free_.assign(3, -1);
+    defects_loaded_ = 0;
+  }
+
+  void start_experiment() {
+    clear_experiment();
 
     // Defects at about 5 %, loaded with random gaps
     const int defects = vertices_ / 20;
@@ -919,6 +935,124 @@ class Tester {
     return other >= 0 ? other : addr;
   }
 
+  // A union sent no earlier than a cycle counted from the start of a replay
+  struct Timed {
+    uint64_t at = 0;
+    Union job;
+  };
+
+  // A defect root with the given free detectors joined to it
+  void build_cluster(int root, const std::vector<int>& members) {
+    top_.ld_valid = 1;
+    top_.ld_addr = root;
+    model_.load(root);
+    established_flag_[root] = true;
+    established_.push_back(root);
+    ++defects_loaded_;
+    cycle();
+    for (const int member : members) {
+      start_union(0, Union{root, member, false});
+      for (uint64_t wait = 0; lanes_[0].busy && !failed(); ++wait) {
+        if (wait > kIdleLimit) {
+          fail("cluster build, union(" + std::to_string(root) + ", " + std::to_string(member) + ")",
+               "un_ready", "none");
+          return;
+        }
+        cycle();
+      }
+      wait_idle("cluster build");
+    }
+  }
+
+  // Sends each lane's unions in order, none before its cycle, and counts the
+  // hints taken from a freed slot, also those taken after the first write of
+  // root, which turns it into a child
+  void run_plan(std::vector<Timed> (&plan)[2], int root, const std::string& what) {
+    watched_ = root;
+    watched_written_ = kNever;
+    serial_ = true;
+    jn_ready_chance_ = 1.0;
+    size_t next[2] = {0, 0};
+    const uint64_t start = bench_.cycle();
+    for (uint64_t wait = 0; (next[0] < plan[0].size() || next[1] < plan[1].size()) && !failed(); ++wait) {
+      if (wait > kIdleLimit) {
+        fail(what, "every union taken within " + std::to_string(kIdleLimit) + " cycles", "some left");
+        return;
+      }
+      const uint64_t now = bench_.cycle() - start;
+      for (int lane = 0; lane < 2; ++lane)
+        if (!lanes_[lane].busy && next[lane] < plan[lane].size() && plan[lane][next[lane]].at <= now)
+          start_union(lane, plan[lane][next[lane]++].job);
+      const uint32_t freed_before = top_.hint_after_free;
+      const uint64_t taken = bench_.cycle();
+      cycle();
+      const uint32_t freed = top_.hint_after_free - freed_before;
+      hint_freed_ += freed;
+      if (watched_written_ != kNever && taken > watched_written_) hint_freed_moved_ += freed;
+    }
+    wait_idle(what);
+    watched_ = -1;
+    ++hint_replays_;
+    check_round(what);
+  }
+
+  // Two unions of one lane from one detector a, the first merging a's root R
+  // into a larger root S of the same bank, the second a join of a free
+  // detector F sent a few cycles later. The second walker of a may start from
+  // the first one's hint, and R must still end up under S. The other lane
+  // adds an event to delay the first union's post, or moves R itself while
+  // the first union of the lane stays inside R's cluster.
+  void hint_replays() {
+    stage_ = "hint replays";
+    serial_ = true;
+    jn_ready_chance_ = 1.0;
+    int cursor = vertices_;
+    for (int shape = 0; shape < 3 && !failed(); ++shape)
+      for (int delay = 1; delay <= 12 && !failed(); ++delay)
+        for (int offset = -1; offset <= 6 && !failed(); ++offset) {
+          if (cursor + 16 > vertices_) {
+            sweep();
+            check_zero("hint replays, init sweep");
+            clear_experiment();
+            cursor = 0;
+          }
+          const int base = cursor;
+          cursor += 16;
+          const int root_r = base;
+          const int root_s = base + 2;
+          const int a = base + 1;
+          const int a_mate = base + 3;
+          const int b = base + 5;
+          const int free_f = base + 13;
+          const int other = base + 14;
+          build_cluster(root_r, {a, a_mate});
+          build_cluster(root_s, {b, base + 7, base + 9, base + 11});
+          build_cluster(other, {});
+          if (failed()) return;
+
+          std::vector<Timed> plan[2];
+          const std::string what = "hint replay, shape " + std::to_string(shape) + ", delay " +
+                                   std::to_string(delay) + ", offset " + std::to_string(offset);
+          const uint64_t at = offset < 0 ? 0 : uint64_t(offset);
+          if (shape == 0) {
+            // U1 = (a, b) moves R, the other lane posts a boundary event
+            plan[0] = {Timed{0, Union{a, b, false}}, Timed{uint64_t(delay), Union{a, free_f, false}}};
+            if (offset >= 0) plan[1] = {Timed{at, Union{other, 0, true}}};
+          } else if (shape == 1) {
+            // The other lane moves R while U1 stays inside R's cluster
+            plan[1] = {Timed{0, Union{b, a_mate, false}}};
+            plan[0] = {Timed{at, Union{a, a_mate, false}},
+                       Timed{at + uint64_t(delay), Union{a, free_f, false}}};
+          } else {
+            // An older union of the same lane moves R under U1
+            plan[0] = {Timed{0, Union{b, a_mate, false}}, Timed{1, Union{a, a_mate, false}},
+                       Timed{1 + uint64_t(delay), Union{a, free_f, false}}};
+            if (offset >= 0) plan[1] = {Timed{at, Union{other, 0, true}}};
+          }
+          run_plan(plan, root_r, what);
+        }
+  }
+
   void quiet_finds(int count) {
     for (int index = 0; index < count && !failed(); ++index) {
       maybe_find(0.7);
@@ -1132,6 +1266,11 @@ class Tester {
   uint64_t join_cycles_ = 0;
   uint64_t stream_merges_ = 0;
   uint64_t merge_cycles_ = 0;
+  int watched_ = -1;
+  uint64_t watched_written_ = kNever;
+  uint64_t hint_replays_ = 0;
+  uint64_t hint_freed_ = 0;
+  uint64_t hint_freed_moved_ = 0;
 };
 
 // Both builds share this driver, so the test name and seed come from D_MAX.

@@ -49,7 +49,11 @@ module uf_tb #(
     output logic [ 7:0] d_max,
     output logic [ 7:0] vaddr_width,
     output logic [15:0] vertices,
-    output logic [31:0] root_moves
+    output logic [31:0] root_moves,
+    output logic [31:0] hint_after_free,
+    output logic [ 1:0] write_valid,
+    output logic [12:0] write_vertex_0,
+    output logic [12:0] write_vertex_1
 );
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -92,6 +96,19 @@ module uf_tb #(
     else
       root_moves <= root_moves + 32'(union_find.g_lane[0].union_lane.root_moved)
           + 32'(union_find.g_lane[1].union_lane.root_moved);
+  end
+
+  // Bank writes of this cycle
+  assign write_valid = union_find.bank_wr_en;
+  assign write_vertex_0 = 13'(union_find.bank_wr_vertex[0+:VA]);
+  assign write_vertex_1 = 13'(union_find.bank_wr_vertex[VA+:VA]);
+
+  // Start hints whose source slot was already freed
+  always_ff @(posedge clk) begin
+    if (!rst_n) hint_after_free <= '0;
+    else
+      hint_after_free <= hint_after_free + 32'(union_find.g_lane[0].union_lane.hint_after_free)
+          + 32'(union_find.g_lane[1].union_lane.hint_after_free);
   end
 
   mq_union_find #(
