@@ -954,8 +954,7 @@ class Tester {
       start_union(0, Union{root, member, false});
       for (uint64_t wait = 0; lanes_[0].busy && !failed(); ++wait) {
         if (wait > kIdleLimit) {
-          fail("cluster build, union(" + std::to_string(root) + ", " + std::to_string(member) + ")",
-               "un_ready", "none");
+          fail("cluster build, " + describe(Union{root, member, false}), "un_ready", "none");
           return;
         }
         cycle();
@@ -974,14 +973,17 @@ class Tester {
     jn_ready_chance_ = 1.0;
     size_t next[2] = {0, 0};
     const uint64_t start = bench_.cycle();
-    for (uint64_t wait = 0; (next[0] < plan[0].size() || next[1] < plan[1].size()) && !failed(); ++wait) {
+    for (uint64_t wait = 0; (next[0] < plan[0].size() || next[1] < plan[1].size()) && !failed();
+         ++wait) {
       if (wait > kIdleLimit) {
-        fail(what, "every union taken within " + std::to_string(kIdleLimit) + " cycles", "some left");
+        fail(what, "every union taken within " + std::to_string(kIdleLimit) + " cycles",
+             "some left");
         return;
       }
       const uint64_t now = bench_.cycle() - start;
       for (int lane = 0; lane < 2; ++lane)
-        if (!lanes_[lane].busy && next[lane] < plan[lane].size() && plan[lane][next[lane]].at <= now)
+        if (!lanes_[lane].busy && next[lane] < plan[lane].size() &&
+            plan[lane][next[lane]].at <= now)
           start_union(lane, plan[lane][next[lane]++].job);
       const uint32_t freed_before = top_.hint_after_free;
       const uint64_t taken = bench_.cycle();
@@ -1010,6 +1012,8 @@ class Tester {
     for (int shape = 0; shape < 3 && !failed(); ++shape)
       for (int delay = 1; delay <= 12 && !failed(); ++delay)
         for (int offset = -1; offset <= 6 && !failed(); ++offset) {
+          // Shape 1 always uses the other lane, so offset -1 would repeat offset 0
+          if (shape == 1 && offset < 0) continue;
           if (cursor + 16 > vertices_) {
             sweep();
             check_zero("hint replays, init sweep");
@@ -1036,7 +1040,8 @@ class Tester {
           const uint64_t at = offset < 0 ? 0 : uint64_t(offset);
           if (shape == 0) {
             // U1 = (a, b) moves R, the other lane posts a boundary event
-            plan[0] = {Timed{0, Union{a, b, false}}, Timed{uint64_t(delay), Union{a, free_f, false}}};
+            plan[0] = {Timed{0, Union{a, b, false}},
+                       Timed{uint64_t(delay), Union{a, free_f, false}}};
             if (offset >= 0) plan[1] = {Timed{at, Union{other, 0, true}}};
           } else if (shape == 1) {
             // The other lane moves R while U1 stays inside R's cluster
