@@ -705,6 +705,7 @@ class Driver {
         fallback = top.peel_fallback;
       }
 
+      if (top.parent_cache_used) ++cache_moves_;
       bench_.step();
       top.peel_start = 0;
       if (!done && reset_after && bench_.cycle() - start == reset_after) {
@@ -734,6 +735,7 @@ class Driver {
   }
 
   uint64_t cycles() const { return cycles_; }
+  uint64_t cache_moves() const { return cache_moves_; }
   uint64_t last_cycles() const { return last_cycles_; }
   int last_members() const { return memories_.members(); }
 
@@ -874,6 +876,7 @@ class Driver {
   std::deque<Answer> list_answers_;
   std::deque<Answer> defect_answers_;
   uint64_t cycles_ = 0;
+  uint64_t cache_moves_ = 0;
   uint64_t last_cycles_ = 0;
   int clear_queue_ = 0;
   int clear_flight_ = 0;
@@ -1035,6 +1038,9 @@ int main(int argc, char** argv) {
   if (!bench.failed() && list_depth <= kShortList && fallbacks < 2)
     bench.fail("only " + std::to_string(fallbacks) + " peel_fallback pulses with a " +
                std::to_string(list_depth) + "-word search list");
+
+  // The parent cache changes no result, only cycles, so its use is checked here.
+  if (!bench.failed() && driver.cache_moves() == 0) bench.fail("no move up was answered by the parent cache");
 
   if (!bench.failed())
     std::printf("%d windows, %d correction edges, %d fallbacks, %d resets, %llu cycles\n", number,

@@ -14,6 +14,7 @@ module peeler_tb #(
     input  logic        peel_start,
     output logic        peel_done,
     output logic        peel_fallback,
+    output logic        parent_cache_used,
     input  logic [10:0] dl_count,
     input  logic        dl_overflow,
     output logic        dl_valid,
@@ -67,6 +68,9 @@ module peeler_tb #(
     sl_index = '0;
     sl_index[SlIndexWidth-1:0] = sl_index_short;
   end
+
+  // The walk's moves up that the parent cache answered, counted by the driver
+  assign parent_cache_used = peeler.up_cached;
 
   mq_peeler #(
       .D_MAX   (17),
