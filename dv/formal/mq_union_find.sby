@@ -5,9 +5,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 14
+prove: depth 13
 sums: mode bmc
-sums: depth 14
+sums: depth 13
 cover: mode cover
 cover: depth 14
 

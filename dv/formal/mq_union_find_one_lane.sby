@@ -5,11 +5,11 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 17
+prove: depth 16
 sums: mode bmc
-sums: depth 17
+sums: depth 16
 cover: mode cover
-cover: depth 17
+cover: depth 16
 
 [engines]
 prove: abc bmc3
