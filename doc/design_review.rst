@@ -220,3 +220,103 @@ The revised organization of every changed unit was written into :doc:`microarchi
      - minor
      - Not a fault of the layout as built. Only d entries per type go to row 0, because a detector owns the other d in its DNW or DNE field.
      - top_weight_table and top_lsx_weight_table (every WEIGHT_ADDR entry written and read back at d = 17 and d = 11)
+
+Review of the area revision
+---------------------------
+
+The area revision (radius memory and lanes, load, status answers, list RAMs, union-find banks and lanes, peeler, history, ingress rounds, weight table, frame) was written into :doc:`microarchitecture` before its RTL and read by a reviewer who had only the requirements and that text. A second reviewer read the changes made after the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 33
+     - The grow visit of y is issued in cycle t and a recheck of y, queued by an earlier visit of its neighbour, in cycle t + 1. The recheck reads y's entry before the grow visit's write lands, finds y complete and writes the radius from before the step.
+     - minor
+     - The issue holds a recheck for one cycle when the visit one stage ahead is a grow visit of the same detector. The memory then merges the step.
+     - The growth checker's assertion that no lane write lowers a radius and the radius comparison with the model in every growth unit test. No test is known to produce this timing: a run of 40 seeds of dense random windows at d = 5, 7 and 9 (9.9 million cycles, not in the suite) found no lowered radius before the change either.
+   * - 34
+     - At d = 5 after a run at d = 17, slots 2 to 7 of the ingress's Z round RAM keep old outcomes, and a FIRST round with Z as the basis would send them as events and count them in CNT_DEFECTS.
+     - minor
+     - Not a fault of the RTL as built, which masks Z events to the live slots as well as erasures. The text said only erasures and was fixed.
+     - Every top-level test compares CNT_DEFECTS with the model at the end of its run, and the tests start from random RAM contents.
+   * - 35
+     - At d = 17 the last X row and the last Z row read word 18 of an 18-word round RAM.
+     - minor
+     - Not a fault of the RTL as built. The X read stops at the last row and the Z read at the wrap, so no read leaves the RAM.
+     - The reads are gated in mq_ingress. No assertion checks the address range of the RAM wrappers.
+   * - 36
+     - The area and macro figures in the text predate the revision, and the missed cell target is not listed.
+     - minor
+     - make sram and make synth were run on the revised RTL, the figures replaced and the cell target listed in :doc:`known_issues`.
+     - make sram, make synth
+   * - 37
+     - Two unions of one lane from detector a. U1 merges root R into S and its slot is freed at cycle g. U2 arrives at g + 4, and its walker starts from U1's start hint, which still shows R as a root, and misses the write of R at g + 2, so U2 could write R back as a root.
+     - serious
+     - Not a fault of the RTL as built. A start hint carries a word only while its source slot is still occupied and its walker is live, and a walker placed from a freed slot reads its address again. The text left out that condition and was fixed.
+     - uf_d17 and uf_d11 replay the case 276 times in three shapes with the forest and union-find checkers bound, and fail unless hints after a freed slot and a moved root were taken. With the condition removed by hand, uf_d17 failed at its first replay.
+   * - 38
+     - The text counts 80 macros (66 of 128 x 64) for the mem build, while its own memory organization gives 44.
+     - minor
+     - The count predated the folded union-find and list RAMs. make sram on the revised RTL gives 44 macros (30 of 128 x 64, 12 of 64 x 64, 2 of 32 x 46, 297.9 kbit), and the text was fixed.
+     - make sram
+
+Review of the two-patch specification
+-------------------------------------
+
+The two-patch mode of the lsx build was specified in :doc:`decoder` and :doc:`interface` and read by a reviewer who had only the requirements and that text. The rules were fixed in the specification and in the reference model. No RTL implements the mode yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 39
+     - d = 3, XX merge, X basis, R = 9, t_m = 2, t_s = 6: a Z error on (2, 2) after the first CNOT step of round 5, the last merged round. Only A's plaquette (2, 2) sees it, because the seam plaquette that shares the qubit is not measured in round 6. The diagonal that stands for the fault ends on that missing detector, so the defect has no edge of its own, and the peel flips (0, 0) and (1, 1), which is a logical error of A.
+     - serious
+     - Seam-end diagonal: a diagonal from the last merged layer whose far end is a seam plaquette not measured in the split round is a boundary edge of the lower detector, with the BULK DIAG weight of its data qubit, committed like a space-boundary edge and never toggling CORR. A detector still has at most five boundary edges.
+     - model_surgery (the case and its mirror on B), model_surgery_faults (every single circuit fault at d = 3 and 5, both merge types and bases, merges of 1 to 4 rounds). top_lsx_seam_error_xx_d3 and top_lsx_seam_error_zz_d5 wait for the RTL.
+   * - 40
+     - With a merge of one round (t_s = t_m + 1) a seam measurement error in round t_m gives no event at all, and with two rounds it looks like one in round t_m + 1, so the merged parity cannot be right. The text promised it was.
+     - minor
+     - :doc:`decoder` states the limit: k faults at the seam need t_s - t_m >= 2k + 1. Tests that expect the true merged parity under seam faults use longer merges, and short merges are checked against the model only.
+     - model_surgery (the three cases against the model), the two-patch testbench's truth check
+   * - 41
+     - At d = 11, two patches, XX: WEIGHT_ADDR with b = 20 is accepted, then MERGE_CFG or DISTANCE is changed, and a WEIGHT_DATA access would use an address that is now out of range.
+     - minor
+     - Every WEIGHT_DATA access checks WEIGHT_ADDR again against the current DISTANCE and MERGE_CFG. An out-of-range access answers PSLVERR, stores nothing and reads 0.
+     - top_registers and top_lsx_registers (the DISTANCE case). The MERGE_CFG case waits for the merge controller.
+
+Review of the two-patch hardware design
+---------------------------------------
+
+The hardware design of the two-patch mode (:doc:`microarchitecture`, two-patch mode) was read by a reviewer who had only the requirements, the specification and that text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 42
+     - d = 3, XX merge: the MERGE packet erases seam ancilla (1, 3) and a defect in layer t_m has merge-boundary NE and SE edges. The design applied the far erased bit only to the downward directions, so NE kept weight 4 instead of 0 and the peel flipped the wrong qubit.
+     - serious
+     - The far erased bit applies to every merge-boundary edge in every direction, in the lanes, the peel neighbour mask and ``nb_erased``.
+     - Planned in the two-patch work items (growth, peeler and top-level tests with an erased seam ancilla). They cannot run before the RTL exists.
+   * - 43
+     - d = 11, an O job with defects in rows 2 and 14 of one layer, which share a folded radius word. Lane 0 writes the word, lane 1 reads it before the write lands, and forwarding matched on the unfolded row misses it, so lane 1's whole-word write-back restores the old radius.
+     - serious
+     - Every write of a folded word carries the mask of its own entries, and forwarding and snooping match on the folded word.
+     - Planned in the two-patch work items (defects in rows u and u + 12 issued back to back at d = 7 and 11, every radius compared). They cannot run before the RTL exists.

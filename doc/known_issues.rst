@@ -35,21 +35,17 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed after two attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 14,038 cycles against 9,061, with a mean of 6,534. The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 913 of grow (99th percentile 1,658), 1,816 of peel (99th percentile 2,920) and 84 of clear. Each pass streams the frontier twice at one entry per cycle (status, then grow), and the peeler waits on chains of dependent reads of two to three cycles for every detector. The grow phase needs a frontier walked at two entries per cycle or passes without a status stream, and the peel needs several detectors in flight with claims forwarded between them.
+     - Missed after two attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 13,829 cycles against 9,061, with a mean of 6,406. The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 929 of grow (99th percentile 1,683), 1,744 of peel (99th percentile 2,798) and 84 of clear. Each pass streams the frontier twice at one entry per cycle (status, then grow), and the peeler waits on chains of dependent reads of two to three cycles for every detector. The grow phase needs a frontier walked at two entries per cycle or passes without a status stream, and the peel needs several detectors in flight with claims forwarded between them.
    * - reaction time at d = 17
-     - Missed. The same run measured 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The peel phase is the largest part.
+     - Missed. The same run measured 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The peel phase is the largest part.
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - No layout has been run, and the rebuilt units have not been timed. A first make floorplan found the union lane's path into the halving register about 1,000 ps over the clock. The lanes now snoop a registered bank write, so that path and the walkers' other registers no longer start at the bank arbiters. The link decision now starts at the decide stage's registers. The union-find unit's longest paths left are the size order and the size add from those registers to the commit registers, and the read issue, from a walker's arriving word through the lane and bank arbiters to the grant.
+     - Not met or not measured on the design as it stands. make pnr ran on the design before the area revision. Its floorplan found the union lane's path into the halving register about 1,000 ps over the clock, and after clock-tree synthesis the worst setup slack was -139 ps (496 MHz) on a path of the old radius memory, with hold met. Routing of that run had not finished when this revision landed. Both paths were rebuilt by the revision (the lanes snoop a registered bank write, and the radius memory no longer forwards row words), and no timing has been run since. The union-find unit's longest paths left are the size order and the size add of the decide stage and the read issue through the lane and bank arbiters, about 29 gate levels.
    * - area (45,000 cells)
-     - Missed. make synth gives 72,265 standard cells (9,713 flip-flops) after the flow's flat synthesis, and 73,778 by unit with the hierarchy kept (:doc:`microarchitecture`, cycle budgets and area). The growth engine (34,654 against 18,000), whose radius memory select and write forwarding were not reworked, and the union-find unit (12,901 against 6,000) are the largest. The ingress, the weight table, the frame unit and the history came down, but the pipelined union lanes, the growth engine's recheck queues and probes and the peeler's second neighbour table added more.
-   * - ingress, weight table and frame area (budgets 3,000, 3,000 and 2,500 cells)
-     - Not yet measured in standard cells after the rework. The last by-unit report of make synth gave 4,127, 3,526 and 3,125. The ingress rounds then moved from 576 flip-flops into two small RAMs, the weight table writes through the RAM write mask and cuts each bank to one type only once, and the frame no longer registers its header beat or a second beat stage. In Yosys generic gates the three units went from 2,549, 2,340 and 1,646 to 1,876, 1,738 and 1,578 (:doc:`microarchitecture`, cycle budgets and area). The frame's beat FIFO and output register keep about 340 flip-flops of 64-bit beats.
-   * - window manager, history and registers area (budget 5,000 cells together)
-     - Missed. The last by-unit report of make synth gave 3,650, 1,912 and 2,233. The history now keeps both types in one RAM, which removes its 288-bit type multiplexer (1,524 to 1,129 generic gates). The window manager and the registers were not reduced.
+     - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), the frame (3,017 against 2,500) and the window manager, history and registers (7,002 against 5,000 together). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
    * - SRAM macro capacity
-     - The logical RAM meets the target (198.7 kbit). make sram counts 80 macros with 592.8 kbit of capacity that synthesis keeps. Only the history and the ingress's Z round RAM write through the macros' write mask. The narrow union-find banks (16 bits) and lists still use a fraction of each 64-bit macro row.
+     - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
 Weaknesses
 ----------

@@ -863,49 +863,35 @@ phase    budget  mean   99th percentile     what sets it
 =======  ======  =====  ==================  =====================================================
 load     150     104    133                 one layer word per read, one flagged detector per
                                             cycle
-grow     800     913    1,658               6.8 passes per job, each streaming the frontier twice
+grow     800     929    1,683               6.8 passes per job, each streaming the frontier twice
                                             (status, then grow) at one entry per cycle, plus about
                                             60 cycles of pipeline latency per pass
-peel     500     1,816  2,920               dependent reads of two to three cycles per detector in
+peel     500     1,744  2,798               dependent reads of two to three cycles per detector in
                                             the search and the walk
 clear    50      84     118                 the defect list after a peel
 =======  ======  =====  ==================  =====================================================
 
-The same run measured a worst window of 14,038 cycles (mean 6,534), a largest backlog of 8 layers, and reaction times of 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them.
+The same run measured a worst window of 13,829 cycles (mean 6,406), a largest backlog of 8 layers, and reaction times of 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them. Before the area revision the same run gave a grow phase of 913 cycles and a peel phase of 1,816 cycles on average. The union lanes' decide stage costs about 2 % of the grow phase, and the peeler's shorter address paths saved about 4 % of the peel phase.
 
-``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis.
+``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 
-==============  =======  ======  ======
-unit            budget   cells   flops
-==============  =======  ======  ======
-ingress         3,000    4,127   819
-weight table    3,000    3,526   152
-growth engine   18,000   34,654  5,111
-union-find      6,000    12,901  1,225
-peeler          4,500    7,482   918
-frame           2,500    3,125   642
-window manager           3,650   483
-history                  1,912   81
-registers                2,233   352
-top glue                 168     0
-total           42,000   73,778
-==============  =======  ======  ======
+==============  =======  ======  ======  ======
+unit            budget   before  cells   flops
+==============  =======  ======  ======  ======
+ingress         3,000    4,127   1,958   243
+weight table    3,000    3,526   3,194   131
+growth engine   18,000   34,654  21,580  3,284
+union-find      6,000    12,901  12,718  1,371
+peeler          4,500    7,482   5,786   732
+frame           2,500    3,125   3,017   529
+window manager           3,650   3,493   483
+history                  1,912   1,274   81
+registers                2,233   2,235   352
+top glue                 168     168     0
+total           42,000   73,778  55,423
+==============  =======  ======  ======  ======
 
-The flow's flat synthesis of the same design gives 72,265 standard cells, 9,713 of them flip-flops, and places 83 regfile macros (61 of 128 x 64 and 22 of 64 x 64, 589.8 kbit of capacity for 198.1 kbit of logical RAM). The window manager, the history and the registers share a budget of 5,000 cells. The growth engine's radius memory and lanes were reworked after this run (see `Radius memory and lanes`_), and ``make synth`` has not been run since.
-
-The cells above were measured before the ingress, the weight table, the frame and the history were reworked for area, and ``make synth`` has not been run since. For those units we compared generic gates with the hierarchy kept, from ``yosys -p "read_liberty -lib LIBS; read_slang -f rtl/mq_mem.f --top mq_decoder_mem --keep-hierarchy -DMQ_MACROS syn/mq_ram_1r1w_macro.v syn/mq_ram_sp_macro.v; hierarchy -top mq_decoder_mem; synth -top mq_decoder_mem -noabc; abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX; stat"``, where LIBS are the fakeregfile_32x46, 64x64 and 128x64 liberty files of the ASAP7 platform. A flip-flop counts as one gate here, and a flip-flop with an enable becomes two standard cells in ASAP7, so the standard cells fall by more than the table shows for the ingress, whose rings were such flip-flops.
-
-==============================================  ======  ======
-generic gates, mem build at d = 17              before  after
-==============================================  ======  ======
-ingress, with its rings or round RAM wrappers   2,549   1,876
-weight table                                    2,340   1,738
-frame, with its beat FIFO                       1,646   1,578
-history                                         1,524   1,129
-whole block                                     61,088  59,332
-==============================================  ======  ======
-
-The registers and the window manager were not changed. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes, and rewriting the counters as plain incrementers made them larger.
+The flow's flat synthesis of the same design gives 54,116 cells, of which 44 are regfile macros (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity for 198.7 kbit of logical RAM), so 54,072 standard cells with 7,138 flip-flops. Before the revision it gave 72,265 standard cells and 83 macros (589.8 kbit). The window manager, the history and the registers share a budget of 5,000 cells and use 7,002. Only the ingress meets its budget. The growth engine came down most, from its radius memory (one masked entry per write and eleven entries per read instead of nine row words) and its load. The union-find unit hardly moved, because the folded banks removed its macro multiplexers but the decide stage added 61 flip-flops per lane, and its walkers, about 1,400 gates per slot, are most of it. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes.
 
 Departures from the customer's plan
 -----------------------------------

@@ -33,7 +33,7 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 - Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries.
 - A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise) and a Verilator testbench that compares every record bit for bit.
 
-The patch merge controller of the lsx build is not built yet. See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
+The two-patch (lattice-surgery) mode of the lsx build is specified, and the reference model, the sampler and the testbench follow it, but its RTL, the patch merge controller among it, is not built yet, so the lsx build decodes one patch. See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
 
 ## Running
 
@@ -48,20 +48,20 @@ make lint elab formal coverage mutants test
 | figure | value | target | measured by |
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
-| SRAM macros, mem build | 592.8 kbit in 80 fakeregfile macros (66 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
-| SRAM, lsx build at d = 11 | 70.2 kbit logical in 30 RAM wrappers, 266.0 kbit in 48 macros | | `make sram` |
-| logic, mem build at d = 17 | 72,265 standard cells after synthesis (9,713 flip-flops); 73,778 with the hierarchy kept, growth engine 34,654 and union-find 12,901 | under 45,000 cells | `make synth` |
-| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 14,038 cycles from a window becoming ready to its second job's end (mean 6,534) | 9,061 cycles | `make perf` |
+| SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
+| SRAM, lsx build at d = 11 (one patch) | 70.2 kbit logical in 30 RAM wrappers, 151.4 kbit in 34 macros | | `make sram` |
+| logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 13,829 cycles from a window becoming ready to its second job's end (mean 6,406) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
-| reaction time at d = 17, same run | 3,008, 5,229 and 5,537 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
-| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 913 / 1,658, peel 1,816 / 2,920, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
+| reaction time at d = 17, same run | 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
+| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 929 / 1,683, peel 1,744 / 2,798, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 99.2 % lines, 99.0 % branches | 90 % | `make coverage` |
-| top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 9 in the lsx build | bit-exact | `make test` |
+| top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 9 in the lsx build (one patch); the 18 two-patch tests fail as known issues | bit-exact | `make test` |
 | mutation table | 29 deliberate one-line faults: 27 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
 | proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 12 cycles on two union lanes and 14 on one, the round order to 27 and the commit boundary to 8) | | `make formal` |
 
-The throughput, reaction-time and area targets are missed, and no layout has been run on the rebuilt design. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
+The throughput, reaction-time and area targets are missed, and no layout has been run on the design as it stands. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
 ## Layout
 
