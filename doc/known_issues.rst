@@ -41,7 +41,7 @@ Targets not yet met or measured
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - Not met or not measured on the design as it stands. make pnr ran on the design before the area revision. Its floorplan found the union lane's path into the halving register about 1,000 ps over the clock, and after clock-tree synthesis the worst setup slack was -139 ps (496 MHz) on a path of the old radius memory, with hold met. Routing of that run had not finished when this revision landed. Both paths were rebuilt by the revision (the lanes snoop a registered bank write, and the radius memory no longer forwards row words), and no timing has been run since. The union-find unit's longest paths left are the size order and the size add of the decide stage and the read issue through the lane and bank arbiters, about 29 gate levels.
+     - Not met or not measured on the design as it stands. make pnr ran on the design before the area revision. Its floorplan found the union lane's path into the halving register about 1,000 ps over the clock, and after clock-tree synthesis the worst setup slack was -139 ps (496 MHz) on a path of the old radius memory, with hold met. That run was stopped during global routing, because the revision had replaced the design it was timing. Both paths were rebuilt by the revision (the lanes snoop a registered bank write, and the radius memory no longer forwards row words), and no timing has been run since. The union-find unit's longest paths left are the size order and the size add of the decide stage and the read issue through the lane and bank arbiters, about 29 gate levels.
    * - area (45,000 cells)
      - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), the frame (3,017 against 2,500) and the window manager, history and registers (7,002 against 5,000 together). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
    * - SRAM macro capacity
