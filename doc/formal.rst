@@ -11,7 +11,7 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (about eight minutes) the forest proof took 218 s, the history proof 115 s and the window manager proof 87 s, all tasks included. The limit is 600 s per task, because the forest proof runs longer on a busy machine.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (23 minutes, on a machine busy with other builds) the two forest proofs took 193 s and 303 s, the history proof 691 s and the window manager proof 96 s, all tasks of a proof included. The limit is 600 s per task, because these proofs run much longer on a busy machine.
 
 Method
 ------
@@ -26,22 +26,6 @@ Four proofs use ``prep -flatten`` and, for their bounded tasks, lower the design
 
 We also checked the unit proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
 
-proof                  units                        sizes                 bound
-=====================  ===========================  ====================  ==================
-mq_fifo                mq_fifo                      DEPTH 4, WIDTH 2      unbounded
-mq_uf_lock_table       mq_uf_lock_table             D_MAX 3               unbounded
-mq_job_queue           mq_job_queue                 D_MAX 3, d 3,         unbounded
-                                                    R from 1 to 10
-mq_history             mq_history, mq_ram_1r1w      D_MAX 3, d 3          unbounded
-mq_union_find          mq_union_find and its lanes  D_MAX 3 (24           13 cycles
-                                                    detectors)
-mq_window_manager      mq_window_manager,           D_MAX 3, d 3,         27 cycles
-                       mq_job_queue,                R from 1 to 8
-                       mq_commit_filter
-mq_commit_filter       mq_commit_filter             D_MAX 3, d 3,         8 cycles
-                                                    4-layer window
-=====================  ===========================  ====================  ==================
-=======
 =======================  ===========================  ====================  ==================
 proof                    units                        sizes                 bound
 =======================  ===========================  ====================  ==================
@@ -49,10 +33,11 @@ mq_fifo                  mq_fifo                      DEPTH 4, WIDTH 2      unbo
 mq_uf_lock_table         mq_uf_lock_table             D_MAX 3               unbounded
 mq_job_queue             mq_job_queue                 D_MAX 3, d 3,         unbounded
                                                       R from 1 to 10
-mq_history               mq_history, mq_ram_1r1w      D_MAX 3, d 3          unbounded
-mq_union_find            mq_union_find and its lanes  D_MAX 3 (24           12 cycles
+mq_history               mq_history,                  D_MAX 3, d 3          unbounded
+                         mq_ram_1r1w_mask
+mq_union_find            mq_union_find and its lanes  D_MAX 3 (24           13 cycles
                                                       detectors)
-mq_union_find_one_lane   mq_union_find, one lane      D_MAX 3 (24           14 cycles
+mq_union_find_one_lane   mq_union_find, one lane      D_MAX 3 (24           16 cycles
                          driven                       detectors)
 mq_window_manager        mq_window_manager,           D_MAX 3, d 3,         27 cycles
                          mq_job_queue,                R from 1 to 8
@@ -189,13 +174,13 @@ Together the first two show that the forest is acyclic: a parent pointer either 
 
 The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself.
 
-Two proofs use this wrapper. ``mq_union_find`` drives both lanes and is bounded at 12 cycles. Its covers, run to 13 cycles, reach the check at idle after a first join in step 11 and after a first link of two roots in step 12, so it checks a join but stops one cycle short of the first checked link. Bounds of 13 and 18 cycles in a single task did not finish within 600 s on the pipelined lanes.
+Two proofs use this wrapper. ``mq_union_find`` drives both lanes and is bounded at 13 cycles. Its covers, run to 14 cycles, reach the check at idle after a first join in step 12 and after a first link of two roots in step 13, because the lanes' decide stage adds a cycle to every union. So it checks a join but stops one cycle short of the first checked link. A bound of 14 cycles did not finish ``prove`` within 600 s on a busy machine.
 
-``mq_union_find_one_lane`` sets the wrapper parameter LANES_USED to 1, which holds ``un_valid`` of the second lane low, and is bounded at 14 cycles. Its covers reach the check at idle after a first join in step 11, after a first link of two roots in step 12 and after a further union that follows that link in step 13. So this proof checks every assertion of the checker through a complete link of two roots and the union after it. It leaves out whatever happens between the two lanes: the lock table only ever serves one lane, the write ports never choose between lanes, no walker snoops a write of the other lane, and ``a_forest_links_apart`` never sees two unions in one cycle. These are checked by ``mq_union_find`` up to its bound, by the lock table proof for the table alone and by the simulations.
+``mq_union_find_one_lane`` sets the wrapper parameter LANES_USED to 1, which holds ``un_valid`` of the second lane low, and is bounded at 16 cycles. Its covers reach the check at idle after a first join in step 12, after a first link of two roots in step 13 and after a further union that follows that link in step 15. So this proof checks every assertion of the checker through a complete link of two roots and the union after it. It leaves out whatever happens between the two lanes: the lock table only ever serves one lane, the write ports never choose between lanes, no walker snoops a write of the other lane, and ``a_forest_links_apart`` never sees two unions in one cycle. These are checked by ``mq_union_find`` up to its bound, by the lock table proof for the table alone and by the simulations.
 
 Both proofs split the bounded check into two tasks with the same bound. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows, without assuming anything of ``sums``, that they hold in every trace up to the bound. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lanes rather than by the checker.
 
-On one lane a bound of 15 cycles did not finish ``prove`` within 600 s on a busy machine, and ``sums`` took nearly all of it. Other engines did not go deeper: ``smtbmc`` with bitwuzla or yices, ``bmc3`` with Glucose or CaDiCaL, and a ``scorr`` pass ahead of ``bmc3``. ``pdr`` was still at frame 7 after four minutes. Loading from the first cycle out of reset moves every event one cycle earlier but costs the same time for the same events, so the wrapper keeps its extra cycle.
+On one lane a bound of 17 cycles did not finish ``prove`` within 600 s on a busy machine, and before the decide stage a bound of 15 had not either. Other engines did not go deeper: ``smtbmc`` with bitwuzla or yices, ``bmc3`` with Glucose or CaDiCaL, and a ``scorr`` pass ahead of ``bmc3``. ``pdr`` was still at frame 7 after four minutes. Loading from the first cycle out of reset moves every event one cycle earlier but costs the same time for the same events, so the wrapper keeps its extra cycle.
 
 Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by either proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
 

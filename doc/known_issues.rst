@@ -17,7 +17,7 @@ Features not built
    * - two-patch top-level tests (lsx)
      - The 18 two-patch tests in dv/known_failures.txt fail, because the merge controller is not built. At d = 3 the first MERGE header is refused with BAD_KIND, at larger d the longer two-patch FIRST packet ends with LATE_TLAST, and the weighted test stops at a WEIGHT_ADDR write outside the one-patch range.
    * - proofs of the three invariants
-     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles (a first join is checked, a first link only in simulation), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
+     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader
      - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input
@@ -67,4 +67,4 @@ Weaknesses
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
-     - make formal takes about eight minutes, against the script's limit of 600 s per task. The forest proof, now bounded at 13 cycles, took 171 s and its covers 119 s when run with sby directly on a busy machine.
+     - make formal took 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The history proof's cover task and the one-lane forest proof come closest to the limit.

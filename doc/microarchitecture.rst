@@ -50,7 +50,10 @@ ingress rounds         mq_ingress       X round RAM of MQ_ROWS x SLOTS bits, Z r
 commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
 Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
 total                                                                                      198.7 k       70.2 k
-=====================  ===============  =================================================  ============  =====
+=====================  ===============  =================================================  ============  ============
+
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them, and the lsx column is the one-patch lsx build as it stands. The two-patch shapes of `Two-patch mode`_ come to 132.2 k at d = 11 by the computation given there, because no RTL builds them yet. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 44 of them (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+
 Inter-unit signals
 ------------------
 

@@ -5,18 +5,18 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 ``dv/mutants/draw.sh`` drew 30 lines once with shuf on a fixed seed, 15 in control logic and 15 in datapath, spread over the units, and picked each fault from a fixed list of operators (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&`` and ``|``, a dropped ``~`` or ``!``, a flipped one-bit constant, an index plus one, a dropped last OR term). A later draw only adds rows.
 
-Results of the last ``make mutants`` on the final RTL (359 s on eight cores, on a shared machine), which passes and is part of CI:
+Results of the last ``make mutants`` on the final RTL (745 s on eight cores, on a shared machine), which passes and is part of CI:
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
 ==========  =====  ======================================================================================
-killed      27     m01, m02, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m17, m18, m19, m20, m21,
-                   m22, m23, m24, m25, m26, m28, m29, m31, m32, m33
+killed      27     m01, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m17, m18, m19, m20, m23, m24,
+                   m25, m26, m28, m29, m31, m33, m34, m35, m36, m37
 waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh`` on their
                    current lines
 survived    0
-removed     4      m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
-                   and m07, m14 and m27, whose lines are gone from the rebuilt units
+removed     8      m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
+                   and m02, m07, m14, m21, m22, m27 and m32, whose lines are gone from rebuilt units
 ==========  =====  ======================================================================================
 
 Every test the table uses passed on the unchanged RTL in the same run.
@@ -54,3 +54,17 @@ m33     rtl/mq_weight_table.v:375       top_weighted_random     a_response_held 
 Row m23 now names growth_frontier_full, because growth_random_d3 never fills the frontier list. Its fault lets one more entry in when the list is full, so the 513th defect is written over the first entry and the radii no longer match the reference model.
 
 Note that m26 and m33 have no effect at the decoder's ports, and only a bound checker sees them. The raw parity is read only in the LOGICAL record, which follows the final round that loads it, and the register interface samples the weight table's response word only when the response is valid. ``dv/mutants/equiv.sh m33`` did not finish within 300 s, and both waivers are already taken by m03 and m09, so we killed these rows with checker rules rather than waive them.
+
+The area revision rewrote the radius memory, the union lanes, the peeler and parts of the other units. Rows whose text still stands follow it to its new line (m03, m04, m05, m06, m08, m09, m11, m12, m16, m17, m20, m23, m24, m25, m28, m29 and m33). The lines of m02, m21, m22 and m32 are gone, and each was redrawn in the same file and class with ``UNITS=<file> dv/mutants/draw.sh 0 1``, which continues the ids after the highest one in the table:
+
+=======  ==========================  =======  ==============
+removed  file                        class    replaced by
+=======  ==========================  =======  ==============
+m02      rtl/mq_union_find.v         data     m34
+m21      rtl/mq_peeler_walk.v        data     m35
+m22      rtl/mq_radius_mem.v         data     m36
+m32      rtl/mq_uf_lane.v            data     m37
+=======  ==========================  =======  ==============
+
+The first run after the revision left m35 alive. Its fault keeps the peeler's parent cache from ever answering a move up, which changes the cycles of a peel but no correction. The peeler bench now fails when no move up of a run was answered by the cache, and peeler_sl512 kills m35 with that check.
+

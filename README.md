@@ -59,7 +59,7 @@ make lint elab formal coverage mutants test
 | line and branch coverage of rtl/ | 99.2 % lines, 99.0 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 9 in the lsx build (one patch); the 18 two-patch tests fail as known issues | bit-exact | `make test` |
 | mutation table | 29 deliberate one-line faults: 27 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
-| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 12 cycles on two union lanes and 14 on one, the round order to 27 and the commit boundary to 8) | | `make formal` |
+| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8) | | `make formal` |
 
 The throughput, reaction-time and area targets are missed, and no layout has been run on the design as it stands. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
