@@ -25,6 +25,7 @@ module mq_csr #(
     cfg_backlog_limit,
     cfg_watchdog,
     cfg_merge_xx,
+    cfg_two_patches,
     soft_reset_req,
     soft_reset_done,
     apb_write_active,
@@ -79,6 +80,7 @@ module mq_csr #(
   output wire [MQ_D_W-1:0] cfg_backlog_limit;
   output wire [MQ_CYCLE_W-1:0] cfg_watchdog;
   output wire cfg_merge_xx;
+  output wire cfg_two_patches;
   output wire soft_reset_req;
   input wire soft_reset_done;
   output wire apb_write_active;
@@ -207,8 +209,11 @@ module mq_csr #(
   wire [MQ_CYCLE_W-1:0] write_watchdog = s_apb_pwdata[MQ_CYCLE_W-1:0];
   wire [    MQ_D_W-1:0] last_slot = (distance_reg - 6'd3) >> 1;
 
+  wire                  two_patches;
+
   // An address is checked when WEIGHT_ADDR is written and again at every
-  // WEIGHT_DATA access, because DISTANCE may have changed in between.
+  // WEIGHT_DATA access, because DISTANCE or MERGE_CFG may have changed in
+  // between.
   function automatic weight_addr_bad;
     input [13:0] f_addr;
     reg [4:0] f_low;
@@ -231,8 +236,46 @@ module mq_csr #(
     end
   endfunction
 
-  wire write_weight_addr_bad = weight_addr_bad(s_apb_pwdata[13:0]);
-  wire stored_weight_addr_bad = weight_addr_bad(weight_addr_reg[13:0]);
+  // Two-patch ranges by role. The measured type is X for an XX merge.
+  function automatic role_addr_bad;
+    input [WT_ADDR_W-1:0] f_addr;
+    reg [4:0] f_low;
+    reg [4:0] f_high;
+    reg f_measured;
+    reg [MQ_D_W:0] f_twice;
+    begin
+      f_low = f_addr[4:0];
+      f_high = f_addr[9:5];
+      f_twice = {distance_reg, 1'b0};
+      f_measured = f_addr[14] ^ merge_xx_reg;
+      role_addr_bad = (f_addr[13:12] == WEIGHT_CLASS_BAD);
+      case (f_addr[11:10])
+        WEIGHT_KIND_SPACE, WEIGHT_KIND_DIAG: begin
+          if (f_measured) begin
+            if ({1'b0, f_high} >= distance_reg) role_addr_bad = 1'b1;
+            if ({2'b0, f_low} > f_twice) role_addr_bad = 1'b1;
+          end else begin
+            if ({2'b0, f_high} > f_twice) role_addr_bad = 1'b1;
+            if ({1'b0, f_low} >= distance_reg) role_addr_bad = 1'b1;
+          end
+        end
+        WEIGHT_KIND_TIME: begin
+          if (f_measured) begin
+            if ({1'b0, f_high} > distance_reg) role_addr_bad = 1'b1;
+            if ({1'b0, f_low} >= distance_reg) role_addr_bad = 1'b1;
+          end else begin
+            if ({2'b0, f_high} > f_twice + 7'd1) role_addr_bad = 1'b1;
+            if ({1'b0, f_low} > last_slot) role_addr_bad = 1'b1;
+          end
+        end
+        default: role_addr_bad = 1'b1;
+      endcase
+    end
+  endfunction
+
+  wire write_weight_addr_bad;
+  wire stored_weight_addr_bad;
+  wire [31:0] setup_read_data;
 
   always @(*) begin
     setup_index       = s_apb_paddr[11:2];
@@ -326,7 +369,7 @@ module mq_csr #(
         access_config_reg <= s_apb_pwrite && setup_config;
         access_weight_reg <= setup_known && (setup_index == REG_WEIGHT_DATA) &&
             !(s_apb_pwrite && (s_apb_pstrb != 4'b1111));
-        prdata_reg <= read_data;
+        prdata_reg <= setup_read_data;
       end else if (weight_state_reg == WEIGHT_WAIT && wt_rsp_valid) begin
         prdata_reg <= {{(32 - MQ_WEIGHT_W) {1'b0}}, wt_rsp_data};
       end
@@ -391,6 +434,31 @@ module mq_csr #(
       else if (write_ctrl && s_apb_pwdata[0]) soft_reset_reg <= 1'b1;
     end
   end
+
+  // TWO_PATCHES exists only in the lsx build. The mem build keeps the
+  // one-patch ranges and read data as they were.
+  generate
+    if (LSX != 0) begin : g_two_patches
+      reg  two_patches_reg;
+      wire write_role_bad = role_addr_bad(s_apb_pwdata[WT_ADDR_W-1:0]);
+      wire stored_role_bad = role_addr_bad(weight_addr_reg);
+
+      always @(posedge clk) begin
+        if (!rst_n) two_patches_reg <= 1'b0;
+        else if (write_commit && (access_index_reg == REG_MERGE_CFG)) two_patches_reg <= s_apb_pwdata[1];
+      end
+
+      assign two_patches = two_patches_reg;
+      assign write_weight_addr_bad = two_patches_reg ? write_role_bad : weight_addr_bad(s_apb_pwdata[13:0]);
+      assign stored_weight_addr_bad = two_patches_reg ? stored_role_bad : weight_addr_bad(weight_addr_reg[13:0]);
+      assign setup_read_data = (setup_index == REG_MERGE_CFG) ? {30'd0, two_patches_reg, merge_xx_reg} : read_data;
+    end else begin : g_one_patch
+      assign two_patches = 1'b0;
+      assign write_weight_addr_bad = weight_addr_bad(s_apb_pwdata[13:0]);
+      assign stored_weight_addr_bad = weight_addr_bad(weight_addr_reg[13:0]);
+      assign setup_read_data = read_data;
+    end
+  endgenerate
 
   // Interrupt status, the setting event wins over a write-1
   reg [IRQ_W-1:0] irq_set;
@@ -474,6 +542,7 @@ module mq_csr #(
   assign cfg_backlog_limit = backlog_limit_reg;
   assign cfg_watchdog      = watchdog_reg;
   assign cfg_merge_xx      = merge_xx_reg;
+  assign cfg_two_patches   = two_patches;
   assign soft_reset_req    = soft_reset_reg;
 
   wire unused_inputs = ^{s_apb_pprot, s_apb_paddr[1:0], s_apb_pwdata[31:24]};

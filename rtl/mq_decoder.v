@@ -71,6 +71,7 @@ module mq_decoder #(
   wire [MQ_D_W-1:0] cfg_backlog_limit;
   wire [MQ_CYCLE_W-1:0] cfg_watchdog;
   wire cfg_merge_xx;
+  wire cfg_two_patches;
   wire soft_reset_req;
   wire soft_reset_done;
   wire apb_write_active;
@@ -324,6 +325,7 @@ module mq_decoder #(
       .cfg_backlog_limit     (cfg_backlog_limit),
       .cfg_watchdog          (cfg_watchdog),
       .cfg_merge_xx          (cfg_merge_xx),
+      .cfg_two_patches       (cfg_two_patches),
       .soft_reset_req        (soft_reset_req),
       .soft_reset_done       (soft_reset_done),
       .apb_write_active      (apb_write_active),
@@ -757,7 +759,7 @@ module mq_decoder #(
 
   // The merge controller will read the seam and the history
   // occupancy. Until it exists these signals end here.
-  wire unused_merge = ^{cfg_merge_xx, hist_layers_x, hist_layers_z, job_commit_layers};
+  wire unused_merge = ^{cfg_merge_xx, cfg_two_patches, hist_layers_x, hist_layers_z, job_commit_layers};
   wire unused_widths = ^{grow_hrd_layer};
 
 

@@ -539,6 +539,76 @@ int test_truncated_final(Testbench &tb) {
   return 0;
 }
 
+// WEIGHT_ADDR ranges of both roles in two-patch mode at d = 11, first for an XX
+// merge (X measured) and then for a ZZ merge. Leaves the lsx build in one-patch
+// XX mode at d = 3 with WEIGHT_ADDR on the stored TIME entry (Z, FINAL, 3, 0).
+template <typename WeightAddr>
+void check_role_ranges(Testbench &tb, WeightAddr weight_addr) {
+  const int d = 11;
+  tb.write_ok(kRegDistance, d, "DISTANCE 11");
+  struct Range {
+    int measured;
+    int kind;
+    int a;
+    int b;
+    bool ok;
+    const char *what;
+  } ranges[] = {
+      {1, 0, d - 1, 2 * d, true, "measured SPACE a = d - 1, b = 2d"},
+      {1, 0, d, 0, false, "measured SPACE a = d"},
+      {1, 0, 0, 2 * d + 1, false, "measured SPACE b = 2d + 1"},
+      {1, 2, d - 1, 2 * d, true, "measured DIAG a = d - 1, b = 2d"},
+      {1, 2, d, 2 * d, false, "measured DIAG a = d"},
+      {1, 2, 0, 2 * d + 1, false, "measured DIAG b = 2d + 1"},
+      {1, 1, d, d - 1, true, "measured TIME u = d, s = d - 1"},
+      {1, 1, d + 1, 0, false, "measured TIME u = d + 1"},
+      {1, 1, 0, d, false, "measured TIME s = d"},
+      {0, 0, 2 * d, d - 1, true, "other SPACE a = 2d, b = d - 1"},
+      {0, 0, 2 * d + 1, 0, false, "other SPACE a = 2d + 1"},
+      {0, 0, 0, d, false, "other SPACE b = d"},
+      {0, 2, 2 * d, d - 1, true, "other DIAG a = 2d, b = d - 1"},
+      {0, 2, 2 * d + 1, 0, false, "other DIAG a = 2d + 1"},
+      {0, 2, 2 * d, d, false, "other DIAG b = d"},
+      {0, 1, 2 * d + 1, (d - 3) / 2, true, "other TIME u = 2d + 1, s = (d - 3) / 2"},
+      {0, 1, 2 * d + 2, 0, false, "other TIME u = 2d + 2"},
+      {0, 1, 0, (d - 3) / 2 + 1, false, "other TIME s above (d - 3) / 2"},
+  };
+  for (int merge_xx : {1, 0}) {
+    tb.write_ok(kRegMergeCfg, 2u | uint32_t(merge_xx), "MERGE_CFG with TWO_PATCHES");
+    int measured_type = merge_xx ? 0 : 1;
+    for (const Range &range : ranges) {
+      int type = range.measured ? measured_type : 1 - measured_type;
+      std::string what = std::string(merge_xx ? "XX " : "ZZ ") + range.what;
+      for (int cls = 0; cls < 3; cls++) {
+        uint32_t addr = weight_addr(type, cls, range.kind, range.a, range.b);
+        if (range.ok)
+          tb.write_ok(kRegWeightAddr, addr, "WEIGHT_ADDR " + what);
+        else
+          tb.write_refused(kRegWeightAddr, addr, "WEIGHT_ADDR " + what);
+      }
+    }
+    tb.write_refused(kRegWeightAddr, weight_addr(measured_type, 3, 0, 0, 0), "two-patch WEIGHT_ADDR class 3");
+    tb.write_refused(kRegWeightAddr, weight_addr(measured_type, 0, 3, 0, 0), "two-patch WEIGHT_ADDR kind 3");
+  }
+
+  // An entry of the measured X at b = 20 leaves the range when the merge turns
+  // to ZZ or TWO_PATCHES is cleared, and WEIGHT_DATA answers PSLVERR and 0.
+  tb.write_ok(kRegMergeCfg, 3, "MERGE_CFG XX with TWO_PATCHES");
+  tb.write_ok(kRegWeightAddr, weight_addr(0, 1, 0, 0, 20), "WEIGHT_ADDR measured X, b = 20");
+  for (uint32_t merge_cfg : {2u, 1u, 0u}) {
+    tb.write_ok(kRegMergeCfg, merge_cfg, "MERGE_CFG");
+    ApbResult stale = tb.apb_read(kRegWeightData);
+    tb.check(stale.slverr, "WEIGHT_DATA read outside the role range without PSLVERR");
+    tb.check(stale.rdata == 0, "WEIGHT_DATA read outside the role range not 0");
+    tb.write_refused(kRegWeightData, 4, "WEIGHT_DATA outside the role range");
+  }
+  tb.expect_read(kRegWeightAddr, weight_addr(0, 1, 0, 0, 20), "WEIGHT_ADDR kept");
+
+  tb.write_ok(kRegMergeCfg, 1, "MERGE_CFG XX");
+  tb.write_ok(kRegWeightAddr, weight_addr(1, 2, 1, 3, 0), "WEIGHT_ADDR back");
+  tb.write_ok(kRegDistance, 3, "DISTANCE 3");
+}
+
 // register map, reset values and refused writes
 int test_registers(Testbench &tb) {
   const Options &opt = tb.options();
@@ -593,10 +663,17 @@ int test_registers(Testbench &tb) {
   tb.write_ok(kRegWatchdog, 1024, "WATCHDOG 1024");
   tb.expect_read(kRegWatchdog, 1024, "WATCHDOG");
   tb.write_ok(kRegWatchdog, 0x40000, "WATCHDOG");
-  if (opt.lsx)
-    tb.write_ok(kRegMergeCfg, 1, "MERGE_CFG in the lsx build");
-  else
-    tb.write_refused(kRegMergeCfg, 1, "MERGE_CFG in the mem build");
+  if (opt.lsx) {
+    tb.write_ok(kRegMergeCfg, 3, "MERGE_CFG XX and TWO_PATCHES");
+    tb.expect_read(kRegMergeCfg, 3, "MERGE_CFG");
+    tb.write_ok(kRegMergeCfg, 2, "MERGE_CFG ZZ and TWO_PATCHES");
+    tb.expect_read(kRegMergeCfg, 2, "MERGE_CFG");
+    tb.write_ok(kRegMergeCfg, 0xFFFFFFFD, "MERGE_CFG with reserved bits");
+    tb.expect_read(kRegMergeCfg, 1, "MERGE_CFG keeps bits 1:0");
+  } else {
+    for (uint32_t value : {1u, 2u, 3u}) tb.write_refused(kRegMergeCfg, value, "MERGE_CFG in the mem build");
+    tb.expect_read(kRegMergeCfg, 0, "MERGE_CFG after refused writes");
+  }
 
   // WEIGHT_ADDR limits at d = 3
   auto weight_addr = [](int type, int cls, int kind, int a, int b) {
@@ -633,6 +710,7 @@ int test_registers(Testbench &tb) {
   tb.write_ok(kRegDistance, 3, "DISTANCE 3");
   tb.config().weights.w[0][1][0][d_max - 1][d_max - 2] = 9;
   tb.update_model_config();
+  if (opt.lsx) check_role_ranges(tb, weight_addr);
 
   // read-only registers ignore writes
   for (uint32_t addr : {kRegId, kRegBuild, kRegStatus, kRegCntRounds}) {
@@ -655,9 +733,11 @@ int test_registers(Testbench &tb) {
   tb.write_refused(kRegBasis, 1, "BASIS while BUSY");
   tb.write_refused(kRegBacklogLimit, 2, "BACKLOG_LIMIT while BUSY");
   tb.write_refused(kRegWatchdog, 4096, "WATCHDOG while BUSY");
+  tb.write_refused(kRegMergeCfg, 2, "MERGE_CFG while BUSY");
   tb.write_refused(kRegWeightAddr, 1, "WEIGHT_ADDR while BUSY");
   tb.write_refused(kRegWeightData, 3, "WEIGHT_DATA while BUSY");
   tb.expect_read(kRegRounds, 4, "ROUNDS after refused write");
+  tb.expect_read(kRegMergeCfg, opt.lsx ? 1 : 0, "MERGE_CFG after refused write");
   tb.expect_read(kRegWeightData, 7, "weight after refused write");
 
   // rest of the experiment, then DONE interrupt
