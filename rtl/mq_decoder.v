@@ -757,9 +757,78 @@ module mq_decoder #(
       .ev_error_sent  (ev_error_sent)
   );
 
-  // The merge controller will read the seam and the history
-  // occupancy. Until it exists these signals end here.
-  wire unused_merge = ^{cfg_merge_xx, cfg_two_patches, hist_layers_x, hist_layers_z, job_commit_layers};
+  // Two-patch merge control, lsx build only
+  generate
+    if (LSX != 0) begin : g_merge
+      localparam MODE_LAYER_W = MQ_LAYER_W + 1;
+      localparam [MODE_LAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
+
+      wire hd_bad_merge;
+      wire mc_merged;
+      wire [MODE_LAYER_W-1:0] merge_layer_x;
+      wire [MODE_LAYER_W-1:0] merge_layer_z;
+      wire [MODE_LAYER_W-1:0] split_layer_x;
+      wire [MODE_LAYER_W-1:0] split_layer_z;
+      wire mc_merged_due;
+      wire [MQ_ROUND_W-1:0] mc_merge_round;
+      wire mc_raw;
+      wire mc_corr;
+
+      // The ingress, commit filter and window manager ports do not exist yet, so they are held inactive.
+      mq_merge_ctrl #(
+          .D_MAX(D_MAX)
+      ) merge_ctrl (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .cfg_two_patches  (cfg_two_patches),
+          .cfg_merge_xx     (cfg_merge_xx),
+          .cfg_rounds       (cfg_rounds),
+          .hd_valid         (1'b0),
+          .hd_kind          (4'd0),
+          .hd_round         ({MQ_ROUND_W{1'b0}}),
+          .hd_bad_merge     (hd_bad_merge),
+          .hd_accept        (1'b0),
+          .ing_first        (ing_first),
+          .ing_seam_valid   (1'b0),
+          .ing_seam_parity  (1'b0),
+          .mc_merged        (mc_merged),
+          .line_x           ({(MQ_ROUND_W + 1) {1'b0}}),
+          .line_z           ({(MQ_ROUND_W + 1) {1'b0}}),
+          .merge_layer_x    (merge_layer_x),
+          .merge_layer_z    (merge_layer_z),
+          .split_layer_x    (split_layer_x),
+          .split_layer_z    (split_layer_z),
+          .cf_corr          (1'b0),
+          .job_measured     (1'b0),
+          .job_merge_layer  (LAYER_NOT_SEEN),
+          .job_commit_layers(job_commit_layers),
+          .mc_merged_due    (mc_merged_due),
+          .mc_merged_taken  (1'b0),
+          .mc_merge_round   (mc_merge_round),
+          .mc_raw           (mc_raw),
+          .mc_corr          (mc_corr),
+          .mc_clear         (ing_abort || soft_reset_done)
+      );
+
+      wire unused_merge_outputs = ^{
+        hd_bad_merge,
+        mc_merged,
+        merge_layer_x,
+        merge_layer_z,
+        split_layer_x,
+        split_layer_z,
+        mc_merged_due,
+        mc_merge_round,
+        mc_raw,
+        mc_corr
+      };
+    end else begin : g_no_merge
+      wire unused_merge = ^{cfg_merge_xx, cfg_two_patches, job_commit_layers};
+    end
+  endgenerate
+
+  // The history occupancy has no reader yet.
+  wire unused_history = ^{hist_layers_x, hist_layers_z};
   wire unused_widths = ^{grow_hrd_layer};
 
 

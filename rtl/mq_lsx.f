@@ -32,5 +32,6 @@ rtl/mq_job_queue.v
 rtl/mq_window_manager.v
 rtl/mq_frame.v
 rtl/mq_csr.v
+rtl/mq_merge_ctrl.v
 rtl/mq_decoder.v
 rtl/mq_decoder_lsx.v

@@ -19,6 +19,7 @@ dv/sva/mq_commit_boundary_checker.sv
 dv/sva/mq_job_queue_checker.sv
 dv/sva/mq_frame_checker.sv
 dv/sva/mq_csr_checker.sv
+dv/sva/mq_merge_ctrl_checker.sv
 dv/sva/mq_phase_monitor.sv
 dv/sva/mq_ram_bind.sv
 dv/sva/mq_fifo_bind.sv
@@ -35,6 +36,7 @@ dv/sva/mq_round_commit_bind.sv
 dv/sva/mq_job_queue_bind.sv
 dv/sva/mq_frame_bind.sv
 dv/sva/mq_csr_bind.sv
+dv/sva/mq_merge_ctrl_bind.sv
 dv/sva/mq_decoder_bind.sv
 dv/sva/mq_phase_monitor_bind.sv
 dv/sva/mq_commit_boundary_bind.sv
