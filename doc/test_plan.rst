@@ -288,7 +288,11 @@ The lsx build has the same ports and runs the same harness, built with ``-DMQ_LS
 =============================  ===============================================================================
 test                           stimulus
 =============================  ===============================================================================
-top_lsx_registers              the register test of the mem build
+top_lsx_registers              the register test of the mem build, with MERGE_CFG bits 0 and 1 written and read
+                               back and refused while BUSY. At d = 11 in XX and ZZ merges, WEIGHT_ADDR is taken
+                               at the last index of each role's range and refused one past it, for every kind
+                               and class. An entry of the measured X at b = 20 makes WEIGHT_DATA answer PSLVERR
+                               and 0 once MERGE_CFG turns to ZZ or clears TWO_PATCHES
 top_lsx_weight_table           top_weight_table at d = 11 (three passes)
 top_lsx_random_d3              d = 3, Z basis, phenomenological, R swept, 30 % backpressure
 top_lsx_random_d5              d = 5, X basis, phenomenological p = 0.02, random R, 30 % backpressure
@@ -372,6 +376,13 @@ growth_example                 the growth example of :doc:`decoder` in the latti
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
                                the slow path
 growth_clear                   busy jobs followed by empty and single-defect jobs, nothing left behind
+merge_ctrl                     mq_merge_ctrl at D_MAX = 11: BAD_MERGE for every kind and round near 0, R and
+                               R - 1 in every state and for several R, no state change without ``hd_accept``,
+                               the four clamped layers at lines from 26 below to 26 above t_m and t_s, CORR
+                               over random pulses, RAW, ``mc_merged_due`` for every job layer and height,
+                               one MERGED record per experiment, and the clear by abort, soft reset and FIRST
+                               from each state. Expected values come from the header table and the rules of
+                               the merge controller in :doc:`microarchitecture`
 growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at d = 17, weights all 1 and
                                then all 2, both types, where every first-pass visit grows five edges to
                                active far ends; radii and grown edges against the model
