@@ -26,6 +26,7 @@ module mq_cluster_tracker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam COUNT_W = MQ_VADDR_W + 1;

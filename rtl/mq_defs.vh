@@ -6,14 +6,20 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // geometry at the build's largest distance
-localparam MQ_SLOTS = (D_MAX - 1) / 2;
-localparam MQ_ROWS = D_MAX + 1;
+localparam MQ_PATCH_SLOTS = (D_MAX - 1) / 2;
+localparam MQ_PATCH_ROWS = D_MAX + 1;
+localparam MQ_SLOTS = LSX ? D_MAX : MQ_PATCH_SLOTS;
+localparam MQ_ROWS = LSX ? 2 * D_MAX + 2 : MQ_PATCH_ROWS;
 localparam MQ_LAYERS = 2 * D_MAX;
-localparam MQ_VPL = MQ_ROWS * MQ_SLOTS;
+localparam MQ_VPL = LSX ? D_MAX * (D_MAX + 1) : MQ_ROWS * MQ_SLOTS;
 localparam MQ_VERTS = MQ_LAYERS * MQ_VPL;
 localparam MQ_HIST_LAYERS = 3 * D_MAX + 1;
-localparam MQ_QUBITS = D_MAX * D_MAX;
-localparam MQ_ANCILLAS = D_MAX * D_MAX - 1;
+localparam MQ_QUBITS = LSX ? 2 * D_MAX * D_MAX + D_MAX : D_MAX * D_MAX;
+localparam MQ_ANCILLAS = MQ_QUBITS - 1;
+
+// Two-patch O rows from MQ_PATCH_ROWS on sit in the upper entries of the
+// row word MQ_PATCH_ROWS below.
+localparam MQ_FOLD_SLOT = (D_MAX + 1) / 2;
 localparam MQ_STAB_BEATS = (2 * MQ_ANCILLAS + 63) / 64;
 localparam MQ_DATA_BEATS = (MQ_QUBITS + 63) / 64;
 
@@ -22,6 +28,7 @@ localparam MQ_D_W = 6;
 localparam MQ_ROUND_W = 16;
 localparam MQ_ROW_W = $clog2(MQ_ROWS);
 localparam MQ_SLOT_W = (MQ_SLOTS > 1) ? $clog2(MQ_SLOTS) : 1;
+localparam MQ_PATCH_ROW_W = $clog2(MQ_PATCH_ROWS);
 localparam MQ_LAYER_W = $clog2(MQ_LAYERS + 1);
 localparam MQ_HLAYER_W = $clog2(MQ_HIST_LAYERS + 1);
 localparam MQ_VADDR_W = $clog2(MQ_VERTS);
@@ -106,7 +113,7 @@ function automatic [MQ_VADDR_W-1:0] mq_vaddr;
   /* verilator lint_on UNUSEDSIGNAL */
   begin
     f_sum = {{(32 - MQ_LAYER_W) {1'b0}}, f_layer} * MQ_VPL
-        + {{(32 - MQ_ROW_W) {1'b0}}, f_row} * MQ_SLOTS
+        + {{(32 - MQ_ROW_W) {1'b0}}, f_row} * MQ_PATCH_SLOTS
         + {{(32 - MQ_SLOT_W) {1'b0}}, f_slot};
     mq_vaddr = f_sum[MQ_VADDR_W-1:0];
   end
@@ -211,10 +218,10 @@ function automatic [MQ_VADDR_W-1:0] mq_far_offset;
   reg [MQ_VADDR_W-1:0] f_layer;
   begin
     f_layer = MQ_VPL[MQ_VADDR_W-1:0];
-    f_north_west = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
-    f_north_east = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
-    f_south_west = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_SLOTS[MQ_VADDR_W-1:0];
-    f_south_east = f_odd ? MQ_SLOTS[MQ_VADDR_W-1:0] : MQ_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
+    f_north_west = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
+    f_north_east = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
+    f_south_west = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
+    f_south_east = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
     case (f_dir)
       MQ_DIR_NW: mq_far_offset = -f_north_west;
       MQ_DIR_NE: mq_far_offset = -f_north_east;

@@ -92,6 +92,7 @@ module mq_growth (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   parameter RECHECK_DEPTH = 8;
   // 0 only in the growth testbench, which has no peeler to retire clusters
   parameter PEEL_RETIRES = 1;
@@ -330,7 +331,8 @@ module mq_growth (
 
   // Lists and entry stream
   mq_growth_frontier #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) frontier (
       .clk(clk),
       .rst_n(rst_n),
@@ -384,7 +386,8 @@ module mq_growth (
 
   // Status finds
   mq_growth_status #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) status (
       .clk(clk),
       .rst_n(rst_n),
@@ -413,6 +416,7 @@ module mq_growth (
   // Visit issue and lanes
   mq_growth_issue #(
       .D_MAX(D_MAX),
+      .LSX(LSX),
       .RECHECK_DEPTH(RECHECK_DEPTH)
   ) issue (
       .clk(clk),
@@ -499,7 +503,8 @@ module mq_growth (
 
   // Init and load
   mq_growth_load #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) load (
       .clk(clk),
       .rst_n(rst_n),
@@ -534,7 +539,8 @@ module mq_growth (
 
   // Radius memory
   mq_growth_radius #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) radius (
       .clk(clk),
       .rst_n(rst_n),
@@ -597,7 +603,8 @@ module mq_growth (
   wire watchdog_expired;
 
   mq_cluster_tracker #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) tracker (
       .clk(clk),
       .rst_n(rst_n),

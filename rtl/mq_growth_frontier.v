@@ -56,6 +56,7 @@ module mq_growth_frontier (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam BANKS = 2;
@@ -172,7 +173,8 @@ module mq_growth_frontier (
   wire [MQ_VADDR_W-1:0] touched_rd_data;
 
   mq_growth_lists #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) lists (
       .clk(clk),
       .rst_n(rst_n),
@@ -234,7 +236,8 @@ module mq_growth_frontier (
   reg [LIST_INDEX_W:0] stream_start_stop;
 
   mq_growth_stream #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) stream (
       .clk(clk),
       .rst_n(rst_n),

@@ -89,6 +89,7 @@ module mq_growth_issue (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   parameter RECHECK_DEPTH = 8;
   `include "mq_defs.vh"
 
@@ -261,7 +262,8 @@ module mq_growth_issue (
   wire [MQ_SLOT_W-1:0] locate_slot;
 
   mq_growth_locate #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) issue_locate (
       .addr(source_addr),
       .layer(locate_layer),
@@ -554,6 +556,7 @@ module mq_growth_issue (
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
       mq_growth_lane #(
           .D_MAX(D_MAX),
+          .LSX(LSX),
           .RECHECK_DEPTH(RECHECK_DEPTH)
       ) lane (
           .clk(clk),

@@ -47,6 +47,7 @@ module mq_growth_lane (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   parameter RECHECK_DEPTH = 8;
   `include "mq_defs.vh"
 

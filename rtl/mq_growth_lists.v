@@ -35,6 +35,7 @@ module mq_growth_lists (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam LIST_DEPTH = 512;

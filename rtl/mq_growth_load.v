@@ -37,6 +37,7 @@ module mq_growth_load (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam ENTRY_W = 7;
@@ -66,8 +67,11 @@ module mq_growth_load (
   output wire hrd_type;
   output wire [MQ_HLAYER_W-1:0] hrd_layer;
   input wire hrd_rvalid;
+  // the lsx build's layer word is wider than one patch
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MQ_VPL-1:0] hrd_events;
   input wire [MQ_VPL-1:0] hrd_erasures;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   output reg ld_valid;
   output reg [MQ_VADDR_W-1:0] ld_addr;
@@ -85,14 +89,14 @@ module mq_growth_load (
   integer slot;
 
   // Live rows and slots of the job
-  reg [MQ_ROWS-1:0] row_live;
-  reg [MQ_SLOTS-1:0] slot_live;
+  reg [MQ_PATCH_ROWS-1:0] row_live;
+  reg [MQ_PATCH_SLOTS-1:0] slot_live;
 
   always @(*) begin
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
       row_live[row] = (row[MQ_ROW_W:0] <= {1'b0, last_row});
     end
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
       slot_live[slot] = (slot[MQ_SLOT_W:0] <= {1'b0, last_slot});
     end
   end
@@ -102,7 +106,7 @@ module mq_growth_load (
   reg [MQ_LAYER_W-1:0] request_layer_reg;
   reg [1:0] flight_reg;
   reg waiting_valid_reg;
-  reg [MQ_ROWS-1:0] head_rows_reg;
+  reg [MQ_PATCH_ROWS-1:0] head_rows_reg;
 
   wire head_valid = |head_rows_reg;
   wire [2:0] words_held = {2'b00, flight_reg[0]} + {2'b00, flight_reg[1]} + {2'b00, head_valid} +
@@ -118,62 +122,64 @@ module mq_growth_load (
   reg [MQ_VADDR_W-1:0] arrival_base_reg;
   reg [MQ_LAYER_W-1:0] arrival_layer_quotient_reg;
   reg [1:0] arrival_layer_remainder_reg;
-  reg [MQ_ROWS-1:0] arrival_rows;
+  reg [MQ_PATCH_ROWS-1:0] arrival_rows;
 
   always @(*) begin
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
       arrival_rows[row] = row_live[row] &&
-          |((hrd_events[row*MQ_SLOTS+:MQ_SLOTS] | hrd_erasures[row*MQ_SLOTS+:MQ_SLOTS]) & slot_live);
+          |((hrd_events[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS] | hrd_erasures[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS]) & slot_live);
     end
   end
 
   wire arrival_take = hrd_rvalid && |arrival_rows;
 
   // Head word
-  reg [MQ_VPL-1:0] head_events_reg;
-  reg [MQ_VPL-1:0] head_erasures_reg;
+  localparam HEAD_W = MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
+
+  reg [HEAD_W-1:0] head_events_reg;
+  reg [HEAD_W-1:0] head_erasures_reg;
   reg [MQ_VADDR_W-1:0] head_base_reg;
   reg [MQ_LAYER_W-1:0] head_layer_quotient_reg;
   reg [1:0] head_layer_remainder_reg;
 
   // Lowest flagged row of the head
-  wire [MQ_ROWS-1:0] row_lowest = head_rows_reg & (~head_rows_reg + 1'b1);
+  wire [MQ_PATCH_ROWS-1:0] row_lowest = head_rows_reg & (~head_rows_reg + 1'b1);
   wire head_last_row = ~|(head_rows_reg & ~row_lowest);
-  reg [MQ_ROW_W-1:0] move_row;
+  reg [MQ_PATCH_ROW_W-1:0] move_row;
   reg [MQ_ROW_W-1:0] move_row_quotient;
   reg [1:0] move_row_remainder;
   reg [MQ_VADDR_W-1:0] move_offset;
 
   // Bank split and offset of each row
-  wire [MQ_ROWS*MQ_ROW_W-1:0] row_quotient_terms;
-  wire [MQ_ROWS*2-1:0] row_remainder_terms;
-  wire [MQ_ROWS*MQ_VADDR_W-1:0] row_offset_terms;
-  wire [MQ_SLOTS-1:0] head_event_rows[0:MQ_ROWS-1];
-  wire [MQ_SLOTS-1:0] head_erasure_rows[0:MQ_ROWS-1];
+  wire [MQ_PATCH_ROWS*MQ_ROW_W-1:0] row_quotient_terms;
+  wire [MQ_PATCH_ROWS*2-1:0] row_remainder_terms;
+  wire [MQ_PATCH_ROWS*MQ_VADDR_W-1:0] row_offset_terms;
+  wire [MQ_PATCH_SLOTS-1:0] head_event_rows[0:MQ_PATCH_ROWS-1];
+  wire [MQ_PATCH_SLOTS-1:0] head_erasure_rows[0:MQ_PATCH_ROWS-1];
 
   genvar gu;
   generate
-    for (gu = 0; gu < MQ_ROWS; gu = gu + 1) begin : g_row_constants
+    for (gu = 0; gu < MQ_PATCH_ROWS; gu = gu + 1) begin : g_row_constants
       localparam [MQ_ROW_W-1:0] QUOTIENT = gu / 3;
       localparam integer REMAINDER_I = gu % 3;
       localparam [1:0] REMAINDER = REMAINDER_I[1:0];
-      localparam [MQ_VADDR_W-1:0] OFFSET = gu * MQ_SLOTS;
+      localparam [MQ_VADDR_W-1:0] OFFSET = gu * MQ_PATCH_SLOTS;
       assign row_quotient_terms[gu*MQ_ROW_W+:MQ_ROW_W] = QUOTIENT;
       assign row_remainder_terms[gu*2+:2] = REMAINDER;
       assign row_offset_terms[gu*MQ_VADDR_W+:MQ_VADDR_W] = OFFSET;
-      assign head_event_rows[gu] = head_events_reg[gu*MQ_SLOTS+:MQ_SLOTS];
-      assign head_erasure_rows[gu] = head_erasures_reg[gu*MQ_SLOTS+:MQ_SLOTS];
+      assign head_event_rows[gu] = head_events_reg[gu*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
+      assign head_erasure_rows[gu] = head_erasures_reg[gu*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
     end
   endgenerate
 
   always @(*) begin
-    move_row = {MQ_ROW_W{1'b0}};
+    move_row = {MQ_PATCH_ROW_W{1'b0}};
     move_row_quotient = {MQ_ROW_W{1'b0}};
     move_row_remainder = 2'd0;
     move_offset = {MQ_VADDR_W{1'b0}};
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
       if (row_lowest[row]) begin
-        move_row = move_row | row[MQ_ROW_W-1:0];
+        move_row = move_row | row[MQ_PATCH_ROW_W-1:0];
         move_row_quotient = move_row_quotient | row_quotient_terms[row*MQ_ROW_W+:MQ_ROW_W];
         move_row_remainder = move_row_remainder | row_remainder_terms[row*2+:2];
         move_offset = move_offset | row_offset_terms[row*MQ_VADDR_W+:MQ_VADDR_W];
@@ -181,13 +187,13 @@ module mq_growth_load (
     end
   end
 
-  wire [MQ_SLOTS-1:0] move_events = head_event_rows[move_row] & slot_live;
-  wire [MQ_SLOTS-1:0] move_erasures = head_erasure_rows[move_row] & slot_live;
+  wire [MQ_PATCH_SLOTS-1:0] move_events = head_event_rows[move_row] & slot_live;
+  wire [MQ_PATCH_SLOTS-1:0] move_erasures = head_erasure_rows[move_row] & slot_live;
 
   // Row register, lowest flagged slot first
-  reg [MQ_SLOTS-1:0] row_pending_reg;
-  reg [MQ_SLOTS-1:0] row_events_reg;
-  reg [MQ_SLOTS-1:0] row_erasures_reg;
+  reg [MQ_PATCH_SLOTS-1:0] row_pending_reg;
+  reg [MQ_PATCH_SLOTS-1:0] row_events_reg;
+  reg [MQ_PATCH_SLOTS-1:0] row_erasures_reg;
   reg [MQ_VADDR_W-1:0] row_base_reg;
   reg [MQ_LAYER_W-1:0] row_layer_quotient_reg;
   reg [1:0] row_layer_remainder_reg;
@@ -197,14 +203,14 @@ module mq_growth_load (
   reg [MQ_SLOT_W-1:0] pick_slot;
 
   wire pick_valid = |row_pending_reg;
-  wire [MQ_SLOTS-1:0] slot_lowest = row_pending_reg & (~row_pending_reg + 1'b1);
+  wire [MQ_PATCH_SLOTS-1:0] slot_lowest = row_pending_reg & (~row_pending_reg + 1'b1);
   wire row_last = ~|(row_pending_reg & ~slot_lowest);
   wire row_move = head_valid && (!pick_valid || row_last);
   wire head_pop = row_move && head_last_row;
 
   always @(*) begin
     pick_slot = {MQ_SLOT_W{1'b0}};
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
       if (slot_lowest[slot]) pick_slot = pick_slot | slot[MQ_SLOT_W-1:0];
     end
   end
@@ -217,7 +223,7 @@ module mq_growth_load (
 
   always @(*) begin
     row_word = {WORD_W{1'b0}};
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
       row_word[slot*ENTRY_W+ERASED_BIT] = row_erasures_reg[slot];
       row_word[slot*ENTRY_W+DEFECT_BIT] = row_events_reg[slot];
       row_word[slot*ENTRY_W+FLAG_BIT]   = row_events_reg[slot];
@@ -236,9 +242,9 @@ module mq_growth_load (
       request_active_reg <= 1'b0;
       request_layer_reg <= {MQ_LAYER_W{1'b0}};
       flight_reg <= 2'b00;
-      head_rows_reg <= {MQ_ROWS{1'b0}};
+      head_rows_reg <= {MQ_PATCH_ROWS{1'b0}};
       waiting_valid_reg <= 1'b0;
-      row_pending_reg <= {MQ_SLOTS{1'b0}};
+      row_pending_reg <= {MQ_PATCH_SLOTS{1'b0}};
       row_fresh_reg <= 1'b0;
       arrival_base_reg <= {MQ_VADDR_W{1'b0}};
       arrival_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
@@ -282,8 +288,8 @@ module mq_growth_load (
 
   always @(posedge clk) begin
     if (head_load) begin
-      head_events_reg <= hrd_events;
-      head_erasures_reg <= hrd_erasures;
+      head_events_reg <= hrd_events[HEAD_W-1:0];
+      head_erasures_reg <= hrd_erasures[HEAD_W-1:0];
       head_base_reg <= arrival_base_reg;
       head_layer_quotient_reg <= arrival_layer_quotient_reg;
       head_layer_remainder_reg <= arrival_layer_remainder_reg;
@@ -343,7 +349,7 @@ module mq_growth_load (
   reg [1:0] init_layer_remainder_reg;
   reg [MQ_ROW_W-1:0] init_row_quotient_reg;
   reg [1:0] init_row_remainder_reg;
-  localparam INIT_LAST_ROW_I = MQ_ROWS - 1;
+  localparam INIT_LAST_ROW_I = MQ_PATCH_ROWS - 1;
   localparam INIT_LAST_LAYER_I = MQ_LAYERS - 1;
   localparam [MQ_ROW_W-1:0] INIT_LAST_ROW_QUOTIENT = INIT_LAST_ROW_I / 3;
   localparam integer INIT_LAST_ROW_REMAINDER_I = INIT_LAST_ROW_I % 3;

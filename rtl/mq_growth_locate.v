@@ -11,6 +11,7 @@ module mq_growth_locate (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   input wire [MQ_VADDR_W-1:0] addr;
@@ -33,7 +34,7 @@ module mq_growth_locate (
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [MQ_LAYERS:0] layer_above;
-  reg [MQ_ROWS:0] row_above;
+  reg [MQ_PATCH_ROWS:0] row_above;
   reg [MQ_VADDR_W-1:0] layer_base;
   reg [ROW_BASE_W-1:0] in_layer;
   reg [ROW_BASE_W-1:0] row_base;
@@ -71,9 +72,9 @@ module mq_growth_locate (
 
     in_layer  = addr - layer_base;
 
-    row_above = {(MQ_ROWS + 1) {1'b0}};
-    for (index = 0; index < MQ_ROWS; index = index + 1) begin
-      start = index * MQ_SLOTS;
+    row_above = {(MQ_PATCH_ROWS + 1) {1'b0}};
+    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
+      start = index * MQ_PATCH_SLOTS;
       row_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
     end
 
@@ -83,12 +84,12 @@ module mq_growth_locate (
     row_base = {ROW_BASE_W{1'b0}};
     quotient = 0;
     remainder = 0;
-    for (index = 0; index < MQ_ROWS; index = index + 1) begin
+    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
       if (row_above[index] && !row_above[index+1]) begin
         row = row | index[MQ_ROW_W-1:0];
         row_quotient = row_quotient | quotient[MQ_ROW_W-1:0];
         row_remainder = row_remainder | remainder[1:0];
-        start = index * MQ_SLOTS;
+        start = index * MQ_PATCH_SLOTS;
         row_base = row_base | start[ROW_BASE_W-1:0];
       end
       remainder = remainder + 1;

@@ -59,6 +59,7 @@ module mq_growth_radius (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam LANES = 2;
@@ -141,7 +142,8 @@ module mq_growth_radius (
   wire [MQ_SLOT_W-1:0] clear_slot;
 
   mq_growth_locate #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) clear_locate (
       .addr(rc_addr),
       .layer(clear_layer),
@@ -200,7 +202,8 @@ module mq_growth_radius (
   wire [MQ_SLOT_W-1:0] peel_slot;
 
   mq_growth_locate #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) peel_locate (
       .addr(nb_addr),
       .layer(peel_layer),
@@ -245,7 +248,8 @@ module mq_growth_radius (
   end
 
   mq_radius_mem #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) radius_mem (
       .clk(clk),
       .rst_n(rst_n),

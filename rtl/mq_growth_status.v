@@ -29,6 +29,7 @@ module mq_growth_status (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam BANKS = 2;

@@ -29,6 +29,7 @@ module mq_growth_stream (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam LIST_INDEX_W = 9;
@@ -112,7 +113,8 @@ module mq_growth_stream (
     if (stream_list_step) begin
       if (stream_source_reg == SOURCE_TOUCHED) touched_rd_valid = 1'b1;
       else list_rd_valid = 1'b1;
-      if (stream_source_reg == SOURCE_LIST_DOWN) list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
+      if (stream_source_reg == SOURCE_LIST_DOWN)
+        list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
     end
 
     stream_push = 1'b0;
@@ -162,7 +164,7 @@ module mq_growth_stream (
           sweep_slot_reg <= {MQ_SLOT_W{1'b0}};
           if (!sweep_last_row) begin
             sweep_row_reg <= sweep_row_reg + 1'b1;
-            sweep_row_base_reg <= sweep_row_base_reg + MQ_SLOTS[MQ_VADDR_W-1:0];
+            sweep_row_base_reg <= sweep_row_base_reg + MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
           end else begin
             sweep_row_reg <= {MQ_ROW_W{1'b0}};
             sweep_layer_reg <= sweep_layer_reg + 1'b1;

@@ -5,7 +5,8 @@
 // toggles share the read port, and a toggle writes back only the flipped event
 // bit.
 module mq_history #(
-    parameter D_MAX = 17
+    parameter D_MAX = 17,
+    parameter LSX   = 0
 ) (
     clk,
     rst_n,
@@ -56,8 +57,8 @@ module mq_history #(
   output wire row_ready;
   input wire row_type;
   input wire [MQ_ROW_W-1:0] row_index;
-  input wire [MQ_SLOTS-1:0] row_events;
-  input wire [MQ_SLOTS-1:0] row_erasures;
+  input wire [MQ_PATCH_SLOTS-1:0] row_events;
+  input wire [MQ_PATCH_SLOTS-1:0] row_erasures;
   input wire row_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // The class of a layer is tracked by the window manager
@@ -245,27 +246,28 @@ module mq_history #(
 
   // Write mask and data
   wire [WORD_W-1:0] read_word;
-  reg [MQ_ROWS-1:0] row_select;
-  reg [MQ_ROWS-1:0] toggle_row_select;
-  reg [MQ_ROWS-1:0] row_enable;
-  reg [MQ_SLOTS-1:0] slot_enable;
+  reg [MQ_PATCH_ROWS-1:0] row_select;
+  reg [MQ_PATCH_ROWS-1:0] toggle_row_select;
+  reg [MQ_PATCH_ROWS-1:0] row_enable;
+  reg [MQ_PATCH_SLOTS-1:0] slot_enable;
   reg [WORD_W-1:0] write_mask;
   integer row;
   integer slot;
 
   always @* begin
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
+    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
       row_select[row] = (row_index == row[MQ_ROW_W-1:0]);
       toggle_row_select[row] = (data_row_reg == row[MQ_ROW_W-1:0]);
       row_enable[row] = toggle_write_reg ? toggle_row_select[row] : row_select[row];
     end
-    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
       slot_enable[slot] = !toggle_write_reg || (data_slot_reg == slot[MQ_SLOT_W-1:0]);
     end
-    for (row = 0; row < MQ_ROWS; row = row + 1) begin
-      for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-        write_mask[row*MQ_SLOTS+slot] = row_enable[row] && slot_enable[slot];
-        write_mask[MQ_VPL+row*MQ_SLOTS+slot] = !toggle_write_reg && row_select[row];
+    write_mask = {WORD_W{1'b0}};
+    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+      for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+        write_mask[row*MQ_PATCH_SLOTS+slot] = row_enable[row] && slot_enable[slot];
+        write_mask[MQ_VPL+row*MQ_PATCH_SLOTS+slot] = !toggle_write_reg && row_select[row];
       end
     end
   end
@@ -273,18 +275,33 @@ module mq_history #(
   // A toggle writes its row of the read word inverted, and the mask keeps all
   // but the flipped bit. Every row position gets the same slots, so neither a
   // row nor a toggle needs a shifter.
-  wire [MQ_SLOTS-1:0] read_rows[0:MQ_ROWS-1];
+  wire [MQ_PATCH_SLOTS-1:0] read_rows[0:MQ_PATCH_ROWS-1];
 
   genvar gw;
   generate
-    for (gw = 0; gw < MQ_ROWS; gw = gw + 1) begin : g_read_row
-      assign read_rows[gw] = read_word[gw*MQ_SLOTS+:MQ_SLOTS];
+    for (gw = 0; gw < MQ_PATCH_ROWS; gw = gw + 1) begin : g_read_row
+      assign read_rows[gw] = read_word[gw*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
     end
   endgenerate
 
-  wire [MQ_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg];
-  wire [MQ_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : row_events;
-  wire [WORD_W-1:0] write_data = {{MQ_ROWS{row_erasures}}, {MQ_ROWS{write_row_events}}};
+  wire [MQ_PATCH_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg[MQ_PATCH_ROW_W-1:0]];
+  wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : row_events;
+  localparam PAD_W = MQ_VPL - MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
+
+  wire [WORD_W-1:0] write_data;
+
+  generate
+    if (PAD_W > 0) begin : g_padded
+      assign write_data = {
+        {PAD_W{1'b0}},
+        {MQ_PATCH_ROWS{row_erasures}},
+        {PAD_W{1'b0}},
+        {MQ_PATCH_ROWS{write_row_events}}
+      };
+    end else begin : g_dense
+      assign write_data = {{MQ_PATCH_ROWS{row_erasures}}, {MQ_PATCH_ROWS{write_row_events}}};
+    end
+  endgenerate
 
   // Layer store. The RAM output moves only with a read, so the read data stay
   // put until the next read or toggle, and the load keeps a queued word there.

@@ -6,7 +6,8 @@
 // the same walk over the readout and writes the corner parity of each plaquette
 // instead.
 module mq_ingress #(
-    parameter D_MAX = 17
+    parameter D_MAX = 17,
+    parameter LSX   = 0
 ) (
     clk,
     rst_n,
@@ -47,9 +48,9 @@ module mq_ingress #(
   localparam BEAT_W = $clog2(MQ_STAB_BEATS + 1);
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
-  localparam Z_WORD_W = 3 * MQ_SLOTS;
-  localparam BACKLOG_W = $clog2(MQ_SLOTS * MQ_ROWS + 1);
-  localparam STEPS = MQ_ROWS / 2;
+  localparam Z_WORD_W = 3 * MQ_PATCH_SLOTS;
+  localparam BACKLOG_W = $clog2(MQ_PATCH_SLOTS * MQ_PATCH_ROWS + 1);
+  localparam STEPS = MQ_PATCH_ROWS / 2;
   localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
   localparam integer LAST_STEP = STEPS - 1;
   localparam COUNT_W = 7;
@@ -79,8 +80,8 @@ module mq_ingress #(
   input wire row_ready;
   output wire row_type;
   output wire [MQ_ROW_W-1:0] row_index;
-  output wire [MQ_SLOTS-1:0] row_events;
-  output wire [MQ_SLOTS-1:0] row_erasures;
+  output wire [MQ_PATCH_SLOTS-1:0] row_events;
+  output wire [MQ_PATCH_SLOTS-1:0] row_erasures;
   output wire row_last;
   output wire row_final;
   input wire hist_space;
@@ -154,12 +155,12 @@ module mq_ingress #(
   reg walk_done_reg;
   reg held_valid_reg;
   reg [1:0] held_reg;
-  reg [MQ_ROWS-1:0] data_row_reg;
+  reg [MQ_PATCH_ROWS-1:0] data_row_reg;
   reg carry_new_reg;
   reg carry_old_reg;
 
-  reg [MQ_SLOTS-1:0] x_outcome_reg;
-  reg [MQ_SLOTS-1:0] x_erasure_reg;
+  reg [MQ_PATCH_SLOTS-1:0] x_outcome_reg;
+  reg [MQ_PATCH_SLOTS-1:0] x_erasure_reg;
 
   reg emit_more_reg;
   reg emit_more_next;
@@ -171,10 +172,10 @@ module mq_ingress #(
   reg row_type_next;
   reg [MQ_ROW_W-1:0] row_index_reg;
   reg [MQ_ROW_W-1:0] row_index_next;
-  reg [MQ_SLOTS-1:0] row_events_reg;
-  reg [MQ_SLOTS-1:0] row_events_next;
-  reg [MQ_SLOTS-1:0] row_erasures_reg;
-  reg [MQ_SLOTS-1:0] row_erasures_next;
+  reg [MQ_PATCH_SLOTS-1:0] row_events_reg;
+  reg [MQ_PATCH_SLOTS-1:0] row_events_next;
+  reg [MQ_PATCH_SLOTS-1:0] row_erasures_reg;
+  reg [MQ_PATCH_SLOTS-1:0] row_erasures_next;
   reg row_last_reg;
   reg row_last_next;
   reg row_final_reg;
@@ -187,12 +188,12 @@ module mq_ingress #(
   reg [DEFECT_COUNT_W-1:0] row_defects;
   reg [BACKLOG_W-1:0] backlog_reg;
 
-  reg [MQ_SLOTS-1:0] slot_mask_reg;
+  reg [MQ_PATCH_SLOTS-1:0] slot_mask_reg;
   reg [BEAT_W-1:0] stab_last_reg;
   reg [BEAT_W-1:0] data_last_reg;
 
   // Distance decode
-  wire [MQ_SLOTS-1:0] slot_mask_next;
+  wire [MQ_PATCH_SLOTS-1:0] slot_mask_next;
   wire [BEAT_W*DISTANCES-1:0] stab_last_terms;
   wire [BEAT_W*DISTANCES-1:0] data_last_terms;
   reg [BEAT_W-1:0] stab_last_next;
@@ -257,8 +258,10 @@ module mq_ingress #(
       if (running_reg || (beat_round != {MQ_ROUND_W{1'b0}})) header_code = MQ_ERR_BAD_ROUND;
     end else if (!running_reg) header_code = MQ_ERR_NO_FIRST;
     else if (kind_bulk) begin
-      if ((beat_round != next_round_reg) || (next_round_reg >= cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
-    end else if ((beat_round != next_round_reg) || (next_round_reg != cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
+      if ((beat_round != next_round_reg) || (next_round_reg >= cfg_rounds))
+        header_code = MQ_ERR_BAD_ROUND;
+    end else if ((beat_round != next_round_reg) || (next_round_reg != cfg_rounds))
+      header_code = MQ_ERR_BAD_ROUND;
   end
 
   wire header_good = !kind_abort && (header_code == {CODE_W{1'b0}});
@@ -346,36 +349,36 @@ module mq_ingress #(
   end
 
   // X row assembly and the previous X round, one row word per global row
-  wire [MQ_SLOTS-1:0] x_write_mask;
+  wire [MQ_PATCH_SLOTS-1:0] x_write_mask;
 
   genvar gs;
   generate
-    for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_x_slot
+    for (gs = 0; gs < MQ_PATCH_SLOTS; gs = gs + 1) begin : g_x_slot
       assign x_write_mask[gs] = step_go && x_present && (x_slot[MQ_SLOT_W-1:0] == gs);
     end
   endgenerate
 
-  wire [MQ_SLOTS-1:0] x_row_outcomes = (x_outcome_reg & ~x_write_mask) | ({MQ_SLOTS{x_outcome}} & x_write_mask);
-  wire [MQ_SLOTS-1:0] x_row_erasures = (x_erasure_reg & ~x_write_mask) | ({MQ_SLOTS{x_erasure}} & x_write_mask);
-  wire [MQ_SLOTS-1:0] x_previous_head;
+  wire [MQ_PATCH_SLOTS-1:0] x_row_outcomes = (x_outcome_reg & ~x_write_mask) | ({MQ_PATCH_SLOTS{x_outcome}} & x_write_mask);
+  wire [MQ_PATCH_SLOTS-1:0] x_row_erasures = (x_erasure_reg & ~x_write_mask) | ({MQ_PATCH_SLOTS{x_erasure}} & x_write_mask);
+  wire [MQ_PATCH_SLOTS-1:0] x_previous_head;
   wire x_silent = packet_first_reg && (cfg_basis != MQ_TYPE_X);
-  wire [MQ_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : x_previous_head)) & slot_mask_reg;
+  wire [MQ_PATCH_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : x_previous_head)) & slot_mask_reg;
 
   // Z rows
   wire [MQ_D_W-1:0] emit_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, emit_row_reg};
   wire emit_pad = (emit_row > cfg_distance);
   wire emit_issue = emit_more_reg && (emit_pad || row_advance);
   wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
-  wire emit_wrap = (emit_row_step == MQ_ROWS);
+  wire emit_wrap = (emit_row_step == MQ_PATCH_ROWS);
 
   wire [Z_WORD_W-1:0] z_word;
-  wire [MQ_SLOTS-1:0] emit_outcomes = z_word[MQ_SLOTS-1:0];
-  wire [MQ_SLOTS-1:0] emit_erasures = z_word[2*MQ_SLOTS-1:MQ_SLOTS];
-  wire [MQ_SLOTS-1:0] emit_previous = z_word[Z_WORD_W-1:2*MQ_SLOTS];
+  wire [MQ_PATCH_SLOTS-1:0] emit_outcomes = z_word[MQ_PATCH_SLOTS-1:0];
+  wire [MQ_PATCH_SLOTS-1:0] emit_erasures = z_word[2*MQ_PATCH_SLOTS-1:MQ_PATCH_SLOTS];
+  wire [MQ_PATCH_SLOTS-1:0] emit_previous = z_word[Z_WORD_W-1:2*MQ_PATCH_SLOTS];
 
   // The other type's first outcomes are random, so its layer 0 is empty
   wire emit_silent = packet_first_reg && (cfg_basis != MQ_TYPE_Z);
-  wire [MQ_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : emit_previous)) & slot_mask_reg;
+  wire [MQ_PATCH_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : emit_previous)) & slot_mask_reg;
 
   // Packet control
   always @* begin
@@ -494,8 +497,8 @@ module mq_ingress #(
             row_valid_next = emit_issue && !emit_pad;
             row_type_next = MQ_TYPE_Z;
             row_index_next = emit_row_reg;
-            row_events_next = emit_silent ? {MQ_SLOTS{1'b0}} : emit_events;
-            row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg);
+            row_events_next = emit_silent ? {MQ_PATCH_SLOTS{1'b0}} : emit_events;
+            row_erasures_next = packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg);
             row_last_next = (emit_row == cfg_distance);
             row_final_next = packet_final_reg;
             row_early_next = 1'b0;
@@ -525,8 +528,8 @@ module mq_ingress #(
       row_valid_next = !x_row_last;
       row_type_next = MQ_TYPE_X;
       row_index_next = walk_row_reg;
-      row_events_next = x_silent ? {MQ_SLOTS{1'b0}} : x_row_events;
-      row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (x_row_erasures & slot_mask_reg);
+      row_events_next = x_silent ? {MQ_PATCH_SLOTS{1'b0}} : x_row_events;
+      row_erasures_next = packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (x_row_erasures & slot_mask_reg);
       row_last_next = x_row_last;
       row_final_next = packet_final_reg;
       row_early_next = !x_row_last;
@@ -558,16 +561,17 @@ module mq_ingress #(
   wire tready_next = in_packet_next ? payload_open_next : header_open_next;
 
   // Previous X round, word i read while row i is walked
-  wire x_round_read = walk_start || (step_go && step_last && (walk_row_reg != MQ_ROWS - 1));
-  wire [MQ_ROW_W-1:0] x_round_read_row = walk_start ? {MQ_ROW_W{1'b0}} : walk_row_reg + 1'b1;
+  wire x_round_read = walk_start || (step_go && step_last && (walk_row_reg != MQ_PATCH_ROWS - 1));
+  wire [MQ_PATCH_ROW_W-1:0] x_round_read_row = walk_start ? {MQ_PATCH_ROW_W{1'b0}} :
+      walk_row_reg[MQ_PATCH_ROW_W-1:0] + 1'b1;
 
   mq_ram_1r1w #(
-      .DEPTH(MQ_ROWS),
-      .WIDTH(MQ_SLOTS)
+      .DEPTH(MQ_PATCH_ROWS),
+      .WIDTH(MQ_PATCH_SLOTS)
   ) x_round_ram (
       .clk    (clk),
       .wr_en  (step_go && step_last && row_in_code),
-      .wr_addr(walk_row_reg),
+      .wr_addr(walk_row_reg[MQ_PATCH_ROW_W-1:0]),
       .wr_data(x_row_outcomes),
       .rd_en  (x_round_read),
       .rd_addr(x_round_read_row),
@@ -576,35 +580,35 @@ module mq_ingress #(
 
   // Z rounds. The walk writes one plaquette per step, and each row sent moves
   // its outcomes into the previous field. Row u + 1 is read while row u is sent.
-  wire [MQ_SLOTS-1:0] z_slot_select;
+  wire [MQ_PATCH_SLOTS-1:0] z_slot_select;
 
   generate
-    for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_z_slot
+    for (gs = 0; gs < MQ_PATCH_SLOTS; gs = gs + 1) begin : g_z_slot
       assign z_slot_select[gs] = (z_slot[MQ_SLOT_W-1:0] == gs);
     end
   endgenerate
 
   wire z_walk_write = step_go && z_present;
   wire z_emit_write = (state_reg == S_EMIT) && !soft_reset_req && emit_issue && !emit_pad;
-  wire [MQ_ROW_W-1:0] z_walk_row = {walk_step_reg, row_even};
-  wire [Z_WORD_W-1:0] z_write_data = z_walk_write ? {{MQ_SLOTS{1'b0}}, {MQ_SLOTS{z_erasure}}, {MQ_SLOTS{z_outcome}}} :
-      {emit_outcomes, {(2 * MQ_SLOTS) {1'b0}}};
-  wire [Z_WORD_W-1:0] z_write_mask = z_walk_write ? {{MQ_SLOTS{1'b0}}, z_slot_select, z_slot_select} :
-      {{MQ_SLOTS{1'b1}}, {(2 * MQ_SLOTS) {1'b0}}};
+  wire [MQ_PATCH_ROW_W-1:0] z_walk_row = {walk_step_reg, row_even};
+  wire [Z_WORD_W-1:0] z_write_data = z_walk_write ? {{MQ_PATCH_SLOTS{1'b0}}, {MQ_PATCH_SLOTS{z_erasure}}, {MQ_PATCH_SLOTS{z_outcome}}} :
+      {emit_outcomes, {(2 * MQ_PATCH_SLOTS) {1'b0}}};
+  wire [Z_WORD_W-1:0] z_write_mask = z_walk_write ? {{MQ_PATCH_SLOTS{1'b0}}, z_slot_select, z_slot_select} :
+      {{MQ_PATCH_SLOTS{1'b1}}, {(2 * MQ_PATCH_SLOTS) {1'b0}}};
   wire z_first_read = (state_reg == S_FINISH) && !soft_reset_req && walk_done_reg;
   wire z_next_read = (state_reg == S_EMIT) && !soft_reset_req && emit_issue && !emit_wrap;
 
   mq_ram_1r1w_mask #(
-      .DEPTH(MQ_ROWS),
+      .DEPTH(MQ_PATCH_ROWS),
       .WIDTH(Z_WORD_W)
   ) z_round_ram (
       .clk    (clk),
       .wr_en  (z_walk_write || z_emit_write),
-      .wr_addr(z_walk_write ? z_walk_row : emit_row_reg),
+      .wr_addr(z_walk_write ? z_walk_row : emit_row_reg[MQ_PATCH_ROW_W-1:0]),
       .wr_data(z_write_data),
       .wr_mask(z_write_mask),
       .rd_en  (z_first_read || z_next_read),
-      .rd_addr(z_first_read ? {MQ_ROW_W{1'b0}} : emit_row_step[MQ_ROW_W-1:0]),
+      .rd_addr(z_first_read ? {MQ_PATCH_ROW_W{1'b0}} : emit_row_step[MQ_PATCH_ROW_W-1:0]),
       .rd_data(z_word)
   );
 
@@ -624,7 +628,7 @@ module mq_ingress #(
 
   always @* begin
     row_defects = {DEFECT_COUNT_W{1'b0}};
-    for (c = 0; c < MQ_SLOTS; c = c + 1) begin
+    for (c = 0; c < MQ_PATCH_SLOTS; c = c + 1) begin
       row_defects = row_defects + {{(DEFECT_COUNT_W - 1) {1'b0}}, row_events_reg[c]};
     end
   end
@@ -632,7 +636,7 @@ module mq_ingress #(
   wire counted_fire = row_fire && !row_early_reg;
   wire backlog_open = (state_reg == S_FINISH) || (state_reg == S_EMIT);
   wire backlog_release = backlog_open && !counted_fire && (backlog_reg != {BACKLOG_W{1'b0}});
-  wire [BACKLOG_W-1:0] backlog_chunk = (backlog_reg > MQ_SLOTS) ? MQ_SLOTS[BACKLOG_W-1:0] : backlog_reg;
+  wire [BACKLOG_W-1:0] backlog_chunk = (backlog_reg > MQ_PATCH_SLOTS) ? MQ_PATCH_SLOTS[BACKLOG_W-1:0] : backlog_reg;
   wire [BACKLOG_W-1:0] backlog_add = (row_fire && row_early_reg) ? {{(BACKLOG_W - DEFECT_COUNT_W) {1'b0}}, row_defects} : {BACKLOG_W{1'b0}};
   wire [BACKLOG_W-1:0] backlog_sub = backlog_release ? backlog_chunk : {BACKLOG_W{1'b0}};
   wire unused_chunk_bits = ^backlog_chunk[BACKLOG_W-1:DEFECT_COUNT_W];
@@ -673,7 +677,7 @@ module mq_ingress #(
       row_early_reg <= 1'b0;
       defects_valid_reg <= 1'b0;
       backlog_reg <= {BACKLOG_W{1'b0}};
-      slot_mask_reg <= {MQ_SLOTS{1'b0}};
+      slot_mask_reg <= {MQ_PATCH_SLOTS{1'b0}};
       stab_last_reg <= {BEAT_W{1'b0}};
       data_last_reg <= {BEAT_W{1'b0}};
     end else begin
@@ -702,7 +706,7 @@ module mq_ingress #(
       end else if (step_go) begin
         walk_step_reg <= step_last ? {STEP_W{1'b0}} : walk_step_reg + 1'b1;
         if (step_last) walk_row_reg <= walk_row_reg + 1'b1;
-        if (step_last && (walk_row_reg == MQ_ROWS - 1)) walk_done_reg <= 1'b1;
+        if (step_last && (walk_row_reg == MQ_PATCH_ROWS - 1)) walk_done_reg <= 1'b1;
         held_valid_reg <= 1'b0;
       end else if (park) begin
         held_valid_reg <= 1'b1;
@@ -732,11 +736,11 @@ module mq_ingress #(
     // In global row 0 the register stands for data row -1, which must read as
     // zeros, so every walk starts from a cleared register.
     if (walk_start) begin
-      data_row_reg  <= {MQ_ROWS{1'b0}};
+      data_row_reg  <= {MQ_PATCH_ROWS{1'b0}};
       carry_new_reg <= 1'b0;
       carry_old_reg <= 1'b0;
     end else if (step_go) begin
-      data_row_reg  <= {new_high, new_low, data_row_reg[MQ_ROWS-1:2]};
+      data_row_reg  <= {new_high, new_low, data_row_reg[MQ_PATCH_ROWS-1:2]};
       carry_new_reg <= !step_last && new_high;
       carry_old_reg <= !step_last && old_high;
     end

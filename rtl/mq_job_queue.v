@@ -4,7 +4,8 @@
 // also tracks the basis backlog and the time from a window becoming ready to
 // the commit of its second job.
 module mq_job_queue #(
-    parameter D_MAX = 17
+    parameter D_MAX = 17,
+    parameter LSX   = 0
 ) (
     clk,
     rst_n,

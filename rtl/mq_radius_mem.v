@@ -29,6 +29,7 @@ module mq_radius_mem (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam ENTRY_W = 7;
@@ -37,7 +38,7 @@ module mq_radius_mem (
   localparam HALF_SLOTS = PAD_SLOTS / 2;
   localparam HALF_W = (MQ_SLOT_W > 1) ? MQ_SLOT_W - 1 : 1;
   localparam BANKS = 9;
-  localparam ROWS_PER_BANK = (MQ_ROWS + 2) / 3;
+  localparam ROWS_PER_BANK = (MQ_PATCH_ROWS + 2) / 3;
   localparam LAYERS_BANK0 = (MQ_LAYERS + 2) / 3;
   localparam LAYERS_BANK1 = (MQ_LAYERS + 1) / 3;
   localparam LAYERS_BANK2 = MQ_LAYERS / 3;

@@ -41,6 +41,7 @@ module mq_uf_lane (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam BANKS = 2;

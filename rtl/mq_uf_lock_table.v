@@ -16,6 +16,7 @@ module mq_uf_lock_table (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam LANES = 2;

@@ -20,6 +20,7 @@ module mq_uf_status (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;

@@ -39,6 +39,7 @@ module mq_union_find (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;
@@ -403,7 +404,8 @@ module mq_union_find (
 
   // Lock table
   mq_uf_lock_table #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) lock_table (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -421,7 +423,8 @@ module mq_union_find (
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       mq_uf_lane #(
-          .D_MAX(D_MAX)
+          .D_MAX(D_MAX),
+          .LSX  (LSX)
       ) union_lane (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -462,7 +465,8 @@ module mq_union_find (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_status
       mq_uf_status #(
-          .D_MAX(D_MAX)
+          .D_MAX(D_MAX),
+          .LSX  (LSX)
       ) status_find (
           .clk       (clk),
           .rst_n     (rst_n),

@@ -27,6 +27,7 @@ module mq_weight_table (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   // word layout
@@ -46,7 +47,7 @@ module mq_weight_table (
   localparam BANKS = 12;
   localparam BANK_W = 4;
   localparam BANK_SPAN = 16;
-  localparam HALF_ROWS = (MQ_ROWS + 1) / 2;
+  localparam HALF_ROWS = (MQ_PATCH_ROWS + 1) / 2;
   localparam EVEN_SLOTS = (MQ_SLOTS + 1) / 2;
   localparam ODD_SLOTS = MQ_SLOTS / 2;
   localparam DEPTH_MAX = HALF_ROWS * EVEN_SLOTS;
@@ -286,6 +287,20 @@ module mq_weight_table (
   localparam [WT_INDEX_W:0] THREE = 3;
   wire [WT_INDEX_W:0] distance_wide = {{(WT_INDEX_W + 1 - MQ_D_W) {1'b0}}, cfg_distance};
 
+  // Zero-extended fields for the slot selects, wider than the fields in the lsx build
+  localparam FIELD_WIDE_W = (MQ_SLOT_W + 2 > WT_INDEX_W) ? MQ_SLOT_W + 2 : WT_INDEX_W;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FIELD_WIDE_W-1:0] access_low_wide;
+  reg [FIELD_WIDE_W-1:0] access_high_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    access_low_wide = {FIELD_WIDE_W{1'b0}};
+    access_low_wide[WT_INDEX_W-1:0] = access_low;
+    access_high_wide = {FIELD_WIDE_W{1'b0}};
+    access_high_wide[WT_INDEX_W-1:0] = access_high;
+  end
+
   always @(*) begin
     decode_west_case = access_high[0] == access_low[0];
     decode_owner_below = decode_west_case ? ({1'b0, access_low} != distance_wide - 1'b1) : (access_low != 0);
@@ -303,22 +318,23 @@ module mq_weight_table (
       if (decode_owner_below) begin
         // the detector in row a + 1 has this qubit as NW or NE
         decode_row = {1'b0, access_high} + 1'b1;
-        if (!decode_west_case && access_high[0]) decode_slot = access_low[MQ_SLOT_W+1:1] - 1'b1;
-        else decode_slot = access_low[MQ_SLOT_W+1:1];
+        if (!decode_west_case && access_high[0])
+          decode_slot = access_low_wide[MQ_SLOT_W+1:1] - 1'b1;
+        else decode_slot = access_low_wide[MQ_SLOT_W+1:1];
         if (access_kind == KIND_SPACE) decode_field = decode_west_case ? FIELD_NW : FIELD_NE;
         else decode_field = decode_west_case ? FIELD_DNW : FIELD_DNE;
       end else if (access_kind == KIND_SPACE) begin
         // south boundary edge of the detector in row a
         decode_row = {1'b0, access_high};
-        if (decode_west_case) decode_slot = access_low[MQ_SLOT_W+1:1] - 1'b1;
-        else decode_slot = access_low[MQ_SLOT_W+1:1];
+        if (decode_west_case) decode_slot = access_low_wide[MQ_SLOT_W+1:1] - 1'b1;
+        else decode_slot = access_low_wide[MQ_SLOT_W+1:1];
         decode_field = FIELD_SB;
       end else begin
         // Diagonal entries of boundary qubits with no row a + 1 detector are
         // never read. They are kept in the unused north fields of row 0 so that
         // every entry still reads back what was written.
         decode_row  = {(WT_INDEX_W + 1) {1'b0}};
-        decode_slot = {1'b0, access_high[MQ_SLOT_W+1:2]};
+        decode_slot = {1'b0, access_high_wide[MQ_SLOT_W+1:2]};
         case (access_high[1:0])
           2'd0: decode_field = FIELD_NW;
           2'd1: decode_field = FIELD_NE;
@@ -430,7 +446,8 @@ module mq_weight_table (
         ram_rd_addr[bank] = lane_rd_en[bank] ? lane_addr : access_word_reg;
         // the sweep runs to the depth of the even-slot banks
         if (init_busy_reg) ram_wr_en[bank] = {1'b0, init_addr_reg} < BANK_END;
-        else ram_wr_en[bank] = (access_state_reg == ACCESS_MODIFY) && access_write_reg && (access_bank_reg == BANK_SEL);
+        else
+          ram_wr_en[bank] = (access_state_reg == ACCESS_MODIFY) && access_write_reg && (access_bank_reg == BANK_SEL);
       end
 
       // Addresses above BANK_ADDR_W bits are zero for every word this bank holds.

@@ -21,6 +21,7 @@ module mq_commit_filter_formal (
 );
 
   parameter D_MAX = 3;
+  parameter LSX = 0;
   parameter WINDOW_LAYERS = 4;
   `include "mq_defs.vh"
 

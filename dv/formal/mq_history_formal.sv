@@ -26,6 +26,7 @@ module mq_history_formal (
 );
 
   parameter D_MAX = 3;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam [MQ_D_W-1:0] DISTANCE = D_MAX;

@@ -15,6 +15,7 @@ module mq_job_queue_formal (
 );
 
   parameter D_MAX = 3;
+  parameter LSX = 0;
   parameter ROUNDS_MAX = 10;
   `include "mq_defs.vh"
 

@@ -10,6 +10,7 @@ module mq_uf_lock_table_formal (
 );
 
   parameter D_MAX = 3;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam VA = MQ_VADDR_W;

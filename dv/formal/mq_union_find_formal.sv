@@ -12,6 +12,7 @@ module mq_union_find_formal (
 );
 
   parameter D_MAX = 3;
+  parameter LSX = 0;
   // 1 ties the second lane idle
   parameter LANES_USED = 2;
   `include "mq_defs.vh"

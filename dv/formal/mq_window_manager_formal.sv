@@ -33,6 +33,7 @@ module mq_window_manager_formal (
 );
 
   parameter D_MAX = 3;
+  parameter LSX = 0;
   parameter ROUNDS_MAX = 8;
   `include "mq_defs.vh"
 

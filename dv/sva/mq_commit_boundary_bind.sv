@@ -1,6 +1,7 @@
 // Commit boundary checker binding for mq_decoder
 bind mq_decoder mq_commit_boundary_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) commit_boundary_checker (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -32,6 +32,7 @@ module mq_commit_boundary_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam FLIPS = MQ_LAYERS * MQ_QUBITS;
@@ -70,7 +71,7 @@ module mq_commit_boundary_checker (
 
   function automatic [MQ_VADDR_W-1:0] address(input [MQ_LAYER_W-1:0] layer,
                                               input [MQ_ROW_W-1:0] row, input [MQ_SLOT_W-1:0] slot);
-    address = MQ_VADDR_W'(int'(layer) * MQ_VPL + int'(row) * MQ_SLOTS + int'(slot));
+    address = MQ_VADDR_W'(int'(layer) * MQ_VPL + int'(row) * MQ_PATCH_SLOTS + int'(slot));
   endfunction
 
   function automatic [FLIP_W-1:0] flip_index(input [MQ_LAYER_W-1:0] round,

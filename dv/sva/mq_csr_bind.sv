@@ -1,6 +1,7 @@
 // Checker binding for mq_csr
 bind mq_csr mq_csr_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) csr_checker (
     .clk              (clk),
     .rst_n            (rst_n),

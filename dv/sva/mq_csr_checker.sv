@@ -1,6 +1,7 @@
 // Bound checker for mq_csr
 module mq_csr_checker #(
-    parameter int D_MAX = 17
+    parameter int D_MAX = 17,
+    parameter int LSX = 0
 ) (
     clk,
     rst_n,

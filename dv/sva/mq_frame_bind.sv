@@ -1,6 +1,7 @@
 // Checker binding for mq_frame
 bind mq_frame mq_frame_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) frame_checker (
     .clk          (clk),
     .rst_n        (rst_n),

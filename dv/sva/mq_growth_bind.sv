@@ -1,6 +1,7 @@
 // Checker binding for mq_growth
 bind mq_growth mq_growth_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) growth_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),

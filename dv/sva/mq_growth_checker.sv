@@ -48,6 +48,7 @@ module mq_growth_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;

@@ -133,7 +133,7 @@ endmodule
 
 bind mq_ingress mq_ingress_checker #(
     .ROW_W(MQ_ROW_W),
-    .SLOTS(MQ_SLOTS),
+    .SLOTS(MQ_PATCH_SLOTS),
     .DEFECT_COUNT_W(DEFECT_COUNT_W)
 ) ingress_checker (
     .clk             (clk),

@@ -1,6 +1,7 @@
 // Checker binding for mq_job_queue
 bind mq_job_queue mq_job_queue_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) job_queue_checker (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -26,6 +26,7 @@ module mq_job_queue_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam LINE_W = MQ_ROUND_W + 1;

@@ -1,6 +1,7 @@
 // Checker binding for mq_peeler
 bind mq_peeler mq_peeler_checker #(
-    .D_MAX   (D_MAX),
+    .D_MAX(D_MAX),
+    .LSX(LSX),
     .SL_DEPTH     (SL_DEPTH),
     .TOUCH_INDEX_W(TOUCH_INDEX_W)
 ) peeler_checker (

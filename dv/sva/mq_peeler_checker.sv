@@ -1,6 +1,7 @@
 // Bound checker for mq_peeler
 module mq_peeler_checker #(
     parameter int D_MAX = 17,
+    parameter int LSX = 0,
     parameter int SL_DEPTH = 512,
     parameter int TOUCH_INDEX_W = 10
 ) (

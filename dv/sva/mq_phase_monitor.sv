@@ -1,6 +1,7 @@
 // Job phase and commit monitor for the testbench's performance figures
 module mq_phase_monitor #(
-    parameter int D_MAX = 17
+    parameter int D_MAX = 17,
+    parameter int LSX = 0
 ) (
     clk,
     rst_n,

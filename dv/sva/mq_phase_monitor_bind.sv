@@ -1,6 +1,7 @@
 // Monitor binding for the phase pulses of mq_decoder
 bind mq_decoder mq_phase_monitor #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) phase_monitor (
     .clk         (clk),
     .rst_n       (rst_n),

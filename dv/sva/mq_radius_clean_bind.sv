@@ -1,6 +1,7 @@
 // Radius memory check binding for mq_growth
 bind mq_growth mq_radius_clean_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) radius_clean_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),

@@ -1,6 +1,7 @@
 // Radius memory is clean at every load
 module mq_radius_clean_checker #(
-    parameter int D_MAX = 17
+    parameter int D_MAX = 17,
+    parameter int LSX = 0
 ) (
     clk,
     rst_n,

@@ -1,6 +1,7 @@
 // Checker binding for mq_radius_mem
 bind mq_radius_mem mq_radius_mem_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) radius_mem_checker (
     .clk               (clk),
     .rst_n             (rst_n),

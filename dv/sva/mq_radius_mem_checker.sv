@@ -1,6 +1,7 @@
 // Radius memory answers against a shadow of every written entry
 module mq_radius_mem_checker #(
-    parameter int D_MAX = 17
+    parameter int D_MAX = 17,
+    parameter int LSX = 0
 ) (
     clk,
     rst_n,

@@ -1,6 +1,7 @@
 // Round commit checker binding for mq_window_manager
 bind mq_window_manager mq_round_commit_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) round_commit_checker (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -22,6 +22,7 @@ module mq_round_commit_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam LINE_W = MQ_ROUND_W + 1;

@@ -1,6 +1,7 @@
 // Forest checker binding for mq_union_find
 bind mq_union_find mq_uf_forest_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) forest_checker (
     .clk           (clk),
     .rst_n         (rst_n),

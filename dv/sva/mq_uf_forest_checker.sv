@@ -11,6 +11,7 @@ module mq_uf_forest_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   parameter STAMP_W = 32;
   `include "mq_defs.vh"
 

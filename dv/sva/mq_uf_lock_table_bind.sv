@@ -1,6 +1,7 @@
 // Checker binding for mq_uf_lock_table
 bind mq_uf_lock_table mq_uf_lock_table_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) lock_table_checker (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -13,6 +13,7 @@ module mq_uf_lock_table_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam VA = MQ_VADDR_W;

@@ -1,6 +1,7 @@
 // Checker binding for mq_union_find
 bind mq_union_find mq_union_find_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) union_find_checker (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -42,6 +42,7 @@ module mq_union_find_checker (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;

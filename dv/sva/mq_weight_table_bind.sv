@@ -1,6 +1,7 @@
 // Checker binding for mq_weight_table
 bind mq_weight_table mq_weight_table_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) weight_table_checker (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -1,6 +1,7 @@
 // Bound checker for mq_weight_table
 module mq_weight_table_checker #(
-    parameter int D_MAX = 17
+    parameter int D_MAX = 17,
+    parameter int LSX = 0
 ) (
     clk,
     rst_n,
@@ -27,10 +28,10 @@ module mq_weight_table_checker #(
 
   localparam int WT_ADDR_W = 15;
   // one sweep cycle per word of the deepest bank
-  localparam int INIT_CYCLES = ((MQ_ROWS + 1) / 2) * ((MQ_SLOTS + 1) / 2);
+  localparam int INIT_CYCLES = ((MQ_PATCH_ROWS + 1) / 2) * ((MQ_SLOTS + 1) / 2);
   localparam int ADDR_W = $clog2(INIT_CYCLES);
   localparam int EVEN_DEPTH = INIT_CYCLES;
-  localparam int ODD_DEPTH = ((MQ_ROWS + 1) / 2) * (MQ_SLOTS / 2);
+  localparam int ODD_DEPTH = ((MQ_PATCH_ROWS + 1) / 2) * (MQ_SLOTS / 2);
 
   input logic clk;
   input logic rst_n;

@@ -1,6 +1,7 @@
 // Checker binding for mq_window_manager
 bind mq_window_manager mq_window_manager_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX(LSX)
 ) window_manager_checker (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -3,7 +3,8 @@
 // MQ_VADDR_W bits reach the unit.
 /* verilator lint_off UNUSEDSIGNAL */
 module uf_tb #(
-    parameter int D_MAX = 17
+    parameter int D_MAX = 17,
+    parameter int LSX = 0
 ) (
     input  logic        clk,
     input  logic        rst_n,
