@@ -8,13 +8,13 @@
 // geometry at the build's largest distance
 localparam MQ_PATCH_SLOTS = (D_MAX - 1) / 2;
 localparam MQ_PATCH_ROWS = D_MAX + 1;
-localparam MQ_SLOTS = LSX ? D_MAX : MQ_PATCH_SLOTS;
-localparam MQ_ROWS = LSX ? 2 * D_MAX + 2 : MQ_PATCH_ROWS;
+localparam MQ_SLOTS = (LSX != 0) ? D_MAX : MQ_PATCH_SLOTS;
+localparam MQ_ROWS = (LSX != 0) ? 2 * D_MAX + 2 : MQ_PATCH_ROWS;
 localparam MQ_LAYERS = 2 * D_MAX;
-localparam MQ_VPL = LSX ? D_MAX * (D_MAX + 1) : MQ_ROWS * MQ_SLOTS;
+localparam MQ_VPL = (LSX != 0) ? D_MAX * (D_MAX + 1) : MQ_ROWS * MQ_SLOTS;
 localparam MQ_VERTS = MQ_LAYERS * MQ_VPL;
 localparam MQ_HIST_LAYERS = 3 * D_MAX + 1;
-localparam MQ_QUBITS = LSX ? 2 * D_MAX * D_MAX + D_MAX : D_MAX * D_MAX;
+localparam MQ_QUBITS = (LSX != 0) ? 2 * D_MAX * D_MAX + D_MAX : D_MAX * D_MAX;
 localparam MQ_ANCILLAS = MQ_QUBITS - 1;
 
 // Two-patch O rows from MQ_PATCH_ROWS on sit in the upper entries of the
