@@ -113,14 +113,7 @@ module mq_commit_filter #(
 
   // Edge class
   wire [MQ_NBR_W-1:0] neighbour = mq_neighbour(
-      cfg_distance,
-      job_layers,
-      job_top_open,
-      job_bottom_open,
-      edge_layer_reg,
-      edge_row_reg,
-      edge_slot_reg,
-      edge_dir_reg
+      cfg_distance, job_layers, job_top_open, job_bottom_open, edge_layer_reg, edge_row_reg, edge_slot_reg, edge_dir_reg
   );
   wire neighbour_boundary = neighbour[MQ_NBR_W-2];
   wire [MQ_ROW_W-1:0] far_row = neighbour[MQ_SLOT_W+:MQ_ROW_W];
@@ -151,9 +144,7 @@ module mq_commit_filter #(
   // local b = 0 holds only for a western edge from slot 0 of an odd row
   wire on_cut = (job_type == cfg_basis) && edge_row_reg[0] && (edge_slot_reg == 0) && is_west;
 
-  wire [MQ_QADDR_W-1:0] qubit = mq_data_qubit(
-      cfg_distance, job_type, edge_row_reg, edge_slot_reg, edge_dir_reg
-  );
+  wire [MQ_QADDR_W-1:0] qubit = mq_data_qubit(cfg_distance, job_type, edge_row_reg, edge_slot_reg, edge_dir_reg);
 
   // Output registers
   always @(posedge clk) begin

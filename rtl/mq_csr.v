@@ -285,12 +285,7 @@ module mq_csr #(
       REG_CTRL: read_data[0] = soft_reset_reg;
       REG_STATUS:
       read_data[5:0] = {
-        soft_reset_reg,
-        st_aborting,
-        st_init_busy || wt_init_busy,
-        st_backlog_high,
-        st_hist_full,
-        st_busy
+        soft_reset_reg, st_aborting, st_init_busy || wt_init_busy, st_backlog_high, st_hist_full, st_busy
       };
       REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
       REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;

@@ -31,7 +31,7 @@ module mq_fifo #(
   localparam [ADDR_W:0] EMPTY_COUNT = 0;
   localparam [ADDR_W:0] FULL_COUNT = DEPTH[ADDR_W:0];
 
-  reg  [ WIDTH-1:0] storage_reg                   [0:DEPTH-1];
+  reg  [ WIDTH-1:0] storage_reg       [0:DEPTH-1];
   reg  [ADDR_W-1:0] write_pointer_reg;
   reg  [ADDR_W-1:0] read_pointer_reg;
   reg  [  ADDR_W:0] count_reg;
@@ -44,9 +44,7 @@ module mq_fifo #(
 
   // Occupancy
   always @(*) begin
-    case ({
-      push, pop
-    })
+    case ({push, pop})
       2'b10:   count_next = count_reg + 1'b1;
       2'b01:   count_next = count_reg - 1'b1;
       default: count_next = count_reg;

@@ -118,77 +118,75 @@ module mq_frame #(
   end
 
   // State
-  reg [2:0] state_reg;
-  reg drop_pending_reg;
-  reg [BUFFER_ADDR_W-1:0] sweep_addr_reg;
-  reg [3:0] kind_reg;
-  reg type_reg;
-  reg [MQ_ROUND_W-1:0] round_reg;
-  reg [MQ_LAYER_W-1:0] records_left_reg;
-  reg [BUFFER_ADDR_W-1:0] round_base_reg;
-  reg [WORD_W-1:0] word_reg;
-  reg [7:0] code_reg;
-  reg raw_parity_reg;
-  reg [MQ_SEQ_W-1:0] seq_reg;
-  reg logical_reg;
-  reg [BEAT_COUNT_W-1:0] credits_used_reg;
+  reg  [              2:0] state_reg;
+  reg                      drop_pending_reg;
+  reg  [BUFFER_ADDR_W-1:0] sweep_addr_reg;
+  reg  [              3:0] kind_reg;
+  reg                      type_reg;
+  reg  [   MQ_ROUND_W-1:0] round_reg;
+  reg  [   MQ_LAYER_W-1:0] records_left_reg;
+  reg  [BUFFER_ADDR_W-1:0] round_base_reg;
+  reg  [       WORD_W-1:0] word_reg;
+  reg  [              7:0] code_reg;
+  reg                      raw_parity_reg;
+  reg  [     MQ_SEQ_W-1:0] seq_reg;
+  reg                      logical_reg;
+  reg  [ BEAT_COUNT_W-1:0] credits_used_reg;
 
   // flip pipeline
-  reg flip1_valid_reg;
-  reg [BUFFER_ADDR_W-1:0] flip1_addr_reg;
-  reg [5:0] flip1_bit_reg;
-  reg flip1_cut_reg;
-  reg flip2_valid_reg;
-  reg flip2_cut_reg;
-  reg [BUFFER_ADDR_W-1:0] write_addr_reg;
-  reg [63:0] write_data_reg;
+  reg                      flip1_valid_reg;
+  reg  [BUFFER_ADDR_W-1:0] flip1_addr_reg;
+  reg  [              5:0] flip1_bit_reg;
+  reg                      flip1_cut_reg;
+  reg                      flip2_valid_reg;
+  reg                      flip2_cut_reg;
+  reg  [BUFFER_ADDR_W-1:0] write_addr_reg;
+  reg  [             63:0] write_data_reg;
 
   // beat pipeline
-  reg beat1_valid_reg;
-  reg beat1_from_ram_reg;
-  reg beat1_outcome_reg;
-  reg beat1_correction_reg;
-  reg fifo_pushed_reg;
+  reg                      beat1_valid_reg;
+  reg                      beat1_from_ram_reg;
+  reg                      beat1_outcome_reg;
+  reg                      beat1_correction_reg;
+  reg                      fifo_pushed_reg;
 
   // output register
-  reg out_valid_reg;
-  reg [63:0] out_data_reg;
-  reg out_last_reg;
-  reg out_logical_reg;
-  reg out_error_reg;
+  reg                      out_valid_reg;
+  reg  [             63:0] out_data_reg;
+  reg                      out_last_reg;
+  reg                      out_logical_reg;
+  reg                      out_error_reg;
 
-  wire [63:0] ram_rd_data;
-  wire fifo_s_ready;
-  wire fifo_m_valid;
-  wire [BEAT_W-1:0] fifo_m_data;
-  wire [BEAT_COUNT_W-1:0] fifo_count;
+  wire [             63:0] ram_rd_data;
+  wire                     fifo_s_ready;
+  wire                     fifo_m_valid;
+  wire [       BEAT_W-1:0] fifo_m_data;
+  wire [ BEAT_COUNT_W-1:0] fifo_count;
 
-  wire flips_empty = !flip1_valid_reg && !flip2_valid_reg;
-  wire flip_take = fl_valid && fl_ready;
-  wire request_take = rq_valid && rq_ready;
-  wire credit_free = (credits_used_reg != BEAT_CREDITS);
+  wire                     flips_empty = !flip1_valid_reg && !flip2_valid_reg;
+  wire                     flip_take = fl_valid && fl_ready;
+  wire                     request_take = rq_valid && rq_ready;
+  wire                     credit_free = (credits_used_reg != BEAT_CREDITS);
 
   // A beat enters the FIFO in the cycle after its issue. While it is the only
   // entry it is held back for one more cycle, so it leaves when it did behind
   // the second beat stage that the FIFO replaced.
-  wire fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == ONE_BEAT));
-  wire fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready);
-  wire is_frame = (kind_reg == MQ_REC_FRAME);
-  wire dropping = drop_pending_reg || fr_drop;
-  wire header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
-  wire payload_issue = (state_reg == STATE_PAYLOAD) && credit_free;
-  wire payload_last = (word_reg == last_word_reg);
-  wire record_end = (header_issue && !is_frame) || (payload_issue && payload_last);
-  wire more_records = is_frame && (records_left_reg != 1);
+  wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == ONE_BEAT));
+  wire                     fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready);
+  wire                     is_frame = (kind_reg == MQ_REC_FRAME);
+  wire                     dropping = drop_pending_reg || fr_drop;
+  wire                     header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
+  wire                     payload_issue = (state_reg == STATE_PAYLOAD) && credit_free;
+  wire                     payload_last = (word_reg == last_word_reg);
+  wire                     record_end = (header_issue && !is_frame) || (payload_issue && payload_last);
+  wire                     more_records = is_frame && (records_left_reg != 1);
 
   assign fl_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
   assign rq_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
 
   // Flip read-modify-write
   wire [BUFFER_ADDR_W-1:0] flip_round_base = fl_round * ROUND_STRIDE;
-  wire [BUFFER_ADDR_W-1:0] flip_word = {
-    {(BUFFER_ADDR_W - QUBIT_WORD_W) {1'b0}}, fl_qubit[MQ_QADDR_W-1:6]
-  };
+  wire [BUFFER_ADDR_W-1:0] flip_word = {{(BUFFER_ADDR_W - QUBIT_WORD_W) {1'b0}}, fl_qubit[MQ_QADDR_W-1:6]};
   wire [BUFFER_ADDR_W-1:0] flip_addr = flip_round_base + flip_word;
 
   always @(posedge clk) begin

@@ -127,7 +127,8 @@ module mq_growth_load (
   always @(*) begin
     for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
       arrival_rows[row] = row_live[row] &&
-          |((hrd_events[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS] | hrd_erasures[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS]) & slot_live);
+          |((hrd_events[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS] |
+             hrd_erasures[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS]) & slot_live);
     end
   end
 

@@ -113,8 +113,7 @@ module mq_growth_stream (
     if (stream_list_step) begin
       if (stream_source_reg == SOURCE_TOUCHED) touched_rd_valid = 1'b1;
       else list_rd_valid = 1'b1;
-      if (stream_source_reg == SOURCE_LIST_DOWN)
-        list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
+      if (stream_source_reg == SOURCE_LIST_DOWN) list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
     end
 
     stream_push = 1'b0;

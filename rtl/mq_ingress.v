@@ -258,10 +258,8 @@ module mq_ingress #(
       if (running_reg || (beat_round != {MQ_ROUND_W{1'b0}})) header_code = MQ_ERR_BAD_ROUND;
     end else if (!running_reg) header_code = MQ_ERR_NO_FIRST;
     else if (kind_bulk) begin
-      if ((beat_round != next_round_reg) || (next_round_reg >= cfg_rounds))
-        header_code = MQ_ERR_BAD_ROUND;
-    end else if ((beat_round != next_round_reg) || (next_round_reg != cfg_rounds))
-      header_code = MQ_ERR_BAD_ROUND;
+      if ((beat_round != next_round_reg) || (next_round_reg >= cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
+    end else if ((beat_round != next_round_reg) || (next_round_reg != cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
   end
 
   wire header_good = !kind_abort && (header_code == {CODE_W{1'b0}});

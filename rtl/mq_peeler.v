@@ -245,7 +245,7 @@ module mq_peeler (
 
   mq_peeler_scan #(
       .D_MAX(D_MAX),
-      .LSX(LSX),
+      .LSX  (LSX),
       .TOUCH_INDEX_W(TOUCH_INDEX_W)
   ) scan (
       .clk(clk),
@@ -435,7 +435,7 @@ module mq_peeler (
   // A child claimed while the queue is empty and nothing is prefetched is the
   // next detector searched. It bypasses the queue, and its reads start at once
   // with the coordinates the neighbour table already has.
-  reg  next_known_reg;
+  reg next_known_reg;
   assign claim_next = claim_now && queue_open && (count_reg == 0) && !next_known_reg;
   wire [ENTRY_W-1:0] claim_entry = ra_tag_addr_reg[1];
 
@@ -511,17 +511,14 @@ module mq_peeler (
   // cycle, the write moves to the other bank's port.
   wire parity_write = (state_reg == ST_ENTER_WAIT) && enter_ready && !walk_search_reg && !cur_is_root &&
       (cur_children != 0);
-  wire [MQ_UF_W-1:0] parity_word = {
-    WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})
-  };
+  wire [MQ_UF_W-1:0] parity_word = {WORD_MARK, cur_dir, cur_children | (mq_dir_bit(cur_dir) & {MQ_DIRS{parity}})};
   wire parity_second = parity_write && dive;
 
   // Second raw request, a clear, a claim or a parity write
   wire second_valid = clear_valid || claim_now || parity_second;
   wire [MQ_VADDR_W-1:0] second_addr = claim_now ? claim_entry[MQ_VADDR_W-1:0] : parity_second ? cur_addr : clear_addr;
-  wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(
-      claim_dir
-  ), {MQ_DIRS{1'b0}}} : parity_second ? parity_word : {MQ_UF_W{1'b0}};
+  wire [MQ_UF_W-1:0] second_wdata = claim_now ? {WORD_MARK, mq_reverse_dir(claim_dir), {MQ_DIRS{1'b0}}} :
+      parity_second ? parity_word : {MQ_UF_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) clear_held_reg <= 1'b0;
@@ -536,8 +533,7 @@ module mq_peeler (
   // neighbourhood read, so the scan waits until every clear has had one.
   always @(posedge clk) begin
     if (!rst_n) clear_debt_reg <= 3'd0;
-    else
-      clear_debt_reg <= clear_debt_reg + {2'b00, clear_valid} - {2'b00, !nb_valid && (clear_debt_reg != 0)};
+    else clear_debt_reg <= clear_debt_reg + {2'b00, clear_valid} - {2'b00, !nb_valid && (clear_debt_reg != 0)};
   end
 
   mq_peeler_walk #(
@@ -624,7 +620,7 @@ module mq_peeler (
         if (nb_back_engine && nb_self[SELF_DEFECT_BIT]) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_addr_next  = x_addr_reg;
+          ra_addr_next = x_addr_reg;
           ra_wdata_next = {WORD_MARK, MQ_DIR_NONE, {MQ_DIRS{1'b0}}};
         end
       end
@@ -634,17 +630,17 @@ module mq_peeler (
       ST_NODE_ISSUE: begin
         sl_valid_next = prefetch_read;
         ra_valid_next = 1'b1;
-        ra_addr_next  = x_addr_reg;
+        ra_addr_next = x_addr_reg;
         if (!node_prefetched_reg) nb_addr_next = x_addr_reg;
       end
       ST_PROBE: begin
         ra_valid_next = probe_issue;
-        ra_kind_next  = TAG_PROBE;
-        ra_addr_next  = probe_addr;
+        ra_kind_next = TAG_PROBE;
+        ra_addr_next = probe_addr;
         if (close_now) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
-          ra_addr_next  = x_addr_reg;
+          ra_addr_next = x_addr_reg;
           ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
         end
         if (claim_now) begin
@@ -657,18 +653,18 @@ module mq_peeler (
       ST_CLOSE: begin
         ra_valid_next = 1'b1;
         ra_write_next = 1'b1;
-        ra_addr_next  = x_addr_reg;
+        ra_addr_next = x_addr_reg;
         ra_wdata_next = {WORD_MARK, x_dir, child_mask | mq_dir_bit(x_dir)};
       end
       ST_ENTER: begin
         ra_valid_next = 1'b1;
-        nb_addr_next  = cur_addr;
+        nb_addr_next = cur_addr;
       end
       ST_ENTER_WAIT: begin
         if (dive) begin
           ra_valid_next = 1'b1;
-          ra_addr_next  = down_addr;
-          nb_addr_next  = down_addr;
+          ra_addr_next = down_addr;
+          nb_addr_next = down_addr;
         end else if (parity_write) begin
           ra_valid_next = 1'b1;
           ra_write_next = 1'b1;
@@ -677,12 +673,12 @@ module mq_peeler (
       end
       ST_NEXT: begin
         ra_valid_next = walk_down;
-        ra_addr_next  = down_addr;
+        ra_addr_next = down_addr;
         if (walk_down) nb_addr_next = down_addr;
       end
       ST_LEAVE: begin
         ra_valid_next = walk_up && !parent_cached;
-        ra_addr_next  = up_addr;
+        ra_addr_next = up_addr;
       end
       default: ;
     endcase
@@ -691,7 +687,7 @@ module mq_peeler (
   end
 
   // Outstanding reads of the current detector
-  reg  [4:0] pending_set;
+  reg [4:0] pending_set;
   wire [4:0] pending_clear = {nt_done, conv_done, wrd_back, ra_back_self, nb_back_engine};
 
   // Answers are registered as they arrive, so a wait can end in the cycle of
@@ -699,24 +695,24 @@ module mq_peeler (
   // neighbourhood answer may still be arriving, and its defect bit is taken
   // straight from the port.
   assign pending_left = pending_reg & ~pending_clear;
-  assign answers_in   = pending_left == 5'd0;
-  assign enter_ready  = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
+  assign answers_in = pending_left == 5'd0;
+  assign enter_ready = ((pending_reg & ~(5'd1 << PEND_NB)) == 5'd0) && !pending_left[PEND_NB];
 
   always @(*) begin
     pending_set = 5'd0;
     if (search_ahead) pending_set[PEND_NT] = 1'b1;
     if (prefetch_issue || claim_next) begin
-      pending_set[PEND_NB]   = 1'b1;
+      pending_set[PEND_NB] = 1'b1;
       pending_set[PEND_CONV] = 1'b1;
-      pending_set[PEND_WRD]  = 1'b1;
+      pending_set[PEND_WRD] = 1'b1;
     end
     case (state_reg)
       ST_NODE_ISSUE: begin
         pending_set[PEND_NT] = !node_ahead;
         if (!node_prefetched_reg) begin
-          pending_set[PEND_NB]   = 1'b1;
+          pending_set[PEND_NB] = 1'b1;
           pending_set[PEND_CONV] = 1'b1;
-          pending_set[PEND_WRD]  = 1'b1;
+          pending_set[PEND_WRD] = 1'b1;
         end
       end
       default: ;
@@ -748,8 +744,8 @@ module mq_peeler (
       nt_slot_next = conv_slot;
     end else if (search_ahead) begin
       nt_layer_next = conv_layer;
-      nt_row_next   = conv_row;
-      nt_slot_next  = conv_slot;
+      nt_row_next = conv_row;
+      nt_slot_next = conv_slot;
     end else if (state_reg == ST_ENTER) begin
       // every walk enters at the root
       nt_start = 1'b1;
@@ -923,7 +919,7 @@ module mq_peeler (
 
       if (close_now) begin
         node_prefetched_reg <= next_ready;
-        prefetch_ready_reg  <= 1'b0;
+        prefetch_ready_reg <= 1'b0;
         if (walk_search_reg) state_reg <= ST_LEAVE;
         else if (next_ready) state_reg <= ST_NODE_ISSUE;
         else state_reg <= ST_POP;
@@ -951,7 +947,7 @@ module mq_peeler (
 
     if ((state_reg == ST_POP_WAIT) && sl_back) begin
       x_addr_reg <= head_entry[MQ_VADDR_W-1:0];
-      head_reg   <= head_reg + 1'b1;
+      head_reg <= head_reg + 1'b1;
     end
 
     if (prefetch_read) begin
@@ -962,8 +958,7 @@ module mq_peeler (
     if (claim_next) next_addr_reg <= claim_entry[MQ_VADDR_W-1:0];
     if (state_reg == ST_NODE_ISSUE) next_known_reg <= prefetch_read;
     if (claim_next) next_known_reg <= 1'b1;
-    if (close_now && next_ready)
-      x_addr_reg <= claim_next ? claim_entry[MQ_VADDR_W-1:0] : next_addr_reg;
+    if (close_now && next_ready) x_addr_reg <= claim_next ? claim_entry[MQ_VADDR_W-1:0] : next_addr_reg;
 
     if (claim_now && queue_open && !claim_next) begin
       tail_reg <= tail_reg + 1'b1;
@@ -981,11 +976,11 @@ module mq_peeler (
     if (close_now) begin
       if (!bound_found_reg && bound_any) begin
         bound_found_reg <= 1'b1;
-        bound_addr_reg  <= x_addr_reg;
+        bound_addr_reg <= x_addr_reg;
         bound_layer_reg <= nt_layer;
-        bound_row_reg   <= nt_row;
-        bound_slot_reg  <= nt_slot;
-        bound_dir_reg   <= bound_first_dir;
+        bound_row_reg <= nt_row;
+        bound_slot_reg <= nt_slot;
+        bound_dir_reg <= bound_first_dir;
       end
     end
 
@@ -1044,7 +1039,7 @@ module mq_peeler (
   endgenerate
 
   assign rc_valid = clear_valid;
-  assign rc_addr  = clear_addr;
+  assign rc_addr = clear_addr;
 
   assign sl_valid = sl_valid_next;
   assign sl_write = sl_write_next;

@@ -61,8 +61,7 @@ module mq_peeler_locate (
       for (f_shift = 24; f_shift >= 0; f_shift = f_shift - 1) begin
         f_mul = ((1 << f_shift) + f_divisor - 1) / f_divisor;
         f_excess = f_mul * f_divisor - (1 << f_shift);
-        if ((f_max / f_divisor) * f_excess + (f_divisor - 1) * f_mul < (1 << f_shift))
-          reciprocal_shift = f_shift;
+        if ((f_max / f_divisor) * f_excess + (f_divisor - 1) * f_mul < (1 << f_shift)) reciprocal_shift = f_shift;
       end
     end
   endfunction
@@ -174,20 +173,20 @@ module mq_peeler_locate (
     end
     if (conv_valid_reg[0]) begin
       conv_layer_reg <= layer_quotient;
-      conv_row_reg   <= row_quotient;
-      conv_slot_reg  <= slot_rem;
+      conv_row_reg <= row_quotient;
+      conv_slot_reg <= slot_rem;
     end
     if (conv_load) begin
       conv_layer_reg <= conv_load_layer;
-      conv_row_reg   <= conv_load_row;
-      conv_slot_reg  <= conv_load_slot;
+      conv_row_reg <= conv_load_row;
+      conv_slot_reg <= conv_load_slot;
     end
   end
 
-  assign conv_done  = conv_valid_reg[1];
+  assign conv_done = conv_valid_reg[1];
   assign conv_layer = conv_layer_reg;
-  assign conv_row   = conv_row_reg;
-  assign conv_slot  = conv_slot_reg;
+  assign conv_row = conv_row_reg;
+  assign conv_slot = conv_slot_reg;
 
   // Neighbour table, two sets. The outputs show the selected set, and a start
   // ahead fills the other one.
@@ -201,7 +200,7 @@ module mq_peeler_locate (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      nt_stage_reg  <= 2'd0;
+      nt_stage_reg <= 2'd0;
       nt_select_reg <= 1'b0;
       nt_target_reg <= 1'b0;
     end else begin
@@ -219,15 +218,15 @@ module mq_peeler_locate (
   always @(posedge clk) begin
     if (nt_start || nt_ahead) begin
       nt_layer_reg[nt_start_set] <= nt_layer_next;
-      nt_row_reg[nt_start_set]   <= nt_row_next;
-      nt_slot_reg[nt_start_set]  <= nt_slot_next;
-      nt_addr_reg[nt_start_set]  <= mq_vaddr(nt_layer_next, nt_row_next, nt_slot_next);
+      nt_row_reg[nt_start_set] <= nt_row_next;
+      nt_slot_reg[nt_start_set] <= nt_slot_next;
+      nt_addr_reg[nt_start_set] <= mq_vaddr(nt_layer_next, nt_row_next, nt_slot_next);
     end
   end
 
   wire [MQ_LAYER_W-1:0] fill_layer = nt_layer_reg[nt_target_reg];
-  wire [  MQ_ROW_W-1:0] fill_row = nt_row_reg[nt_target_reg];
-  wire [ MQ_SLOT_W-1:0] fill_slot = nt_slot_reg[nt_target_reg];
+  wire [MQ_ROW_W-1:0] fill_row = nt_row_reg[nt_target_reg];
+  wire [MQ_SLOT_W-1:0] fill_slot = nt_slot_reg[nt_target_reg];
 
   function [MQ_LAYER_W-1:0] far_layer_of;
     input [MQ_LAYER_W-1:0] f_layer;
@@ -247,34 +246,27 @@ module mq_peeler_locate (
       // only the flags are kept
       /* verilator lint_off UNUSEDSIGNAL */
       wire [MQ_NBR_W-1:0] info = mq_neighbour(
-          cfg_distance,
-          job_layers,
-          job_top_open,
-          job_bottom_open,
-          fill_layer,
-          fill_row,
-          fill_slot,
-          DIR
+          cfg_distance, job_layers, job_top_open, job_bottom_open, fill_layer, fill_row, fill_slot, DIR
       );
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (nt_stage_reg == 2'd2) begin
-          exists_reg[nt_target_reg]   <= info[MQ_NBR_W-1];
+          exists_reg[nt_target_reg] <= info[MQ_NBR_W-1];
           boundary_reg[nt_target_reg] <= info[MQ_NBR_W-2];
         end
       end
 
-      assign nt_exists[direction]   = exists_reg[nt_select_reg];
+      assign nt_exists[direction] = exists_reg[nt_select_reg];
       assign nt_boundary[direction] = boundary_reg[nt_select_reg];
     end
   endgenerate
 
-  assign nt_done  = (nt_stage_reg == 2'd1);
+  assign nt_done = (nt_stage_reg == 2'd1);
   assign nt_layer = nt_layer_reg[nt_select_reg];
-  assign nt_row   = nt_row_reg[nt_select_reg];
-  assign nt_slot  = nt_slot_reg[nt_select_reg];
-  assign nt_addr  = nt_addr_reg[nt_select_reg];
+  assign nt_row = nt_row_reg[nt_select_reg];
+  assign nt_slot = nt_slot_reg[nt_select_reg];
+  assign nt_addr = nt_addr_reg[nt_select_reg];
 
   // Far end of one direction of the selected set
   /* verilator lint_off UNUSEDSIGNAL */
@@ -284,7 +276,7 @@ module mq_peeler_locate (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign step_layer = far_layer_of(nt_layer, step_info[MQ_ROW_W+MQ_SLOT_W+:2]);
-  assign step_row   = step_info[MQ_SLOT_W+:MQ_ROW_W];
-  assign step_slot  = step_info[0+:MQ_SLOT_W];
+  assign step_row = step_info[MQ_SLOT_W+:MQ_ROW_W];
+  assign step_slot = step_info[0+:MQ_SLOT_W];
 
 endmodule

@@ -105,11 +105,8 @@ module mq_peeler_node (
 
   // the parent is known to be visited, so it is not probed
   wire self_back = ra_back_self && ((state == ST_NODE_WAIT) || (state == ST_EVAL) || (state == ST_PROBE));
-  wire [MQ_DIRS-1:0] parent_mask = self_back ? mq_dir_bit(
-      ra_dir
-  ) : x_dir_valid_reg ? mq_dir_bit(
-      x_dir_reg
-  ) : {MQ_DIRS{1'b0}};
+  wire [MQ_DIRS-1:0] parent_mask = self_back ? mq_dir_bit(ra_dir) :
+      x_dir_valid_reg ? mq_dir_bit(x_dir_reg) : {MQ_DIRS{1'b0}};
   wire [MQ_DIRS-1:0] probe_left = probe_mask_reg & ~parent_mask;
 
   // Probe candidates from registers
@@ -121,11 +118,11 @@ module mq_peeler_node (
   wire [MQ_VADDR_W-1:0] second_addr = nt_addr + mq_far_offset(nt_odd, second_dir);
   wire skip_first = self_back && (ra_dir == first_dir);
 
-  assign probe_dir  = skip_first ? second_dir : first_dir;
+  assign probe_dir = skip_first ? second_dir : first_dir;
   assign probe_addr = skip_first ? second_addr : first_addr;
-  assign claim_now  = ra_back_probe && !ra_back_mark;
-  assign claim_dir  = ra_tag_dir;
-  assign bound_dir  = bound_dir_reg;
+  assign claim_now = ra_back_probe && !ra_back_mark;
+  assign claim_dir = ra_tag_dir;
+  assign bound_dir = bound_dir_reg;
 
   // Grown edges of the detector
   reg [MQ_DIRS-1:0] grown_next;
@@ -160,7 +157,7 @@ module mq_peeler_node (
 
   always @(posedge clk) begin
     if (nb_back_engine) begin
-      x_self_reg   <= nb_self;
+      x_self_reg <= nb_self;
       x_radius_reg <= nb_radius;
       x_erased_reg <= nb_erased;
     end
@@ -174,7 +171,7 @@ module mq_peeler_node (
     end
 
     if (state == ST_EVAL) begin
-      bound_dir_reg  <= mq_first_dir(bound_next);
+      bound_dir_reg <= mq_first_dir(bound_next);
       probe_mask_reg <= grown_next & ~parent_mask;
       child_mask_reg <= {MQ_DIRS{1'b0}};
     end

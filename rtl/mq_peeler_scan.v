@@ -75,9 +75,7 @@ module mq_peeler_scan (
   reg [TOUCH_INDEX_W:0] list_index_reg;
   reg scan_active_reg;
   reg [MQ_VADDR_W-1:0] scan_addr_reg;
-  wire [MQ_VADDR_W-1:0] scan_last = mq_vaddr(
-      top_layer, MQ_PATCH_ROWS[MQ_ROW_W-1:0] - 1'b1, MQ_PATCH_SLOTS[MQ_SLOT_W-1:0] - 1'b1
-  );
+  wire [MQ_VADDR_W-1:0] scan_last = mq_vaddr(top_layer, MQ_PATCH_ROWS[MQ_ROW_W-1:0] - 1'b1, MQ_PATCH_SLOTS[MQ_SLOT_W-1:0] - 1'b1);
 
   // Candidates
   wire cand_in_ready;

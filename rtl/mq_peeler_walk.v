@@ -157,7 +157,7 @@ module mq_peeler_walk (
   wire [MQ_DIRS-1:0] ra_children = ra_mask & ~mq_dir_bit(ra_dir);
   wire ra_saved = |(ra_mask & mq_dir_bit(ra_dir));
 
-  assign cur_is_root  = cur_dir_reg == MQ_DIR_NONE;
+  assign cur_is_root = cur_dir_reg == MQ_DIR_NONE;
   assign children_any = children_left != 0;
 
   // Parent of the current detector
@@ -176,7 +176,7 @@ module mq_peeler_walk (
   wire walk_down = (((state == ST_NEXT) && (children_left != 0)) || dive) && !walk_search;
 
   assign parent_cached = cache_valid_reg && !walk_search;
-  assign parent_done   = (cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)) == 0;
+  assign parent_done = (cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)) == 0;
 
   always @(posedge clk) begin
     if (!rst_n) cache_valid_reg <= 1'b0;
@@ -202,9 +202,7 @@ module mq_peeler_walk (
   wire move_down = ((state == ST_NEXT) || dive) && (children_left != 0);
   wire word_back = ra_back_self && (entering || (state == ST_UP_WAIT) || (state == ST_EMIT));
   wire [MQ_DIR_W-1:0] word_child_dir = mq_first_dir(ra_children & dirs_from(first_position));
-  wire [MQ_DIR_W-1:0] cache_child_dir = mq_first_dir(
-      cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1)
-  );
+  wire [MQ_DIR_W-1:0] cache_child_dir = mq_first_dir(cache_children_reg & dirs_from({1'b0, cur_back_dir} + 1'b1));
 
   // One sum serves all three, as they never fall in the same cycle.
   reg [MQ_VADDR_W-1:0] sum_base;
@@ -213,14 +211,14 @@ module mq_peeler_walk (
 
   always @(*) begin
     sum_base = nt_addr;
-    sum_odd  = nt_row[0];
-    sum_dir  = cur_dir_reg;
+    sum_odd = nt_row[0];
+    sum_dir = cur_dir_reg;
     if (word_back) begin
       sum_dir = word_child_dir;
     end else if (cached_return) begin
       sum_base = parent_addr_reg;
-      sum_odd  = cache_odd_reg;
-      sum_dir  = cache_child_dir;
+      sum_odd = cache_odd_reg;
+      sum_dir = cache_child_dir;
     end
   end
 
@@ -252,21 +250,21 @@ module mq_peeler_walk (
   reg [MQ_DIR_W-1:0] emit_dir;
 
   always @(*) begin
-    emit_now   = 1'b0;
+    emit_now = 1'b0;
     emit_layer = nt_layer;
-    emit_row   = nt_row;
-    emit_slot  = nt_slot;
-    emit_dir   = cur_dir_reg;
+    emit_row = nt_row;
+    emit_slot = nt_slot;
+    emit_dir = cur_dir_reg;
     case (state)
       ST_LEAVE: emit_now = !walk_search && !cur_is_root && (parity_reg != cur_saved_reg);
       ST_BOUND: begin
-        emit_now   = 1'b1;
+        emit_now = 1'b1;
         emit_layer = bound_layer;
-        emit_row   = bound_row;
-        emit_slot  = bound_slot;
-        emit_dir   = bound_dir;
+        emit_row = bound_row;
+        emit_slot = bound_slot;
+        emit_dir = bound_dir;
       end
-      default:  ;
+      default: ;
     endcase
   end
 
@@ -341,9 +339,9 @@ module mq_peeler_walk (
 
     if (emit_now) begin
       ce_layer_reg <= emit_layer;
-      ce_row_reg   <= emit_row;
-      ce_slot_reg  <= emit_slot;
-      ce_dir_reg   <= emit_dir;
+      ce_row_reg <= emit_row;
+      ce_slot_reg <= emit_slot;
+      ce_dir_reg <= emit_dir;
     end
   end
 

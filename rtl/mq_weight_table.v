@@ -318,8 +318,7 @@ module mq_weight_table (
       if (decode_owner_below) begin
         // the detector in row a + 1 has this qubit as NW or NE
         decode_row = {1'b0, access_high} + 1'b1;
-        if (!decode_west_case && access_high[0])
-          decode_slot = access_low_wide[MQ_SLOT_W+1:1] - 1'b1;
+        if (!decode_west_case && access_high[0]) decode_slot = access_low_wide[MQ_SLOT_W+1:1] - 1'b1;
         else decode_slot = access_low_wide[MQ_SLOT_W+1:1];
         if (access_kind == KIND_SPACE) decode_field = decode_west_case ? FIELD_NW : FIELD_NE;
         else decode_field = decode_west_case ? FIELD_DNW : FIELD_DNE;
@@ -446,8 +445,7 @@ module mq_weight_table (
         ram_rd_addr[bank] = lane_rd_en[bank] ? lane_addr : access_word_reg;
         // the sweep runs to the depth of the even-slot banks
         if (init_busy_reg) ram_wr_en[bank] = {1'b0, init_addr_reg} < BANK_END;
-        else
-          ram_wr_en[bank] = (access_state_reg == ACCESS_MODIFY) && access_write_reg && (access_bank_reg == BANK_SEL);
+        else ram_wr_en[bank] = (access_state_reg == ACCESS_MODIFY) && access_write_reg && (access_bank_reg == BANK_SEL);
       end
 
       // Addresses above BANK_ADDR_W bits are zero for every word this bank holds.

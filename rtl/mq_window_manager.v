@@ -391,7 +391,7 @@ module mq_window_manager #(
             state_reg       <= STATE_CLEAR;
           end else begin
             hcm_valid_reg <= 1'b1;
-            state_reg <= (job_last_reg && (job_type_reg == basis)) ? STATE_LOGICAL : STATE_FRAME;
+            state_reg     <= (job_last_reg && (job_type_reg == basis)) ? STATE_LOGICAL : STATE_FRAME;
           end
         end
 
@@ -644,34 +644,34 @@ module mq_window_manager #(
   );
 
   // Outputs
-  assign job_type = job_type_reg;
-  assign job_layers = job_layers_reg;
-  assign job_top_open = job_top_open_reg;
-  assign job_bottom_open = job_bottom_open_reg;
-  assign job_first = job_first_reg;
-  assign job_final = job_final_reg;
+  assign job_type          = job_type_reg;
+  assign job_layers        = job_layers_reg;
+  assign job_top_open      = job_top_open_reg;
+  assign job_bottom_open   = job_bottom_open_reg;
+  assign job_first         = job_first_reg;
+  assign job_final         = job_final_reg;
   assign job_commit_layers = job_commit_layers_reg;
-  assign load_start = load_start_reg;
-  assign grow_start = grow_start_reg;
-  assign grow_abandon = (state_reg == STATE_GROW) && (stopping || preempt_reg || job_expired_reg);
-  assign peel_start = peel_start_reg;
-  assign clear_start = clear_start_reg;
-  assign init_start = init_start_reg;
-  assign uf_init_start = init_start_reg;
-  assign hcm_valid = hcm_valid_reg;
-  assign hcm_type = job_type_reg;
-  assign hcm_layers = job_commit_layers_reg;
-  assign hist_flush = hist_flush_reg;
-  assign fr_start = ing_first;
-  assign fr_drop = fr_drop_reg;
-  assign soft_reset_done = soft_reset_done_reg;
+  assign load_start        = load_start_reg;
+  assign grow_start        = grow_start_reg;
+  assign grow_abandon      = (state_reg == STATE_GROW) && (stopping || preempt_reg || job_expired_reg);
+  assign peel_start        = peel_start_reg;
+  assign clear_start       = clear_start_reg;
+  assign init_start        = init_start_reg;
+  assign uf_init_start     = init_start_reg;
+  assign hcm_valid         = hcm_valid_reg;
+  assign hcm_type          = job_type_reg;
+  assign hcm_layers        = job_commit_layers_reg;
+  assign hist_flush        = hist_flush_reg;
+  assign fr_start          = ing_first;
+  assign fr_drop           = fr_drop_reg;
+  assign soft_reset_done   = soft_reset_done_reg;
   assign ing_hold          = (state_reg == STATE_INIT) || wt_init_busy || stopping || (running_reg && final_seen);
-  assign st_busy = running_reg || stopping;
-  assign st_aborting = abort_reg;
-  assign st_init_busy = (state_reg == STATE_INIT);
-  assign ev_window = ev_window_reg;
-  assign ev_error = ev_error_reg;
-  assign ev_abort = ev_abort_reg;
+  assign st_busy           = running_reg || stopping;
+  assign st_aborting       = abort_reg;
+  assign st_init_busy      = (state_reg == STATE_INIT);
+  assign ev_window         = ev_window_reg;
+  assign ev_error          = ev_error_reg;
+  assign ev_abort          = ev_abort_reg;
 
   wire unused_bits = ^{job_line_reg[LINE_W-1]};
 
