@@ -13,7 +13,7 @@ Features not built
    * - item
      - state
    * - patch merge controller (lsx)
-     - Not built. The lsx build decodes one patch of d up to 11, ignores MERGE_CFG.TWO_PATCHES and rejects MERGE and SPLIT headers with BAD_KIND. The two-patch mode of :doc:`decoder` and :doc:`interface` is specified, the reference model and the sampler follow it, and :doc:`microarchitecture` (two-patch mode) gives its hardware design, but no RTL implements it.
+     - Partly built. The lsx build has the constants of :doc:`microarchitecture` (two-patch mode), so its layers hold 132 detectors, its row words 11 entries and its window addresses 12 bits, and it decodes one patch with them. ``mq_defs.vh`` has the two-patch geometry functions (``mq_layer_modes``, ``mq_neighbour_modes``, ``mq_vaddr_stride``, ``mq_far_offset_stride``, ``mq_data_qubit_role``), and dv/unit/geometry checks them against the model, but no unit calls them yet. The ingress still walks one patch and sends rows of MQ_PATCH_SLOTS bits, and its round RAMs keep their one-patch shape. The lsx build ignores MERGE_CFG.TWO_PATCHES and rejects MERGE and SPLIT headers with BAD_KIND. The overflow scan of the peeler has not been run in the lsx build since the layer stride grew to 132, and the positions 60 to 131 of each layer that it now reads hold no detector.
    * - two-patch top-level tests (lsx)
      - The 18 two-patch tests in dv/known_failures.txt fail, because the merge controller is not built. At d = 3 the first MERGE header is refused with BAD_KIND, at larger d the longer two-patch FIRST packet ends with LATE_TLAST, and the weighted test stops at a WEIGHT_ADDR write outside the one-patch range.
    * - proofs of the three invariants

@@ -24,7 +24,7 @@ The engine runs one job at a time. A job is one window of one type and has four 
 Parameters and addressing
 -------------------------
 
-Every unit takes the parameter D_MAX (17 in the mem build, 11 in the lsx build) and includes ``mq_defs.vh``. Work memories are addressed by window address ``l * MQ_VPL + u * MQ_SLOTS + s`` with the strides of D_MAX, so window layer l, row u and slot s need no multiply by the live d. At d = 17 this is dense (4,896 detectors in 34 layers). The lsx build's two-patch mode gives each type its own row stride (`Two-patch mode`_).
+Every unit takes the parameters D_MAX (17 in the mem build, 11 in the lsx build) and LSX (0 in the mem build, 1 in the lsx build) and includes ``mq_defs.vh``. Work memories are addressed by window address ``l * MQ_VPL + u * MQ_PATCH_SLOTS + s`` with the strides of D_MAX, so window layer l, row u and slot s need no multiply by the live d. At d = 17 this is dense (4,896 detectors in 34 layers). The lsx build's two-patch mode gives each type its own row stride (`Two-patch mode`_).
 
 The live distance, the window height ``layers`` (1 to 2d), the open-top and open-bottom flags and the type travel with each job. ``mq_neighbour`` gives the far end of any direction, and ``mq_data_qubit`` the data qubit of a space or diagonal direction, both as in :doc:`decoder`.
 
@@ -34,23 +34,26 @@ Memories
 =====================  ===============  =================================================  ============  ============
 memory                 owner            organization                                       mem d = 17    lsx d = 11
 =====================  ===============  =================================================  ============  ============
-detection history      mq_history       104 words of one layer each, 144 events and 144    30.0 k        8.2 k
+detection history      mq_history       104 words of one layer each, 144 events and 144    30.0 k        18.0 k
                                         erasures, both types in one masked 1R1W RAM
-weight table           mq_weight_table  twelve masked slot-word RAMs of 36 x 48, see       20.7 k        8.6 k
+weight table           mq_weight_table  twelve masked slot-word RAMs of 36 x 48, see       20.7 k        19.0 k
                                         below
-radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        9.2 k
+radius memory          mq_growth        7 bits per detector (radius, erased, defect,       34.3 k        20.3 k
                                         active flag), nine banks by layer and row mod 3
-union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        21.1 k
-frontier and dormant   mq_growth        512 x 26 bits (address and last root), two to a    13.3 k        11.3 k
+union-find words       mq_union_find    16 bits per detector, two banks by address parity  78.3 k        46.5 k
+frontier and dormant   mq_growth        512 x 26 bits (address and last root), two to a    13.3 k        12.3 k
                                         row, lent to the peeler as its search list
-touched list           mq_growth        768 x 13 bits, four to a row                       10.0 k        8.4 k
-ingress rounds         mq_ingress       X round RAM of MQ_ROWS x SLOTS bits, Z round RAM   0.6 k         0.2 k
-                                        of MQ_ROWS x 3 SLOTS bits (outcomes, erasures and
-                                        previous outcomes)
-commit buffer          mq_frame         2d rounds x ceil(d^2 / 64) words of 64 bits        10.9 k        2.8 k
-Pauli frame            mq_frame         2 x ceil(d^2 / 64) words of 64 bits                0.6 k         0.3 k
-total                                                                                      198.7 k       70.2 k
-=====================  ===============  =================================================  ============  =====
+touched list           mq_growth        768 x 13 bits, four to a row                       10.0 k        9.2 k
+ingress rounds         mq_ingress       X round RAM of MQ_PATCH_ROWS x MQ_PATCH_SLOTS      0.6 k         0.2 k
+                                        bits, Z round RAM three times as wide (outcomes,
+                                        erasures and previous outcomes)
+commit buffer          mq_frame         2d rounds x MQ_DATA_BEATS words of 64 bits         10.9 k        5.6 k
+Pauli frame            mq_frame         2 x MQ_DATA_BEATS words of 64 bits                 0.6 k         0.5 k
+total                                                                                      198.7 k       131.6 k
+=====================  ===============  =================================================  ============  ============
+
+Both columns are the logical bits that ``make sram`` reports. The lsx column has the two-patch shapes of `Two-patch mode`_, except for the ingress round RAMs, which keep the one-patch shape until the ingress walks both patches.
+
 Inter-unit signals
 ------------------
 
