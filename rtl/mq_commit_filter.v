@@ -4,7 +4,8 @@
 // the history, both or neither. While discard is high, edges are taken and
 // dropped and nothing is held.
 module mq_commit_filter #(
-    parameter D_MAX = 17
+    parameter D_MAX = 17,
+    parameter LSX   = 0
 ) (
     clk,
     rst_n,

@@ -81,8 +81,8 @@ module mq_decoder #(
   wire row_ready;
   wire row_type;
   wire [MQ_ROW_W-1:0] row_index;
-  wire [MQ_SLOTS-1:0] row_events;
-  wire [MQ_SLOTS-1:0] row_erasures;
+  wire [MQ_PATCH_SLOTS-1:0] row_events;
+  wire [MQ_PATCH_SLOTS-1:0] row_erasures;
   wire row_last;
   wire row_final;
   wire hist_space;
@@ -358,7 +358,8 @@ module mq_decoder #(
   );
 
   mq_ingress #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) ingress (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -394,7 +395,8 @@ module mq_decoder #(
   );
 
   mq_history #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) history (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -430,7 +432,8 @@ module mq_decoder #(
   );
 
   mq_weight_table #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) weight_table (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -454,7 +457,8 @@ module mq_decoder #(
   );
 
   mq_growth #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -543,7 +547,8 @@ module mq_decoder #(
   );
 
   mq_union_find #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) union_find (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -580,7 +585,8 @@ module mq_decoder #(
   );
 
   mq_peeler #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) peeler (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -638,7 +644,8 @@ module mq_decoder #(
   );
 
   mq_window_manager #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) window_manager (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -726,7 +733,8 @@ module mq_decoder #(
   );
 
   mq_frame #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) frame (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -4,7 +4,8 @@
 // rounds out of the buffer, writes them back to zero and folds each word into
 // the Pauli frame as it goes.
 module mq_frame #(
-    parameter D_MAX = 17
+    parameter D_MAX = 17,
+    parameter LSX   = 0
 ) (
     clk,
     rst_n,

@@ -64,6 +64,7 @@ module mq_peeler (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   parameter SL_DEPTH = 512;
   parameter TOUCH_INDEX_W = 10;
   `include "mq_defs.vh"
@@ -244,6 +245,7 @@ module mq_peeler (
 
   mq_peeler_scan #(
       .D_MAX(D_MAX),
+      .LSX  (LSX),
       .TOUCH_INDEX_W(TOUCH_INDEX_W)
   ) scan (
       .clk(clk),
@@ -299,7 +301,8 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] step_slot;
 
   mq_peeler_locate #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) locate (
       .clk(clk),
       .rst_n(rst_n),
@@ -355,7 +358,8 @@ module mq_peeler (
   wire [MQ_DIR_W-1:0] ra_dir = ra_answer[WORD_DIR_LSB+:MQ_DIR_W];
 
   mq_peeler_node #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) node (
       .clk(clk),
       .state(state_reg),
@@ -533,7 +537,8 @@ module mq_peeler (
   end
 
   mq_peeler_walk #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) walk (
       .clk(clk),
       .rst_n(rst_n),

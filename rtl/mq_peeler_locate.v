@@ -45,6 +45,7 @@ module mq_peeler_locate (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   // Smallest shift for which the rounded-up reciprocal of f_divisor gives the
@@ -86,8 +87,8 @@ module mq_peeler_locate (
   localparam LAYER_MUL = ((1 << LAYER_SHIFT) + LAYER_DIV - 1) / LAYER_DIV;
   localparam LAYER_MUL_W = $clog2(LAYER_MUL + 1);
   localparam LAYER_PROD_W = LAYER_IN_W + LAYER_MUL_W;
-  localparam ROW_TZ = trailing_zeros(MQ_SLOTS);
-  localparam ROW_DIV = MQ_SLOTS >> ROW_TZ;
+  localparam ROW_TZ = trailing_zeros(MQ_PATCH_SLOTS);
+  localparam ROW_DIV = MQ_PATCH_SLOTS >> ROW_TZ;
   localparam ROW_IN_W = REM_W - ROW_TZ;
   localparam ROW_SHIFT = reciprocal_shift(ROW_DIV, (MQ_VPL - 1) >> ROW_TZ);
   localparam ROW_MUL = ((1 << ROW_SHIFT) + ROW_DIV - 1) / ROW_DIV;
@@ -96,7 +97,7 @@ module mq_peeler_locate (
   localparam [LAYER_MUL_W-1:0] LAYER_MUL_C = LAYER_MUL[LAYER_MUL_W-1:0];
   localparam [ROW_MUL_W-1:0] ROW_MUL_C = ROW_MUL[ROW_MUL_W-1:0];
   localparam [MQ_VADDR_W-1:0] VPL_C = MQ_VPL[MQ_VADDR_W-1:0];
-  localparam [REM_W-1:0] SLOTS_C = MQ_SLOTS[REM_W-1:0];
+  localparam [REM_W-1:0] SLOTS_C = MQ_PATCH_SLOTS[REM_W-1:0];
 
   input wire clk;
   input wire rst_n;

@@ -40,6 +40,7 @@ module mq_peeler_node (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   // neighbourhood entry

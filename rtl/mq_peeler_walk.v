@@ -56,6 +56,7 @@ module mq_peeler_walk (
 );
 
   parameter D_MAX = 17;
+  parameter LSX = 0;
   `include "mq_defs.vh"
 
   // peeler states, shared with mq_peeler

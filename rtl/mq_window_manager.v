@@ -6,7 +6,8 @@
 // preempts the other type's growing job, and an abort or soft reset stops the
 // job, drops the frame's queued records and empties the histories.
 module mq_window_manager #(
-    parameter D_MAX = 17
+    parameter D_MAX = 17,
+    parameter LSX   = 0
 ) (
     clk,
     rst_n,
@@ -571,7 +572,8 @@ module mq_window_manager #(
 
   // Job queue
   mq_job_queue #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) job_queue (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -607,7 +609,8 @@ module mq_window_manager #(
 
   // Commit filter
   mq_commit_filter #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) commit_filter (
       .clk              (clk),
       .rst_n            (rst_n),
