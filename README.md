@@ -33,7 +33,7 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 - Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries.
 - A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise) and a Verilator testbench that compares every record bit for bit.
 
-The two-patch (lattice-surgery) mode of the lsx build is specified, and the reference model, the sampler and the testbench follow it, but its RTL, the patch merge controller among it, is not built yet, so the lsx build decodes one patch. See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
+The two-patch (lattice-surgery) mode of the lsx build is specified, the reference model, the sampler and the testbench follow it, and its hardware design is written. Its RTL is partly built (the lsx build's two-patch memory shapes and geometry functions, the MERGE_CFG.TWO_PATCHES register bit and the patch merge controller, each with its unit test), but no other unit uses them yet, so the lsx build decodes one patch and rejects MERGE and SPLIT headers. See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
 
 ## Running
 
@@ -49,7 +49,7 @@ make lint elab formal coverage mutants test
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
-| SRAM, lsx build at d = 11 (one patch) | 70.2 kbit logical in 30 RAM wrappers, 151.4 kbit in 34 macros | | `make sram` |
+| SRAM, lsx build at d = 11 | 131.6 kbit logical in 30 RAM wrappers (two-patch shapes except the ingress round RAMs), 209.7 kbit in 48 macros | | `make sram` |
 | logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 13,829 cycles from a window becoming ready to its second job's end (mean 6,406) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
