@@ -376,6 +376,11 @@ growth_example                 the growth example of :doc:`decoder` in the latti
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
                                the slow path
 growth_clear                   busy jobs followed by empty and single-defect jobs, nothing left behind
+geometry                       the two-patch geometry functions of ``mq_defs.vh`` at every odd d from 3 to 11,
+                               for one patch and both roles of XX and ZZ merges, every mode of windows one to
+                               three layers high, open and closed top and bottom, every row, slot and
+                               direction, against the model's neighbour, data-qubit and raster functions,
+                               including the far erased bit
 merge_ctrl                     mq_merge_ctrl at D_MAX = 11: BAD_MERGE for every kind and round near 0, R and
                                R - 1 in every state and for several R, no state change without ``hd_accept``,
                                the four clamped layers at lines from 26 below to 26 above t_m and t_s, CORR
