@@ -784,7 +784,8 @@ module mq_decoder #(
 
       // The ingress, commit filter and window manager ports do not exist yet, so they are held inactive.
       mq_merge_ctrl #(
-          .D_MAX(D_MAX)
+          .D_MAX(D_MAX),
+          .LSX  (LSX)
       ) merge_ctrl (
           .clk              (clk),
           .rst_n            (rst_n),

@@ -3,7 +3,8 @@
 // them into window layers of each type. RAW comes from the ingress and CORR
 // from the commit filter, and both are held until the MERGED record is taken.
 module mq_merge_ctrl #(
-    parameter D_MAX = 11
+    parameter D_MAX = 11,
+    parameter LSX   = 1
 ) (
     clk,
     rst_n,

@@ -1,6 +1,7 @@
 // Checker binding for mq_merge_ctrl
 bind mq_merge_ctrl mq_merge_ctrl_checker #(
-    .D_MAX(D_MAX)
+    .D_MAX(D_MAX),
+    .LSX  (LSX)
 ) merge_ctrl_checker (
     .clk            (clk),
     .rst_n          (rst_n),

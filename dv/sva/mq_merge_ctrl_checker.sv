@@ -1,6 +1,7 @@
 // Bound checker for mq_merge_ctrl
 module mq_merge_ctrl_checker #(
-    parameter int D_MAX = 11
+    parameter int D_MAX = 11,
+    parameter int LSX   = 1
 ) (
     clk,
     rst_n,

@@ -33,7 +33,8 @@ module merge_ctrl_tb (
 );
 
   mq_merge_ctrl #(
-      .D_MAX(11)
+      .D_MAX(11),
+      .LSX  (1)
   ) merge_ctrl (
       .clk              (clk),
       .rst_n            (rst_n),
