@@ -631,6 +631,12 @@ function automatic [MQ_QADDR_W-1:0] mq_data_qubit_role;
   reg [MQ_QADDR_W-1:0] f_c;
   reg [MQ_QADDR_W-1:0] f_wide_d;
   reg [MQ_QADDR_W-1:0] f_row_base;
+  // the upper bits are zero at every legal position, and they keep the
+  // padding positive where MQ_QADDR_W equals MQ_D_W (D_MAX = 3)
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MQ_QADDR_W+MQ_D_W:0] f_r_wide;
+  reg [MQ_QADDR_W+MQ_D_W:0] f_c_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
   begin
     f_north = (f_dir == MQ_DIR_NW) || (f_dir == MQ_DIR_NE) || (f_dir == MQ_DIR_DNW) || (f_dir == MQ_DIR_DNE);
     f_west = (f_dir == MQ_DIR_NW) || (f_dir == MQ_DIR_SW) || (f_dir == MQ_DIR_DNW) || (f_dir == MQ_DIR_USW);
@@ -641,12 +647,14 @@ function automatic [MQ_QADDR_W-1:0] mq_data_qubit_role;
     f_b = f_v - (f_west ? 7'd1 : 7'd0);
     f_wide_d = {{(MQ_QADDR_W - MQ_D_W) {1'b0}}, f_distance};
     if (f_turned) begin
-      f_r = {{(MQ_QADDR_W - MQ_D_W - 1) {1'b0}}, f_d - 1'b1 - f_b};
-      f_c = {{(MQ_QADDR_W - MQ_D_W - 1) {1'b0}}, f_a};
+      f_r_wide = {{MQ_QADDR_W{1'b0}}, f_d - 1'b1 - f_b};
+      f_c_wide = {{MQ_QADDR_W{1'b0}}, f_a};
     end else begin
-      f_r = {{(MQ_QADDR_W - MQ_D_W - 1) {1'b0}}, f_a};
-      f_c = {{(MQ_QADDR_W - MQ_D_W - 1) {1'b0}}, f_b};
+      f_r_wide = {{MQ_QADDR_W{1'b0}}, f_a};
+      f_c_wide = {{MQ_QADDR_W{1'b0}}, f_b};
     end
+    f_r = f_r_wide[MQ_QADDR_W-1:0];
+    f_c = f_c_wide[MQ_QADDR_W-1:0];
     f_row_base = f_r * f_wide_d;
     if (f_c < f_wide_d) mq_data_qubit_role = f_row_base + f_c;
     else if (f_c > f_wide_d) mq_data_qubit_role = f_square + f_row_base + f_c - f_wide_d - 1'b1;
