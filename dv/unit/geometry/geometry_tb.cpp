@@ -211,6 +211,11 @@ int main(int argc, char **argv) {
     }
   }
 
+  tb.final();
+#if VM_COVERAGE
+  write_coverage(*context, "geometry");
+#endif
+
   std::printf("geometry: %ld edges, %ld merge-boundary, %ld with the far erased bit, %ld qubits, %ld modes, %ld "
               "errors\n",
               counts.edges, counts.merge_edges, counts.far_erased, counts.qubits, counts.mode_checks, counts.errors);
