@@ -1,7 +1,7 @@
 Code coverage
 =============
 
-We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.2 %, branches 99.1 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
+We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.3 %, branches 99.1 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
 
 A line is a source line inside a procedural block that Verilator instruments, and it counts as covered when any test executes it. A branch is one arm of an ``if``, ``else`` or ``case`` item that shares its line with another arm, or one side of a ``?:`` operator, as ``verilator_coverage --write-info`` exports them in lcov form. Continuous assignments carry no line point, only the branches of their ``?:`` operators.
 
@@ -39,13 +39,13 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-20, after the area revision, with 73 tests passing, none failing and the 18 two-patch tests of :doc:`known_issues` failing as known. The run counted the two constant functions of the peeler's address conversion, which were then added to the exclusions below, and its data were reported again with them. The totals after the exclusions were:
+``make coverage`` was last run on 2026-12-20 by ``.ci/run``, after the area revision and the first two-patch items, with 75 tests passing, none failing and the 18 two-patch tests of :doc:`known_issues` failing as known. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3290 / 3316      99.2 %
-branches    4062 / 4100      99.1 %
+lines       3377 / 3400      99.3 %
+branches    4177 / 4213      99.1 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -54,10 +54,10 @@ The least covered files were:
 file                          lines   branches
 ============================  ======  ========
 ``mq_window_manager.v``       94.3 %  94.0 %
-``mq_frame.v``                97.0 %  96.8 %
-``mq_weight_table.v``         97.7 %  97.7 %
+``mq_frame.v``                97.0 %  96.3 %
 ``mq_commit_filter.v``        100 %   97.9 %
 ``mq_peeler.v``               98.0 %  98.0 %
+``mq_csr.v``                  100 %   98.7 %
 ============================  ======  ========
 
 The uncovered lines of these files were not analysed one by one after the revision. An earlier run named the watchdog end of a job and soft reset in some states for the window manager, and distances 13 and 15 for the frame unit.

@@ -11,7 +11,7 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (23 minutes, on a machine busy with other builds) the two forest proofs took 193 s and 303 s, the history proof 691 s and the window manager proof 96 s, all tasks of a proof included. The limit is 600 s per task, because these proofs run much longer on a busy machine.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (12 minutes, in ``.ci/run``) the two forest proofs took 176 s and 269 s, the history proof 123 s and the window manager proof 114 s, all tasks of a proof included. An earlier run on a machine busy with other builds took 23 minutes, with 691 s for the history proof. The limit is 600 s per task, because these proofs run much longer on a busy machine.
 
 Method
 ------

@@ -69,4 +69,4 @@ Weaknesses
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
-     - make formal took 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The history proof's cover task and the one-lane forest proof come closest to the limit.
+     - make formal took 12 minutes in the last .ci/run and 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The one-lane forest proof (269 s) and, on a busy machine, the history proof's cover task come closest to the limit.

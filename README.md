@@ -41,7 +41,7 @@ The two-patch (lattice-surgery) mode of the lsx build is specified, the referenc
 make lint elab formal coverage mutants test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps. `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` also prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` also prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
 
 ## Measured results
 
@@ -56,7 +56,7 @@ make lint elab formal coverage mutants test
 | reaction time at d = 17, same run | 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
 | cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 929 / 1,683, peel 1,744 / 2,798, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
-| line and branch coverage of rtl/ | 99.2 % lines, 99.1 % branches | 90 % | `make coverage` |
+| line and branch coverage of rtl/ | 99.3 % lines, 99.1 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 9 in the lsx build (one patch); the 18 two-patch tests fail as known issues | bit-exact | `make test` |
 | mutation table | 29 deliberate one-line faults: 27 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
 | proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8) | | `make formal` |
