@@ -81,15 +81,15 @@ module mq_decoder #(
   wire row_ready;
   wire row_type;
   wire [MQ_ROW_W-1:0] row_index;
-  wire [MQ_PATCH_SLOTS-1:0] row_events;
-  wire [MQ_PATCH_SLOTS-1:0] row_erasures;
+  wire [MQ_SLOTS-1:0] row_events;
+  wire [MQ_SLOTS-1:0] row_erasures;
   wire row_last;
   wire row_final;
   wire hist_space;
   wire ing_first;
   wire ing_round_done;
   wire ing_final_done;
-  wire ing_raw_parity;
+  wire [1:0] ing_raw_parity;
   wire ing_abort;
   wire [7:0] ing_error_code;
   wire [MQ_ROUND_W-1:0] ing_error_round;
@@ -97,6 +97,34 @@ module mq_decoder #(
   wire ev_round;
   wire ev_defects;
   wire [DEFECT_COUNT_W-1:0] ev_defects_count;
+
+  // two-patch mode: ingress headers, merge layers and the MERGED record
+  localparam [MQ_MLAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
+  wire hd_valid;
+  wire [3:0] hd_kind;
+  wire [MQ_ROUND_W-1:0] hd_round;
+  wire hd_bad_merge;
+  wire hd_accept;
+  wire ing_seam_valid;
+  wire ing_seam_parity;
+  wire mc_merged;
+  wire [MQ_ROUND_W:0] line_x;
+  wire [MQ_ROUND_W:0] line_z;
+  wire [MQ_MLAYER_W-1:0] merge_layer_x;
+  wire [MQ_MLAYER_W-1:0] merge_layer_z;
+  wire [MQ_MLAYER_W-1:0] split_layer_x;
+  wire [MQ_MLAYER_W-1:0] split_layer_z;
+  wire job_measured;
+  wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  wire [MQ_MLAYER_W-1:0] job_split_layer;
+  wire mc_merged_due;
+  wire mc_merged_taken;
+  wire [MQ_ROUND_W-1:0] mc_merge_round;
+  wire mc_raw;
+  wire mc_corr;
+  wire cf_corr;
+  wire rq_patch;
+  wire rq_corr;
 
   // history
   wire hrd_valid;
@@ -248,7 +276,7 @@ module mq_decoder #(
   wire fl_type;
   wire [MQ_LAYER_W-1:0] fl_round;
   wire [MQ_QADDR_W-1:0] fl_qubit;
-  wire fl_cut;
+  wire [1:0] fl_cut;
   wire rq_valid;
   wire rq_ready;
   wire [3:0] rq_kind;
@@ -363,6 +391,16 @@ module mq_decoder #(
   ) ingress (
       .clk             (clk),
       .rst_n           (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .cfg_merge_xx          (cfg_merge_xx),
+      .hd_valid              (hd_valid),
+      .hd_kind               (hd_kind),
+      .hd_round              (hd_round),
+      .hd_bad_merge          (hd_bad_merge),
+      .hd_accept             (hd_accept),
+      .ing_seam_valid        (ing_seam_valid),
+      .ing_seam_parity       (ing_seam_parity),
+      .mc_merged             (mc_merged),
       .cfg_distance    (cfg_distance),
       .cfg_rounds      (cfg_rounds),
       .cfg_basis       (cfg_basis),
@@ -400,6 +438,8 @@ module mq_decoder #(
   ) history (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .cfg_merge_xx          (cfg_merge_xx),
       .cfg_distance (cfg_distance),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
@@ -437,6 +477,8 @@ module mq_decoder #(
   ) weight_table (
       .clk         (clk),
       .rst_n       (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .cfg_merge_xx          (cfg_merge_xx),
       .cfg_distance(cfg_distance),
       .wrd_valid   (wrd_valid),
       .wrd_type    (wrd_type),
@@ -462,6 +504,10 @@ module mq_decoder #(
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .job_measured          (job_measured),
+      .job_merge_layer       (job_merge_layer),
+      .job_split_layer       (job_split_layer),
       .cfg_distance(cfg_distance),
       .cfg_watchdog(cfg_watchdog),
       .job_type    (job_type),
@@ -590,6 +636,10 @@ module mq_decoder #(
   ) peeler (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .job_measured          (job_measured),
+      .job_merge_layer       (job_merge_layer),
+      .job_split_layer       (job_split_layer),
       .cfg_distance (cfg_distance),
       .job_type     (job_type),
       .job_layers   (job_layers),
@@ -649,6 +699,25 @@ module mq_decoder #(
   ) window_manager (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .cfg_merge_xx          (cfg_merge_xx),
+      .merge_layer_x         (merge_layer_x),
+      .merge_layer_z         (merge_layer_z),
+      .split_layer_x         (split_layer_x),
+      .split_layer_z         (split_layer_z),
+      .mc_merged_due         (mc_merged_due),
+      .mc_merge_round        (mc_merge_round),
+      .mc_raw                (mc_raw),
+      .mc_corr               (mc_corr),
+      .line_x                (line_x),
+      .line_z                (line_z),
+      .job_measured          (job_measured),
+      .job_merge_layer       (job_merge_layer),
+      .job_split_layer       (job_split_layer),
+      .mc_merged_taken       (mc_merged_taken),
+      .cf_corr               (cf_corr),
+      .rq_patch              (rq_patch),
+      .rq_corr               (rq_corr),
       .cfg_distance          (cfg_distance),
       .cfg_rounds            (cfg_rounds),
       .cfg_basis             (cfg_basis),
@@ -738,6 +807,10 @@ module mq_decoder #(
   ) frame (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_two_patches       (cfg_two_patches),
+      .cfg_merge_xx          (cfg_merge_xx),
+      .rq_patch              (rq_patch),
+      .rq_corr               (rq_corr),
       .cfg_distance   (cfg_distance),
       .fr_start       (fr_start),
       .fl_valid       (fl_valid),
@@ -765,24 +838,10 @@ module mq_decoder #(
       .ev_error_sent  (ev_error_sent)
   );
 
-  // Two-patch merge control, lsx build only
+  // Two-patch merge control, lsx build only. The mem build holds every
+  // merge signal inactive: no round is seen and no header is flagged.
   generate
     if (LSX != 0) begin : g_merge
-      localparam MODE_LAYER_W = MQ_LAYER_W + 1;
-      localparam [MODE_LAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
-
-      wire hd_bad_merge;
-      wire mc_merged;
-      wire [MODE_LAYER_W-1:0] merge_layer_x;
-      wire [MODE_LAYER_W-1:0] merge_layer_z;
-      wire [MODE_LAYER_W-1:0] split_layer_x;
-      wire [MODE_LAYER_W-1:0] split_layer_z;
-      wire mc_merged_due;
-      wire [MQ_ROUND_W-1:0] mc_merge_round;
-      wire mc_raw;
-      wire mc_corr;
-
-      // The ingress, commit filter and window manager ports do not exist yet, so they are held inactive.
       mq_merge_ctrl #(
           .D_MAX(D_MAX),
           .LSX  (LSX)
@@ -792,47 +851,45 @@ module mq_decoder #(
           .cfg_two_patches  (cfg_two_patches),
           .cfg_merge_xx     (cfg_merge_xx),
           .cfg_rounds       (cfg_rounds),
-          .hd_valid         (1'b0),
-          .hd_kind          (4'd0),
-          .hd_round         ({MQ_ROUND_W{1'b0}}),
+          .hd_valid         (hd_valid),
+          .hd_kind          (hd_kind),
+          .hd_round         (hd_round),
           .hd_bad_merge     (hd_bad_merge),
-          .hd_accept        (1'b0),
+          .hd_accept        (hd_accept),
           .ing_first        (ing_first),
-          .ing_seam_valid   (1'b0),
-          .ing_seam_parity  (1'b0),
+          .ing_seam_valid   (ing_seam_valid),
+          .ing_seam_parity  (ing_seam_parity),
           .mc_merged        (mc_merged),
-          .line_x           ({(MQ_ROUND_W + 1) {1'b0}}),
-          .line_z           ({(MQ_ROUND_W + 1) {1'b0}}),
+          .line_x           (line_x),
+          .line_z           (line_z),
           .merge_layer_x    (merge_layer_x),
           .merge_layer_z    (merge_layer_z),
           .split_layer_x    (split_layer_x),
           .split_layer_z    (split_layer_z),
-          .cf_corr          (1'b0),
-          .job_measured     (1'b0),
-          .job_merge_layer  (LAYER_NOT_SEEN),
+          .cf_corr          (cf_corr),
+          .job_measured     (job_measured),
+          .job_merge_layer  (job_merge_layer),
           .job_commit_layers(job_commit_layers),
           .mc_merged_due    (mc_merged_due),
-          .mc_merged_taken  (1'b0),
+          .mc_merged_taken  (mc_merged_taken),
           .mc_merge_round   (mc_merge_round),
           .mc_raw           (mc_raw),
           .mc_corr          (mc_corr),
           .mc_clear         (ing_abort || soft_reset_done)
       );
-
-      wire unused_merge_outputs = ^{
-        hd_bad_merge,
-        mc_merged,
-        merge_layer_x,
-        merge_layer_z,
-        split_layer_x,
-        split_layer_z,
-        mc_merged_due,
-        mc_merge_round,
-        mc_raw,
-        mc_corr
-      };
     end else begin : g_no_merge
-      wire unused_merge = ^{cfg_merge_xx, cfg_two_patches, job_commit_layers};
+      assign hd_bad_merge   = 1'b0;
+      assign mc_merged      = 1'b0;
+      assign merge_layer_x  = LAYER_NOT_SEEN;
+      assign merge_layer_z  = LAYER_NOT_SEEN;
+      assign split_layer_x  = LAYER_NOT_SEEN;
+      assign split_layer_z  = LAYER_NOT_SEEN;
+      assign mc_merged_due  = 1'b0;
+      assign mc_merge_round = {MQ_ROUND_W{1'b0}};
+      assign mc_raw         = 1'b0;
+      assign mc_corr        = 1'b0;
+      wire unused_merge = ^{hd_valid, hd_kind, hd_round, hd_accept, ing_seam_valid, ing_seam_parity, line_x, line_z,
+                            mc_merged_taken, cf_corr, job_commit_layers};
     end
   endgenerate
 

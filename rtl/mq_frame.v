@@ -9,6 +9,10 @@ module mq_frame #(
 ) (
     clk,
     rst_n,
+    cfg_two_patches,
+    cfg_merge_xx,
+    rq_patch,
+    rq_corr,
     cfg_distance,
     fr_start,
     fl_valid,
@@ -40,6 +44,10 @@ module mq_frame #(
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire cfg_merge_xx;
+  input wire rq_patch;
+  input wire rq_corr;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire fr_start;
   input wire fl_valid;
@@ -47,7 +55,7 @@ module mq_frame #(
   input wire fl_type;
   input wire [MQ_LAYER_W-1:0] fl_round;
   input wire [MQ_QADDR_W-1:0] fl_qubit;
-  input wire fl_cut;
+  input wire [1:0] fl_cut;
   input wire rq_valid;
   output wire rq_ready;
   input wire [3:0] rq_kind;
@@ -202,7 +210,7 @@ module mq_frame #(
   always @(posedge clk) begin
     flip1_addr_reg <= flip_addr;
     flip1_bit_reg  <= fl_qubit[5:0];
-    flip1_cut_reg  <= fl_cut;
+    flip1_cut_reg  <= fl_cut[0];
     flip2_cut_reg  <= flip1_cut_reg;
   end
 
@@ -505,5 +513,10 @@ module mq_frame #(
       (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
 
   wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped};
+
+
+  // Two-patch ports, not used by this unit yet
+  wire unused_cut_b = fl_cut[1];
+  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx, rq_patch, rq_corr};
 
 endmodule

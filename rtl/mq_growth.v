@@ -7,6 +7,10 @@
 module mq_growth (
     clk,
     rst_n,
+    cfg_two_patches,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     cfg_distance,
     cfg_watchdog,
     job_type,
@@ -127,6 +131,10 @@ module mq_growth (
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire job_measured;
+  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  input wire [MQ_MLAYER_W-1:0] job_split_layer;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire [MQ_CYCLE_W-1:0] cfg_watchdog;
 
@@ -793,5 +801,9 @@ module mq_growth (
       end
     end
   end
+
+
+  // Two-patch ports, not used by this unit yet
+  wire unused_two_patch_ports = ^{cfg_two_patches, job_measured, job_merge_layer, job_split_layer};
 
 endmodule

@@ -10,6 +10,8 @@ module mq_history #(
 ) (
     clk,
     rst_n,
+    cfg_two_patches,
+    cfg_merge_xx,
     cfg_distance,
     row_valid,
     row_ready,
@@ -52,13 +54,15 @@ module mq_history #(
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire cfg_merge_xx;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire row_valid;
   output wire row_ready;
   input wire row_type;
   input wire [MQ_ROW_W-1:0] row_index;
-  input wire [MQ_PATCH_SLOTS-1:0] row_events;
-  input wire [MQ_PATCH_SLOTS-1:0] row_erasures;
+  input wire [MQ_SLOTS-1:0] row_events;
+  input wire [MQ_SLOTS-1:0] row_erasures;
   input wire row_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // The class of a layer is tracked by the window manager
@@ -285,7 +289,9 @@ module mq_history #(
   endgenerate
 
   wire [MQ_PATCH_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg[MQ_PATCH_ROW_W-1:0]];
-  wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : row_events;
+  wire [MQ_PATCH_SLOTS-1:0] patch_row_events = row_events[MQ_PATCH_SLOTS-1:0];
+  wire [MQ_PATCH_SLOTS-1:0] patch_row_erasures = row_erasures[MQ_PATCH_SLOTS-1:0];
+  wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : patch_row_events;
   localparam PAD_W = MQ_VPL - MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
 
   wire [WORD_W-1:0] write_data;
@@ -294,12 +300,12 @@ module mq_history #(
     if (PAD_W > 0) begin : g_padded
       assign write_data = {
         {PAD_W{1'b0}},
-        {MQ_PATCH_ROWS{row_erasures}},
+        {MQ_PATCH_ROWS{patch_row_erasures}},
         {PAD_W{1'b0}},
         {MQ_PATCH_ROWS{write_row_events}}
       };
     end else begin : g_dense
-      assign write_data = {{MQ_PATCH_ROWS{row_erasures}}, {MQ_PATCH_ROWS{write_row_events}}};
+      assign write_data = {{MQ_PATCH_ROWS{patch_row_erasures}}, {MQ_PATCH_ROWS{write_row_events}}};
     end
   endgenerate
 
@@ -331,5 +337,14 @@ module mq_history #(
   assign hrd_rvalid = read_stage2_reg;
   assign hrd_events = read_word[MQ_VPL-1:0];
   assign hrd_erasures = read_word[WORD_W-1:MQ_VPL];
+
+
+  // Two-patch ports, not used by this unit yet
+  generate
+    if (MQ_SLOTS > MQ_PATCH_SLOTS) begin : g_row_wide
+      wire unused_row_upper = ^{row_events[MQ_SLOTS-1:MQ_PATCH_SLOTS], row_erasures[MQ_SLOTS-1:MQ_PATCH_SLOTS]};
+    end
+  endgenerate
+  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx};
 
 endmodule

@@ -11,6 +11,16 @@ module mq_ingress #(
 ) (
     clk,
     rst_n,
+    cfg_two_patches,
+    cfg_merge_xx,
+    hd_bad_merge,
+    mc_merged,
+    hd_valid,
+    hd_kind,
+    hd_round,
+    hd_accept,
+    ing_seam_valid,
+    ing_seam_parity,
     cfg_distance,
     cfg_rounds,
     cfg_basis,
@@ -67,6 +77,16 @@ module mq_ingress #(
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire cfg_merge_xx;
+  input wire hd_bad_merge;
+  input wire mc_merged;
+  output wire hd_valid;
+  output wire [3:0] hd_kind;
+  output wire [MQ_ROUND_W-1:0] hd_round;
+  output wire hd_accept;
+  output wire ing_seam_valid;
+  output wire ing_seam_parity;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire [MQ_ROUND_W-1:0] cfg_rounds;
   input wire cfg_basis;
@@ -80,15 +100,15 @@ module mq_ingress #(
   input wire row_ready;
   output wire row_type;
   output wire [MQ_ROW_W-1:0] row_index;
-  output wire [MQ_PATCH_SLOTS-1:0] row_events;
-  output wire [MQ_PATCH_SLOTS-1:0] row_erasures;
+  output wire [MQ_SLOTS-1:0] row_events;
+  output wire [MQ_SLOTS-1:0] row_erasures;
   output wire row_last;
   output wire row_final;
   input wire hist_space;
   output wire ing_first;
   output wire ing_round_done;
   output wire ing_final_done;
-  output wire ing_raw_parity;
+  output wire [1:0] ing_raw_parity;
   output wire ing_abort;
   output wire [CODE_W-1:0] ing_error_code;
   output wire [MQ_ROUND_W-1:0] ing_error_round;
@@ -755,18 +775,35 @@ module mq_ingress #(
   assign row_valid = row_valid_reg;
   assign row_type = row_type_reg;
   assign row_index = row_index_reg;
-  assign row_events = row_events_reg;
-  assign row_erasures = row_erasures_reg;
   assign row_last = row_last_reg;
   assign row_final = row_final_reg;
   assign ing_round_done = round_done_reg;
   assign ing_final_done = final_done_reg;
-  assign ing_raw_parity = raw_parity_reg;
+  assign ing_raw_parity = {1'b0, raw_parity_reg};
   assign ing_abort = abort_pulse_reg;
   assign ing_error_code = error_code_reg;
   assign ing_error_round = error_round_reg;
   assign ev_round = round_done_reg || final_done_reg;
   assign ev_defects = defects_valid_reg;
   assign ev_defects_count = defects_count_reg;
+
+
+  // Two-patch ports, not used by this unit yet
+  assign hd_valid = 1'b0;
+  assign hd_kind = 4'd0;
+  assign hd_round = {MQ_ROUND_W{1'b0}};
+  assign hd_accept = 1'b0;
+  assign ing_seam_valid = 1'b0;
+  assign ing_seam_parity = 1'b0;
+  generate
+    if (MQ_SLOTS > MQ_PATCH_SLOTS) begin : g_row_wide
+      assign row_events = {{(MQ_SLOTS - MQ_PATCH_SLOTS) {1'b0}}, row_events_reg};
+      assign row_erasures = {{(MQ_SLOTS - MQ_PATCH_SLOTS) {1'b0}}, row_erasures_reg};
+    end else begin : g_row_patch
+      assign row_events = row_events_reg;
+      assign row_erasures = row_erasures_reg;
+    end
+  endgenerate
+  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged};
 
 endmodule

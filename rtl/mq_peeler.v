@@ -10,6 +10,10 @@
 module mq_peeler (
     clk,
     rst_n,
+    cfg_two_patches,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     cfg_distance,
     job_type,
     job_layers,
@@ -126,6 +130,10 @@ module mq_peeler (
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire job_measured;
+  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  input wire [MQ_MLAYER_W-1:0] job_split_layer;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire job_type;
   input wire [MQ_LAYER_W-1:0] job_layers;
@@ -1045,5 +1053,9 @@ module mq_peeler (
   assign sl_write = sl_write_next;
   assign sl_index = sl_index_next;
   assign sl_wdata = sl_wdata_next;
+
+
+  // Two-patch ports, not used by this unit yet
+  wire unused_two_patch_ports = ^{cfg_two_patches, job_measured, job_merge_layer, job_split_layer};
 
 endmodule

@@ -7,6 +7,8 @@
 module mq_weight_table (
     clk,
     rst_n,
+    cfg_two_patches,
+    cfg_merge_xx,
     cfg_distance,
     wrd_valid,
     wrd_type,
@@ -81,6 +83,8 @@ module mq_weight_table (
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire cfg_merge_xx;
   input wire [MQ_D_W-1:0] cfg_distance;
 
   input wire wrd_valid;
@@ -489,5 +493,9 @@ module mq_weight_table (
   assign wt_rsp_valid = wt_rsp_valid_reg;
   assign wt_rsp_data  = wt_rsp_data_reg;
   assign wt_init_busy = init_busy_reg;
+
+
+  // Two-patch ports, not used by this unit yet
+  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx};
 
 endmodule

@@ -11,6 +11,25 @@ module mq_window_manager #(
 ) (
     clk,
     rst_n,
+    cfg_two_patches,
+    cfg_merge_xx,
+    merge_layer_x,
+    merge_layer_z,
+    split_layer_x,
+    split_layer_z,
+    mc_merged_due,
+    mc_merge_round,
+    mc_raw,
+    mc_corr,
+    line_x,
+    line_z,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
+    mc_merged_taken,
+    cf_corr,
+    rq_patch,
+    rq_corr,
     cfg_distance,
     cfg_rounds,
     cfg_basis,
@@ -98,6 +117,25 @@ module mq_window_manager #(
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire cfg_merge_xx;
+  input wire [MQ_MLAYER_W-1:0] merge_layer_x;
+  input wire [MQ_MLAYER_W-1:0] merge_layer_z;
+  input wire [MQ_MLAYER_W-1:0] split_layer_x;
+  input wire [MQ_MLAYER_W-1:0] split_layer_z;
+  input wire mc_merged_due;
+  input wire [MQ_ROUND_W-1:0] mc_merge_round;
+  input wire mc_raw;
+  input wire mc_corr;
+  output wire [MQ_ROUND_W:0] line_x;
+  output wire [MQ_ROUND_W:0] line_z;
+  output wire job_measured;
+  output wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  output wire [MQ_MLAYER_W-1:0] job_split_layer;
+  output wire mc_merged_taken;
+  output wire cf_corr;
+  output wire rq_patch;
+  output wire rq_corr;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire [MQ_ROUND_W-1:0] cfg_rounds;
   input wire cfg_basis;
@@ -109,7 +147,7 @@ module mq_window_manager #(
   input wire ing_first;
   input wire ing_round_done;
   input wire ing_final_done;
-  input wire ing_raw_parity;
+  input wire [1:0] ing_raw_parity;
   input wire ing_abort;
   input wire [7:0] ing_error_code;
   input wire [MQ_ROUND_W-1:0] ing_error_round;
@@ -150,7 +188,7 @@ module mq_window_manager #(
   output wire fl_type;
   output wire [MQ_LAYER_W-1:0] fl_round;
   output wire [MQ_QADDR_W-1:0] fl_qubit;
-  output wire fl_cut;
+  output wire [1:0] fl_cut;
   output wire htg_valid;
   input wire htg_ready;
   output wire htg_type;
@@ -179,6 +217,8 @@ module mq_window_manager #(
   output wire [31:0] ev_window_cycles_value;
   output wire ev_error;
   output wire ev_abort;
+
+  wire fl_cut_a;
 
   // Round numbers run to R + 1 once the basis type's final layer is committed.
   localparam LINE_W = MQ_ROUND_W + 1;
@@ -586,7 +626,7 @@ module mq_window_manager #(
       .ing_first             (ing_first),
       .ing_round_done        (ing_round_done),
       .ing_final_done        (ing_final_done),
-      .ing_raw_parity        (ing_raw_parity),
+      .ing_raw_parity        (ing_raw_parity[0]),
       .commit_valid          (commit_valid),
       .commit_type           (job_type_reg),
       .commit_last           (job_last_reg),
@@ -634,7 +674,7 @@ module mq_window_manager #(
       .fl_type          (fl_type),
       .fl_round         (fl_round),
       .fl_qubit         (fl_qubit),
-      .fl_cut           (fl_cut),
+      .fl_cut           (fl_cut_a),
       .htg_valid        (htg_valid),
       .htg_ready        (htg_ready),
       .htg_type         (htg_type),
@@ -674,5 +714,20 @@ module mq_window_manager #(
   assign ev_abort          = ev_abort_reg;
 
   wire unused_bits = ^{job_line_reg[LINE_W-1]};
+
+
+  // Two-patch ports, not used by this unit yet
+  assign line_x = {(MQ_ROUND_W + 1) {1'b0}};
+  assign line_z = {(MQ_ROUND_W + 1) {1'b0}};
+  assign job_measured = 1'b0;
+  assign job_merge_layer = MQ_LAYERS + 1;
+  assign job_split_layer = MQ_LAYERS + 1;
+  assign mc_merged_taken = 1'b0;
+  assign cf_corr = 1'b0;
+  assign rq_patch = 1'b0;
+  assign rq_corr = 1'b0;
+  assign fl_cut = {1'b0, fl_cut_a};
+  wire unused_raw_parity_b = ing_raw_parity[1];
+  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx, merge_layer_x, merge_layer_z, split_layer_x, split_layer_z, mc_merged_due, mc_merge_round, mc_raw, mc_corr};
 
 endmodule

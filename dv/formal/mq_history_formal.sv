@@ -72,6 +72,8 @@ module mq_history_formal (
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_two_patches(1'b0),
+      .cfg_merge_xx (1'b0),
       .cfg_distance (DISTANCE),
       .row_valid    (row_valid),
       .row_ready    (row_ready),

@@ -97,7 +97,7 @@ module mq_window_manager_formal (
   logic fl_type;
   logic [MQ_LAYER_W-1:0] fl_round;
   logic [MQ_QADDR_W-1:0] fl_qubit;
-  logic fl_cut;
+  logic [1:0] fl_cut;
   logic htg_valid;
   logic htg_type;
   logic [MQ_LAYER_W-1:0] htg_layer;
@@ -124,11 +124,24 @@ module mq_window_manager_formal (
   logic ev_error;
   logic ev_abort;
 
+  // one-patch mode: no merge round is ever seen
+  localparam [MQ_MLAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
+
   mq_window_manager #(
       .D_MAX(D_MAX)
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .cfg_two_patches       (1'b0),
+      .cfg_merge_xx          (1'b0),
+      .merge_layer_x         (LAYER_NOT_SEEN),
+      .merge_layer_z         (LAYER_NOT_SEEN),
+      .split_layer_x         (LAYER_NOT_SEEN),
+      .split_layer_z         (LAYER_NOT_SEEN),
+      .mc_merged_due         (1'b0),
+      .mc_merge_round        ({MQ_ROUND_W{1'b0}}),
+      .mc_raw                (1'b0),
+      .mc_corr               (1'b0),
       .cfg_distance          (DISTANCE),
       .cfg_rounds            (cfg_rounds),
       .cfg_basis             (cfg_basis),
@@ -140,7 +153,7 @@ module mq_window_manager_formal (
       .ing_first             (ing_first),
       .ing_round_done        (ing_round_done),
       .ing_final_done        (ing_final_done),
-      .ing_raw_parity        (ing_raw_parity),
+      .ing_raw_parity        ({1'b0, ing_raw_parity}),
       .ing_abort             (ing_abort),
       .ing_error_code        (ing_error_code),
       .ing_error_round       (ing_error_round),

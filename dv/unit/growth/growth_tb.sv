@@ -106,6 +106,9 @@ module growth_tb #(
       (growth.issue.g_lane[1].lane.emit_have && growth.issue.g_lane[1].lane.emit_recheck &&
        !growth.issue.g_lane[1].lane.recheck_space);
 
+  // one-patch windows: no merge round is ever seen
+  localparam logic [6:0] LAYER_NOT_SEEN = 7'd35;  // MQ_LAYERS + 1 at D_MAX = 17
+
   mq_growth #(
       .D_MAX(D_MAX),
       .RECHECK_DEPTH(RECHECK_DEPTH),
@@ -113,6 +116,10 @@ module growth_tb #(
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
+      .cfg_two_patches(1'b0),
+      .job_measured(1'b0),
+      .job_merge_layer(LAYER_NOT_SEEN),
+      .job_split_layer(LAYER_NOT_SEEN),
       .cfg_distance(cfg_distance),
       .cfg_watchdog(cfg_watchdog),
       .job_type    (job_type),

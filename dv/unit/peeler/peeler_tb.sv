@@ -72,12 +72,19 @@ module peeler_tb #(
   // The walk's moves up that the parent cache answered, counted by the driver
   assign parent_cache_used = peeler.up_cached;
 
+  // one-patch windows: no merge round is ever seen
+  localparam logic [6:0] LAYER_NOT_SEEN = 7'd35;  // MQ_LAYERS + 1 at D_MAX = 17
+
   mq_peeler #(
       .D_MAX   (17),
       .SL_DEPTH(SL_DEPTH)
   ) peeler (
       .clk          (clk),
       .rst_n        (rst_n),
+      .cfg_two_patches(1'b0),
+      .job_measured(1'b0),
+      .job_merge_layer(LAYER_NOT_SEEN),
+      .job_split_layer(LAYER_NOT_SEEN),
       .cfg_distance (cfg_distance),
       .job_type     (job_type),
       .job_layers   (job_layers),
