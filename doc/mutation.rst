@@ -68,3 +68,20 @@ m32      rtl/mq_uf_lane.v            data     m37
 
 The first run after the revision left m35 alive. Its fault keeps the peeler's parent cache from ever answering a move up, which changes the cycles of a peel but no correction. The peeler bench now fails when no move up of a run was answered by the cache, and peeler_sl512 kills m35 with that check.
 
+
+The merge controller of the lsx build got four rows of its own, drawn with ``UNITS=rtl/mq_merge_ctrl.v dv/mutants/draw.sh 2 2`` (two control and two data rows, m38 to m41). Every row names merge_ctrl, the controller's unit test, which is also the bench that the draw found for the file. We committed the rows first and then ran them alone, with a table of the four rows as ``TABLE`` for ``dv/mutants/run.sh`` (51 s, merge_ctrl passed on the unchanged RTL in the same run). Three were killed and m40 survived.
+
+Row m40 changes ``f_diff < DIFF_LOW`` to ``f_diff <= DIFF_LOW`` in the layer clamp. The two differ only at a difference of -1, where the unchanged line passes the difference through, and -1 cut to the layer width is all ones, which is the clamp's own LAYER_BELOW code. ``dv/mutants/equiv.sh m40`` proved the row equivalent to the design (136 equivalence points). No test can kill it, and both waivers are taken by m03 and m09, so we removed the row and drew m42 in the same file and class with ``UNITS=rtl/mq_merge_ctrl.v dv/mutants/draw.sh 1 0``, while m40 was still in the table so that its line could not be drawn again. No check was added to the bench.
+
+The four rows as they stand were then run again on their own (64 s):
+
+======  ============================  =======  ==========================================================
+row     line                          class    merge_ctrl failed with
+======  ============================  =======  ==========================================================
+m38     rtl/mq_merge_ctrl.v:145       control  MERGED due again after it was taken
+m39     rtl/mq_merge_ctrl.v:156       data     a wrong merge_layer_z at lines 0 and 8
+m41     rtl/mq_merge_ctrl.v:183       data     mc_merged_due while split
+m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of pulses
+======  ============================  =======  ==========================================================
+
+All four were killed, none was waived and none survived. The rest of the table was not run again with them.
