@@ -17,6 +17,10 @@ VERILATOR_TEST_FLAGS := --cc --exe --build -j 0 --assert -Wall -O2 -CFLAGS -O2 \
 TEST_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 FLOW_DIR := $(BUILD)/flow
+FLOW_DIR_mem = $(FLOW_DIR)
+FLOW_DIR_lsx = $(BUILD)/flow_lsx
+FLOW_CONFIG_mem := syn/config.mk
+FLOW_CONFIG_lsx := syn/config_lsx.mk
 FLOW_ARGS ?=
 
 .PHONY: lint test coverage mutants formal elab sram synth floorplan pnr perf accuracy clean
@@ -118,25 +122,32 @@ sram-%:
 		{ grep -i ': error' $(BUILD)/sram/$*_macros.log; echo "sram $*: FAILED, log in $(BUILD)/sram/$*_macros.log"; exit 1; }
 	@python3 syn/sram_report.py $(BUILD)/sram/$*.json $(BUILD)/sram/$*_mapped.json $(BUILD)/sram/$*_kept.json $(TOP_$*)
 
-# OpenROAD flow, mem build
+# OpenROAD flow of one build in its own folder: $(1) the build, $(2) the flow target
 define run_flow
-@$(call require_top,mem)
+@$(call require_top,$(1))
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
-@mkdir -p $(FLOW_DIR)
-$(MAKE) -C $(FLOW_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk $(FLOW_ARGS) $(1)
+@mkdir -p $(FLOW_DIR_$(1))
+$(MAKE) -C $(FLOW_DIR_$(1)) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(FLOW_CONFIG_$(1)) $(FLOW_ARGS) $(2)
 endef
 
-# Synthesis, then standard cells per unit with the hierarchy kept
-synth:
-	$(call run_flow,synth)
-	$(call run_flow,run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/units.tcl")
+# Synthesis of both builds, then standard cells per unit with the hierarchy kept. The
+# unit table goes to units.log in the build's flow folder, and syn/synth_report.py
+# prints the builds side by side.
+synth: synth-mem synth-lsx
+	@python3 syn/synth_report.py mem=$(FLOW_DIR_mem) lsx=$(FLOW_DIR_lsx)
 
-# Floorplan with timing before placement
+synth-%:
+	$(call run_flow,$*,synth)
+	$(call run_flow,$*,run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/units.tcl") > $(FLOW_DIR_$*)/units.log || \
+		{ cat $(FLOW_DIR_$*)/units.log; echo "synth $*: the unit table failed, log in $(FLOW_DIR_$*)/units.log"; exit 1; }
+	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
+
+# Floorplan with timing before placement, mem build
 floorplan:
-	$(call run_flow,floorplan)
+	$(call run_flow,mem,floorplan)
 
 pnr:
-	$(call run_flow,finish)
+	$(call run_flow,mem,finish)
 
 clean:
 	rm -rf $(BUILD)
