@@ -5,9 +5,9 @@ read_rtlil $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil
 read_liberty -overwrite -setattr liberty_cell -lib {*}$::env(LIB_FILES)
 hierarchy -check -top $::env(DESIGN_NAME)
 
-# Keep every instance of mq_decoder as one module and flatten the rest into it
+# Keep every instance of mq_decoder (the lsx merge controller too) as one module and flatten the rest into it
 set units [lsearch -all -inline -regexp [split [tee -q -s result.string select -list-mod *] "\n"] \
-  {\$[^.]+\.decoder(\.[^.]+)?$}]
+  {\$[^.]+\.decoder(\.g_merge)?(\.[^.]+)?$}]
 foreach unit $units {
   setattr -mod -set keep_hierarchy 1 $unit
 }
