@@ -835,6 +835,27 @@ total                  5,500
 
 The wider words cost more than this logic. The lsx build's layers of 132 detectors, rows of 11 entries and 12-bit addresses come close to the mem build's 144, 8 and 13, so its shared units come close to the mem build's sizes.
 
+``make synth`` has measured the lsx build at d = 11 once, with the two-patch ports of every unit in place and the merge controller built, but before the two-patch logic of the ingress, history, weight table, growth engine, peeler, commit filter, window manager and frame. The flow's flat synthesis gives 51,394 standard cells with 6,751 flip-flops, and 45 regfile macros (13 of 128 x 64, 12 of 64 x 64 and 20 of 32 x 46, 185.1 kbit of capacity). The mem build at d = 17 has 54,072 standard cells, 7,138 flip-flops and 44 macros (`Cycle budgets and area`_). The same run gives these units with the hierarchy kept, next to the mem build's figures of that section:
+
+================  =========  =========  =========
+unit              mem cells  lsx cells  lsx flops
+================  =========  =========  =========
+ingress           1,958      1,797      217
+weight table      3,194      3,229      131
+growth engine     21,580     20,124     3,010
+union-find        12,718     11,750     1,312
+peeler            5,786      6,244      715
+frame             3,017      3,068      519
+window manager    3,493      3,531      479
+history           1,274      979        83
+registers         2,235      2,447      353
+merge controller             1,158      78
+top glue          168        167        0
+total             55,423     54,494
+================  =========  =========  =========
+
+The merge controller takes 1,158 cells against its budget of 600 in the table above. Every shared unit is within 10 % of its size in the mem build except the history, which is 23 % smaller.
+
 Cycles. A two-patch window at d = 11 holds 2,904 detectors, 2.2 times a one-patch window at the same d and 0.59 times a window at d = 17. At the same noise a job has about 2.2 times the defects of a one-patch job, and the load, the frontier streams of each pass, the peel and the clear grow with them. The number of passes depends on the largest cluster and changes little. A stabilizer round takes about 200 ingress cycles against about 90, and the union-find sweep grows with the bank depth by 2.2 times.
 
 Work items
