@@ -2,7 +2,9 @@
 // merged into the commit buffer by read-modify-write, and record requests from
 // the window manager are turned into records on m_axis. A FRAME run reads its
 // rounds out of the buffer, writes them back to zero and folds each word into
-// the Pauli frame as it goes.
+// the Pauli frame as it goes. In the lsx build's two-patch mode each patch
+// has its own logical accumulator, and a MERGED record carries the merged
+// parity.
 module mq_frame #(
     parameter D_MAX = 17,
     parameter LSX   = 0
@@ -82,6 +84,7 @@ module mq_frame #(
   localparam [BUFFER_ADDR_W-1:0] ROUND_STRIDE = MQ_DATA_BEATS[BUFFER_ADDR_W-1:0];
   localparam [2:0] WORD_LIMIT = MQ_DATA_BEATS[2:0] - 1'b1;
   localparam QUBIT_WORD_W = MQ_QADDR_W - 6;
+  localparam HDR_PATCH_BIT = 5;
 
   // The beat FIFO covers the four-cycle round trip from issue to pop, so a
   // record streams at one beat per cycle. mq_fifo needs a power-of-two depth.
@@ -103,16 +106,26 @@ module mq_frame #(
   localparam [2:0] STATE_DROP = 3'd5;
 
   // Words per FRAME record at the live distance
-  reg [2:0] last_word_full;
+  reg  [2:0] last_word_full;
+  wire       two_patches;
 
   always @(*) begin
-    case (cfg_distance)
-      6'd3, 6'd5, 6'd7: last_word_full = 3'd0;
-      6'd9, 6'd11: last_word_full = 3'd1;
-      6'd13: last_word_full = 3'd2;
-      6'd15: last_word_full = 3'd3;
-      default: last_word_full = 3'd4;
-    endcase
+    if (two_patches) begin
+      case (cfg_distance)
+        6'd3, 6'd5: last_word_full = 3'd0;
+        6'd7: last_word_full = 3'd1;
+        6'd9: last_word_full = 3'd2;
+        default: last_word_full = 3'd3;
+      endcase
+    end else begin
+      case (cfg_distance)
+        6'd3, 6'd5, 6'd7: last_word_full = 3'd0;
+        6'd9, 6'd11: last_word_full = 3'd1;
+        6'd13: last_word_full = 3'd2;
+        6'd15: last_word_full = 3'd3;
+        default: last_word_full = 3'd4;
+      endcase
+    end
   end
 
   wire [       2:0] last_word_clipped = (last_word_full > WORD_LIMIT) ? WORD_LIMIT : last_word_full;
@@ -137,6 +150,8 @@ module mq_frame #(
   reg  [       WORD_W-1:0] word_reg;
   reg  [              7:0] code_reg;
   reg                      raw_parity_reg;
+  reg                      patch_reg;
+  reg                      corr_reg;
   reg  [     MQ_SEQ_W-1:0] seq_reg;
   reg                      logical_reg;
   reg  [ BEAT_COUNT_W-1:0] credits_used_reg;
@@ -145,9 +160,9 @@ module mq_frame #(
   reg                      flip1_valid_reg;
   reg  [BUFFER_ADDR_W-1:0] flip1_addr_reg;
   reg  [              5:0] flip1_bit_reg;
-  reg                      flip1_cut_reg;
+  reg  [              1:0] flip1_cut_reg;
   reg                      flip2_valid_reg;
-  reg                      flip2_cut_reg;
+  reg  [              1:0] flip2_cut_reg;
   reg  [BUFFER_ADDR_W-1:0] write_addr_reg;
   reg  [             63:0] write_data_reg;
 
@@ -210,7 +225,7 @@ module mq_frame #(
   always @(posedge clk) begin
     flip1_addr_reg <= flip_addr;
     flip1_bit_reg  <= fl_qubit[5:0];
-    flip1_cut_reg  <= fl_cut[0];
+    flip1_cut_reg  <= fl_cut;
     flip2_cut_reg  <= flip1_cut_reg;
   end
 
@@ -268,11 +283,11 @@ module mq_frame #(
       .rd_data(ram_rd_data)
   );
 
-  // Logical accumulator and Pauli frame
+  // Logical accumulators and Pauli frame
   always @(posedge clk) begin
     if (!rst_n) logical_reg <= 1'b0;
     else if (fr_start || fr_drop) logical_reg <= 1'b0;
-    else if (flip2_valid_reg && flip2_cut_reg) logical_reg <= !logical_reg;
+    else if (flip2_valid_reg && flip2_cut_reg[0]) logical_reg <= !logical_reg;
   end
 
   // The frame RAM holds the Z frame (corrections of the X graph) in its first
@@ -395,12 +410,43 @@ module mq_frame #(
       round_base_reg <= {BUFFER_ADDR_W{1'b0}};
       code_reg       <= rq_code;
       raw_parity_reg <= rq_raw_parity;
+      patch_reg      <= rq_patch;
+      corr_reg       <= rq_corr;
       seq_reg        <= rq_seq;
     end else if (payload_issue && payload_last) begin
       round_reg      <= round_reg + 1'b1;
       round_base_reg <= round_base_reg + ROUND_STRIDE;
     end
   end
+
+  // Two-patch terms
+  wire logical_patch;
+  wire merged_kind;
+  wire merged_type;
+
+  generate
+    if (LSX != 0) begin : g_two_patches
+      reg logical_b_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) logical_b_reg <= 1'b0;
+        else if (fr_start || fr_drop) logical_b_reg <= 1'b0;
+        else if (flip2_valid_reg && flip2_cut_reg[1]) logical_b_reg <= !logical_b_reg;
+      end
+
+      assign two_patches   = cfg_two_patches;
+      assign logical_patch = patch_reg ? logical_b_reg : logical_reg;
+      assign merged_kind   = (kind_reg == MQ_REC_MERGED);
+      assign merged_type   = cfg_merge_xx ? MQ_TYPE_X : MQ_TYPE_Z;
+    end else begin : g_one_patch
+      assign two_patches   = 1'b0;
+      assign logical_patch = logical_reg;
+      assign merged_kind   = 1'b0;
+      assign merged_type   = MQ_TYPE_X;
+
+      wire unused_two_patches = ^{cfg_two_patches, cfg_merge_xx, patch_reg, corr_reg, flip2_cut_reg[1]};
+    end
+  endgenerate
 
   // Header beat
   reg [63:0] header;
@@ -414,12 +460,20 @@ module mq_frame #(
       MQ_REC_FRAME: header[MQ_HDR_TYPE_BIT] = type_reg;
       MQ_REC_LOGICAL: begin
         header[MQ_HDR_TYPE_BIT]    = type_reg;
-        header[MQ_HDR_OUTCOME_BIT] = raw_parity_reg ^ logical_reg;
+        header[HDR_PATCH_BIT]      = (LSX != 0) && patch_reg;
+        header[MQ_HDR_OUTCOME_BIT] = raw_parity_reg ^ logical_patch;
         header[MQ_HDR_RAW_BIT]     = raw_parity_reg;
-        header[MQ_HDR_CORR_BIT]    = logical_reg;
+        header[MQ_HDR_CORR_BIT]    = logical_patch;
       end
       MQ_REC_ERROR: header[MQ_HDR_CODE_LSB+:8] = code_reg;
-      default:      ;
+      default: begin
+        if (merged_kind) begin
+          header[MQ_HDR_TYPE_BIT]    = merged_type;
+          header[MQ_HDR_OUTCOME_BIT] = raw_parity_reg ^ corr_reg;
+          header[MQ_HDR_RAW_BIT]     = raw_parity_reg;
+          header[MQ_HDR_CORR_BIT]    = corr_reg;
+        end
+      end
     endcase
   end
 
@@ -513,10 +567,5 @@ module mq_frame #(
       (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
 
   wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped};
-
-
-  // Two-patch ports, not used by this unit yet
-  wire unused_cut_b = fl_cut[1];
-  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx, rq_patch, rq_corr};
 
 endmodule

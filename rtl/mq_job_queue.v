@@ -32,6 +32,8 @@ module mq_job_queue #(
     experiment_complete,
     final_seen,
     raw_parity,
+    line_x,
+    line_z,
     rounds_accepted,
     backlog_high,
     ev_backlog,
@@ -59,7 +61,7 @@ module mq_job_queue #(
   input wire ing_first;
   input wire ing_round_done;
   input wire ing_final_done;
-  input wire ing_raw_parity;
+  input wire [1:0] ing_raw_parity;
   input wire commit_valid;
   input wire commit_type;
   input wire commit_last;
@@ -72,7 +74,9 @@ module mq_job_queue #(
   output wire choose_last;
   output wire experiment_complete;
   output wire final_seen;
-  output wire raw_parity;
+  output wire [1:0] raw_parity;
+  output wire [LINE_W-1:0] line_x;
+  output wire [LINE_W-1:0] line_z;
   output wire [MQ_ROUND_W-1:0] rounds_accepted;
   output wire backlog_high;
   output wire ev_backlog;
@@ -153,7 +157,7 @@ module mq_job_queue #(
       if (window_ready) next_ready_reg <= next_ready_reg + distance_line;
       if (ing_final_done) begin
         final_seen_reg <= 1'b1;
-        raw_parity_reg <= ing_raw_parity;
+        raw_parity_reg <= ing_raw_parity[0];
         last_x_reg     <= 1'b1;
         last_z_reg     <= 1'b1;
       end
@@ -169,7 +173,27 @@ module mq_job_queue #(
   end
 
   assign final_seen = final_seen_reg;
-  assign raw_parity = raw_parity_reg;
+  // Commit lines for the merge controller and B's raw parity, lsx build only
+  generate
+    if (LSX != 0) begin : g_two_patches
+      reg raw_parity_b_reg;
+
+      always @(posedge clk) begin
+        if (clear) raw_parity_b_reg <= 1'b0;
+        else if (ing_final_done) raw_parity_b_reg <= ing_raw_parity[1];
+      end
+
+      assign raw_parity = {raw_parity_b_reg, raw_parity_reg};
+      assign line_x     = line_x_reg;
+      assign line_z     = line_z_reg;
+    end else begin : g_one_patch
+      assign raw_parity = {1'b0, raw_parity_reg};
+      assign line_x     = {LINE_W{1'b0}};
+      assign line_z     = {LINE_W{1'b0}};
+
+      wire unused_raw_parity_b = ing_raw_parity[1];
+    end
+  endgenerate
   assign rounds_accepted = rounds_in_reg + {{(MQ_ROUND_W - 1) {1'b0}}, final_seen_reg};
 
   // Backlog of the basis type above its oldest open window

@@ -4,7 +4,9 @@
 // the commit filter's flips and toggles are in, the history commit line
 // advances and the frame is asked for the job's records. A final readout
 // preempts the other type's growing job, and an abort or soft reset stops the
-// job, drops the frame's queued records and empties the histories.
+// job, drops the frame's queued records and empties the histories. In the lsx
+// build's two-patch mode a job also carries its role and layer modes, and the
+// job that commits the merge round sends the MERGED record first.
 module mq_window_manager #(
     parameter D_MAX = 17,
     parameter LSX   = 0
@@ -218,8 +220,6 @@ module mq_window_manager #(
   output wire ev_error;
   output wire ev_abort;
 
-  wire fl_cut_a;
-
   // Round numbers run to R + 1 once the basis type's final layer is committed.
   localparam LINE_W = MQ_ROUND_W + 1;
 
@@ -239,6 +239,7 @@ module mq_window_manager #(
   localparam [3:0] STATE_ABORT_ERROR = 4'd12;
   localparam [3:0] STATE_ABORT_RECORD = 4'd13;
   localparam [3:0] STATE_ABORT_WAIT = 4'd14;
+  localparam [3:0] STATE_MERGED = 4'd15;
 
   reg  [           3:0] state_reg;
 
@@ -297,7 +298,14 @@ module mq_window_manager #(
   wire                  choose_last;
   wire                  experiment_complete;
   wire                  final_seen;
-  wire                  raw_parity;
+  wire [           1:0] raw_parity;
+  wire [    LINE_W-1:0] queue_line_x;
+  wire [    LINE_W-1:0] queue_line_z;
+
+  // two-patch job and record terms, constant in the mem build
+  wire                  merged_due;
+  wire                  logical_more;
+  wire                  request_raw;
   wire [MQ_ROUND_W-1:0] rounds_accepted;
   wire [MQ_LAYER_W-1:0] distance_layers = cfg_distance[MQ_LAYER_W-1:0];
 
@@ -431,7 +439,21 @@ module mq_window_manager #(
             state_reg       <= STATE_CLEAR;
           end else begin
             hcm_valid_reg <= 1'b1;
-            state_reg     <= (job_last_reg && (job_type_reg == basis)) ? STATE_LOGICAL : STATE_FRAME;
+            if (merged_due) state_reg <= STATE_MERGED;
+            else if (job_last_reg && (job_type_reg == basis)) state_reg <= STATE_LOGICAL;
+            else state_reg <= STATE_FRAME;
+          end
+        end
+
+        // The mem build never reaches this state and keeps the default move.
+        STATE_MERGED: begin
+          if (LSX == 0) begin
+            state_reg <= STATE_IDLE;
+          end else if (stopping) begin
+            clear_start_reg <= 1'b1;
+            state_reg       <= STATE_CLEAR;
+          end else if (request_take) begin
+            state_reg <= (job_last_reg && (job_type_reg == basis)) ? STATE_LOGICAL : STATE_FRAME;
           end
         end
 
@@ -441,7 +463,7 @@ module mq_window_manager #(
             state_reg       <= STATE_CLEAR;
           end else if (request_take) begin
             if (state_reg == STATE_LOGICAL) begin
-              state_reg <= STATE_FRAME;
+              if (!logical_more) state_reg <= STATE_FRAME;
             end else if ((state_reg == STATE_FRAME) && job_watchdog_reg) begin
               state_reg <= STATE_JOB_ERROR;
             end else begin
@@ -581,6 +603,13 @@ module mq_window_manager #(
         request_round = cfg_rounds;
       end
       STATE_FRAME: request_valid = !stopping;
+      STATE_MERGED: begin
+        if (LSX != 0) begin
+          request_valid = !stopping;
+          request_kind  = MQ_REC_MERGED;
+          request_round = mc_merge_round;
+        end
+      end
       STATE_JOB_ERROR: begin
         request_valid = !stopping;
         request_kind  = MQ_REC_ERROR;
@@ -607,7 +636,7 @@ module mq_window_manager #(
   assign rq_round      = request_round;
   assign rq_count      = job_commit_layers_reg;
   assign rq_code       = request_code;
-  assign rq_raw_parity = raw_parity;
+  assign rq_raw_parity = request_raw;
   assign rq_seq        = running_reg ? seq_reg : seq_next_reg;
 
   // Job queue
@@ -626,7 +655,7 @@ module mq_window_manager #(
       .ing_first             (ing_first),
       .ing_round_done        (ing_round_done),
       .ing_final_done        (ing_final_done),
-      .ing_raw_parity        (ing_raw_parity[0]),
+      .ing_raw_parity        (ing_raw_parity),
       .commit_valid          (commit_valid),
       .commit_type           (job_type_reg),
       .commit_last           (job_last_reg),
@@ -640,6 +669,8 @@ module mq_window_manager #(
       .experiment_complete   (experiment_complete),
       .final_seen            (final_seen),
       .raw_parity            (raw_parity),
+      .line_x                (queue_line_x),
+      .line_z                (queue_line_z),
       .rounds_accepted       (rounds_accepted),
       .backlog_high          (st_backlog_high),
       .ev_backlog            (ev_backlog),
@@ -656,7 +687,11 @@ module mq_window_manager #(
       .rst_n            (rst_n),
       .cfg_distance     (cfg_distance),
       .cfg_basis        (cfg_basis),
+      .cfg_two_patches  (cfg_two_patches),
       .job_type         (job_type_reg),
+      .job_measured     (job_measured),
+      .job_merge_layer  (job_merge_layer),
+      .job_split_layer  (job_split_layer),
       .job_layers       (job_layers_reg),
       .job_top_open     (job_top_open_reg),
       .job_bottom_open  (job_bottom_open_reg),
@@ -674,13 +709,14 @@ module mq_window_manager #(
       .fl_type          (fl_type),
       .fl_round         (fl_round),
       .fl_qubit         (fl_qubit),
-      .fl_cut           (fl_cut_a),
+      .fl_cut           (fl_cut),
       .htg_valid        (htg_valid),
       .htg_ready        (htg_ready),
       .htg_type         (htg_type),
       .htg_layer        (htg_layer),
       .htg_row          (htg_row),
-      .htg_slot         (htg_slot)
+      .htg_slot         (htg_slot),
+      .cf_corr          (cf_corr)
   );
 
   // Outputs
@@ -716,18 +752,64 @@ module mq_window_manager #(
   wire unused_bits = ^{job_line_reg[LINE_W-1]};
 
 
-  // Two-patch ports, not used by this unit yet
-  assign line_x = {(MQ_ROUND_W + 1) {1'b0}};
-  assign line_z = {(MQ_ROUND_W + 1) {1'b0}};
-  assign job_measured = 1'b0;
-  assign job_merge_layer = MQ_LAYERS + 1;
-  assign job_split_layer = MQ_LAYERS + 1;
-  assign mc_merged_taken = 1'b0;
-  assign cf_corr = 1'b0;
-  assign rq_patch = 1'b0;
-  assign rq_corr = 1'b0;
-  assign fl_cut = {1'b0, fl_cut_a};
-  wire unused_raw_parity_b = ing_raw_parity[1];
-  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx, merge_layer_x, merge_layer_z, split_layer_x, split_layer_z, mc_merged_due, mc_merge_round, mc_raw, mc_corr};
+  // Two-patch job descriptor, records and commit lines
+  localparam [MQ_MLAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
+
+  generate
+    if (LSX != 0) begin : g_two_patches
+      reg measured_reg;
+      reg [MQ_MLAYER_W-1:0] merge_layer_reg;
+      reg [MQ_MLAYER_W-1:0] split_layer_reg;
+      reg patch_reg;
+
+      wire job_start = (state_reg == STATE_IDLE) && !(stopping || start_abort || start_soft) && job_available;
+      wire measured_type = cfg_merge_xx ? MQ_TYPE_X : MQ_TYPE_Z;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          measured_reg    <= 1'b0;
+          merge_layer_reg <= LAYER_NOT_SEEN;
+          split_layer_reg <= LAYER_NOT_SEEN;
+        end else if (job_start) begin
+          measured_reg    <= cfg_two_patches && (choose_type == measured_type);
+          merge_layer_reg <= !cfg_two_patches ? LAYER_NOT_SEEN : choose_type ? merge_layer_z : merge_layer_x;
+          split_layer_reg <= !cfg_two_patches ? LAYER_NOT_SEEN : choose_type ? split_layer_z : split_layer_x;
+        end
+      end
+
+      // LOGICAL of A, then of B
+      always @(posedge clk) begin
+        if (!rst_n || (state_reg != STATE_LOGICAL)) patch_reg <= 1'b0;
+        else if (request_take) patch_reg <= logical_more;
+      end
+
+      assign merged_due      = mc_merged_due;
+      assign logical_more    = cfg_two_patches && !patch_reg;
+      assign request_raw     = (state_reg == STATE_MERGED) ? mc_raw : raw_parity[patch_reg];
+      assign job_measured    = measured_reg;
+      assign job_merge_layer = merge_layer_reg;
+      assign job_split_layer = split_layer_reg;
+      assign mc_merged_taken = (state_reg == STATE_MERGED) && request_take;
+      assign rq_patch        = patch_reg;
+      assign rq_corr         = (state_reg == STATE_MERGED) && mc_corr;
+      assign line_x          = queue_line_x;
+      assign line_z          = queue_line_z;
+    end else begin : g_one_patch
+      assign merged_due      = 1'b0;
+      assign logical_more    = 1'b0;
+      assign request_raw     = raw_parity[0];
+      assign job_measured    = 1'b0;
+      assign job_merge_layer = LAYER_NOT_SEEN;
+      assign job_split_layer = LAYER_NOT_SEEN;
+      assign mc_merged_taken = 1'b0;
+      assign rq_patch        = 1'b0;
+      assign rq_corr         = 1'b0;
+      assign line_x          = {LINE_W{1'b0}};
+      assign line_z          = {LINE_W{1'b0}};
+
+      wire unused_two_patches = ^{cfg_two_patches, cfg_merge_xx, merge_layer_x, merge_layer_z, split_layer_x,
+          split_layer_z, mc_merged_due, mc_raw, mc_corr, queue_line_x, queue_line_z, raw_parity[1]};
+    end
+  endgenerate
 
 endmodule

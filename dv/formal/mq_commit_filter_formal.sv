@@ -53,7 +53,11 @@ module mq_commit_filter_formal (
   logic fl_type;
   logic [MQ_LAYER_W-1:0] fl_round;
   logic [MQ_QADDR_W-1:0] fl_qubit;
-  logic fl_cut;
+  logic [1:0] fl_cut;
+  logic cf_corr;
+
+  // one-patch mode: no merge round is ever seen
+  localparam [MQ_MLAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
   logic htg_valid;
   logic htg_type;
   logic [MQ_LAYER_W-1:0] htg_layer;
@@ -67,7 +71,11 @@ module mq_commit_filter_formal (
       .rst_n            (rst_n),
       .cfg_distance     (DISTANCE),
       .cfg_basis        (cfg_basis),
+      .cfg_two_patches  (1'b0),
       .job_type         (job_type),
+      .job_measured     (1'b0),
+      .job_merge_layer  (LAYER_NOT_SEEN),
+      .job_split_layer  (LAYER_NOT_SEEN),
       .job_layers       (LAYERS),
       .job_top_open     (job_top_open),
       .job_bottom_open  (job_bottom_open),
@@ -91,10 +99,11 @@ module mq_commit_filter_formal (
       .htg_type         (htg_type),
       .htg_layer        (htg_layer),
       .htg_row          (htg_row),
-      .htg_slot         (htg_slot)
+      .htg_slot         (htg_slot),
+      .cf_corr          (cf_corr)
   );
 
-  wire  unused = ^{fl_cut, htg_type};
+  wire  unused = ^{fl_cut[0], htg_type};
 
   // Reset in the first cycle. The solver starts every trace from this
   // initial value, which is how the first cycle is found.
@@ -233,6 +242,14 @@ module mq_commit_filter_formal (
       .htg_slot         (htg_slot),
       .hcm_valid        (hcm_valid)
   );
+
+  // One patch has one cut and no merged parity
+  always_comb begin
+    if (started && rst_n) begin
+      assert (!cf_corr);
+      assert (!fl_valid || !fl_cut[1]);
+    end
+  end
 
   // Reachability
   always_comb begin

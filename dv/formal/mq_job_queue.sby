@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-read_slang -I rtl rtl/mq_job_queue.v dv/formal/mq_job_queue_formal.sv --top mq_job_queue_formal -G D_MAX=3 -G ROUNDS_MAX=10
+read_slang -I rtl rtl/mq_job_queue.v dv/formal/mq_job_queue_formal.sv --top mq_job_queue_formal -G D_MAX=3 -G LSX=1 -G ROUNDS_MAX=10
 prep -top mq_job_queue_formal
 
 [files]

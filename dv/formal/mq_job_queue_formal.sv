@@ -35,7 +35,7 @@ module mq_job_queue_formal (
   input logic ing_first;
   input logic ing_round_done;
   input logic ing_final_done;
-  input logic ing_raw_parity;
+  input logic [1:0] ing_raw_parity;
   input logic take;
   input logic finish;
   input logic drop;
@@ -53,7 +53,9 @@ module mq_job_queue_formal (
   logic choose_last;
   logic experiment_complete;
   logic final_seen;
-  logic raw_parity;
+  logic [1:0] raw_parity;
+  logic [MQ_ROUND_W:0] line_x;
+  logic [MQ_ROUND_W:0] line_z;
   logic [MQ_ROUND_W-1:0] rounds_accepted;
   logic backlog_high;
   logic ev_backlog;
@@ -61,7 +63,8 @@ module mq_job_queue_formal (
   logic [31:0] ev_window_cycles_value;
 
   mq_job_queue #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -88,6 +91,8 @@ module mq_job_queue_formal (
       .experiment_complete   (experiment_complete),
       .final_seen            (final_seen),
       .raw_parity            (raw_parity),
+      .line_x                (line_x),
+      .line_z                (line_z),
       .rounds_accepted       (rounds_accepted),
       .backlog_high          (backlog_high),
       .ev_backlog            (ev_backlog),
@@ -233,6 +238,10 @@ module mq_job_queue_formal (
                                                 commit_ref + commit_wide == last_top));
 
       assert (experiment_complete == (running && final_ref && last_done_ref[0] && last_done_ref[1]));
+
+      // commit lines of the merge controller, lsx build only, until the last window moves them
+      assert (last_done_ref[0] || line_x == ((LSX != 0) ? line_ref[0] : '0));
+      assert (last_done_ref[1] || line_z == ((LSX != 0) ? line_ref[1] : '0));
     end
   end
 

@@ -127,6 +127,16 @@ module mq_window_manager_formal (
   // one-patch mode: no merge round is ever seen
   localparam [MQ_MLAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
 
+  logic [MQ_ROUND_W:0] line_x;
+  logic [MQ_ROUND_W:0] line_z;
+  logic job_measured;
+  logic [MQ_MLAYER_W-1:0] job_merge_layer;
+  logic [MQ_MLAYER_W-1:0] job_split_layer;
+  logic mc_merged_taken;
+  logic cf_corr;
+  logic rq_patch;
+  logic rq_corr;
+
   mq_window_manager #(
       .D_MAX(D_MAX)
   ) dut (
@@ -142,6 +152,15 @@ module mq_window_manager_formal (
       .mc_merge_round        ({MQ_ROUND_W{1'b0}}),
       .mc_raw                (1'b0),
       .mc_corr               (1'b0),
+      .line_x                (line_x),
+      .line_z                (line_z),
+      .job_measured          (job_measured),
+      .job_merge_layer       (job_merge_layer),
+      .job_split_layer       (job_split_layer),
+      .mc_merged_taken       (mc_merged_taken),
+      .cf_corr               (cf_corr),
+      .rq_patch              (rq_patch),
+      .rq_corr               (rq_corr),
       .cfg_distance          (DISTANCE),
       .cfg_rounds            (cfg_rounds),
       .cfg_basis             (cfg_basis),
@@ -227,7 +246,7 @@ module mq_window_manager_formal (
   wire unused = ^{hist_flush, job_layers, job_top_open, job_first, job_final, job_commit_layers, grow_abandon,
       ce_ready, fl_valid, fl_type, fl_round, fl_qubit, fl_cut, htg_valid, htg_type, htg_layer, htg_row, htg_slot,
       rq_code, rq_raw_parity, rq_seq, fr_start, fr_drop, st_backlog_high, st_aborting, st_init_busy, ev_backlog,
-      ev_window, ev_window_cycles, ev_window_cycles_value, ev_error, ev_abort, uf_init_start};
+      ev_window, ev_window_cycles, ev_window_cycles_value, ev_error, ev_abort, uf_init_start, line_x, line_z};
 
   // Reset in the first cycle. The solver starts every trace from this
   // initial value, which is how the first cycle is found.
@@ -329,6 +348,15 @@ module mq_window_manager_formal (
       assume (!(ing_round_done || ing_final_done) || st_busy);
       assume (!ing_round_done || (rounds_in < LINE_W'(cfg_rounds) && held_x < RING_LINE && held_z < RING_LINE));
       assume (!ing_final_done || (rounds_in == LINE_W'(cfg_rounds) && held_basis < RING_LINE));
+    end
+  end
+
+  // One-patch mode keeps the two-patch outputs idle
+  always_comb begin
+    if (started && rst_n) begin
+      assert (!job_measured && job_merge_layer == LAYER_NOT_SEEN && job_split_layer == LAYER_NOT_SEEN);
+      assert (!mc_merged_taken && !cf_corr && !rq_patch && !rq_corr);
+      assert (!rq_valid || rq_kind != MQ_REC_MERGED);
     end
   end
 

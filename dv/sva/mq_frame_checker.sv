@@ -6,6 +6,8 @@ module mq_frame_checker #(
     clk,
     rst_n,
     cfg_distance,
+    cfg_two_patches,
+    cfg_merge_xx,
     fl_valid,
     fl_ready,
     fl_round,
@@ -26,6 +28,8 @@ module mq_frame_checker #(
   input logic clk;
   input logic rst_n;
   input logic [MQ_D_W-1:0] cfg_distance;
+  input logic cfg_two_patches;
+  input logic cfg_merge_xx;
   input logic fl_valid;
   input logic fl_ready;
   input logic [MQ_LAYER_W-1:0] fl_round;
@@ -49,21 +53,21 @@ module mq_frame_checker #(
   logic [3:0] beats_left;
   logic [3:0] payload_beats;
 
-  // payload beats of a FRAME record at the live distance
+  // payload beats of a FRAME record at the live distance, ceil((2d^2 + d) / 64)
+  // with two patches
+  wire two_patches = (LSX != 0) && cfg_two_patches;
+  wire [15:0] frame_qubits = two_patches ? 16'(2 * int'(cfg_distance) * int'(cfg_distance) + int'(cfg_distance)) :
+      16'(int'(cfg_distance) * int'(cfg_distance));
+
   always_comb begin
-    case (cfg_distance)
-      6'd3, 6'd5, 6'd7: payload_beats = 4'd1;
-      6'd9, 6'd11: payload_beats = 4'd2;
-      6'd13: payload_beats = 4'd3;
-      6'd15: payload_beats = 4'd4;
-      default: payload_beats = 4'd5;
-    endcase
+    payload_beats = 4'((int'(frame_qubits) + 63) / 64);
   end
 
   wire take = m_axis_tvalid && m_axis_tready;
   wire [3:0] kind = m_axis_tdata[3:0];
-  wire header_reserved_clear = (m_axis_tdata[7:5] == 3'd0) && (m_axis_tdata[63:51] == 13'd0);
-  wire header_kind_known = (kind >= MQ_REC_FRAME) && (kind <= MQ_REC_ERROR);
+  wire header_patch_allowed = !m_axis_tdata[5] || (two_patches && kind == MQ_REC_LOGICAL);
+  wire header_reserved_clear = (m_axis_tdata[7:6] == 2'd0) && header_patch_allowed && (m_axis_tdata[63:51] == 13'd0);
+  wire header_kind_known = (kind >= MQ_REC_FRAME) && (kind <= MQ_REC_ERROR || (two_patches && kind == MQ_REC_MERGED));
 
   always_ff @(posedge clk) begin
     started    <= rst_n;
@@ -108,6 +112,12 @@ module mq_frame_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(take && !in_record) || (m_axis_tlast == (kind != MQ_REC_FRAME)));
 
+  a_merged_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(take && !in_record && kind == MQ_REC_MERGED) ||
+      (m_axis_tdata[MQ_HDR_TYPE_BIT] == !cfg_merge_xx && m_axis_tdata[MQ_HDR_OUTCOME_BIT] ==
+       (m_axis_tdata[MQ_HDR_RAW_BIT] ^ m_axis_tdata[MQ_HDR_CORR_BIT])));
+
   a_payload_length :
   assert property (@(posedge clk) disable iff (!rst_n) !(take && in_record) || (m_axis_tlast == (beats_left == 4'd1)));
 
@@ -121,7 +131,7 @@ module mq_frame_checker #(
 
   a_flip_qubit_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fl_valid && fl_ready) || (int'(fl_qubit) < int'(cfg_distance) * int'(cfg_distance)));
+      !(fl_valid && fl_ready) || (int'(fl_qubit) < int'(frame_qubits)));
 
   // A flip is written back in the cycle its word comes out of the commit buffer
   // and forwarded only from the flip before it, which needs the record engine

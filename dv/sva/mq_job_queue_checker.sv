@@ -52,8 +52,8 @@ module mq_job_queue_checker (
   input logic choose_final;
   input logic choose_last;
   input logic experiment_complete;
-  input logic ing_raw_parity;
-  input logic raw_parity;
+  input logic [1:0] ing_raw_parity;
+  input logic [1:0] raw_parity;
 
   wire [LINE_W-1:0] distance_line = LINE_W'(cfg_distance);
   wire [LINE_W-1:0] window_line = LINE_W'(2 * cfg_distance);
@@ -64,7 +64,7 @@ module mq_job_queue_checker (
   logic final_ref;
   logic [LINE_W-1:0] line_ref[2];
   logic last_done_ref[2];
-  logic raw_parity_ref;
+  logic [1:0] raw_parity_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart || ing_first) begin
@@ -74,7 +74,7 @@ module mq_job_queue_checker (
       line_ref[1]      <= '0;
       last_done_ref[0] <= 1'b0;
       last_done_ref[1] <= 1'b0;
-      raw_parity_ref   <= 1'b0;
+      raw_parity_ref   <= 2'b00;
     end else begin
       if (ing_round_done) rounds_ref <= rounds_ref + 1'b1;
       if (ing_final_done) final_ref <= 1'b1;
@@ -139,6 +139,7 @@ module mq_job_queue_checker (
 
   // Raw parity, clear until the final round arrives
   a_raw_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_parity == raw_parity_ref);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_parity[0] == raw_parity_ref[0] && (LSX == 0 || raw_parity[1] == raw_parity_ref[1]));
 
 endmodule

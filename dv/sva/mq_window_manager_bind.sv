@@ -34,5 +34,9 @@ bind mq_window_manager mq_window_manager_checker #(
     .rq_kind          (rq_kind),
     .rq_type          (rq_type),
     .rq_round         (rq_round),
-    .rq_count         (rq_count)
+    .rq_count         (rq_count),
+    .cfg_two_patches  (cfg_two_patches),
+    .job_measured     (job_measured),
+    .rq_patch         (rq_patch),
+    .mc_merged_taken  (mc_merged_taken)
 );

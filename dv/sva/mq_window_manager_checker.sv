@@ -34,7 +34,11 @@ module mq_window_manager_checker #(
     rq_kind,
     rq_type,
     rq_round,
-    rq_count
+    rq_count,
+    cfg_two_patches,
+    job_measured,
+    rq_patch,
+    mc_merged_taken
 );
 
   `include "mq_defs.vh"
@@ -83,6 +87,10 @@ module mq_window_manager_checker #(
   input logic rq_type;
   input logic [MQ_ROUND_W-1:0] rq_round;
   input logic [MQ_LAYER_W-1:0] rq_count;
+  input logic cfg_two_patches;
+  input logic job_measured;
+  input logic rq_patch;
+  input logic mc_merged_taken;
 
   logic [2:0] phase;
   logic [LINE_W-1:0] line[0:1];
@@ -96,6 +104,9 @@ module mq_window_manager_checker #(
   logic started;
 
   wire frame_take = rq_valid && rq_ready && (rq_kind == MQ_REC_FRAME);
+  wire logical_take = rq_valid && rq_ready && (rq_kind == MQ_REC_LOGICAL);
+  wire merged_take = rq_valid && rq_ready && (rq_kind == MQ_REC_MERGED);
+  logic logical_b_owed;
 
   // the FRAME request may be taken in the commit cycle itself
   wire owed_now = frame_owed || hcm_valid;
@@ -117,6 +128,7 @@ module mq_window_manager_checker #(
       owed_type  <= 1'b0;
       owed_round <= '0;
       owed_count <= '0;
+      logical_b_owed <= 1'b0;
     end else begin
       if (load_start) phase <= PHASE_LOAD;
       if (load_done) phase <= PHASE_LOADED;
@@ -138,6 +150,8 @@ module mq_window_manager_checker #(
       end else if (frame_take) begin
         frame_owed <= 1'b0;
       end
+      if (logical_take) logical_b_owed <= !rq_patch && cfg_two_patches;
+      if (stopping) logical_b_owed <= 1'b0;
       if (ing_first || hist_flush) begin
         line[0]    <= '0;
         line[1]    <= '0;
@@ -203,6 +217,26 @@ module mq_window_manager_checker #(
   // Requests hold until taken, unless an abort or soft reset withdraws them
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n || !started) !request_wait_last || rq_valid || stopping_last);
+
+  // Two-patch records: MERGED between the commit and its FRAME run, then
+  // LOGICAL of A and of B
+  a_merged_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_merged_taken == merged_take);
+
+  a_merged_before_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !merged_take || (owed_now && job_measured));
+
+  a_merged_in_two_patches :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rq_valid && rq_kind == MQ_REC_MERGED) || cfg_two_patches);
+
+  a_measured_in_two_patches :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_measured || cfg_two_patches);
+
+  a_logical_patch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !logical_take || (rq_patch == logical_b_owed));
+
+  a_logical_b_before_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_take || merged_take) || !logical_b_owed);
 
   a_soft_reset_done_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) !soft_reset_done || soft_reset_req);
