@@ -3,7 +3,11 @@ module mq_commit_boundary_checker (
     clk,
     rst_n,
     cfg_distance,
+    cfg_two_patches,
     job_type,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     job_layers,
     job_top_open,
     job_bottom_open,
@@ -40,7 +44,11 @@ module mq_commit_boundary_checker (
   input logic clk;
   input logic rst_n;
   input logic [MQ_D_W-1:0] cfg_distance;
+  input logic cfg_two_patches;
   input logic job_type;
+  input logic job_measured;
+  input logic [MQ_MLAYER_W-1:0] job_merge_layer;
+  input logic [MQ_MLAYER_W-1:0] job_split_layer;
   input logic [MQ_LAYER_W-1:0] job_layers;
   input logic job_top_open;
   input logic job_bottom_open;
@@ -71,7 +79,8 @@ module mq_commit_boundary_checker (
 
   function automatic [MQ_VADDR_W-1:0] address(input [MQ_LAYER_W-1:0] layer,
                                               input [MQ_ROW_W-1:0] row, input [MQ_SLOT_W-1:0] slot);
-    address = MQ_VADDR_W'(int'(layer) * MQ_VPL + int'(row) * MQ_PATCH_SLOTS + int'(slot));
+    address = MQ_VADDR_W'(int'(layer) * MQ_VPL + int'(row) * (job_measured ? MQ_SLOTS : MQ_PATCH_SLOTS) +
+                          int'(slot));
   endfunction
 
   function automatic [FLIP_W-1:0] flip_index(input [MQ_LAYER_W-1:0] round,
@@ -80,13 +89,17 @@ module mq_commit_boundary_checker (
   endfunction
 
   // Edge taken from the peeler, its far end and whether it is committed
+  // The lsx build takes the two-patch rules, which reduce to the one-patch
+  // rules while every layer is split.
   wire edge_taken = ce_valid && ce_ready;
-  wire [MQ_NBR_W-1:0] far;
-  wire far_exists = far[MQ_NBR_W-1];
-  wire far_boundary = far[MQ_NBR_W-2];
-  wire [1:0] far_step = far[MQ_SLOT_W+MQ_ROW_W+:2];
-  wire [MQ_ROW_W-1:0] far_row = far[MQ_SLOT_W+:MQ_ROW_W];
-  wire [MQ_SLOT_W-1:0] far_slot = far[MQ_SLOT_W-1:0];
+  wire [MQ_NBR_W-1:0] far_fields;
+  wire [MQ_NBR_MODES_W-1:0] far_modes;
+  wire far_exists = (LSX != 0) ? far_modes[MQ_NBR_MODES_W-1] : far_fields[MQ_NBR_W-1];
+  wire far_boundary = (LSX != 0) ? far_modes[MQ_NBR_MODES_W-2] : far_fields[MQ_NBR_W-2];
+  wire [1:0] far_step = far_fields[MQ_SLOT_W+MQ_ROW_W+:2];
+  wire [MQ_ROW_W-1:0] far_row = far_fields[MQ_SLOT_W+:MQ_ROW_W];
+  wire [MQ_SLOT_W-1:0] far_slot = far_fields[MQ_SLOT_W-1:0];
+  wire [MQ_QADDR_W-1:0] square = MQ_QADDR_W'(int'(cfg_distance) * int'(cfg_distance));
   wire [MQ_LAYER_W-1:0] far_layer = far_step == MQ_STEP_DOWN ? ce_layer - 1'b1 :
       far_step == MQ_STEP_UP ? ce_layer + 1'b1 : ce_layer;
   wire [MQ_LAYER_W-1:0] lower_layer = far_step == MQ_STEP_DOWN ? far_layer : ce_layer;
@@ -99,10 +112,16 @@ module mq_commit_boundary_checker (
   wire [FLIP_W-1:0] edge_flip = flip_index(lower_layer, edge_qubit);
   wire [FLIP_W-1:0] frame_flip = flip_index(fl_round, fl_qubit);
 
-  assign far = mq_neighbour(
+  assign far_fields = (LSX != 0) ? far_modes[MQ_NBR_W-1:0] : mq_neighbour(
       cfg_distance, job_layers, job_top_open, job_bottom_open, ce_layer, ce_row, ce_slot, ce_dir
   );
-  assign edge_qubit = mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
+  assign far_modes = mq_neighbour_modes(
+      cfg_distance, job_layers, job_top_open, job_bottom_open, job_measured,
+      mq_layer_modes(ce_layer, job_merge_layer, job_split_layer), ce_layer, ce_row, ce_slot, ce_dir
+  );
+  assign edge_qubit = (LSX != 0) ?
+      mq_data_qubit_role(cfg_distance, square, cfg_two_patches, job_type, job_measured, ce_row, ce_slot, ce_dir) :
+      mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
 
   // Parities per detector and per flip of the job
   logic defect[MQ_VERTS];
