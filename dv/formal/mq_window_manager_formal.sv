@@ -1,4 +1,5 @@
-// Formal harness for the window manager with an abstract engine, ingress and frame
+// Formal harness for the window manager with an abstract engine, ingress,
+// frame and, with TWO_PATCHES set in the lsx build, merge controller
 module mq_window_manager_formal (
     clk,
     rst_n,
@@ -29,12 +30,20 @@ module mq_window_manager_formal (
     fl_ready,
     htg_ready,
     rq_ready,
-    fr_idle
+    fr_idle,
+    merge_xx_in,
+    merge_seen_in,
+    merge_layer_in,
+    split_layer_in,
+    merge_round_in,
+    merged_raw_in,
+    merged_corr_in
 );
 
   parameter D_MAX = 3;
   parameter LSX = 0;
   parameter ROUNDS_MAX = 8;
+  parameter TWO_PATCHES = 0;
   `include "mq_defs.vh"
 
   localparam LINE_W = MQ_ROUND_W + 1;
@@ -51,7 +60,7 @@ module mq_window_manager_formal (
   input logic ing_first;
   input logic ing_round_done;
   input logic ing_final_done;
-  input logic ing_raw_parity;
+  input logic [1:0] ing_raw_parity;
   input logic ing_abort;
   input logic [7:0] ing_error_code;
   input logic [MQ_ROUND_W-1:0] ing_error_round;
@@ -71,6 +80,13 @@ module mq_window_manager_formal (
   input logic htg_ready;
   input logic rq_ready;
   input logic fr_idle;
+  input logic merge_xx_in;
+  input logic merge_seen_in;
+  input logic [MQ_MLAYER_W-1:0] merge_layer_in;
+  input logic [MQ_MLAYER_W-1:0] split_layer_in;
+  input logic [MQ_ROUND_W-1:0] merge_round_in;
+  input logic merged_raw_in;
+  input logic merged_corr_in;
 
   logic soft_reset_req;
   logic soft_reset_done;
@@ -124,8 +140,18 @@ module mq_window_manager_formal (
   logic ev_error;
   logic ev_abort;
 
-  // one-patch mode: no merge round is ever seen
+  // In one-patch mode no merge round is ever seen. With two patches the
+  // layers, rounds and parities of the merge controller are free and held for
+  // an experiment, and the harness keeps its MERGED rule.
   localparam [MQ_MLAYER_W-1:0] LAYER_NOT_SEEN = MQ_LAYERS + 1;
+  localparam logic TWO = (LSX != 0) && (TWO_PATCHES != 0);
+
+  wire cfg_two_patches = TWO;
+  wire cfg_merge_xx = TWO && merge_xx_in;
+  wire [MQ_MLAYER_W-1:0] merge_layer = TWO && merge_seen_in ? merge_layer_in : LAYER_NOT_SEEN;
+  wire [MQ_MLAYER_W-1:0] split_layer = TWO && merge_seen_in ? split_layer_in : LAYER_NOT_SEEN;
+  logic merged_sent;
+  logic mc_merged_due;
 
   logic [MQ_ROUND_W:0] line_x;
   logic [MQ_ROUND_W:0] line_z;
@@ -138,20 +164,21 @@ module mq_window_manager_formal (
   logic rq_corr;
 
   mq_window_manager #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .cfg_two_patches       (1'b0),
-      .cfg_merge_xx          (1'b0),
-      .merge_layer_x         (LAYER_NOT_SEEN),
-      .merge_layer_z         (LAYER_NOT_SEEN),
-      .split_layer_x         (LAYER_NOT_SEEN),
-      .split_layer_z         (LAYER_NOT_SEEN),
-      .mc_merged_due         (1'b0),
-      .mc_merge_round        ({MQ_ROUND_W{1'b0}}),
-      .mc_raw                (1'b0),
-      .mc_corr               (1'b0),
+      .cfg_two_patches       (cfg_two_patches),
+      .cfg_merge_xx          (cfg_merge_xx),
+      .merge_layer_x         (merge_layer),
+      .merge_layer_z         (merge_layer),
+      .split_layer_x         (split_layer),
+      .split_layer_z         (split_layer),
+      .mc_merged_due         (mc_merged_due),
+      .mc_merge_round        (merge_round_in),
+      .mc_raw                (merged_raw_in),
+      .mc_corr               (merged_corr_in),
       .line_x                (line_x),
       .line_z                (line_z),
       .job_measured          (job_measured),
@@ -172,7 +199,7 @@ module mq_window_manager_formal (
       .ing_first             (ing_first),
       .ing_round_done        (ing_round_done),
       .ing_final_done        (ing_final_done),
-      .ing_raw_parity        ({1'b0, ing_raw_parity}),
+      .ing_raw_parity        (ing_raw_parity),
       .ing_abort             (ing_abort),
       .ing_error_code        (ing_error_code),
       .ing_error_round       (ing_error_round),
@@ -351,18 +378,85 @@ module mq_window_manager_formal (
     end
   end
 
-  // One-patch mode keeps the two-patch outputs idle
+  // Merge controller: one MERGED record per experiment, due while the job
+  // of the measured type commits the merge layer
+  logic merge_xx_hold;
+  logic merge_seen_hold;
+  logic [MQ_MLAYER_W-1:0] merge_layer_hold;
+  logic [MQ_MLAYER_W-1:0] split_layer_hold;
+  logic [MQ_ROUND_W-1:0] merge_round_hold;
+  logic merged_raw_hold;
+  logic merged_corr_hold;
+  logic [1:0] raw_parity_hold;
+  logic logical_b_owed;
+
+  wire stopping_now = dut.stopping;
+  wire merge_in_job = !job_merge_layer[MQ_MLAYER_W-1] && (job_merge_layer[MQ_LAYER_W-1:0] < job_commit_layers);
+  wire logical_take = rq_valid && rq_ready && rq_kind == MQ_REC_LOGICAL;
+  wire merged_take = rq_valid && rq_ready && rq_kind == MQ_REC_MERGED;
+
+  assign mc_merged_due = TWO && job_measured && merge_seen_in && !merged_sent && merge_in_job;
+
+  always_ff @(posedge clk) begin
+    merge_xx_hold    <= merge_xx_in;
+    merge_seen_hold  <= merge_seen_in;
+    merge_layer_hold <= merge_layer_in;
+    split_layer_hold <= split_layer_in;
+    merge_round_hold <= merge_round_in;
+    merged_raw_hold  <= merged_raw_in;
+    merged_corr_hold <= merged_corr_in;
+    if (!rst_n || ing_first || st_aborting || soft_reset_req) merged_sent <= 1'b0;
+    else if (mc_merged_taken) merged_sent <= 1'b1;
+    if (ing_final_done) raw_parity_hold <= ing_raw_parity;
+    if (!rst_n || st_aborting || soft_reset_req) logical_b_owed <= 1'b0;
+    else if (logical_take) logical_b_owed <= TWO && !rq_patch;
+  end
+
+  always_comb begin
+    if (started) begin
+      assume (merge_xx_in == merge_xx_hold && merge_seen_in == merge_seen_hold &&
+              merge_layer_in == merge_layer_hold && split_layer_in == split_layer_hold &&
+              merge_round_in == merge_round_hold && merged_raw_in == merged_raw_hold &&
+              merged_corr_in == merged_corr_hold);
+    end
+  end
+
+  wire measured_type = cfg_merge_xx ? MQ_TYPE_X : MQ_TYPE_Z;
+
   always_comb begin
     if (started && rst_n) begin
-      assert (!job_measured && job_merge_layer == LAYER_NOT_SEEN && job_split_layer == LAYER_NOT_SEEN);
-      assert (!mc_merged_taken && !cf_corr && !rq_patch && !rq_corr);
-      assert (!rq_valid || rq_kind != MQ_REC_MERGED);
+      if (!TWO) begin
+        // one-patch mode keeps the two-patch outputs idle
+        assert (!job_measured && job_merge_layer == LAYER_NOT_SEEN && job_split_layer == LAYER_NOT_SEEN);
+        assert (!mc_merged_taken && !cf_corr && !rq_patch && !rq_corr);
+        assert (!rq_valid || rq_kind != MQ_REC_MERGED);
+      end else begin
+        // the job descriptor of a running job
+        if (load_busy || grow_busy || peel_busy) begin
+          assert (job_measured == (job_type == measured_type));
+          assert (job_merge_layer == merge_layer && job_split_layer == split_layer);
+        end
+        // MERGED of the measured job, once, with the controller's fields
+        assert (mc_merged_taken == merged_take);
+        assert (!merged_take || !merged_sent);
+        assert (!(rq_valid && rq_kind == MQ_REC_MERGED) || (job_measured && rq_round == merge_round_in &&
+                                                           rq_raw_parity == merged_raw_in && rq_corr == merged_corr_in));
+        assert (!rq_corr || rq_kind == MQ_REC_MERGED);
+        // LOGICAL of A, then of B, each with its own raw parity
+        assert (!logical_take || (rq_patch == logical_b_owed && rq_raw_parity == raw_parity_hold[rq_patch]));
+        assert (!(rq_valid && rq_ready && rq_kind != MQ_REC_LOGICAL) || !logical_b_owed || stopping_now);
+      end
     end
   end
 
   // Reachability
   always_comb begin
-    if (started && rst_n) begin
+    if (started && rst_n && TWO) begin
+      cover (merged_take);
+      cover (logical_take && rq_patch);
+      cover (rq_valid && rq_ready && rq_kind == MQ_REC_FRAME && merged_sent && job_measured);
+    end
+    if (started && rst_n && !TWO) begin
       cover (dut.round_commit_checker.ended);
       cover (rq_valid && rq_ready && rq_kind == MQ_REC_FRAME && rq_round == 3);
       cover (rq_valid && rq_ready && rq_kind == MQ_REC_LOGICAL);
