@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Eight proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. The other four prove the three invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated. The forest invariant has two proofs, one with both union lanes and a deeper one with a single lane.
+Nine proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. Four more prove the three invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated. The forest invariant has two proofs, one with both union lanes and a deeper one with a single lane. The last one checks the window manager's records of the lsx build's two-patch mode.
 
 1. The boundary of the committed correction equals the committed defect set (commit filter, with an abstract peeler).
 2. Each round of each type is committed exactly once, in order (window manager, with an abstract engine).
@@ -26,25 +26,28 @@ Four proofs use ``prep -flatten`` and, for their bounded tasks, lower the design
 
 We also checked the unit proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
 
-=======================  ===========================  ====================  ==================
-proof                    units                        sizes                 bound
-=======================  ===========================  ====================  ==================
-mq_fifo                  mq_fifo                      DEPTH 4, WIDTH 2      unbounded
-mq_uf_lock_table         mq_uf_lock_table             D_MAX 3               unbounded
-mq_job_queue             mq_job_queue                 D_MAX 3, d 3,         unbounded
-                                                      R from 1 to 10
-mq_history               mq_history,                  D_MAX 3, d 3          unbounded
-                         mq_ram_1r1w_mask
-mq_union_find            mq_union_find and its lanes  D_MAX 3 (24           13 cycles
-                                                      detectors)
-mq_union_find_one_lane   mq_union_find, one lane      D_MAX 3 (24           16 cycles
-                         driven                       detectors)
-mq_window_manager        mq_window_manager,           D_MAX 3, d 3,         27 cycles
-                         mq_job_queue,                R from 1 to 8
-                         mq_commit_filter
-mq_commit_filter         mq_commit_filter             D_MAX 3, d 3,         8 cycles
-                                                      4-layer window
-=======================  ===========================  ====================  ==================
+===============================  ===========================  ====================  ==================
+proof                            units                        sizes                 bound
+===============================  ===========================  ====================  ==================
+mq_fifo                          mq_fifo                      DEPTH 4, WIDTH 2      unbounded
+mq_uf_lock_table                 mq_uf_lock_table             D_MAX 3               unbounded
+mq_job_queue                     mq_job_queue                 D_MAX 3, LSX 1, d 3,  unbounded
+                                                              R from 1 to 10
+mq_history                       mq_history,                  D_MAX 3, d 3          unbounded
+                                 mq_ram_1r1w_mask
+mq_union_find                    mq_union_find and its lanes  D_MAX 3 (24           13 cycles
+                                                              detectors)
+mq_union_find_one_lane           mq_union_find, one lane      D_MAX 3 (24           16 cycles
+                                 driven                       detectors)
+mq_window_manager                mq_window_manager,           D_MAX 3, d 3,         27 cycles
+                                 mq_job_queue,                R from 1 to 8
+                                 mq_commit_filter
+mq_commit_filter                 mq_commit_filter             D_MAX 3, d 3,         8 cycles
+                                                              4-layer window
+mq_window_manager_two_patches    mq_window_manager,           D_MAX 3, LSX 1, d 3,  27 cycles
+                                 mq_job_queue,                R from 1 to 8
+                                 mq_commit_filter
+===============================  ===========================  ====================  ==================
 
 FIFO
 ----
@@ -110,9 +113,11 @@ last commit        a last commit comes after the final readout with no ordinary 
                    window left and ends at R + 1 (basis type) or R (other type)
 completion         ``experiment_complete`` is high exactly when both last windows      ``a_complete``
                    have been committed
+commit lines       ``line_x`` and ``line_z`` equal the commit lines until the type's   ``a_commit_lines``
+                   last window, and are 0 in the mem build
 =================  ==================================================================  ==========================
 
-The wrapper also checks that the committed job's line, taken from the offer, equals the commit line. The proof holds for all time at these sizes. A run with R up to 16 also passes but takes three and a half minutes, so it is not part of the target.
+The wrapper also checks that the committed job's line, taken from the offer, equals the commit line. The queue runs with LSX = 1, where the commit lines for the merge controller and B's raw parity exist, and is otherwise the same in both builds. The proof holds for all time at these sizes. A run with R up to 16 also passes but takes three and a half minutes, so it is not part of the target.
 
 History
 -------
@@ -206,10 +211,12 @@ A FRAME or LOGICAL request may be taken in the same cycle as its commit pulse, s
 
 The proof runs the window manager with its job queue and commit filter at d = 3 and R from 1 to 8. The engine is abstract: every phase command is answered by its done pulse at any later time, and ``grow_error`` comes only with ``grow_done``. The ingress sends nothing while ``ing_hold`` is high, starts an experiment only while none runs, gives at most R rounds and then the final readout, and keeps both types below 3d + 1 held layers. Aborts (with error code 0 or 1), soft resets, the frame's ``fr_idle`` and ``rq_ready`` are free, and the watchdog limit is any value below 16. The peeler sends no edges, because the edges only delay the drain. The proof is bounded at 27 cycles. The covers reach a LOGICAL record in 11 cycles, the second FRAME run of a type in 25 and the normal end of a short experiment in 26, so longer experiments are only checked up to their 27th cycle. The job queue proof above holds for all time and covers the order of the windows themselves.
 
+``mq_window_manager_two_patches`` runs the same wrapper in the lsx build with TWO_PATCHES set. The merge controller is abstract: XX or ZZ, whether a merge was seen, the merge and split layers, t_m, RAW and CORR are free and held over the trace, and the wrapper raises ``mc_merged_due`` by the controller's rule, so that one MERGED record is due per experiment. It asserts that a running job carries the role and layers of its type, that a MERGED request comes only from the measured type's job with t_m, RAW and CORR, is taken once and pulses ``mc_merged_taken``, and that LOGICAL requests come as A then B, each with its own raw parity from ``ing_final_done``, with no other request between them. The covers reach a MERGED request, the LOGICAL request of B and a FRAME run after the MERGED record. The window manager's bound checker asserts the same order at the full size.
+
 Commit boundary
 ---------------
 
-The checker ``mq_commit_boundary_checker`` is bound to ``mq_decoder`` and uses the documented signals between the window manager, the union-find load port, the peeler and the frame. For each job it records the loaded defects (``ld_addr``), and for each correction edge on ``ce_*`` it flips the parity of both ends (one end for a boundary edge) in two accumulators: one for every edge and one for the committed edges, whose lower layer is below ``job_commit_layers``. It also keeps the parity of the toggles sent to the history and of the flips sent to the frame per round and qubit, next to the flips the committed edges call for. The far end of an edge, its data qubit and the lower layer come from ``mq_neighbour`` and ``mq_data_qubit`` in ``rtl/mq_defs.vh``, the geometry of the specification.
+The checker ``mq_commit_boundary_checker`` is bound to ``mq_decoder`` and uses the documented signals between the window manager, the union-find load port, the peeler and the frame. For each job it records the loaded defects (``ld_addr``), and for each correction edge on ``ce_*`` it flips the parity of both ends (one end for a boundary edge) in two accumulators: one for every edge and one for the committed edges, whose lower layer is below ``job_commit_layers``. It also keeps the parity of the toggles sent to the history and of the flips sent to the frame per round and qubit, next to the flips the committed edges call for. The far end of an edge, its data qubit and the lower layer come from ``mq_neighbour`` and ``mq_data_qubit`` in ``rtl/mq_defs.vh``, the geometry of the specification. In the lsx build they come from ``mq_neighbour_modes`` with the job's layer modes and from ``mq_data_qubit_role``, and addresses take the row stride of the job's role. In one-patch mode these give the same result.
 
 At the commit pulse, after the filter has drained, it checks the following, except for a job ended by the watchdog, which commits without a peel.
 

@@ -25,5 +25,7 @@ bind mq_job_queue mq_job_queue_checker #(
     .choose_last        (choose_last),
     .experiment_complete(experiment_complete),
     .ing_raw_parity     (ing_raw_parity),
-    .raw_parity         (raw_parity)
+    .raw_parity         (raw_parity),
+    .line_x             (line_x),
+    .line_z             (line_z)
 );

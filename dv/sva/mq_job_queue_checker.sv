@@ -22,7 +22,9 @@ module mq_job_queue_checker (
     choose_last,
     experiment_complete,
     ing_raw_parity,
-    raw_parity
+    raw_parity,
+    line_x,
+    line_z
 );
 
   parameter D_MAX = 17;
@@ -54,6 +56,8 @@ module mq_job_queue_checker (
   input logic experiment_complete;
   input logic [1:0] ing_raw_parity;
   input logic [1:0] raw_parity;
+  input logic [LINE_W-1:0] line_x;
+  input logic [LINE_W-1:0] line_z;
 
   wire [LINE_W-1:0] distance_line = LINE_W'(cfg_distance);
   wire [LINE_W-1:0] window_line = LINE_W'(2 * cfg_distance);
@@ -136,6 +140,12 @@ module mq_job_queue_checker (
   a_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
     experiment_complete == (running && final_ref && last_done_ref[0] && last_done_ref[1]));
+
+  // Commit lines for the merge controller, lsx build only
+  a_commit_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (last_done_ref[0] || line_x == ((LSX != 0) ? line_ref[0] : '0)) &&
+      (last_done_ref[1] || line_z == ((LSX != 0) ? line_ref[1] : '0)));
 
   // Raw parity, clear until the final round arrives
   a_raw_parity :
