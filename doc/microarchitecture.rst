@@ -771,7 +771,7 @@ Peeler. The address conversion takes the layer from the reciprocal of 132 and th
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN is not a time boundary, so it toggles its own detector when t_m + 1 is the commit line, and the seam time boundary toggles nothing. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The two squares are registered from ``cfg_distance``. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
+Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN is not a time boundary, so it toggles its own detector when t_m + 1 is the commit line. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
 
 ========================  ===============================  ===================================
 basis role                A's cut                          B's cut
