@@ -13,7 +13,7 @@ Features not built
    * - item
      - state
    * - two-patch mode of the lsx build
-     - Partly built, in the order of the work items of :doc:`microarchitecture` (two-patch mode). Built: the constants, so the lsx build's layers hold 132 detectors, its row words 11 entries and its window addresses 12 bits, and it decodes one patch with them; the two-patch geometry functions of ``mq_defs.vh`` (``mq_layer_modes``, ``mq_neighbour_modes``, ``mq_vaddr_stride``, ``mq_far_offset_stride``, ``mq_data_qubit_role``), checked against the model by ``geometry``; MERGE_CFG.TWO_PATCHES and the two-patch WEIGHT_ADDR ranges in mq_csr; mq_merge_ctrl with its bound checker and the unit test ``merge_ctrl``; and the commit filter, window manager and frame parts, with the unit test ``commit_filter``. Not built: the ingress, history, weight table, growth engine and peeler parts, so the merge controller's inputs from the ingress are tied inactive, and MERGE and SPLIT headers are still rejected with BAD_KIND. The overflow scan of the peeler has not been run in the lsx build since the layer stride grew to 132, and the positions 60 to 131 of each layer that it now reads hold no detector.
+     - Partly built, in the order of the work items of :doc:`microarchitecture` (two-patch mode). Built: the constants, so the lsx build's layers hold 132 detectors, its row words 11 entries and its window addresses 12 bits, and it decodes one patch with them; the two-patch geometry functions of ``mq_defs.vh`` (``mq_layer_modes``, ``mq_neighbour_modes``, ``mq_vaddr_stride``, ``mq_far_offset_stride``, ``mq_data_qubit_role``), checked against the model by ``geometry``; MERGE_CFG.TWO_PATCHES and the two-patch WEIGHT_ADDR ranges in mq_csr; mq_merge_ctrl with its bound checker and the unit test ``merge_ctrl``; and the commit filter, window manager and frame parts, with the unit tests ``commit_filter`` and ``frame``. Not built: the ingress, history, weight table, growth engine and peeler parts, so the merge controller's inputs from the ingress are tied inactive, and MERGE and SPLIT headers are still rejected with BAD_KIND. The overflow scan of the peeler has not been run in the lsx build since the layer stride grew to 132, and the positions 60 to 131 of each layer that it now reads hold no detector.
    * - weight entries in two-patch mode
      - With MERGE_CFG.TWO_PATCHES set, WEIGHT_ADDR accepts the two-patch ranges, but the weight table still stores entries in the one-patch layout, so an entry outside the one-patch range can land on the field of another entry. Nothing decodes in two-patch mode yet.
    * - two-patch top-level tests (lsx)
