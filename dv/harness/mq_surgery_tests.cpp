@@ -420,12 +420,52 @@ struct HeaderCase {
   int code;
 };
 
+const int kShortSplit = -1;  // a SPLIT packet without its strip beat
+
+// One illegal header sequence, its ERROR record, then a complete experiment
+void run_header_case(Testbench &tb, TruthCheck &truth, SurgerySampler &sampler, const HeaderCase &c) {
+  int d = tb.options().d;
+  const int F = kPacketFirst, S = kPacketSplit, X = kPacketFinal;
+  int ancillas = 2 * d * d + d - 1;
+  set_rounds(tb, c.rounds);
+  SurgeryShot shot = sampler.sample(std::max(c.rounds, 4), -1, -1);
+  int errors_before = truth.errors_seen();
+  for (const auto &[kind, round] : c.packets) {
+    TxPacket packet;
+    std::vector<uint8_t> outcome = round < int(shot.outcome.size()) ? shot.outcome[round]
+                                                                     : std::vector<uint8_t>(ancillas, 0);
+    std::vector<uint8_t> erasure(ancillas, 0);
+    if (kind == X) {
+      packet.beats = make_surgery_final_packet(d, round, shot.readout);
+    } else if (kind == kShortSplit) {
+      packet.beats = make_surgery_stab_packet(d, S, round, outcome, erasure, shot.strip);
+      packet.beats.pop_back();
+      packet.beats.back().last = true;
+    } else {
+      packet.beats = make_surgery_stab_packet(d, kind, round, outcome, erasure, shot.strip);
+    }
+    packet.starts_experiment = kind == F;
+    if (kind == F) truth.started(nullptr);
+    tb.send(packet);
+  }
+  tb.drain(std::string("ERROR and ABORT records of ") + c.name);
+  if (truth.errors_seen() != errors_before + 1 || truth.last_error() != c.code) {
+    char text[160];
+    snprintf(text, sizeof text, "%s: last error code %d after %d ERROR records, expected code %d", c.name,
+             truth.last_error(), truth.errors_seen() - errors_before, c.code);
+    tb.fail(text);
+  }
+  int rounds = std::max(c.rounds, 3);
+  set_rounds(tb, rounds);
+  send_surgery_shot(tb, truth, random_shot(tb, sampler, rounds));
+  tb.drain(std::string("experiment after ") + c.name);
+}
+
 // every illegal header sequence of two-patch mode, each followed by a clean experiment
 int test_surgery_headers(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
   const int F = kPacketFirst, B = kPacketBulk, M = kPacketMerge, S = kPacketSplit, X = kPacketFinal;
-  const int short_split = -1;
   std::vector<HeaderCase> cases = {
       {"MERGE with no experiment", 6, {{M, 1}}, kErrorNoFirst},
       {"SPLIT with no experiment", 6, {{S, 2}}, kErrorNoFirst},
@@ -441,49 +481,264 @@ int test_surgery_headers(Testbench &tb) {
       {"SPLIT while split", 6, {{F, 0}, {B, 1}, {S, 2}}, kErrorBadMerge},
       {"SPLIT after the split", 6, {{F, 0}, {M, 1}, {S, 2}, {S, 3}}, kErrorBadMerge},
       {"FINAL while merged", 3, {{F, 0}, {M, 1}, {B, 2}, {X, 3}}, kErrorBadMerge},
-      {"SPLIT without its strip beat", 6, {{F, 0}, {M, 1}, {short_split, 2}}, kErrorEarlyTlast},
+      {"SPLIT without its strip beat", 6, {{F, 0}, {M, 1}, {kShortSplit, 2}}, kErrorEarlyTlast},
   };
   start_two_patches(tb, d, 6, opt.basis, opt.merge_xx);
   SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), opt.p, opt.seed);
   TruthCheck truth(tb);
-  int ancillas = 2 * d * d + d - 1;
-  for (const HeaderCase &c : cases) {
-    set_rounds(tb, c.rounds);
-    SurgeryShot shot = sampler.sample(std::max(c.rounds, 4), -1, -1);
-    int errors_before = truth.errors_seen();
-    for (const auto &[kind, round] : c.packets) {
-      TxPacket packet;
-      std::vector<uint8_t> outcome = round < int(shot.outcome.size()) ? shot.outcome[round]
-                                                                       : std::vector<uint8_t>(ancillas, 0);
-      std::vector<uint8_t> erasure(ancillas, 0);
-      if (kind == X) {
-        packet.beats = make_surgery_final_packet(d, round, shot.readout);
-      } else if (kind == short_split) {
-        packet.beats = make_surgery_stab_packet(d, S, round, outcome, erasure, shot.strip);
-        packet.beats.pop_back();
-        packet.beats.back().last = true;
-      } else {
-        packet.beats = make_surgery_stab_packet(d, kind, round, outcome, erasure, shot.strip);
-      }
-      packet.starts_experiment = kind == F;
-      if (kind == F) truth.started(nullptr);
-      tb.send(packet);
-    }
-    tb.drain(std::string("ERROR and ABORT records of ") + c.name);
-    if (truth.errors_seen() != errors_before + 1 || truth.last_error() != c.code) {
-      char text[160];
-      snprintf(text, sizeof text, "%s: last error code %d after %d ERROR records, expected code %d", c.name,
-               truth.last_error(), truth.errors_seen() - errors_before, c.code);
-      tb.fail(text);
-    }
-    int rounds = std::max(c.rounds, 3);
-    set_rounds(tb, rounds);
-    send_surgery_shot(tb, truth, random_shot(tb, sampler, rounds));
-    tb.drain(std::string("experiment after ") + c.name);
-  }
+  for (const HeaderCase &c : cases) run_header_case(tb, truth, sampler, c);
   truth.finish(opt.truth_limit);
   if (!opt.loopback)
     tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
+  return 0;
+}
+
+// The limits of the header table: the shortest legal merges next to R, and the illegal headers
+// whose error depends on the order of the header checks
+int test_surgery_header_limits(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  const int F = kPacketFirst, B = kPacketBulk, M = kPacketMerge, S = kPacketSplit;
+  start_two_patches(tb, d, 3, opt.basis, opt.merge_xx);
+  SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), opt.p, opt.seed);
+  TruthCheck truth(tb);
+
+  struct Legal {
+    int rounds;
+    int merge;
+    int split;
+  } legal[] = {{3, 1, 2}, {4, 1, 3}, {5, 3, 4}, {6, 4, 5}};
+  for (const Legal &c : legal) {
+    set_rounds(tb, c.rounds);
+    int errors_before = truth.errors_seen();
+    send_surgery_shot(tb, truth, sampler.sample(c.rounds, c.merge, c.split));
+    tb.drain("legal merge");
+    if (truth.errors_seen() != errors_before) {
+      char text[128];
+      snprintf(text, sizeof text, "MERGE at %d and SPLIT at %d with R = %d refused with code %d", c.merge, c.split,
+               c.rounds, truth.last_error());
+      tb.fail(text);
+    }
+  }
+
+  std::vector<HeaderCase> cases = {
+      {"MERGE at round 0 with no experiment", 6, {{M, 0}}, kErrorNoFirst},
+      {"MERGE at R - 1 = 1", 2, {{F, 0}, {M, 1}}, kErrorBadMerge},
+      {"SPLIT at R while split", 3, {{F, 0}, {B, 1}, {B, 2}, {S, 3}}, kErrorBadRound},
+      {"MERGE at R while merged", 4, {{F, 0}, {M, 1}, {B, 2}, {B, 3}, {M, 4}}, kErrorBadRound},
+      {"SPLIT out of order while split", 6, {{F, 0}, {B, 1}, {S, 3}}, kErrorBadRound},
+  };
+  for (const HeaderCase &c : cases) run_header_case(tb, truth, sampler, c);
+  truth.finish(opt.truth_limit);
+  if (!opt.loopback)
+    tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
+  return 0;
+}
+
+// A patch detector next to the seam and the seam M detectors it touches in layer t_m
+struct SeamSide {
+  const char *name;
+  int row;                // global plaquette (row, column)
+  int column;
+  int directions[2];      // toward the two seam detectors
+};
+
+// The job of the measured type that commits layer t_m, from the model's trace
+const JobTrace *committing_job(const std::vector<JobTrace> &jobs, int type, int merge, int d) {
+  for (const JobTrace &job : jobs)
+    if (job.type == type && job.first_round <= merge && (job.last || merge < job.first_round + d)) return &job;
+  return nullptr;
+}
+
+// An M-type data error just before round t_m on a qubit that a patch plaquette shares with a seam M
+// plaquette, with the seam ancilla erased in the MERGE packet and the other seam edge cheaper in the
+// table. Each case runs again without the erasure, where the other edge must win.
+int test_surgery_erased_seam(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = 3 * d + 1;
+  int merge = d + 1;
+  int split = merge + d;
+  int measured = measured_type(opt.merge_xx);
+  start_two_patches(tb, d, rounds, opt.basis, opt.merge_xx);
+  SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), 0.0, opt.seed);
+  std::vector<SurgeryPlaquette> lattice = surgery_lattice(d, opt.merge_xx);
+  Geometry geometry(d, 2, 0);
+  TruthCheck truth(tb);
+  tb.model().trace_jobs(true);
+
+  // Every BULK weight of M at 4, except one SPACE weight of 2 set per case
+  for_each_surgery_weight(d, opt.merge_xx, [&](int type, int cls, int kind, int a, int b) {
+    if (type == measured && cls == kClassBulk) tb.write_weight(type, cls, kind, a, b, 4);
+  });
+  tb.update_model_config();
+
+  const SeamSide sides[] = {
+      {"A", 2, d - 1, {kDirNE, kDirSE}},
+      {"B", 1, d + 2, {kDirNW, kDirSW}},
+  };
+  int cases = 0;
+  for (const SeamSide &side : sides)
+    for (int pick = 0; pick < 2; pick++) {
+      int u = side.row;
+      int s = geometry.slot(u, side.column);
+      int erased_dir = side.directions[pick];
+      int other_dir = side.directions[1 - pick];
+      int erased_a, erased_b, other_a, other_b;
+      if (!geometry.data_qubit(u, s, erased_dir, erased_a, erased_b) ||
+          !geometry.data_qubit(u, s, other_dir, other_a, other_b))
+        tb.fail("seam case without its data qubits");
+      int seam_row = u + ((erased_dir == kDirNE || erased_dir == kDirNW) ? -1 : 1);
+      int seam_ancilla = -1;
+      for (size_t n = 0; n < lattice.size(); n++)
+        if (lattice[n].patch == 2 && lattice[n].i == seam_row) seam_ancilla = int(n);
+      if (seam_ancilla < 0) tb.fail("seam ancilla not in the lattice");
+
+      tb.wait_idle();
+      tb.write_weight(measured, kClassBulk, kKindSpace, other_a, other_b, 2);
+      tb.update_model_config();
+
+      SurgeryFault fault{opt.merge_xx ? SurgeryFault::DataZ : SurgeryFault::DataX, merge,
+                         surgery_qubit(d, erased_a, erased_b)};
+      SurgeryShot shot = sampler.sample_faults(rounds, merge, split, {fault});
+      for (int erased = 1; erased >= 0; erased--) {
+        shot.erasure[merge][seam_ancilla] = uint8_t(erased);
+        send_surgery_shot(tb, truth, shot);
+        tb.drain("records of the erased seam case");
+        cases++;
+
+        // The lone defect sits next to the erased seam detector and leaves through the expected edge
+        std::vector<JobTrace> jobs = tb.model().take_jobs();
+        const JobTrace *job = committing_job(jobs, measured, merge, d);
+        char where[96];
+        snprintf(where, sizeof where, "side %s, erased seam row %d, %s", side.name, seam_row,
+                 erased ? "erased" : "not erased");
+        if (job == nullptr) tb.fail(std::string("no job commits layer t_m: ") + where);
+        const Window &window = job->window;
+        Geometry shape = window_geometry(window);
+        int layer = merge - job->first_round;
+        int defects = 0;
+        for (uint8_t event : window.events) defects += event;
+        int fl, fu, fs;
+        BoundaryKind kind;
+        bool edge = neighbour_kind(window, layer, u, s, erased_dir, fl, fu, fs, kind);
+        if (defects != 1 || !window.events[shape.address(layer, u, s)])
+          tb.fail(std::string("the defect is not alone next to the seam: ") + where);
+        if (!edge || kind != kBoundaryMerge || fu != seam_row || fs != shape.seam_slot() ||
+            window.erasures[shape.address(layer, fu, fs)] != erased)
+          tb.fail(std::string("the seam detector is not the erased merge boundary: ") + where);
+        int expected_dir = erased ? erased_dir : other_dir;
+        if (job->correction.size() != 1 || !job->correction[0].boundary || job->correction[0].dir != expected_dir ||
+            job->correction[0].layer != layer || job->correction[0].row != u || job->correction[0].slot != s)
+          tb.fail(std::string("the correction does not leave through the expected seam edge: ") + where);
+      }
+
+      tb.wait_idle();
+      tb.write_weight(measured, kClassBulk, kKindSpace, other_a, other_b, 4);
+      tb.update_model_config();
+    }
+  printf("INFO %s: %d experiments\n", opt.name.c_str(), cases);
+  finish_clean(tb, truth);
+  return 0;
+}
+
+// The measured type's job that commits t_m ends by the watchdog, first in the first window and then
+// in the second, after the first window has committed a flip on a seam column. Its MERGED record still
+// comes, with RAW and the CORR of the earlier jobs, and a third experiment decodes normally.
+int test_surgery_watchdog(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = 3 * d + 1;
+  int measured = measured_type(opt.merge_xx);
+  start_two_patches(tb, d, rounds, opt.basis, opt.merge_xx);
+  tb.write_ok(kRegWatchdog, 1024, "WATCHDOG at its minimum");
+  tb.config().watchdog = 1024;
+  for_each_surgery_weight(d, opt.merge_xx, [&](int type, int cls, int kind, int a, int b) {
+    tb.write_weight(type, cls, kind, a, b, 15);
+  });
+  tb.update_model_config();
+  tb.model().trace_jobs(true);
+
+  struct Seen {
+    int merged = 0;
+    int merged_round = -1;
+    int merged_corr = -1;
+    int merged_raw = -1;
+    int watchdogs = 0;
+  } seen[3];
+  tb.watch_records([&](const Record &record) {
+    uint64_t header = record[0];
+    int seq = record_seq(header);
+    if (seq > 2) return;
+    Seen &entry = seen[seq];
+    if (record_kind(header) == kRecordMerged) {
+      entry.merged++;
+      entry.merged_round = int((header >> 8) & 0xFFFF);
+      entry.merged_raw = int((header >> 49) & 1);
+      entry.merged_corr = int((header >> 50) & 1);
+    }
+    if (record_kind(header) == kRecordError && record_code(header) == kErrorWatchdog) entry.watchdogs++;
+  });
+
+  struct Dense {
+    int merge;
+    int split;
+    int dense_from;         // d - 1 random rounds from here, the rest noiseless
+    int seam_fault_round;   // -1 for none
+    int corr;
+    int watchdogs;
+  } cases[] = {
+      {2, 2 + d, 0, -1, 0, 2},
+      {d + 1, 2 * d + 1, 2 * d, 2, 1, 4},
+  };
+  SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), opt.p, opt.seed);
+  std::vector<SurgeryPlaquette> lattice = surgery_lattice(d, opt.merge_xx);
+  for (int seq = 0; seq < 2; seq++) {
+    const Dense &c = cases[seq];
+    std::vector<SurgeryFault> faults;
+    if (c.seam_fault_round >= 0)
+      faults.push_back({opt.merge_xx ? SurgeryFault::DataZ : SurgeryFault::DataX, c.seam_fault_round,
+                        surgery_qubit(d, 1, d - 1)});
+    SurgeryShot shot = sampler.sample_faults(rounds, c.merge, c.split, faults);
+    for (int round = c.dense_from; round < c.dense_from + d - 1; round++)
+      for (size_t n = 0; n < lattice.size(); n++) shot.outcome[round][n] = uint8_t(tb.rng()() & 1);
+    int raw = 0;
+    for (size_t n = 0; n < lattice.size(); n++)
+      if (lattice[n].patch == 2) raw ^= shot.outcome[c.merge][n];
+
+    // Every job that holds a random layer runs past 1024 cycles at weight 15
+    for (int type = 0; type < 2; type++) {
+      tb.model().mark_watchdog(uint32_t(seq), type, c.dense_from);
+      if (c.dense_from > 0) tb.model().mark_watchdog(uint32_t(seq), type, c.dense_from - d);
+    }
+    for (int round = 0; round <= rounds; round++) tb.send(surgery_packet(tb, shot, round));
+    tb.drain("records of a dense experiment");
+
+    std::vector<JobTrace> jobs = tb.model().take_jobs();
+    const JobTrace *job = committing_job(jobs, measured, c.merge, d);
+    char text[160];
+    snprintf(text, sizeof text, "experiment %d: the job that commits t_m is not a watchdog job", seq);
+    tb.check(job != nullptr && job->watchdog, text);
+    snprintf(text, sizeof text, "experiment %d: MERGED records %d, ROUND %d, RAW %d, CORR %d, expected RAW %d and CORR %d",
+             seq, seen[seq].merged, seen[seq].merged_round, seen[seq].merged_raw, seen[seq].merged_corr, raw, c.corr);
+    tb.check(seen[seq].merged == 1 && seen[seq].merged_round == c.merge && seen[seq].merged_raw == raw &&
+                 seen[seq].merged_corr == c.corr,
+             text);
+    snprintf(text, sizeof text, "experiment %d: %d WATCHDOG ERROR records, expected %d", seq, seen[seq].watchdogs,
+             c.watchdogs);
+    tb.check(seen[seq].watchdogs == c.watchdogs, text);
+  }
+  if (!opt.loopback) tb.check(read(tb, kRegCntErrors) == 6, "CNT_ERRORS after the dense experiments differs from 6");
+
+  tb.wait_idle();
+  tb.write_ok(kRegWatchdog, opt.watchdog, "WATCHDOG back to the test limit");
+  tb.config().watchdog = opt.watchdog;
+  tb.update_model_config();
+  SurgeryShot quiet = sampler.sample(rounds, 2, 2 + d);
+  for (int round = 0; round <= rounds; round++) tb.send(surgery_packet(tb, quiet, round));
+  tb.drain("records of the quiet experiment");
+  tb.check(seen[2].merged == 1 && seen[2].watchdogs == 0, "quiet experiment: one MERGED record, no watchdog");
+  tb.watch_records(nullptr);
   return 0;
 }
 
@@ -555,6 +810,9 @@ bool run_surgery(Testbench &tb, const std::string &test, int &result) {
   else if (test == "surgery_abort") result = test_surgery_abort(tb);
   else if (test == "surgery_soft_reset") result = test_surgery_soft_reset(tb);
   else if (test == "surgery_headers") result = test_surgery_headers(tb);
+  else if (test == "surgery_header_limits") result = test_surgery_header_limits(tb);
+  else if (test == "surgery_erased_seam") result = test_surgery_erased_seam(tb);
+  else if (test == "surgery_watchdog") result = test_surgery_watchdog(tb);
   else return false;
   return true;
 }
