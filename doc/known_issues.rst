@@ -17,7 +17,7 @@ Features not built
    * - weight entries in two-patch mode
      - With MERGE_CFG.TWO_PATCHES set, WEIGHT_ADDR accepts the two-patch ranges, but the weight table still stores entries in the one-patch layout, so an entry outside the one-patch range can land on the field of another entry. Nothing decodes in two-patch mode yet.
    * - two-patch top-level tests (lsx)
-     - The 18 two-patch tests in dv/known_failures.txt fail, because the two-patch mode is not built. At d = 3 the first MERGE header is refused with BAD_KIND, and at larger d the longer two-patch FIRST packet ends with LATE_TLAST.
+     - The 22 two-patch tests in dv/known_failures.txt fail, because the two-patch mode is not built. At d = 3 the first MERGE header is refused with BAD_KIND, and at larger d the longer two-patch FIRST packet ends with LATE_TLAST.
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader

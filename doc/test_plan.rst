@@ -352,12 +352,72 @@ top_lsx_merge_headers                Every illegal sequence of the header table 
                                      (BAD_MERGE), and a SPLIT without its strip beat (EARLY_TLAST). The
                                      last ERROR record must carry the named code, and a complete
                                      experiment follows each case.
+top_lsx_merge_header_limits          ZZ merge at d = 3. Legal merges at the edges of the header table
+                                     (t_m = 1 and t_s = R - 1 at R = 3 and 4, t_m = R - 2 and t_s = R - 1
+                                     at R = 5 and 6) must give no ERROR record. Then MERGE at round 0
+                                     with no experiment (NO_FIRST), MERGE at R - 1 = 1 (BAD_MERGE), and
+                                     SPLIT at R while split, MERGE at R while merged and SPLIT out of
+                                     order while split (BAD_ROUND, checked ahead of BAD_MERGE)
+top_lsx_erased_seam_xx_d3            XX merge at d = 3 with t_m = d + 1 and t_s = t_m + d. An M data
+                                     error just before round t_m on a qubit shared by a patch plaquette
+                                     and a seam M plaquette, whose ancilla is erased in the MERGE packet.
+                                     The patch plaquette is A's (2, d - 1) or B's (1, d + 2), and the
+                                     erased seam plaquette is either of its two seam neighbours. Every M
+                                     BULK weight is 4 except SPACE 2 on the qubit toward the other seam
+                                     neighbour. Each shot is sent again without the erasure. From the
+                                     model's trace, the job that commits t_m must hold that one defect,
+                                     its edge to the erased detector must be a merge-boundary edge, and
+                                     its correction must leave through that edge, or through the
+                                     weight-2 edge without the erasure. Every result must equal the truth.
+top_lsx_erased_seam_zz_d5            The same for a ZZ merge at d = 5
+top_lsx_merged_watchdog              XX merge at d = 7, WATCHDOG 1024 and every weight 15. In the first
+                                     experiment rounds 0 to d - 2 are random and t_m = 2, so the first
+                                     window's jobs end by the watchdog. In the second, t_m = d + 1, an
+                                     M error on (1, d - 1) before round 2 is flipped by the first window,
+                                     and rounds 2d to 3d - 2 are random, so the second and the last
+                                     windows end by the watchdog. The MERGED record must carry t_m, the
+                                     seam parity as RAW and CORR 0 and then 1, and the model's trace must
+                                     show that the job committing t_m is a watchdog job. A third
+                                     experiment at the usual limit follows.
 top_merge_bad_kind                   mem build: MERGE_CFG writes refused, then MERGE and SPLIT headers
                                      with and without an experiment and at R, each refused with BAD_KIND
 top_lsx_merge_bad_kind_one_patch     The same on the lsx build with MERGE_CFG.XX set and TWO_PATCHES clear
 ===================================  =====================================================================
 
-Every two-patch test except the two BAD_KIND tests fails on today's RTL and is listed in ``dv/known_failures.txt``. In loopback all of them ran to their end except two, which stop at a register the RTL does not have yet: top_lsx_merge_weighted_d5 at its first WEIGHT_ADDR write outside the one-patch range, and top_lsx_merged_soft_reset at its final MERGE_CFG read.
+Every two-patch test except the two BAD_KIND tests fails on today's RTL and is listed in ``dv/known_failures.txt``. In loopback all of them ran to their end except two, which stop at a register the RTL does not have yet: top_lsx_merge_weighted_d5 at its first WEIGHT_ADDR write outside the one-patch range, and top_lsx_merged_soft_reset at its final MERGE_CFG read. The four tests from top_lsx_merge_header_limits to top_lsx_merged_watchdog ran to their end in loopback with their own checks of the scenario passing.
+
+Note that top_lsx_merged_watchdog tells the model in advance which jobs end by the watchdog, as top_watchdog does. The dense windows are larger than those of top_watchdog, which run past 2,048 cycles in the mem build, and the windows without random rounds hold at most one defect, but the split between jobs that end and jobs that finish has not been seen on the RTL yet.
+
+The customer's list of two-patch cases maps onto the tests as follows:
+
+=========================================================  ==================================================
+case                                                       tests
+=========================================================  ==================================================
+ZZ and XX merges at d = 3, 5, 7 and 11                     top_lsx_merge_zz_d3_phen, top_lsx_merge_xx_d3_circuit,
+                                                           top_lsx_merge_xx_d5_phen, top_lsx_merge_zz_d5_circuit,
+                                                           top_lsx_merge_zz_d7_phen, top_lsx_merge_xx_d7_circuit,
+                                                           top_lsx_merge_xx_d11_phen, top_lsx_merge_zz_d11_circuit
+merge and split on consecutive rounds                      top_lsx_merge_consecutive, top_lsx_merge_phases_d3,
+                                                           top_lsx_merge_header_limits
+merge and split at every phase of the window, on the       top_lsx_merge_phases_d3, top_lsx_merge_phases_d5
+commit line included
+pre-merge error on a seam column                           top_lsx_seam_error_xx_d3, top_lsx_seam_error_zz_d5
+split with random strip readout                            top_lsx_split_strip
+abort while merged                                         top_lsx_merged_abort
+soft reset while merged                                    top_lsx_merged_soft_reset
+MERGE and SPLIT headers rejected by the mem build          top_merge_bad_kind (and top_lsx_merge_bad_kind_one_patch
+                                                           for one-patch mode)
+legal header combinations                                  top_lsx_merge_header_limits, top_lsx_merge_consecutive
+final readout while merged (BAD_MERGE, or BAD_ROUND when   top_lsx_merge_headers
+not at R)
+merge at round 0 (BAD_ROUND, NO_FIRST with no experiment)  top_lsx_merge_headers, top_lsx_merge_header_limits
+merge in the last round (BAD_MERGE at R - 1, BAD_ROUND     top_lsx_merge_headers, top_lsx_merge_header_limits
+at R)
+second merge (BAD_MERGE)                                   top_lsx_merge_headers
+erased seam ancilla in the MERGE packet, defect on either  top_lsx_erased_seam_xx_d3, top_lsx_erased_seam_zz_d5
+side of the seam, XX and ZZ
+MERGED record of a job that ends by the watchdog           top_lsx_merged_watchdog
+=========================================================  ==================================================
 
 Unit testbenches
 ----------------

@@ -86,7 +86,9 @@ struct Tally {
   int merged_wrong = 0;
   int toggle_checks = 0;
   int merge_edges = 0;
+  int merge_toggles = 0;
   int pre_merge_flips = 0;
+  int unjudged = 0;
 };
 
 void check_shot(Check &check, const std::string &label, int d, int merge_xx, int merge, int split, bool judge_truth,
@@ -114,6 +116,7 @@ void check_shot(Check &check, const std::string &label, int d, int merge_xx, int
       if (merge_boundary(geometry, d, job.first_round, merge, edge) && merge < line) {
         corr ^= 1;
         ++tally.merge_edges;
+        if (edge.dir >= kDirDN && merge + 1 == line) ++tally.merge_toggles;
       }
   }
   for (const Record &frame : result.frames) {
@@ -133,6 +136,7 @@ void check_shot(Check &check, const std::string &label, int d, int merge_xx, int
       merged.outcome != (raw ^ corr))
     check.fail(format(label, ": MERGED round ", merged.round, " RAW ", merged.raw, " CORR ", merged.corr, " OUTCOME ",
                       merged.outcome, ", rules give RAW ", raw, " CORR ", corr));
+  if (!judge_truth) ++tally.unjudged;
   if (judge_truth && merged.outcome != shot.true_merged) {
     ++tally.merged_wrong;
     check.fail(format(label, ": merged parity ", merged.outcome, " truth ", shot.true_merged));
@@ -214,11 +218,62 @@ void every_fault(Check &check, int d, int stride) {
               check.fail(format(label, ": logical outcome ", result.logical[0], result.logical[1]));
             }
           }
-        std::printf("d %d %s merge, basis %s, t_m %d, t_s %d: %d shots, outcome wrong %d, merged parity wrong %d, "
-                    "%d merge-boundary edges and %d pre-merge seam flips committed, %d carried layers checked\n",
+        std::printf("d %d %s merge, basis %s, t_m %d, t_s %d: %d shots, outcome wrong %d, merged parity wrong %d "
+                    "(%d not judged), %d merge-boundary edges (%d toggling the line) and %d pre-merge seam flips "
+                    "committed, %d carried layers checked\n",
                     d, merge_xx ? "XX" : "ZZ", basis ? "Z" : "X", merge, split, tally.shots, outcome_wrong,
-                    tally.merged_wrong, tally.merge_edges, tally.pre_merge_flips, tally.toggle_checks);
+                    tally.merged_wrong, tally.unjudged, tally.merge_edges, tally.merge_toggles, tally.pre_merge_flips,
+                    tally.toggle_checks);
       }
+}
+
+// Faults aimed at the merge boundary: a measurement error of every seam ancilla in round t_m, and an M
+// error on every qubit of columns d - 1 to d + 1 before round t_m and after each CNOT layer of it. From
+// three merged rounds on the merged parity must also equal the truth.
+void seam_faults(Check &check, int d) {
+  int toggles = 0, edges = 0, shots = 0;
+  for (int merge_xx = 0; merge_xx < 2; ++merge_xx)
+    for (int basis = 0; basis < 2; ++basis)
+      for (int merge : {d - 2, d - 1, d})
+        for (int length : {1, 2, 3}) {
+          const int split = merge + length, rounds = split + d;
+          Config cfg;
+          cfg.d = d;
+          cfg.basis = basis;
+          cfg.rounds = rounds;
+          cfg.two_patches = true;
+          cfg.merge_xx = merge_xx;
+          Model model(cfg);
+          model.trace_jobs(true);
+          SurgerySampler sampler(d, basis, merge_xx, Noise::Circuit, 0.0, 90 + merge + merge_xx);
+          const std::vector<SurgeryPlaquette> lattice = surgery_lattice(d, merge_xx);
+          std::vector<SurgeryFault> faults;
+          for (size_t n = 0; n < lattice.size(); ++n)
+            if (lattice[n].patch == 2) faults.push_back({SurgeryFault::Measure, merge, static_cast<int>(n)});
+          const SurgeryFault::Kind pauli = merge_xx ? SurgeryFault::DataZ : SurgeryFault::DataX;
+          for (int r = 0; r < d; ++r)
+            for (int c = d - 1; c <= d + 1; ++c)
+              for (int step = 0; step <= 3; ++step) {
+                if (c == d && step == 0) continue;  // the strip is prepared at the start of round t_m
+                faults.push_back({pauli, merge, surgery_qubit(d, r, c), step});
+              }
+          for (const SurgeryFault &fault : faults) {
+            const SurgeryShot shot = sampler.sample_faults(rounds, merge, split, {fault});
+            const Result result = run(model, d, shot, merge_xx ? 0 : 1);
+            const std::vector<JobTrace> jobs = model.take_jobs();
+            const std::string label = format("d ", d, merge_xx ? " XX" : " ZZ", " basis ", basis, " merge ", merge,
+                                             " split ", split, " fault kind ", fault.kind, " index ", fault.index,
+                                             " step ", fault.step);
+            Tally tally;
+            check_shot(check, label, d, merge_xx, merge, split, length >= 3, shot, result, jobs, tally);
+            toggles += tally.merge_toggles;
+            edges += tally.merge_edges;
+            ++shots;
+          }
+        }
+  std::printf("seam faults at d %d: %d shots, %d merge-boundary edges committed, %d of them toggling the line\n", d,
+              shots, edges, toggles);
+  if (toggles == 0) check.fail("no merge-boundary edge toggled an event on the commit line");
 }
 
 }  // namespace
@@ -227,7 +282,8 @@ int main(int argc, char **argv) {
   Check check("model_surgery_corr");
   if (argc > 2) check.set_verbose(true);
   // Every stride-th fault location, 1 for all
-  const int stride = argc > 1 ? std::atoi(argv[1]) : 29;
+  const int stride = argc > 1 ? std::atoi(argv[1]) : 97;
+  seam_faults(check, 7);
   every_fault(check, 7, std::max(stride, 1));
   return check.finish();
 }
