@@ -117,8 +117,8 @@ model_surgery_faults        single circuit faults at d = 3 (every location) and 
                             no outcome changes, nor does the merged parity from 3 rounds on
                             (in the basis of O only for faults after round 0, where it is
                             still random), and no detector has more than five boundary edges
-model_surgery_corr          d = 7, ZZ and XX, both bases, t_m at and just below the commit line
-                            and one and two rounds below it, merges of 1 to 4 rounds: every
+model_surgery_corr          d = 7, ZZ and XX, both bases, t_m on the commit line and one, two
+                            and three rounds below it, merges of 1 to 4 rounds: every
                             measurement error of a seam ancilla in round t_m, every M error
                             on columns d - 1 to d + 1 before and inside round t_m, and every
                             97th circuit fault location. RAW, CORR and the events carried to
