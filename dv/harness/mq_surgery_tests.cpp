@@ -719,8 +719,9 @@ int test_surgery_watchdog(Testbench &tb) {
     char text[160];
     snprintf(text, sizeof text, "experiment %d: the job that commits t_m is not a watchdog job", seq);
     tb.check(job != nullptr && job->watchdog, text);
-    snprintf(text, sizeof text, "experiment %d: MERGED records %d, ROUND %d, RAW %d, CORR %d, expected RAW %d and CORR %d",
-             seq, seen[seq].merged, seen[seq].merged_round, seen[seq].merged_raw, seen[seq].merged_corr, raw, c.corr);
+    snprintf(text, sizeof text,
+             "experiment %d: MERGED records %d, ROUND %d, RAW %d, CORR %d, expected RAW %d and CORR %d", seq,
+             seen[seq].merged, seen[seq].merged_round, seen[seq].merged_raw, seen[seq].merged_corr, raw, c.corr);
     tb.check(seen[seq].merged == 1 && seen[seq].merged_round == c.merge && seen[seq].merged_raw == raw &&
                  seen[seq].merged_corr == c.corr,
              text);

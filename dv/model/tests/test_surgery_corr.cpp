@@ -59,7 +59,9 @@ bool merge_boundary(const Geometry &geometry, int d, int lo, int merge, const Ed
   }
 }
 
-int commit_line(const JobTrace &job, int d) { return job.last ? job.first_round + job.window.layers : job.first_round + d; }
+int commit_line(const JobTrace &job, int d) {
+  return job.last ? job.first_round + job.window.layers : job.first_round + d;
+}
 
 // Events that the commit rules carry into the next job's bottom layer
 std::vector<uint8_t> carried_toggles(const JobTrace &job, const Geometry &geometry, int d) {
