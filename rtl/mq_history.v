@@ -186,11 +186,7 @@ module mq_history #(
   endgenerate
 
   // Read and toggle address
-  wire [SPAN_W-1:0] access_sum = span_of_addr(
-      commit_base_reg[access_type]
-  ) + span_of_layers(
-      access_layer
-  );
+  wire [SPAN_W-1:0] access_sum = span_of_addr(commit_base_reg[access_type]) + span_of_layers(access_layer);
   wire [SPAN_W-1:0] access_wrap = access_sum - ring_span;
   wire [ADDR_W-1:0] access_addr = access_wrap[SPAN_W-1] ? access_sum[ADDR_W-1:0] : access_wrap[ADDR_W-1:0];
 
@@ -250,62 +246,136 @@ module mq_history #(
 
   // Write mask and data
   wire [WORD_W-1:0] read_word;
-  reg [MQ_PATCH_ROWS-1:0] row_select;
-  reg [MQ_PATCH_ROWS-1:0] toggle_row_select;
-  reg [MQ_PATCH_ROWS-1:0] row_enable;
-  reg [MQ_PATCH_SLOTS-1:0] slot_enable;
-  reg [WORD_W-1:0] write_mask;
-  integer row;
-  integer slot;
-
-  always @* begin
-    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
-      row_select[row] = (row_index == row[MQ_ROW_W-1:0]);
-      toggle_row_select[row] = (data_row_reg == row[MQ_ROW_W-1:0]);
-      row_enable[row] = toggle_write_reg ? toggle_row_select[row] : row_select[row];
-    end
-    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
-      slot_enable[slot] = !toggle_write_reg || (data_slot_reg == slot[MQ_SLOT_W-1:0]);
-    end
-    write_mask = {WORD_W{1'b0}};
-    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
-      for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
-        write_mask[row*MQ_PATCH_SLOTS+slot] = row_enable[row] && slot_enable[slot];
-        write_mask[MQ_VPL+row*MQ_PATCH_SLOTS+slot] = !toggle_write_reg && row_select[row];
-      end
-    end
-  end
-
-  // A toggle writes its row of the read word inverted, and the mask keeps all
-  // but the flipped bit. Every row position gets the same slots, so neither a
-  // row nor a toggle needs a shifter.
-  wire [MQ_PATCH_SLOTS-1:0] read_rows[0:MQ_PATCH_ROWS-1];
-
   genvar gw;
-  generate
-    for (gw = 0; gw < MQ_PATCH_ROWS; gw = gw + 1) begin : g_read_row
-      assign read_rows[gw] = read_word[gw*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
-    end
-  endgenerate
-
-  wire [MQ_PATCH_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg[MQ_PATCH_ROW_W-1:0]];
-  wire [MQ_PATCH_SLOTS-1:0] patch_row_events = row_events[MQ_PATCH_SLOTS-1:0];
-  wire [MQ_PATCH_SLOTS-1:0] patch_row_erasures = row_erasures[MQ_PATCH_SLOTS-1:0];
-  wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : patch_row_events;
-  localparam PAD_W = MQ_VPL - MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
-
+  wire [WORD_W-1:0] write_mask;
   wire [WORD_W-1:0] write_data;
 
   generate
-    if (PAD_W > 0) begin : g_padded
-      assign write_data = {
-        {PAD_W{1'b0}},
-        {MQ_PATCH_ROWS{patch_row_erasures}},
-        {PAD_W{1'b0}},
-        {MQ_PATCH_ROWS{write_row_events}}
-      };
-    end else begin : g_dense
-      assign write_data = {{MQ_PATCH_ROWS{patch_row_erasures}}, {MQ_PATCH_ROWS{write_row_events}}};
+    if (LSX == 0) begin : g_one_stride
+      reg [MQ_PATCH_ROWS-1:0] row_select;
+      reg [MQ_PATCH_ROWS-1:0] toggle_row_select;
+      reg [MQ_PATCH_ROWS-1:0] row_enable;
+      reg [MQ_PATCH_SLOTS-1:0] slot_enable;
+      reg [WORD_W-1:0] row_mask;
+      integer row;
+      integer slot;
+
+      always @* begin
+        for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+          row_select[row] = (row_index == row[MQ_ROW_W-1:0]);
+          toggle_row_select[row] = (data_row_reg == row[MQ_ROW_W-1:0]);
+          row_enable[row] = toggle_write_reg ? toggle_row_select[row] : row_select[row];
+        end
+        for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+          slot_enable[slot] = !toggle_write_reg || (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+        end
+        row_mask = {WORD_W{1'b0}};
+        for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+          for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+            row_mask[row*MQ_PATCH_SLOTS+slot] = row_enable[row] && slot_enable[slot];
+            row_mask[MQ_VPL+row*MQ_PATCH_SLOTS+slot] = !toggle_write_reg && row_select[row];
+          end
+        end
+      end
+
+      assign write_mask = row_mask;
+
+      // A toggle writes its row of the read word inverted, and the mask keeps all
+      // but the flipped bit. Every row position gets the same slots, so neither a
+      // row nor a toggle needs a shifter.
+      wire [MQ_PATCH_SLOTS-1:0] read_rows[0:MQ_PATCH_ROWS-1];
+
+      for (gw = 0; gw < MQ_PATCH_ROWS; gw = gw + 1) begin : g_read_row
+        assign read_rows[gw] = read_word[gw*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
+      end
+
+      wire [MQ_PATCH_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg[MQ_PATCH_ROW_W-1:0]];
+      wire [MQ_PATCH_SLOTS-1:0] patch_row_events = row_events[MQ_PATCH_SLOTS-1:0];
+      wire [MQ_PATCH_SLOTS-1:0] patch_row_erasures = row_erasures[MQ_PATCH_SLOTS-1:0];
+      wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : patch_row_events;
+      localparam PAD_W = MQ_VPL - MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
+
+      if (PAD_W > 0) begin : g_padded
+        assign write_data = {
+          {PAD_W{1'b0}}, {MQ_PATCH_ROWS{patch_row_erasures}}, {PAD_W{1'b0}}, {MQ_PATCH_ROWS{write_row_events}}
+        };
+      end else begin : g_dense
+        assign write_data = {{MQ_PATCH_ROWS{patch_row_erasures}}, {MQ_PATCH_ROWS{write_row_events}}};
+      end
+    end else begin : g_two_strides
+      // Rows of the measured type in two-patch mode sit at the stride of
+      // MQ_SLOTS, and every other row at MQ_PATCH_SLOTS.
+      localparam NARROW_W = MQ_ROWS * MQ_PATCH_SLOTS;
+      localparam WIDE_W = MQ_PATCH_ROWS * MQ_SLOTS;
+      wire measured_type = cfg_merge_xx ? MQ_TYPE_X : MQ_TYPE_Z;
+      wire wide_row = cfg_two_patches && (row_type == measured_type);
+      wire wide_toggle = cfg_two_patches && (data_type_reg == measured_type);
+      wire wide = toggle_write_reg ? wide_toggle : wide_row;
+      reg [MQ_ROWS-1:0] row_select;
+      reg [MQ_ROWS-1:0] toggle_row_select;
+      reg [MQ_SLOTS-1:0] toggle_slot_select;
+      reg [MQ_VPL-1:0] narrow_events_mask;
+      reg [MQ_VPL-1:0] narrow_erasures_mask;
+      reg [MQ_VPL-1:0] wide_events_mask;
+      reg [MQ_VPL-1:0] wide_erasures_mask;
+      integer row;
+      integer slot;
+
+      always @* begin
+        for (row = 0; row < MQ_ROWS; row = row + 1) begin
+          row_select[row] = (row_index == row[MQ_ROW_W-1:0]);
+          toggle_row_select[row] = (data_row_reg == row[MQ_ROW_W-1:0]);
+        end
+        for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+          toggle_slot_select[slot] = (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+        end
+        narrow_events_mask = {MQ_VPL{1'b0}};
+        narrow_erasures_mask = {MQ_VPL{1'b0}};
+        wide_events_mask = {MQ_VPL{1'b0}};
+        wide_erasures_mask = {MQ_VPL{1'b0}};
+        for (row = 0; row < MQ_ROWS; row = row + 1) begin
+          for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+            narrow_events_mask[row*MQ_PATCH_SLOTS+slot] = toggle_write_reg ? (toggle_row_select[row] && toggle_slot_select[slot]) :
+                row_select[row];
+            narrow_erasures_mask[row*MQ_PATCH_SLOTS+slot] = !toggle_write_reg && row_select[row];
+          end
+        end
+        for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+          for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
+            wide_events_mask[row*MQ_SLOTS+slot] = toggle_write_reg ? (toggle_row_select[row] && toggle_slot_select[slot]) :
+                row_select[row];
+            wide_erasures_mask[row*MQ_SLOTS+slot] = !toggle_write_reg && row_select[row];
+          end
+        end
+      end
+
+      // A toggle writes back the whole read word inverted, and the one-hot
+      // mask keeps all but the flipped bit.
+      wire [MQ_VPL-1:0] narrow_events;
+      wire [MQ_VPL-1:0] narrow_erasures;
+
+      if (MQ_VPL > NARROW_W) begin : g_narrow_padded
+        assign narrow_events   = {{(MQ_VPL - NARROW_W) {1'b0}}, {MQ_ROWS{row_events[MQ_PATCH_SLOTS-1:0]}}};
+        assign narrow_erasures = {{(MQ_VPL - NARROW_W) {1'b0}}, {MQ_ROWS{row_erasures[MQ_PATCH_SLOTS-1:0]}}};
+      end else begin : g_narrow_dense
+        assign narrow_events   = {MQ_ROWS{row_events[MQ_PATCH_SLOTS-1:0]}};
+        assign narrow_erasures = {MQ_ROWS{row_erasures[MQ_PATCH_SLOTS-1:0]}};
+      end
+
+      wire [MQ_VPL-1:0] wide_events;
+      wire [MQ_VPL-1:0] wide_erasures;
+
+      if (MQ_VPL > WIDE_W) begin : g_wide_padded
+        assign wide_events   = {{(MQ_VPL - WIDE_W) {1'b0}}, {MQ_PATCH_ROWS{row_events}}};
+        assign wide_erasures = {{(MQ_VPL - WIDE_W) {1'b0}}, {MQ_PATCH_ROWS{row_erasures}}};
+      end else begin : g_wide_dense
+        assign wide_events   = {MQ_PATCH_ROWS{row_events}};
+        assign wide_erasures = {MQ_PATCH_ROWS{row_erasures}};
+      end
+
+      wire [MQ_VPL-1:0] events_data = toggle_write_reg ? ~read_word[MQ_VPL-1:0] : wide ? wide_events : narrow_events;
+      assign write_data = {wide ? wide_erasures : narrow_erasures, events_data};
+      assign write_mask = wide ? {wide_erasures_mask, wide_events_mask} : {narrow_erasures_mask, narrow_events_mask};
     end
   endgenerate
 
@@ -339,12 +409,10 @@ module mq_history #(
   assign hrd_erasures = read_word[WORD_W-1:MQ_VPL];
 
 
-  // Two-patch ports, not used by this unit yet
   generate
-    if (MQ_SLOTS > MQ_PATCH_SLOTS) begin : g_row_wide
-      wire unused_row_upper = ^{row_events[MQ_SLOTS-1:MQ_PATCH_SLOTS], row_erasures[MQ_SLOTS-1:MQ_PATCH_SLOTS]};
+    if (LSX == 0) begin : g_one_patch_ports
+      wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx};
     end
   endgenerate
-  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx};
 
 endmodule

@@ -4,7 +4,8 @@
 // go to the history as soon as they are complete, and Z rows collect in a small
 // RAM of row words until the packet has passed its checks. A FINAL packet runs
 // the same walk over the readout and writes the corner parity of each plaquette
-// instead.
+// instead. In two-patch mode the walk covers patch A, patch B and the seam in
+// three passes, and both roles collect in round RAMs until the packet is clean.
 module mq_ingress #(
     parameter D_MAX = 17,
     parameter LSX   = 0
@@ -59,6 +60,7 @@ module mq_ingress #(
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
   localparam Z_WORD_W = 3 * MQ_PATCH_SLOTS;
+  localparam M_WORD_W = 3 * MQ_SLOTS;
   localparam BACKLOG_W = $clog2(MQ_PATCH_SLOTS * MQ_PATCH_ROWS + 1);
   localparam STEPS = MQ_PATCH_ROWS / 2;
   localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
@@ -66,6 +68,11 @@ module mq_ingress #(
   localparam COUNT_W = 7;
   localparam [COUNT_W-1:0] STAB_ELEMENTS = 7'd32;
   localparam [COUNT_W-1:0] DATA_ELEMENTS = 7'd64;
+  localparam [CODE_W-1:0] ERR_BAD_MERGE = 8'd7;
+
+  localparam [1:0] PASS_A = 2'd0;
+  localparam [1:0] PASS_B = 2'd1;
+  localparam [1:0] PASS_SEAM = 2'd2;
 
   localparam STATE_W = 3;
   localparam S_IDLE = 3'd0;
@@ -131,6 +138,28 @@ module mq_ingress #(
     end
   endfunction
 
+  function integer pair_stab_beats;
+    input integer distance;
+    begin
+      pair_stab_beats = (2 * (2 * distance * distance + distance - 1) + 63) / 64;
+    end
+  endfunction
+
+  function integer pair_data_beats;
+    input integer distance;
+    begin
+      pair_data_beats = (2 * distance * distance + 63) / 64;
+    end
+  endfunction
+
+  function [MQ_SLOTS-1:0] patch_row;
+    input [MQ_PATCH_SLOTS-1:0] f_row;
+    begin
+      patch_row = {MQ_SLOTS{1'b0}};
+      patch_row[MQ_PATCH_SLOTS-1:0] = f_row;
+    end
+  endfunction
+
   // Registers
   reg tready_reg;
   reg in_packet_reg;
@@ -184,6 +213,7 @@ module mq_ingress #(
 
   reg emit_more_reg;
   reg emit_more_next;
+  reg emit_measured_next;
   reg [MQ_ROW_W-1:0] emit_row_reg;
   reg [MQ_ROW_W-1:0] emit_row_next;
   reg row_valid_reg;
@@ -192,10 +222,10 @@ module mq_ingress #(
   reg row_type_next;
   reg [MQ_ROW_W-1:0] row_index_reg;
   reg [MQ_ROW_W-1:0] row_index_next;
-  reg [MQ_PATCH_SLOTS-1:0] row_events_reg;
-  reg [MQ_PATCH_SLOTS-1:0] row_events_next;
-  reg [MQ_PATCH_SLOTS-1:0] row_erasures_reg;
-  reg [MQ_PATCH_SLOTS-1:0] row_erasures_next;
+  reg [MQ_SLOTS-1:0] row_events_reg;
+  reg [MQ_SLOTS-1:0] row_events_next;
+  reg [MQ_SLOTS-1:0] row_erasures_reg;
+  reg [MQ_SLOTS-1:0] row_erasures_next;
   reg row_last_reg;
   reg row_last_next;
   reg row_final_reg;
@@ -212,6 +242,23 @@ module mq_ingress #(
   reg [BEAT_W-1:0] stab_last_reg;
   reg [BEAT_W-1:0] data_last_reg;
 
+  // Two-patch mode
+  wire two_patches = (LSX != 0) && cfg_two_patches;
+  wire measured_type = cfg_merge_xx ? MQ_TYPE_X : MQ_TYPE_Z;
+  wire other_type = two_patches ? !measured_type : MQ_TYPE_Z;
+  wire basis_measured = (cfg_basis == measured_type);
+  wire merge_flagged = (LSX != 0) && hd_bad_merge;
+  wire [1:0] pass;
+  wire [1:0] round_mode;
+  wire packet_split;
+  wire emit_measured;
+  wire raw_parity_b;
+  wire [MQ_PATCH_SLOTS-1:0] strip_row_a;
+  wire [MQ_PATCH_SLOTS-1:0] strip_row_b;
+  wire [MQ_SLOTS-1:0] measured_mask;
+  wire [MQ_SLOTS-1:0] seam_select;
+  wire [BEAT_W-1:0] split_last;
+
   // Distance decode
   wire [MQ_PATCH_SLOTS-1:0] slot_mask_next;
   wire [BEAT_W*DISTANCES-1:0] stab_last_terms;
@@ -225,10 +272,14 @@ module mq_ingress #(
       localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
       localparam integer STAB_LAST = stab_beats(2 * gd + 3) - 1;
       localparam integer DATA_LAST = data_beats(2 * gd + 3) - 1;
+      localparam integer PAIR_STAB_LAST = pair_stab_beats(2 * gd + 3) - 1;
+      localparam integer PAIR_DATA_LAST = pair_data_beats(2 * gd + 3) - 1;
       wire selected = (cfg_distance == DISTANCE);
+      wire [BEAT_W-1:0] stab_last = two_patches ? PAIR_STAB_LAST[BEAT_W-1:0] : STAB_LAST[BEAT_W-1:0];
+      wire [BEAT_W-1:0] data_last = two_patches ? PAIR_DATA_LAST[BEAT_W-1:0] : DATA_LAST[BEAT_W-1:0];
       assign slot_mask_next[gd] = (cfg_distance >= DISTANCE);
-      assign stab_last_terms[gd*BEAT_W+:BEAT_W] = selected ? STAB_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
-      assign data_last_terms[gd*BEAT_W+:BEAT_W] = selected ? DATA_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
+      assign stab_last_terms[gd*BEAT_W+:BEAT_W] = selected ? stab_last : {BEAT_W{1'b0}};
+      assign data_last_terms[gd*BEAT_W+:BEAT_W] = selected ? data_last : {BEAT_W{1'b0}};
     end
   endgenerate
 
@@ -268,24 +319,29 @@ module mq_ingress #(
   wire kind_first = (beat_kind == MQ_KIND_FIRST);
   wire kind_bulk = (beat_kind == MQ_KIND_BULK);
   wire kind_final = (beat_kind == MQ_KIND_FINAL);
+  wire kind_merge = two_patches && (beat_kind == MQ_KIND_MERGE);
+  wire kind_split = two_patches && (beat_kind == MQ_KIND_SPLIT);
+  wire kind_round = kind_bulk || kind_merge || kind_split;
   reg [CODE_W-1:0] header_code;
 
+  // The merge sequence is the last header check
   always @* begin
     header_code = {CODE_W{1'b0}};
-    if (!(kind_abort || kind_first || kind_bulk || kind_final)) header_code = MQ_ERR_BAD_KIND;
+    if (!(kind_abort || kind_first || kind_round || kind_final)) header_code = MQ_ERR_BAD_KIND;
     else if (kind_abort) header_code = beat_last_reg ? {CODE_W{1'b0}} : MQ_ERR_LATE_TLAST;
     else if (kind_first) begin
       if (running_reg || (beat_round != {MQ_ROUND_W{1'b0}})) header_code = MQ_ERR_BAD_ROUND;
     end else if (!running_reg) header_code = MQ_ERR_NO_FIRST;
-    else if (kind_bulk) begin
+    else if (kind_round) begin
       if ((beat_round != next_round_reg) || (next_round_reg >= cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
     end else if ((beat_round != next_round_reg) || (next_round_reg != cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
+    if (merge_flagged && !kind_abort && (header_code == {CODE_W{1'b0}})) header_code = ERR_BAD_MERGE;
   end
 
   wire header_good = !kind_abort && (header_code == {CODE_W{1'b0}});
   wire header_step = (state_reg == S_IDLE) && beat_valid_reg && beat_header_reg;
   wire payload_step = (state_reg == S_PAYLOAD) && beat_valid_reg;
-  wire [BEAT_W-1:0] payload_last = packet_final_reg ? data_last_reg : stab_last_reg;
+  wire [BEAT_W-1:0] payload_last = packet_final_reg ? data_last_reg : packet_split ? split_last : stab_last_reg;
   wire payload_end = (payload_index_reg == payload_last);
 
   // Walk position
@@ -298,20 +354,25 @@ module mq_ingress #(
   wire row_readout = (walk_row < cfg_distance);
   wire row_readout_last = (walk_row == cfg_distance - 1'b1);
   wire step_first = (walk_step_reg == {STEP_W{1'b0}});
-  wire step_last = (walk_step_reg == LAST_STEP[STEP_W-1:0]);
+  wire pass_b = (pass == PASS_B);
+  wire pass_seam = (pass == PASS_SEAM);
+  wire step_last = pass_seam || (walk_step_reg == LAST_STEP[STEP_W-1:0]);
+  wire walk_row_end = (walk_row_reg == MQ_PATCH_ROWS - 1);
+  wire pass_last = !two_patches || (packet_final_reg ? pass_b : pass_seam);
   wire step_to_half = (walk_step <= half_distance);
   wire step_below_half = (walk_step < half_distance);
 
   // Plaquettes of this step, at j = 2t and 2t + 1
-  wire x_present = row_in_code && (row_even ? (!step_first && step_to_half) : step_below_half);
-  wire z_present = row_inner && step_to_half;
-  wire first_needed = packet_final_reg ? (row_readout && step_to_half) : (x_present || z_present);
+  wire x_present = !pass_seam && row_in_code && (row_even ? (!step_first && step_to_half) : step_below_half);
+  wire z_present = !pass_seam && row_inner && step_to_half;
+  wire seam_present = pass_seam && row_in_code;
+  wire first_needed = packet_final_reg ? (row_readout && step_to_half) : (x_present || z_present || seam_present);
   wire second_needed = packet_final_reg ? (row_readout && step_below_half) : (x_present && z_present);
 
   // X rows leave as soon as they are complete, so the step that ends one needs
   // the row register.
   wire x_rows_sent = !packet_final_reg || (cfg_basis == MQ_TYPE_X);
-  wire x_row_end = step_last && row_in_code && x_rows_sent;
+  wire x_row_end = !two_patches && step_last && row_in_code && x_rows_sent;
   wire x_row_last = (walk_row == cfg_distance);
   wire row_advance = !row_valid_reg || row_ready;
   wire row_fire = row_valid_reg && row_ready;
@@ -323,6 +384,7 @@ module mq_ingress #(
   wire beat_has_two = (beat_count_reg > 7'd1);
   wire step_fed = !first_needed || (second_needed && !held_valid_reg ? beat_has_two : beat_has_one);
   wire step_go = walk_run && step_fed && (!x_row_end || row_advance);
+  wire pass_turn = step_go && step_last && walk_row_end && !pass_last;
   wire park = walk_run && second_needed && !held_valid_reg && (beat_count_reg == 7'd1);
   wire [1:0] step_taken = {1'b0, first_needed} + {1'b0, second_needed} - {1'b0, held_valid_reg};
   wire [1:0] taken = step_go ? step_taken : {1'b0, park};
@@ -353,6 +415,16 @@ module mq_ingress #(
   wire [MQ_D_W-1:0] z_slot = (cfg_distance - 1'b1 - walk_row) >> 1;
   wire unused_slot_bits = ^{x_slot[MQ_D_W-1:MQ_SLOT_W], z_slot[MQ_D_W-1:MQ_SLOT_W]};
 
+  // Placement by role in two-patch mode. Pass B moves M slots right by
+  // (d + 1) / 2 and O rows down by d + 1, and the seam sits in M slot (d - 1) / 2.
+  wire m_present = x_present || seam_present;
+  wire m_outcome = pass_seam ? element_first[0] : x_outcome;
+  wire m_erasure = pass_seam ? element_first[1] : x_erasure;
+  wire [MQ_D_W-1:0] m_slot = pass_seam ? half_distance : pass_b ? x_slot + half_distance + 1'b1 : x_slot;
+  wire [MQ_D_W-1:0] o_row_base = {{(MQ_D_W - STEP_W - 1) {1'b0}}, walk_step_reg, row_even};
+  wire [MQ_D_W-1:0] o_row = pass_b ? o_row_base + cfg_distance + 1'b1 : o_row_base;
+  wire unused_place_bits = ^{m_slot[MQ_D_W-1:MQ_SLOT_W], o_row[MQ_D_W-1:MQ_ROW_W]};
+
   // Beat register
   wire [2:0] shift_bits = packet_final_reg ? {1'b0, taken} : {taken, 1'b0};
 
@@ -382,21 +454,42 @@ module mq_ingress #(
   wire x_silent = packet_first_reg && (cfg_basis != MQ_TYPE_X);
   wire [MQ_PATCH_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : x_previous_head)) & slot_mask_reg;
 
-  // Z rows
+  // Z rows, and in two-patch mode M rows 0 to d and then O rows 0 to 2d + 1
   wire [MQ_D_W-1:0] emit_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, emit_row_reg};
-  wire emit_pad = (emit_row > cfg_distance);
+  wire [MQ_D_W-1:0] emit_last_row = (two_patches && !emit_measured) ? {cfg_distance[MQ_D_W-2:0], 1'b1} : cfg_distance;
+  wire emit_at_last = (emit_row == emit_last_row);
+  wire emit_pad = !two_patches && (emit_row > cfg_distance);
   wire emit_issue = emit_more_reg && (emit_pad || row_advance);
   wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
-  wire emit_wrap = (emit_row_step == MQ_PATCH_ROWS);
+  wire emit_wrap = two_patches ? emit_at_last : (emit_row_step == MQ_PATCH_ROWS);
+  wire emit_turn = emit_measured && !packet_final_reg;
 
   wire [Z_WORD_W-1:0] z_word;
   wire [MQ_PATCH_SLOTS-1:0] emit_outcomes = z_word[MQ_PATCH_SLOTS-1:0];
   wire [MQ_PATCH_SLOTS-1:0] emit_erasures = z_word[2*MQ_PATCH_SLOTS-1:MQ_PATCH_SLOTS];
   wire [MQ_PATCH_SLOTS-1:0] emit_previous = z_word[Z_WORD_W-1:2*MQ_PATCH_SLOTS];
 
+  // A FIRST SPLIT round adds the strip corners to the seam O rows d and d + 1
+  wire strip_round = two_patches && (round_mode == MQ_MODE_FIRST_SPLIT);
+  wire [MQ_PATCH_SLOTS-1:0] emit_strip = !strip_round ? {MQ_PATCH_SLOTS{1'b0}} :
+      (emit_row == cfg_distance) ? strip_row_a : (emit_row == cfg_distance + 1'b1) ? strip_row_b : {MQ_PATCH_SLOTS{1'b0}};
+
   // The other type's first outcomes are random, so its layer 0 is empty
-  wire emit_silent = packet_first_reg && (cfg_basis != MQ_TYPE_Z);
-  wire [MQ_PATCH_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : emit_previous)) & slot_mask_reg;
+  wire emit_silent = packet_first_reg && (cfg_basis != other_type);
+  wire [MQ_PATCH_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : emit_previous) ^ emit_strip) & slot_mask_reg;
+
+  // M rows. The seam slot keeps its erasure flag in a FIRST MERGED round and
+  // its event only in MERGED rounds, and holds no detector while split.
+  wire [M_WORD_W-1:0] m_word;
+  wire [MQ_SLOTS-1:0] m_outcomes = m_word[MQ_SLOTS-1:0];
+  wire [MQ_SLOTS-1:0] m_erasures = m_word[2*MQ_SLOTS-1:MQ_SLOTS];
+  wire [MQ_SLOTS-1:0] m_previous = m_word[M_WORD_W-1:2*MQ_SLOTS];
+  wire seam_event_kept = (round_mode == MQ_MODE_MERGED);
+  wire seam_erasure_kept = seam_event_kept || (round_mode == MQ_MODE_FIRST_MERGED);
+  wire [MQ_SLOTS-1:0] m_event_mask = measured_mask & ~(seam_select &{MQ_SLOTS{!seam_event_kept}});
+  wire [MQ_SLOTS-1:0] m_erasure_mask = measured_mask & ~(seam_select &{MQ_SLOTS{!seam_erasure_kept}});
+  wire m_silent = packet_first_reg && !basis_measured;
+  wire [MQ_SLOTS-1:0] m_events = (m_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : m_previous)) & m_event_mask;
 
   // Packet control
   always @* begin
@@ -414,6 +507,7 @@ module mq_ingress #(
     final_done_next = 1'b0;
     walk_start = 1'b0;
     emit_more_next = emit_more_reg;
+    emit_measured_next = emit_measured;
     emit_row_next = emit_row_reg;
     row_valid_next = row_valid_reg && !row_ready;
     row_type_next = row_type_reg;
@@ -451,7 +545,7 @@ module mq_ingress #(
             if (kind_first) begin
               running_next = 1'b1;
               next_round_next = {{(MQ_ROUND_W - 1) {1'b0}}, 1'b1};
-            end else if (kind_bulk) begin
+            end else if (kind_round) begin
               next_round_next = beat_round + 1'b1;
             end
             state_next = S_PAYLOAD;
@@ -484,8 +578,9 @@ module mq_ingress #(
           state_next = S_IDLE;
         end else if (walk_done_reg) begin
           // X row d has waited in the row register for the packet check
-          row_valid_next = x_rows_sent;
-          emit_more_next = !packet_final_reg || (cfg_basis == MQ_TYPE_Z);
+          row_valid_next = x_rows_sent && !two_patches;
+          emit_more_next = two_patches || !packet_final_reg || (cfg_basis == MQ_TYPE_Z);
+          emit_measured_next = two_patches && (!packet_final_reg || basis_measured);
           emit_row_next = {MQ_ROW_W{1'b0}};
           state_next = S_EMIT;
         end
@@ -513,17 +608,26 @@ module mq_ingress #(
         end else begin
           if (row_advance) begin
             row_valid_next = emit_issue && !emit_pad;
-            row_type_next = MQ_TYPE_Z;
+            row_type_next  = emit_measured ? measured_type : other_type;
             row_index_next = emit_row_reg;
-            row_events_next = emit_silent ? {MQ_PATCH_SLOTS{1'b0}} : emit_events;
-            row_erasures_next = packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg);
-            row_last_next = (emit_row == cfg_distance);
+            if (emit_measured) begin
+              row_events_next   = m_silent ? {MQ_SLOTS{1'b0}} : m_events;
+              row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (m_erasures & m_erasure_mask);
+            end else begin
+              row_events_next = patch_row(emit_silent ? {MQ_PATCH_SLOTS{1'b0}} : emit_events);
+              row_erasures_next =
+                  patch_row(packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg));
+            end
+            row_last_next  = emit_at_last;
             row_final_next = packet_final_reg;
             row_early_next = 1'b0;
           end
           if (emit_issue) begin
             if (!emit_wrap) begin
               emit_row_next = emit_row_step[MQ_ROW_W-1:0];
+            end else if (emit_turn) begin
+              emit_measured_next = 1'b0;
+              emit_row_next = {MQ_ROW_W{1'b0}};
             end else begin
               emit_more_next = 1'b0;
             end
@@ -546,8 +650,8 @@ module mq_ingress #(
       row_valid_next = !x_row_last;
       row_type_next = MQ_TYPE_X;
       row_index_next = walk_row_reg;
-      row_events_next = x_silent ? {MQ_PATCH_SLOTS{1'b0}} : x_row_events;
-      row_erasures_next = packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (x_row_erasures & slot_mask_reg);
+      row_events_next = patch_row(x_silent ? {MQ_PATCH_SLOTS{1'b0}} : x_row_events);
+      row_erasures_next = patch_row(packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (x_row_erasures & slot_mask_reg));
       row_last_next = x_row_last;
       row_final_next = packet_final_reg;
       row_early_next = !x_row_last;
@@ -582,22 +686,71 @@ module mq_ingress #(
   wire x_round_read = walk_start || (step_go && step_last && (walk_row_reg != MQ_PATCH_ROWS - 1));
   wire [MQ_PATCH_ROW_W-1:0] x_round_read_row = walk_start ? {MQ_PATCH_ROW_W{1'b0}} :
       walk_row_reg[MQ_PATCH_ROW_W-1:0] + 1'b1;
+  wire x_round_write = !two_patches && step_go && step_last && row_in_code;
+  wire z_first_read = (state_reg == S_FINISH) && !soft_reset_req && walk_done_reg;
+  wire emit_step = (state_reg == S_EMIT) && !soft_reset_req && emit_issue;
 
-  mq_ram_1r1w #(
-      .DEPTH(MQ_PATCH_ROWS),
-      .WIDTH(MQ_PATCH_SLOTS)
-  ) x_round_ram (
-      .clk    (clk),
-      .wr_en  (step_go && step_last && row_in_code),
-      .wr_addr(walk_row_reg[MQ_PATCH_ROW_W-1:0]),
-      .wr_data(x_row_outcomes),
-      .rd_en  (x_round_read),
-      .rd_addr(x_round_read_row),
-      .rd_data(x_previous_head)
-  );
+  generate
+    if (LSX != 0) begin : g_measured_ram
+      // M rounds in the fields of the Z round RAM. One-patch mode keeps only
+      // the previous X round, in the prev field.
+      wire [MQ_SLOTS-1:0] m_slot_select;
 
-  // Z rounds. The walk writes one plaquette per step, and each row sent moves
-  // its outcomes into the previous field. Row u + 1 is read while row u is sent.
+      for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_m_slot
+        assign m_slot_select[gs] = (m_slot[MQ_SLOT_W-1:0] == gs);
+      end
+
+      wire m_walk_write = two_patches && step_go && m_present;
+      wire m_emit_write = emit_measured && emit_step;
+      wire m_first_read = two_patches && z_first_read;
+      wire m_next_read = emit_measured && emit_step && !emit_wrap;
+      wire [MQ_SLOTS-1:0] m_previous_data = two_patches ? m_outcomes : patch_row(x_row_outcomes);
+      wire [M_WORD_W-1:0] m_write_data = m_walk_write ? {{MQ_SLOTS{1'b0}}, {MQ_SLOTS{m_erasure}}, {MQ_SLOTS{m_outcome}}} :
+          {m_previous_data, {(2 * MQ_SLOTS) {1'b0}}};
+      wire [M_WORD_W-1:0] m_write_mask = m_walk_write ? {{MQ_SLOTS{1'b0}}, m_slot_select, m_slot_select} :
+          {{MQ_SLOTS{1'b1}}, {(2 * MQ_SLOTS) {1'b0}}};
+      wire [MQ_PATCH_ROW_W-1:0] m_write_row = m_emit_write ? emit_row_reg[MQ_PATCH_ROW_W-1:0] : walk_row_reg[MQ_PATCH_ROW_W-1:0];
+      wire m_read = two_patches ? (m_first_read || m_next_read) : x_round_read;
+      wire [MQ_PATCH_ROW_W-1:0] m_read_row = !two_patches ? x_round_read_row :
+          m_first_read ? {MQ_PATCH_ROW_W{1'b0}} : emit_row_step[MQ_PATCH_ROW_W-1:0];
+
+      mq_ram_1r1w_mask #(
+          .DEPTH(MQ_PATCH_ROWS),
+          .WIDTH(M_WORD_W)
+      ) measured_ram (
+          .clk    (clk),
+          .wr_en  (m_walk_write || m_emit_write || x_round_write),
+          .wr_addr(m_write_row),
+          .wr_data(m_write_data),
+          .wr_mask(m_write_mask),
+          .rd_en  (m_read),
+          .rd_addr(m_read_row),
+          .rd_data(m_word)
+      );
+
+      assign x_previous_head = m_previous[MQ_PATCH_SLOTS-1:0];
+      wire unused_previous_bits = ^m_previous;
+    end else begin : g_x_ram
+      assign m_word = {M_WORD_W{1'b0}};
+
+      mq_ram_1r1w #(
+          .DEPTH(MQ_PATCH_ROWS),
+          .WIDTH(MQ_PATCH_SLOTS)
+      ) x_round_ram (
+          .clk    (clk),
+          .wr_en  (x_round_write),
+          .wr_addr(walk_row_reg[MQ_PATCH_ROW_W-1:0]),
+          .wr_data(x_row_outcomes),
+          .rd_en  (x_round_read),
+          .rd_addr(x_round_read_row),
+          .rd_data(x_previous_head)
+      );
+    end
+  endgenerate
+
+  // Z rounds, or O rounds in two-patch mode. The walk writes one plaquette per
+  // step, and each row sent moves its outcomes into the previous field. Row
+  // u + 1 is read while row u is sent.
   wire [MQ_PATCH_SLOTS-1:0] z_slot_select;
 
   generate
@@ -607,37 +760,37 @@ module mq_ingress #(
   endgenerate
 
   wire z_walk_write = step_go && z_present;
-  wire z_emit_write = (state_reg == S_EMIT) && !soft_reset_req && emit_issue && !emit_pad;
-  wire [MQ_PATCH_ROW_W-1:0] z_walk_row = {walk_step_reg, row_even};
+  wire z_emit_write = emit_step && !emit_pad && !emit_measured;
+  wire [MQ_ROW_W-1:0] z_walk_row = o_row[MQ_ROW_W-1:0];
   wire [Z_WORD_W-1:0] z_write_data = z_walk_write ? {{MQ_PATCH_SLOTS{1'b0}}, {MQ_PATCH_SLOTS{z_erasure}}, {MQ_PATCH_SLOTS{z_outcome}}} :
       {emit_outcomes, {(2 * MQ_PATCH_SLOTS) {1'b0}}};
   wire [Z_WORD_W-1:0] z_write_mask = z_walk_write ? {{MQ_PATCH_SLOTS{1'b0}}, z_slot_select, z_slot_select} :
       {{MQ_PATCH_SLOTS{1'b1}}, {(2 * MQ_PATCH_SLOTS) {1'b0}}};
-  wire z_first_read = (state_reg == S_FINISH) && !soft_reset_req && walk_done_reg;
-  wire z_next_read = (state_reg == S_EMIT) && !soft_reset_req && emit_issue && !emit_wrap;
+  wire z_next_read = emit_step && !emit_wrap && !emit_measured;
 
   mq_ram_1r1w_mask #(
-      .DEPTH(MQ_PATCH_ROWS),
+      .DEPTH(MQ_ROWS),
       .WIDTH(Z_WORD_W)
   ) z_round_ram (
       .clk    (clk),
       .wr_en  (z_walk_write || z_emit_write),
-      .wr_addr(z_walk_write ? z_walk_row : emit_row_reg[MQ_PATCH_ROW_W-1:0]),
+      .wr_addr(z_walk_write ? z_walk_row : emit_row_reg),
       .wr_data(z_write_data),
       .wr_mask(z_write_mask),
       .rd_en  (z_first_read || z_next_read),
-      .rd_addr(z_first_read ? {MQ_PATCH_ROW_W{1'b0}} : emit_row_step[MQ_PATCH_ROW_W-1:0]),
+      .rd_addr(z_first_read ? {MQ_ROW_W{1'b0}} : emit_row_step[MQ_ROW_W-1:0]),
       .rd_data(z_word)
   );
 
-  // Raw parity on the cut
-  wire cut_bit = (cfg_basis == MQ_TYPE_X) ? (step_first && new_low) : (row_readout_last && (new_low ^ new_high));
+  // Raw parity on the cut, from column 0 of M or X, or from data row d - 1
+  wire cut_column = two_patches ? basis_measured : (cfg_basis == MQ_TYPE_X);
+  wire cut_bit = cut_column ? (step_first && new_low) : (row_readout_last && (new_low ^ new_high));
   wire final_load = header_step && header_good && !beat_last_reg && kind_final;
 
   always @* begin
     raw_parity_next = raw_parity_reg;
     if (final_load) raw_parity_next = 1'b0;
-    else if (step_go && packet_final_reg) raw_parity_next = raw_parity_reg ^ cut_bit;
+    else if (step_go && packet_final_reg && !pass_b) raw_parity_next = raw_parity_reg ^ cut_bit;
   end
 
   // Defect count. Early X rows are counted only once their packet has passed
@@ -646,7 +799,7 @@ module mq_ingress #(
 
   always @* begin
     row_defects = {DEFECT_COUNT_W{1'b0}};
-    for (c = 0; c < MQ_PATCH_SLOTS; c = c + 1) begin
+    for (c = 0; c < MQ_SLOTS; c = c + 1) begin
       row_defects = row_defects + {{(DEFECT_COUNT_W - 1) {1'b0}}, row_events_reg[c]};
     end
   end
@@ -723,8 +876,8 @@ module mq_ingress #(
         held_valid_reg <= 1'b0;
       end else if (step_go) begin
         walk_step_reg <= step_last ? {STEP_W{1'b0}} : walk_step_reg + 1'b1;
-        if (step_last) walk_row_reg <= walk_row_reg + 1'b1;
-        if (step_last && (walk_row_reg == MQ_PATCH_ROWS - 1)) walk_done_reg <= 1'b1;
+        if (step_last) walk_row_reg <= pass_turn ? {MQ_ROW_W{1'b0}} : walk_row_reg + 1'b1;
+        if (step_last && walk_row_end && pass_last) walk_done_reg <= 1'b1;
         held_valid_reg <= 1'b0;
       end else if (park) begin
         held_valid_reg <= 1'b1;
@@ -752,8 +905,8 @@ module mq_ingress #(
     beat_data_reg <= beat_data_next;
     if (park) held_reg <= beat_first;
     // In global row 0 the register stands for data row -1, which must read as
-    // zeros, so every walk starts from a cleared register.
-    if (walk_start) begin
+    // zeros, so every walk and every pass starts from a cleared register.
+    if (walk_start || pass_turn) begin
       data_row_reg  <= {MQ_PATCH_ROWS{1'b0}};
       carry_new_reg <= 1'b0;
       carry_old_reg <= 1'b0;
@@ -779,7 +932,6 @@ module mq_ingress #(
   assign row_final = row_final_reg;
   assign ing_round_done = round_done_reg;
   assign ing_final_done = final_done_reg;
-  assign ing_raw_parity = {1'b0, raw_parity_reg};
   assign ing_abort = abort_pulse_reg;
   assign ing_error_code = error_code_reg;
   assign ing_error_round = error_round_reg;
@@ -788,22 +940,159 @@ module mq_ingress #(
   assign ev_defects_count = defects_count_reg;
 
 
-  // Two-patch ports, not used by this unit yet
-  assign hd_valid = 1'b0;
-  assign hd_kind = 4'd0;
-  assign hd_round = {MQ_ROUND_W{1'b0}};
-  assign hd_accept = 1'b0;
-  assign ing_seam_valid = 1'b0;
-  assign ing_seam_parity = 1'b0;
+  // Two-patch state. Every term here is a constant in the mem build.
+  wire [1:0] pass_next = walk_start ? PASS_A : pass_turn ? pass + 1'b1 : pass;
+  wire [1:0] mode_of_header = kind_merge ? MQ_MODE_FIRST_MERGED : kind_split ? MQ_MODE_FIRST_SPLIT :
+      (kind_bulk && mc_merged) ? MQ_MODE_MERGED : MQ_MODE_SPLIT;
+  wire strip_load = payload_step && packet_split && payload_end;
+
   generate
-    if (MQ_SLOTS > MQ_PATCH_SLOTS) begin : g_row_wide
-      assign row_events = {{(MQ_SLOTS - MQ_PATCH_SLOTS) {1'b0}}, row_events_reg};
-      assign row_erasures = {{(MQ_SLOTS - MQ_PATCH_SLOTS) {1'b0}}, row_erasures_reg};
-    end else begin : g_row_patch
-      assign row_events = row_events_reg;
-      assign row_erasures = row_erasures_reg;
+    if (LSX != 0) begin : g_two_patch
+      reg [1:0] pass_reg;
+      reg [1:0] round_mode_reg;
+      reg packet_split_reg;
+      reg emit_measured_reg;
+      reg split_seen_reg;
+      reg raw_parity_b_reg;
+      reg raw_parity_b_next;
+      reg seam_parity_reg;
+      reg [D_MAX-1:0] strip_reg;
+      reg strip_last_reg;
+      reg strip_last_next;
+      reg [MQ_PATCH_SLOTS-1:0] strip_row_a_reg;
+      reg [MQ_PATCH_SLOTS-1:0] strip_row_a_next;
+      reg [MQ_PATCH_SLOTS-1:0] strip_row_b_reg;
+      reg [MQ_PATCH_SLOTS-1:0] strip_row_b_next;
+      reg [MQ_SLOTS-1:0] measured_mask_reg;
+      reg [MQ_SLOTS-1:0] seam_select_reg;
+      reg [BEAT_W-1:0] split_last_reg;
+      reg [BEAT_W-1:0] split_last_next;
+      wire [MQ_SLOTS-1:0] measured_mask_next;
+      wire [MQ_SLOTS-1:0] seam_select_next;
+      wire [MQ_PATCH_SLOTS*DISTANCES-1:0] strip_row_a_terms;
+      wire [MQ_PATCH_SLOTS*DISTANCES-1:0] strip_row_b_terms;
+      wire [DISTANCES-1:0] strip_last_terms;
+      wire [BEAT_W*DISTANCES-1:0] split_last_terms;
+      integer distance_index;
+
+      for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_measured_slot
+        assign measured_mask_next[gs] = (cfg_distance > gs);
+        assign seam_select_next[gs]   = (cfg_distance == 2 * gs + 1);
+      end
+
+      // Strip corners of A's seam plaquette (d - 1 - 2s, d) in O row d and of
+      // B's (d - 2 - 2s, d + 1) in O row d + 1
+      for (gd = 0; gd < DISTANCES; gd = gd + 1) begin : g_strip_decode
+        localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
+        localparam integer SPLIT_LAST = pair_stab_beats(2 * gd + 3);
+        wire selected = (cfg_distance == DISTANCE);
+        assign strip_last_terms[gd] = selected && strip_reg[2*gd+2];
+        assign split_last_terms[gd*BEAT_W+:BEAT_W] = selected ? SPLIT_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
+        for (gs = 0; gs < MQ_PATCH_SLOTS; gs = gs + 1) begin : g_strip_slot
+          if (gs <= gd) begin : g_live
+            assign strip_row_a_terms[gd*MQ_PATCH_SLOTS+gs] = selected && (strip_reg[2*gd+1-2*gs] ^ strip_reg[2*gd+2-2*gs]);
+            assign strip_row_b_terms[gd*MQ_PATCH_SLOTS+gs] = selected && (strip_reg[2*gd-2*gs] ^ strip_reg[2*gd+1-2*gs]);
+          end else begin : g_idle
+            assign strip_row_a_terms[gd*MQ_PATCH_SLOTS+gs] = 1'b0;
+            assign strip_row_b_terms[gd*MQ_PATCH_SLOTS+gs] = 1'b0;
+          end
+        end
+      end
+
+      always @* begin
+        strip_last_next  = |strip_last_terms;
+        strip_row_a_next = {MQ_PATCH_SLOTS{1'b0}};
+        strip_row_b_next = {MQ_PATCH_SLOTS{1'b0}};
+        split_last_next  = {BEAT_W{1'b0}};
+        for (distance_index = 0; distance_index < DISTANCES; distance_index = distance_index + 1) begin
+          strip_row_a_next = strip_row_a_next | strip_row_a_terms[distance_index*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
+          strip_row_b_next = strip_row_b_next | strip_row_b_terms[distance_index*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
+          split_last_next  = split_last_next | split_last_terms[distance_index*BEAT_W+:BEAT_W];
+        end
+      end
+
+      // B's raw parity takes the strip row d - 1 when the basis is O after a split
+      always @* begin
+        raw_parity_b_next = raw_parity_b_reg;
+        if (final_load) raw_parity_b_next = two_patches && !basis_measured && split_seen_reg && strip_last_reg;
+        else if (step_go && packet_final_reg && pass_b) raw_parity_b_next = raw_parity_b_reg ^ cut_bit;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pass_reg <= PASS_A;
+          round_mode_reg <= MQ_MODE_SPLIT;
+          packet_split_reg <= 1'b0;
+          emit_measured_reg <= 1'b0;
+          split_seen_reg <= 1'b0;
+          raw_parity_b_reg <= 1'b0;
+          seam_parity_reg <= 1'b0;
+        end else begin
+          pass_reg <= pass_next;
+          if (walk_start) begin
+            round_mode_reg   <= mode_of_header;
+            packet_split_reg <= kind_split;
+            if (kind_first || kind_split) split_seen_reg <= kind_split;
+          end
+          emit_measured_reg <= emit_measured_next;
+          raw_parity_b_reg  <= raw_parity_b_next;
+          if (walk_start) seam_parity_reg <= 1'b0;
+          else if (step_go && seam_present) seam_parity_reg <= seam_parity_reg ^ element_first[0];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (strip_load) strip_reg <= beat_data_reg[D_MAX-1:0];
+        strip_last_reg <= strip_last_next;
+        strip_row_a_reg <= strip_row_a_next;
+        strip_row_b_reg <= strip_row_b_next;
+        measured_mask_reg <= measured_mask_next;
+        seam_select_reg <= seam_select_next;
+        split_last_reg <= split_last_next;
+      end
+
+      assign pass = pass_reg;
+      assign round_mode = round_mode_reg;
+      assign packet_split = packet_split_reg;
+      assign emit_measured = emit_measured_reg;
+      assign raw_parity_b = raw_parity_b_reg;
+      assign strip_row_a = strip_row_a_reg;
+      assign strip_row_b = strip_row_b_reg;
+      assign measured_mask = measured_mask_reg;
+      assign seam_select = seam_select_reg;
+      assign split_last = split_last_reg;
+
+      assign hd_valid = header_step;
+      assign hd_kind = beat_kind;
+      assign hd_round = beat_round;
+      assign hd_accept = walk_start;
+      assign ing_seam_valid = two_patches && round_done_reg && (round_mode_reg == MQ_MODE_FIRST_MERGED);
+      assign ing_seam_parity = seam_parity_reg;
+    end else begin : g_one_patch
+      assign pass = PASS_A;
+      assign round_mode = MQ_MODE_SPLIT;
+      assign packet_split = 1'b0;
+      assign emit_measured = 1'b0;
+      assign raw_parity_b = 1'b0;
+      assign strip_row_a = {MQ_PATCH_SLOTS{1'b0}};
+      assign strip_row_b = {MQ_PATCH_SLOTS{1'b0}};
+      assign measured_mask = {MQ_SLOTS{1'b0}};
+      assign seam_select = {MQ_SLOTS{1'b0}};
+      assign split_last = {BEAT_W{1'b0}};
+
+      assign hd_valid = 1'b0;
+      assign hd_kind = 4'd0;
+      assign hd_round = {MQ_ROUND_W{1'b0}};
+      assign hd_accept = 1'b0;
+      assign ing_seam_valid = 1'b0;
+      assign ing_seam_parity = 1'b0;
+      wire unused_two_patch_terms = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged, pass_next, mode_of_header,
+          strip_load, emit_measured_next, m_word, m_slot, m_outcome, m_erasure, m_present};
     end
   endgenerate
-  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged};
+
+  assign ing_raw_parity = {raw_parity_b, raw_parity_reg};
+  assign row_events = row_events_reg;
+  assign row_erasures = row_erasures_reg;
 
 endmodule

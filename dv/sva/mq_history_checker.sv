@@ -9,6 +9,8 @@ module mq_history_checker #(
     input logic                clk,
     input logic                rst_n,
     input logic [     D_W-1:0] distance,
+    input logic                two_patches,
+    input logic                measured_type,
     input logic [HLAYER_W-1:0] ring_layers,
     input logic                ring_restart,
     input logic                row_valid,
@@ -29,6 +31,8 @@ module mq_history_checker #(
     input logic [ LAYER_W-1:0] htg_layer,
     input logic [        31:0] htg_fields,
     input logic                toggle_busy,
+    input logic                toggle_write,
+    input logic [   2*VPL-1:0] write_mask,
     input logic                hcm_valid,
     input logic                hcm_type,
     input logic [ LAYER_W-1:0] hcm_layers,
@@ -60,11 +64,10 @@ module mq_history_checker #(
 
   // The ring length is 0 only in the cycle after reset.
   a_ring_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    distance == 0 || int'(ring_layers) == 3 * int'(distance) + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) distance == 0 || int'(ring_layers) == 3 * int'(distance) + 1);
 
   // Complete layers in minus committed layers, with no wrap either way
-  logic signed [HLAYER_W+1:0] occupancy[2];
+  logic signed [HLAYER_W+1:0] occupancy   [2];
   logic        [HLAYER_W+1:0] commit_wide;
 
   assign commit_wide = (HLAYER_W + 2)'(hcm_layers);
@@ -83,12 +86,14 @@ module mq_history_checker #(
   end
 
   a_x_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    occupancy[0] >= 0 && $signed({2'b00, hist_layers_x}) == occupancy[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy[0] >= 0 && $signed(
+      {2'b00, hist_layers_x}
+  ) == occupancy[0]);
 
   a_z_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    occupancy[1] >= 0 && $signed({2'b00, hist_layers_z}) == occupancy[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy[1] >= 0 && $signed(
+      {2'b00, hist_layers_z}
+  ) == occupancy[1]);
 
   a_space_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,12 +119,16 @@ module mq_history_checker #(
     row_valid && layer_open |-> row_type == layer_type && row_index == layer_next_row);
 
   a_row_first :
-  assert property (@(posedge clk) disable iff (!rst_n || hist_flush)
-    row_valid && !layer_open |-> row_index == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || hist_flush) row_valid && !layer_open |-> row_index == '0);
+
+  // O rows of two patches run to 2d + 1
+  int last_row;
+
+  assign last_row = (two_patches && row_type != measured_type) ? 2 * int'(distance) + 1 : int'(distance);
 
   a_row_last :
   assert property (@(posedge clk) disable iff (!rst_n || hist_flush)
-    row_valid |-> row_last == (int'(row_index) == int'(distance)));
+    row_valid |-> row_last == (int'(row_index) == last_row));
 
   // Reads and toggles
   a_read_toggle_apart :
@@ -142,11 +151,13 @@ module mq_history_checker #(
   // The load keeps its next word in the RAM output, so the read data must not
   // move until the RAM is read again.
   a_read_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$past(read_enable) |-> $stable({hrd_events, hrd_erasures}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(read_enable) |-> $stable({hrd_events, hrd_erasures}));
 
   a_toggle_held :
   assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready |=> htg_valid);
+
+  a_toggle_one_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) toggle_write |-> $onehot(write_mask));
 
   a_toggle_stable :
   assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready |=> $stable(htg_fields));
@@ -163,6 +174,8 @@ bind mq_history mq_history_checker #(
     .clk          (clk),
     .rst_n        (rst_n),
     .distance     (distance_reg),
+    .two_patches  ((LSX != 0) && cfg_two_patches),
+    .measured_type(!cfg_merge_xx),
     .ring_layers  (ring_layers_reg),
     .ring_restart (ring_restart),
     .row_valid    (row_valid),
@@ -183,6 +196,8 @@ bind mq_history mq_history_checker #(
     .htg_layer    (htg_layer),
     .htg_fields   (32'({htg_type, htg_layer, htg_row, htg_slot})),
     .toggle_busy  (toggle_read_reg || toggle_write_reg),
+    .toggle_write (toggle_write_reg),
+    .write_mask   (write_mask),
     .hcm_valid    (hcm_valid),
     .hcm_type     (hcm_type),
     .hcm_layers   (hcm_layers),

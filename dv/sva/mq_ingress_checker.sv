@@ -2,11 +2,17 @@
 module mq_ingress_checker #(
     parameter int ROW_W = 5,
     parameter int SLOTS = 8,
+    parameter int PATCH_SLOTS = 8,
     parameter int DEFECT_COUNT_W = 4
 ) (
     input logic                      clk,
     input logic                      rst_n,
     input logic [               5:0] cfg_distance,
+    input logic                      two_patches,
+    input logic                      measured_type,
+    input logic                      hd_valid,
+    input logic                      hd_accept,
+    input logic                      ing_seam_valid,
     input logic                      apb_write_active,
     input logic                      soft_reset_req,
     input logic                      ing_hold,
@@ -39,12 +45,20 @@ module mq_ingress_checker #(
 );
 
   logic header_taken;
+  logic row_measured;
   logic [SLOTS-1:0] slot_mask;
+  int last_row;
 
   assign header_taken = s_axis_tvalid && s_axis_tready && !in_packet;
 
+  // Rows of the measured type in two-patch mode have d slots, and O rows run to 2d + 1
+  assign row_measured = two_patches && (row_type == measured_type);
+  assign last_row = (two_patches && !row_measured) ? 2 * int'(cfg_distance) + 1 : int'(cfg_distance);
+
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) slot_mask[s] = (int'(cfg_distance) >= 2 * s + 3);
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_mask[s] = row_measured ? (int'(cfg_distance) > s) : (s < PATCH_SLOTS && int'(cfg_distance) >= 2 * s + 3);
+    end
   end
 
   // Stream slave
@@ -92,11 +106,14 @@ module mq_ingress_checker #(
   ));
 
   a_row_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> int'(row_index) <= int'(cfg_distance));
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> int'(row_index) <= last_row);
 
   a_row_last_at_edge :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid |-> row_last == (int'(row_index) == int'(cfg_distance)));
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> row_last == (int'(row_index) == last_row));
+
+  // Both roles wait in the round RAMs until the packet has passed its checks
+  a_two_patch_rows_late :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && two_patches |-> !row_early);
 
   a_row_slots_masked :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> ((row_events | row_erasures) & ~slot_mask) == '0);
@@ -121,7 +138,17 @@ module mq_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ing_round_done, ing_final_done, ing_abort}));
 
   a_error_code_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_abort |-> ing_error_code <= 8'd5);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_abort |-> ing_error_code <= 8'd7 && ing_error_code != 8'd6);
+
+  // Merge controller port
+  a_accept_with_header :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_accept |-> hd_valid);
+
+  a_one_patch_seam_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_patches |-> !ing_seam_valid);
+
+  a_seam_with_round_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_seam_valid |-> ing_round_done);
 
   a_round_counted :
   assert property (@(posedge clk) disable iff (!rst_n) ev_round == (ing_round_done || ing_final_done));
@@ -133,12 +160,18 @@ endmodule
 
 bind mq_ingress mq_ingress_checker #(
     .ROW_W(MQ_ROW_W),
-    .SLOTS(MQ_PATCH_SLOTS),
+    .SLOTS(MQ_SLOTS),
+    .PATCH_SLOTS(MQ_PATCH_SLOTS),
     .DEFECT_COUNT_W(DEFECT_COUNT_W)
 ) ingress_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .cfg_distance    (cfg_distance),
+    .two_patches     (two_patches),
+    .measured_type   (measured_type),
+    .hd_valid        (hd_valid),
+    .hd_accept       (hd_accept),
+    .ing_seam_valid  (ing_seam_valid),
     .apb_write_active(apb_write_active),
     .soft_reset_req  (soft_reset_req),
     .ing_hold        (ing_hold),
