@@ -13,11 +13,11 @@ Features not built
    * - item
      - state
    * - two-patch mode of the lsx build
-     - Partly built, in the order of the work items of :doc:`microarchitecture` (two-patch mode). Built: the constants, so the lsx build's layers hold 132 detectors, its row words 11 entries and its window addresses 12 bits, and it decodes one patch with them; the two-patch geometry functions of ``mq_defs.vh`` (``mq_layer_modes``, ``mq_neighbour_modes``, ``mq_vaddr_stride``, ``mq_far_offset_stride``, ``mq_data_qubit_role``), checked against the model by ``geometry``; MERGE_CFG.TWO_PATCHES and the two-patch WEIGHT_ADDR ranges in mq_csr; and mq_merge_ctrl with its bound checker and the unit test ``merge_ctrl``. Not built: the ingress, history, weight table, growth engine, peeler, commit filter, window manager and frame parts, so no unit calls the new functions, the merge controller's inputs from the ingress, the commit filter and the window manager are tied inactive, and MERGE and SPLIT headers are still rejected with BAD_KIND. The overflow scan of the peeler has not been run in the lsx build since the layer stride grew to 132, and the positions 60 to 131 of each layer that it now reads hold no detector.
+     - Partly built, in the order of the work items of :doc:`microarchitecture` (two-patch mode). Built: the constants, so the lsx build's layers hold 132 detectors, its row words 11 entries and its window addresses 12 bits, and it decodes one patch with them; the two-patch geometry functions of ``mq_defs.vh`` (``mq_layer_modes``, ``mq_neighbour_modes``, ``mq_vaddr_stride``, ``mq_far_offset_stride``, ``mq_data_qubit_role``), checked against the model by ``geometry``; MERGE_CFG.TWO_PATCHES and the two-patch WEIGHT_ADDR ranges in mq_csr; mq_merge_ctrl with its bound checker and the unit test ``merge_ctrl``; and the ingress and history of two patches (the three-pass walk, both round RAMs, the header checks with BAD_MERGE, RAW and both raw parities, and the two row strides of the history), checked by the unit test ``ingress``. Not built: the weight table, growth engine, peeler, commit filter, window manager and frame parts, so no unit calls the new geometry functions and the merge controller's inputs from the commit filter and the window manager are tied inactive. The overflow scan of the peeler has not been run in the lsx build since the layer stride grew to 132, and the positions 60 to 131 of each layer that it now reads hold no detector.
    * - weight entries in two-patch mode
      - With MERGE_CFG.TWO_PATCHES set, WEIGHT_ADDR accepts the two-patch ranges, but the weight table still stores entries in the one-patch layout, so an entry outside the one-patch range can land on the field of another entry. Nothing decodes in two-patch mode yet.
    * - two-patch top-level tests (lsx)
-     - The 18 two-patch tests in dv/known_failures.txt fail, because the two-patch mode is not built. At d = 3 the first MERGE header is refused with BAD_KIND, and at larger d the longer two-patch FIRST packet ends with LATE_TLAST.
+     - The 18 two-patch tests in dv/known_failures.txt fail, because the units after the history do not decode two patches yet. The ingress takes the two-patch packets, and in top_lsx_merge_headers, top_lsx_merge_zz_d3_phen and top_lsx_merge_xx_d5_phen the first FRAME record then differs from the model's, while top_lsx_split_strip waits for a MERGED record that the window manager cannot send.
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader

@@ -44,15 +44,16 @@ union-find words       mq_union_find    16 bits per detector, two banks by addre
 frontier and dormant   mq_growth        512 x 26 bits (address and last root), two to a    13.3 k        12.3 k
                                         row, lent to the peeler as its search list
 touched list           mq_growth        768 x 13 bits, four to a row                       10.0 k        9.2 k
-ingress rounds         mq_ingress       X round RAM of MQ_PATCH_ROWS x MQ_PATCH_SLOTS      0.6 k         0.2 k
+ingress rounds         mq_ingress       X round RAM of MQ_PATCH_ROWS x MQ_PATCH_SLOTS      0.6 k         0.8 k
                                         bits, Z round RAM three times as wide (outcomes,
-                                        erasures and previous outcomes)
+                                        erasures and previous outcomes); in the lsx build
+                                        12 x 33 and 24 x 15 (`Two-patch mode`_)
 commit buffer          mq_frame         2d rounds x MQ_DATA_BEATS words of 64 bits         10.9 k        5.6 k
 Pauli frame            mq_frame         2 x MQ_DATA_BEATS words of 64 bits                 0.6 k         0.5 k
-total                                                                                      198.7 k       131.6 k
+total                                                                                      198.7 k       132.2 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build already has the two-patch shapes of `Two-patch mode`_, except for the ingress round RAMs, which keep the one-patch shape until the ingress walks both patches, and it decodes one patch in them. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 44 of them (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 44 of them (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -732,6 +733,8 @@ After a clean packet the ingress sends M rows 0 to d and then O rows 0 to 2d + 1
 * In a FIRST SPLIT round, O rows d and d + 1 take the strip readout. The SPLIT packet's strip beat goes into a register of D_MAX bits, and slot s of row d is XORed with ``strip[d - 2 - 2s] ^ strip[d - 1 - 2s]`` and slot s of row d + 1 with ``strip[d - 3 - 2s] ^ strip[d - 2 - 2s]``. These are the two strip corners of A's seam plaquette (d - 1 - 2s, d) and B's (d - 2 - 2s, d + 1).
 
 For example, at d = 3 O row 3 is A's plaquette (2, 3) and takes ``strip[1] ^ strip[2]``, and O row 4 is B's (1, 4) and takes ``strip[0] ^ strip[1]``.
+
+The strip beat comes after the last stabilizer beat, whose padding elements the walk never takes. The beat register counts as empty once the walk has ended, as at the end of every packet, so TREADY rises for the strip beat only after the seam pass. The two XOR terms of every O slot are registered from the strip register and ``cfg_distance`` in the cycle after the beat, long before O rows d and d + 1 go out.
 
 Final readout. The FINAL walk runs passes A and B over readout bits 0 to d^2 - 1 and d^2 to 2d^2 - 1 and has no seam pass. The data-row shift register and the two kept bits are cleared at the start of pass B, as at a header, so that B's data row -1 reads as zeros. Only the basis type's rows go out, M rows with the seam slot at 0 or O rows 0 to 2d + 1. Pass A sums A's raw parity and pass B sums B's, with the cut rule of the basis role (column 0 for M, data row d - 1 for O). When the basis is O and the state is ST_AFTER, B's parity also takes ``strip[d - 1]``, the readout of strip qubit (d - 1, d). ``ing_final_done`` carries both parities.
 
