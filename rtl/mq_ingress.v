@@ -940,134 +940,53 @@ module mq_ingress #(
   assign ev_defects_count = defects_count_reg;
 
 
-  // Two-patch state. Every term here is a constant in the mem build.
-  wire [1:0] pass_next = walk_start ? PASS_A : pass_turn ? pass + 1'b1 : pass;
-  wire [1:0] mode_of_header = kind_merge ? MQ_MODE_FIRST_MERGED : kind_split ? MQ_MODE_FIRST_SPLIT :
-      (kind_bulk && mc_merged) ? MQ_MODE_MERGED : MQ_MODE_SPLIT;
-  wire strip_load = payload_step && packet_split && payload_end;
-
+  // Two-patch state
   generate
     if (LSX != 0) begin : g_two_patch
-      reg [1:0] pass_reg;
-      reg [1:0] round_mode_reg;
-      reg packet_split_reg;
-      reg emit_measured_reg;
-      reg split_seen_reg;
-      reg raw_parity_b_reg;
-      reg raw_parity_b_next;
-      reg seam_parity_reg;
-      reg [D_MAX-1:0] strip_reg;
-      reg strip_last_reg;
-      reg strip_last_next;
-      reg [MQ_PATCH_SLOTS-1:0] strip_row_a_reg;
-      reg [MQ_PATCH_SLOTS-1:0] strip_row_a_next;
-      reg [MQ_PATCH_SLOTS-1:0] strip_row_b_reg;
-      reg [MQ_PATCH_SLOTS-1:0] strip_row_b_next;
-      reg [MQ_SLOTS-1:0] measured_mask_reg;
-      reg [MQ_SLOTS-1:0] seam_select_reg;
-      reg [BEAT_W-1:0] split_last_reg;
-      reg [BEAT_W-1:0] split_last_next;
-      wire [MQ_SLOTS-1:0] measured_mask_next;
-      wire [MQ_SLOTS-1:0] seam_select_next;
-      wire [MQ_PATCH_SLOTS*DISTANCES-1:0] strip_row_a_terms;
-      wire [MQ_PATCH_SLOTS*DISTANCES-1:0] strip_row_b_terms;
-      wire [DISTANCES-1:0] strip_last_terms;
-      wire [BEAT_W*DISTANCES-1:0] split_last_terms;
-      integer distance_index;
+      mq_ingress_merge #(
+          .D_MAX (D_MAX),
+          .LSX   (LSX),
+          .BEAT_W(BEAT_W)
+      ) merge (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .two_patches       (two_patches),
+          .cfg_distance      (cfg_distance),
+          .basis_measured    (basis_measured),
+          .walk_start        (walk_start),
+          .kind_first        (kind_first),
+          .kind_merge        (kind_merge),
+          .kind_split        (kind_split),
+          .kind_bulk         (kind_bulk),
+          .mc_merged         (mc_merged),
+          .pass_turn         (pass_turn),
+          .emit_measured_next(emit_measured_next),
+          .final_load        (final_load),
+          .final_step_b      (step_go && packet_final_reg && pass_b),
+          .cut_bit           (cut_bit),
+          .seam_step         (step_go && seam_present),
+          .seam_element      (element_first[0]),
+          .strip_load        (payload_step && packet_split && payload_end),
+          .strip_data        (beat_data_reg[D_MAX-1:0]),
+          .round_done        (round_done_reg),
+          .pass              (pass),
+          .round_mode        (round_mode),
+          .packet_split      (packet_split),
+          .emit_measured     (emit_measured),
+          .raw_parity_b      (raw_parity_b),
+          .strip_row_a       (strip_row_a),
+          .strip_row_b       (strip_row_b),
+          .measured_mask     (measured_mask),
+          .seam_select       (seam_select),
+          .split_last        (split_last),
+          .ing_seam_valid    (ing_seam_valid),
+          .ing_seam_parity   (ing_seam_parity)
+      );
 
-      for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_measured_slot
-        assign measured_mask_next[gs] = (cfg_distance > gs);
-        assign seam_select_next[gs]   = (cfg_distance == 2 * gs + 1);
-      end
-
-      // Strip corners of A's seam plaquette (d - 1 - 2s, d) in O row d and of
-      // B's (d - 2 - 2s, d + 1) in O row d + 1
-      for (gd = 0; gd < DISTANCES; gd = gd + 1) begin : g_strip_decode
-        localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
-        localparam integer SPLIT_LAST = pair_stab_beats(2 * gd + 3);
-        wire selected = (cfg_distance == DISTANCE);
-        assign strip_last_terms[gd] = selected && strip_reg[2*gd+2];
-        assign split_last_terms[gd*BEAT_W+:BEAT_W] = selected ? SPLIT_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};
-        for (gs = 0; gs < MQ_PATCH_SLOTS; gs = gs + 1) begin : g_strip_slot
-          if (gs <= gd) begin : g_live
-            assign strip_row_a_terms[gd*MQ_PATCH_SLOTS+gs] = selected && (strip_reg[2*gd+1-2*gs] ^ strip_reg[2*gd+2-2*gs]);
-            assign strip_row_b_terms[gd*MQ_PATCH_SLOTS+gs] = selected && (strip_reg[2*gd-2*gs] ^ strip_reg[2*gd+1-2*gs]);
-          end else begin : g_idle
-            assign strip_row_a_terms[gd*MQ_PATCH_SLOTS+gs] = 1'b0;
-            assign strip_row_b_terms[gd*MQ_PATCH_SLOTS+gs] = 1'b0;
-          end
-        end
-      end
-
-      always @* begin
-        strip_last_next  = |strip_last_terms;
-        strip_row_a_next = {MQ_PATCH_SLOTS{1'b0}};
-        strip_row_b_next = {MQ_PATCH_SLOTS{1'b0}};
-        split_last_next  = {BEAT_W{1'b0}};
-        for (distance_index = 0; distance_index < DISTANCES; distance_index = distance_index + 1) begin
-          strip_row_a_next = strip_row_a_next | strip_row_a_terms[distance_index*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
-          strip_row_b_next = strip_row_b_next | strip_row_b_terms[distance_index*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
-          split_last_next  = split_last_next | split_last_terms[distance_index*BEAT_W+:BEAT_W];
-        end
-      end
-
-      // B's raw parity takes the strip row d - 1 when the basis is O after a split
-      always @* begin
-        raw_parity_b_next = raw_parity_b_reg;
-        if (final_load) raw_parity_b_next = two_patches && !basis_measured && split_seen_reg && strip_last_reg;
-        else if (step_go && packet_final_reg && pass_b) raw_parity_b_next = raw_parity_b_reg ^ cut_bit;
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          pass_reg <= PASS_A;
-          round_mode_reg <= MQ_MODE_SPLIT;
-          packet_split_reg <= 1'b0;
-          emit_measured_reg <= 1'b0;
-          split_seen_reg <= 1'b0;
-          raw_parity_b_reg <= 1'b0;
-          seam_parity_reg <= 1'b0;
-        end else begin
-          pass_reg <= pass_next;
-          if (walk_start) begin
-            round_mode_reg   <= mode_of_header;
-            packet_split_reg <= kind_split;
-            if (kind_first || kind_split) split_seen_reg <= kind_split;
-          end
-          emit_measured_reg <= emit_measured_next;
-          raw_parity_b_reg  <= raw_parity_b_next;
-          if (walk_start) seam_parity_reg <= 1'b0;
-          else if (step_go && seam_present) seam_parity_reg <= seam_parity_reg ^ element_first[0];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (strip_load) strip_reg <= beat_data_reg[D_MAX-1:0];
-        strip_last_reg <= strip_last_next;
-        strip_row_a_reg <= strip_row_a_next;
-        strip_row_b_reg <= strip_row_b_next;
-        measured_mask_reg <= measured_mask_next;
-        seam_select_reg <= seam_select_next;
-        split_last_reg <= split_last_next;
-      end
-
-      assign pass = pass_reg;
-      assign round_mode = round_mode_reg;
-      assign packet_split = packet_split_reg;
-      assign emit_measured = emit_measured_reg;
-      assign raw_parity_b = raw_parity_b_reg;
-      assign strip_row_a = strip_row_a_reg;
-      assign strip_row_b = strip_row_b_reg;
-      assign measured_mask = measured_mask_reg;
-      assign seam_select = seam_select_reg;
-      assign split_last = split_last_reg;
-
-      assign hd_valid = header_step;
-      assign hd_kind = beat_kind;
-      assign hd_round = beat_round;
+      assign hd_valid  = header_step;
+      assign hd_kind   = beat_kind;
+      assign hd_round  = beat_round;
       assign hd_accept = walk_start;
-      assign ing_seam_valid = two_patches && round_done_reg && (round_mode_reg == MQ_MODE_FIRST_MERGED);
-      assign ing_seam_parity = seam_parity_reg;
     end else begin : g_one_patch
       assign pass = PASS_A;
       assign round_mode = MQ_MODE_SPLIT;
@@ -1086,8 +1005,8 @@ module mq_ingress #(
       assign hd_accept = 1'b0;
       assign ing_seam_valid = 1'b0;
       assign ing_seam_parity = 1'b0;
-      wire unused_two_patch_terms = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged, pass_next, mode_of_header,
-          strip_load, emit_measured_next, m_word, m_slot, m_outcome, m_erasure, m_present};
+      wire unused_two_patch_terms = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged, emit_measured_next, m_word,
+          m_slot, m_outcome, m_erasure, m_present, basis_measured, kind_first, kind_split, kind_merge, final_load};
     end
   endgenerate
 

@@ -4,6 +4,7 @@ rtl/mq_ram_1r1w_mask.v
 rtl/mq_ram_sp.v
 rtl/mq_fifo.v
 rtl/mq_ingress.v
+rtl/mq_ingress_merge.v
 rtl/mq_history.v
 rtl/mq_weight_table.v
 rtl/mq_radius_mem.v

@@ -2,6 +2,7 @@
 rtl/mq_ram_1r1w.v
 rtl/mq_ram_1r1w_mask.v
 rtl/mq_ingress.v
+rtl/mq_ingress_merge.v
 rtl/mq_history.v
 rtl/mq_merge_ctrl.v
 dv/sva/mq_ingress_checker.sv
