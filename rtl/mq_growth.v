@@ -232,9 +232,14 @@ module mq_growth (
   input wire [MQ_VADDR_W-1:0] rc_addr;
   output wire rc_idle;
 
-  // Live geometry of the job
-  wire [MQ_SLOT_W-1:0] last_slot = cfg_distance[MQ_SLOT_W:1] - 1'b1;
-  wire [MQ_ROW_W-1:0] last_row = cfg_distance[MQ_ROW_W-1:0];
+  // Live geometry of the job. In two-patch mode M has d + 1 rows of d slots
+  // and O has 2d + 2 rows of (d - 1) / 2 slots.
+  wire measured = (LSX != 0) && job_measured;
+  wire other = (LSX != 0) && cfg_two_patches && !job_measured;
+  wire [MQ_SLOT_W-1:0] last_slot = measured ? cfg_distance[MQ_SLOT_W-1:0] - 1'b1 :
+      cfg_distance[MQ_SLOT_W:1] - 1'b1;
+  wire [MQ_ROW_W-1:0] last_row = other ? {cfg_distance[MQ_ROW_W-2:0], 1'b1} :
+      cfg_distance[MQ_ROW_W-1:0];
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   // Engine state
@@ -344,6 +349,7 @@ module mq_growth (
   ) frontier (
       .clk(clk),
       .rst_n(rst_n),
+      .measured(job_measured),
       .last_slot(last_slot),
       .last_row(last_row),
       .top_layer(top_layer),
@@ -431,6 +437,9 @@ module mq_growth (
       .rst_n(rst_n),
       .cfg_distance(cfg_distance),
       .job_type(job_type),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
@@ -553,6 +562,9 @@ module mq_growth (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_distance(cfg_distance),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
@@ -801,9 +813,5 @@ module mq_growth (
       end
     end
   end
-
-
-  // Two-patch ports, not used by this unit yet
-  wire unused_two_patch_ports = ^{cfg_two_patches, job_measured, job_merge_layer, job_split_layer};
 
 endmodule

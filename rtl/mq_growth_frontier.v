@@ -7,6 +7,7 @@
 module mq_growth_frontier (
     clk,
     rst_n,
+    measured,
     last_slot,
     last_row,
     top_layer,
@@ -91,6 +92,7 @@ module mq_growth_frontier (
 
   input wire clk;
   input wire rst_n;
+  input wire measured;
   input wire [MQ_SLOT_W-1:0] last_slot;
   input wire [MQ_ROW_W-1:0] last_row;
   input wire [MQ_LAYER_W-1:0] top_layer;
@@ -241,6 +243,7 @@ module mq_growth_frontier (
   ) stream (
       .clk(clk),
       .rst_n(rst_n),
+      .measured(measured),
       .last_slot(last_slot),
       .last_row(last_row),
       .top_layer(top_layer),

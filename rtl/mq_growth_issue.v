@@ -15,6 +15,9 @@ module mq_growth_issue (
     job_bottom_open,
     job_first,
     job_final,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     step,
     part_grow,
     part_settle,
@@ -122,6 +125,9 @@ module mq_growth_issue (
   input wire job_bottom_open;
   input wire job_first;
   input wire job_final;
+  input wire job_measured;
+  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  input wire [MQ_MLAYER_W-1:0] job_split_layer;
   input wire [MQ_RADIUS_W-1:0] step;
 
   input wire part_grow;
@@ -250,6 +256,7 @@ module mq_growth_issue (
   reg [MQ_SLOT_W-1:0] p2_slot_reg;
   reg [MQ_DIRS-1:0] p2_exists_reg;
   reg [MQ_DIRS-1:0] p2_boundary_reg;
+  reg [MQ_DIRS-1:0] p2_far_erased_reg;
   reg [1:0] p2_class_reg;
   reg [1:0] p2_class_up_reg;
 
@@ -265,6 +272,7 @@ module mq_growth_issue (
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) issue_locate (
+      .measured(job_measured),
       .addr(source_addr),
       .layer(locate_layer),
       .layer_quotient(locate_layer_quotient),
@@ -399,10 +407,15 @@ module mq_growth_issue (
     end
   end
 
-  // Geometry and layer classes of the visit
+  // Geometry and layer classes of the visit. The mem build keeps the
+  // one-patch rule, where every layer is split.
+  wire measured = (LSX != 0) && job_measured;
+  wire [MQ_MODES_W-1:0] p1_modes = mq_layer_modes(p1_layer_reg, job_merge_layer, job_split_layer);
   reg [MQ_NBR_W-1:0] neighbour;
+  reg [MQ_NBR_MODES_W-1:0] neighbour_modes;
   reg [MQ_DIRS-1:0] exists_next;
   reg [MQ_DIRS-1:0] boundary_next;
+  reg [MQ_DIRS-1:0] far_erased_next;
   reg [1:0] class_next;
   reg [1:0] class_up_next;
 
@@ -418,8 +431,27 @@ module mq_growth_issue (
         p1_slot_reg,
         direction[MQ_DIR_W-1:0]
       );
-      exists_next[direction] = neighbour[MQ_NBR_W-1];
-      boundary_next[direction] = neighbour[MQ_NBR_W-2];
+      neighbour_modes = mq_neighbour_modes(
+        cfg_distance,
+        job_layers,
+        job_top_open,
+        job_bottom_open,
+        measured,
+        p1_modes,
+        p1_layer_reg,
+        p1_row_reg,
+        p1_slot_reg,
+        direction[MQ_DIR_W-1:0]
+      );
+      if (LSX != 0) begin
+        exists_next[direction] = neighbour_modes[MQ_NBR_MODES_W-1];
+        boundary_next[direction] = neighbour_modes[MQ_NBR_MODES_W-2];
+        far_erased_next[direction] = mq_far_erased_used(neighbour_modes, direction[MQ_DIR_W-1:0]);
+      end else begin
+        exists_next[direction] = neighbour[MQ_NBR_W-1];
+        boundary_next[direction] = neighbour[MQ_NBR_W-2];
+        far_erased_next[direction] = 1'b0;
+      end
     end
     if (job_first && (p1_layer_reg == {MQ_LAYER_W{1'b0}})) class_next = MQ_CLASS_FIRST;
     else if (job_final && (p1_layer_reg == top_layer)) class_next = MQ_CLASS_FINAL;
@@ -442,6 +474,7 @@ module mq_growth_issue (
       p2_slot_reg <= p1_slot_reg;
       p2_exists_reg <= exists_next;
       p2_boundary_reg <= boundary_next;
+      p2_far_erased_reg <= far_erased_next;
       p2_class_reg <= class_next;
       p2_class_up_reg <= class_up_next;
     end
@@ -452,13 +485,23 @@ module mq_growth_issue (
   reg previous_grow_reg;
   reg [MQ_VADDR_W-1:0] previous_addr_reg;
   reg [MQ_DIRS-1:0] adjust_next;
+
+  function automatic [MQ_VADDR_W-1:0] far_offset;
+    input f_measured;
+    input odd;
+    input [MQ_DIR_W-1:0] dir;
+    begin
+      if (LSX != 0) far_offset = mq_far_offset_stride(f_measured, odd, dir);
+      else far_offset = mq_far_offset(odd, dir);
+    end
+  endfunction
   wire [MQ_VADDR_W-1:0] previous_offset = previous_addr_reg - p2_addr_reg;
 
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       adjust_next[direction] = previous_grow_reg && p2_exists_reg[direction] && !p2_boundary_reg[direction] &&
-                               (previous_offset == mq_far_offset(p2_row_reg[0],
-                                                                 direction[MQ_DIR_W-1:0]));
+                               (previous_offset == far_offset(measured, p2_row_reg[0],
+                                                              direction[MQ_DIR_W-1:0]));
     end
   end
 
@@ -491,11 +534,13 @@ module mq_growth_issue (
   assign rd_slot = p2_slot_reg;
   // The bottom-boundary edges of an open bottom still read their layer-0 far
   // word, because its erased bit sets their weight. That detector stays free
-  // for the whole job, so only the erased bit of the word is used.
-  assign rd_exists = p2_exists_reg & (~p2_boundary_reg | MQ_DIRS_BELOW);
+  // for the whole job, so only the erased bit of the word is used. The
+  // merge-boundary edges read the eventless seam detector in the same way.
+  assign rd_exists = (LSX != 0) ? p2_exists_reg & (~p2_boundary_reg | p2_far_erased_reg) :
+      p2_exists_reg & (~p2_boundary_reg | MQ_DIRS_BELOW);
 
   // Delay to the lane, matching the three-cycle memory read
-  localparam VISIT_W = 1 + KIND_W + MQ_VADDR_W + 1 + MQ_LAYER_W + 2 + MQ_ROW_W + 2 + MQ_SLOT_W + 3 * MQ_DIRS;
+  localparam VISIT_W = 1 + KIND_W + MQ_VADDR_W + 1 + MQ_LAYER_W + 2 + MQ_ROW_W + 2 + MQ_SLOT_W + 4 * MQ_DIRS;
   reg [2:0] visit_valid_reg;
   reg [VISIT_W-1:0] visit_reg[0:2];
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] weights_reg;
@@ -510,6 +555,7 @@ module mq_growth_issue (
     p2_row_quotient_reg,
     p2_row_remainder_reg,
     p2_slot_reg,
+    p2_far_erased_reg,
     p2_exists_reg,
     p2_boundary_reg,
     adjust_next
@@ -544,7 +590,8 @@ module mq_growth_issue (
   wire [1:0] visit_layer_remainder = visit[VISIT_LQ_MSB-MQ_LAYER_W-:2];
   wire [MQ_ROW_W-1:0] visit_row_quotient = visit[VISIT_LQ_MSB-MQ_LAYER_W-2-:MQ_ROW_W];
   wire [1:0] visit_row_remainder = visit[VISIT_LQ_MSB-MQ_LAYER_W-2-MQ_ROW_W-:2];
-  wire [MQ_SLOT_W-1:0] visit_slot = visit[3*MQ_DIRS+:MQ_SLOT_W];
+  wire [MQ_SLOT_W-1:0] visit_slot = visit[4*MQ_DIRS+:MQ_SLOT_W];
+  wire [MQ_DIRS-1:0] visit_far_erased = visit[3*MQ_DIRS+:MQ_DIRS];
   wire [MQ_DIRS-1:0] visit_exists = visit[2*MQ_DIRS+:MQ_DIRS];
   wire [MQ_DIRS-1:0] visit_boundary = visit[MQ_DIRS+:MQ_DIRS];
   wire [MQ_DIRS-1:0] visit_adjust = visit[0+:MQ_DIRS];
@@ -576,6 +623,8 @@ module mq_growth_issue (
           .in_step(step),
           .in_exists(visit_exists),
           .in_boundary(visit_boundary),
+          .in_far_erased(visit_far_erased),
+          .in_measured(job_measured),
           .in_adjust(visit_adjust),
           .in_self(mem_self),
           .in_near(mem_near),

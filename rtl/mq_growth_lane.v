@@ -23,6 +23,8 @@ module mq_growth_lane (
     in_step,
     in_exists,
     in_boundary,
+    in_far_erased,
+    in_measured,
     in_adjust,
     in_self,
     in_near,
@@ -91,6 +93,8 @@ module mq_growth_lane (
   input wire [MQ_RADIUS_W-1:0] in_step;
   input wire [MQ_DIRS-1:0] in_exists;
   input wire [MQ_DIRS-1:0] in_boundary;
+  input wire [MQ_DIRS-1:0] in_far_erased;
+  input wire in_measured;
   input wire [MQ_DIRS-1:0] in_adjust;
   input wire [ENTRY_W-1:0] in_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] in_near;
@@ -136,7 +140,8 @@ module mq_growth_lane (
     input [MQ_DIR_W-1:0] dir;
     reg [MQ_VADDR_W-1:0] offset;
     begin
-      offset = mq_far_offset(odd, dir);
+      if (LSX != 0) offset = mq_far_offset_stride(in_measured, odd, dir);
+      else offset = mq_far_offset(odd, dir);
       far_address = addr + offset;
     end
   endfunction
@@ -170,6 +175,7 @@ module mq_growth_lane (
   reg [MQ_RADIUS_W-1:0] radius_new;
   reg [MQ_RADIUS_W-1:0] far_radius;
   reg [MQ_WEIGHT_W-1:0] weight;
+  reg far_erased_used;
   reg [MQ_DIRS*MQ_RADIUS_W-1:0] far_radius_next;
   reg [MQ_DIRS-1:0] far_flag_next;
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] threshold_next;
@@ -185,9 +191,11 @@ module mq_growth_lane (
       far_radius_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = far_radius;
       far_flag_next[direction] = in_near[direction*ENTRY_W+FLAG_BIT] || in_adjust[direction];
       // Erasure puts the weight to 0, which grows at the first unit of radius. A
-      // bottom-boundary edge takes the erasure of the layer-0 detector it replaces.
+      // bottom-boundary or merge-boundary edge takes the erasure of the detector
+      // it replaces.
       weight = in_weights[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W];
-      if (in_self[ERASED_BIT] || ((!in_boundary[direction] || MQ_DIRS_BELOW[direction]) &&
+      far_erased_used = (LSX != 0) ? in_far_erased[direction] : MQ_DIRS_BELOW[direction];
+      if (in_self[ERASED_BIT] || ((!in_boundary[direction] || far_erased_used) &&
                                   in_near[direction*ENTRY_W+ERASED_BIT]))
         weight = {MQ_WEIGHT_W{1'b0}};
       threshold_next[direction*MQ_WEIGHT_W+:MQ_WEIGHT_W] = (weight == 0) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;

@@ -1,5 +1,8 @@
-// Window address to layer, row and slot, with the mod-3 bank split of each
+// Window address to layer, row and slot, with the mod-3 bank split of each.
+// The row comes from one of two constant row tables, picked by the stride of
+// the job's role.
 module mq_growth_locate (
+    measured,
     addr,
     layer,
     layer_quotient,
@@ -14,6 +17,7 @@ module mq_growth_locate (
   parameter LSX = 0;
   `include "mq_defs.vh"
 
+  input wire measured;
   input wire [MQ_VADDR_W-1:0] addr;
   output reg [MQ_LAYER_W-1:0] layer;
   output reg [MQ_LAYER_W-1:0] layer_quotient;
@@ -33,8 +37,12 @@ module mq_growth_locate (
   integer start;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the mem build has no measured type
+  wire measured_rows = (LSX != 0) && measured;
+
   reg [MQ_LAYERS:0] layer_above;
-  reg [MQ_PATCH_ROWS:0] row_above;
+  reg [MQ_ROWS:0] row_above;
+  reg [MQ_PATCH_ROWS:0] measured_above;
   reg [MQ_VADDR_W-1:0] layer_base;
   reg [ROW_BASE_W-1:0] in_layer;
   reg [ROW_BASE_W-1:0] row_base;
@@ -70,26 +78,50 @@ module mq_growth_locate (
       end
     end
 
-    in_layer  = addr - layer_base;
-
-    row_above = {(MQ_PATCH_ROWS + 1) {1'b0}};
-    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
-      start = index * MQ_PATCH_SLOTS;
-      row_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
-    end
+    in_layer = addr - layer_base;
 
     row = {MQ_ROW_W{1'b0}};
     row_quotient = {MQ_ROW_W{1'b0}};
     row_remainder = 2'd0;
     row_base = {ROW_BASE_W{1'b0}};
-    quotient = 0;
+
+    // rows of the other type, and of one patch
+    row_above = {(MQ_ROWS + 1) {1'b0}};
+    for (index = 0; index < MQ_ROWS; index = index + 1) begin
+      start = index * MQ_PATCH_SLOTS;
+      row_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
+    end
+    quotient  = 0;
     remainder = 0;
-    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
-      if (row_above[index] && !row_above[index+1]) begin
+    for (index = 0; index < MQ_ROWS; index = index + 1) begin
+      if (row_above[index] && !row_above[index+1] && !measured_rows) begin
         row = row | index[MQ_ROW_W-1:0];
         row_quotient = row_quotient | quotient[MQ_ROW_W-1:0];
         row_remainder = row_remainder | remainder[1:0];
         start = index * MQ_PATCH_SLOTS;
+        row_base = row_base | start[ROW_BASE_W-1:0];
+      end
+      remainder = remainder + 1;
+      if (remainder == 3) begin
+        remainder = 0;
+        quotient  = quotient + 1;
+      end
+    end
+
+    // rows of the measured type
+    measured_above = {(MQ_PATCH_ROWS + 1) {1'b0}};
+    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
+      start = index * MQ_SLOTS;
+      measured_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
+    end
+    quotient  = 0;
+    remainder = 0;
+    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
+      if (measured_above[index] && !measured_above[index+1] && measured_rows) begin
+        row = row | index[MQ_ROW_W-1:0];
+        row_quotient = row_quotient | quotient[MQ_ROW_W-1:0];
+        row_remainder = row_remainder | remainder[1:0];
+        start = index * MQ_SLOTS;
         row_base = row_base | start[ROW_BASE_W-1:0];
       end
       remainder = remainder + 1;

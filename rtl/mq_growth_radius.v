@@ -5,6 +5,9 @@ module mq_growth_radius (
     clk,
     rst_n,
     cfg_distance,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     job_layers,
     job_top_open,
     job_bottom_open,
@@ -70,6 +73,9 @@ module mq_growth_radius (
   input wire clk;
   input wire rst_n;
   input wire [MQ_D_W-1:0] cfg_distance;
+  input wire job_measured;
+  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  input wire [MQ_MLAYER_W-1:0] job_split_layer;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
   input wire job_bottom_open;
@@ -145,6 +151,7 @@ module mq_growth_radius (
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) clear_locate (
+      .measured(job_measured),
       .addr(rc_addr),
       .layer(clear_layer),
       .layer_quotient(clear_entry_layer_quotient),
@@ -205,6 +212,7 @@ module mq_growth_radius (
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) peel_locate (
+      .measured(job_measured),
       .addr(nb_addr),
       .layer(peel_layer),
       .layer_quotient(peel_layer_quotient),
@@ -318,8 +326,13 @@ module mq_growth_radius (
   reg [MQ_DIRS-1:0] peel_mask_reg[0:1];
   reg [MQ_DIRS-1:0] peel_erased_mask_reg[0:1];
   reg [MQ_NBR_W-1:0] peel_neighbour;
+  reg [MQ_NBR_MODES_W-1:0] peel_neighbour_modes;
   reg [MQ_DIRS-1:0] peel_mask_next;
   reg [MQ_DIRS-1:0] peel_erased_mask_next;
+  wire measured = (LSX != 0) && job_measured;
+  wire [MQ_MODES_W-1:0] peel_modes = mq_layer_modes(
+      peel_layer_reg, job_merge_layer, job_split_layer
+  );
 
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
@@ -333,10 +346,30 @@ module mq_growth_radius (
         peel_slot_reg,
         direction[MQ_DIR_W-1:0]
       );
-      peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
-      // bottom-boundary edges keep the erased bit of their layer-0 far end
-      peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
-          (!peel_neighbour[MQ_NBR_W-2] || MQ_DIRS_BELOW[direction]);
+      peel_neighbour_modes = mq_neighbour_modes(
+        cfg_distance,
+        job_layers,
+        job_top_open,
+        job_bottom_open,
+        measured,
+        peel_modes,
+        peel_layer_reg,
+        peel_row_reg,
+        peel_slot_reg,
+        direction[MQ_DIR_W-1:0]
+      );
+      // bottom-boundary and merge-boundary edges keep the erased bit of the
+      // detector they replace
+      if (LSX != 0) begin
+        peel_mask_next[direction] = peel_neighbour_modes[MQ_NBR_MODES_W-1] &&
+            !peel_neighbour_modes[MQ_NBR_MODES_W-2];
+        peel_erased_mask_next[direction] = peel_mask_next[direction] ||
+            mq_far_erased_used(peel_neighbour_modes, direction[MQ_DIR_W-1:0]);
+      end else begin
+        peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
+        peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
+            (!peel_neighbour[MQ_NBR_W-2] || MQ_DIRS_BELOW[direction]);
+      end
     end
   end
 

@@ -5,6 +5,7 @@
 module mq_growth_stream (
     clk,
     rst_n,
+    measured,
     last_slot,
     last_row,
     top_layer,
@@ -46,6 +47,7 @@ module mq_growth_stream (
 
   input wire clk;
   input wire rst_n;
+  input wire measured;
   input wire [MQ_SLOT_W-1:0] last_slot;
   input wire [MQ_ROW_W-1:0] last_row;
   input wire [MQ_LAYER_W-1:0] top_layer;
@@ -98,6 +100,8 @@ module mq_growth_stream (
   wire list_rd_out_valid_stream = list_rd_out_valid && !peel_active;
   wire stream_push_any = list_rd_out_valid_stream || touched_rd_out_valid;
   wire stream_sweep_step = stream_active_reg && stream_room && (stream_source_reg == SOURCE_SWEEP) && !stream_push_any;
+  wire [MQ_VADDR_W-1:0] row_stride = ((LSX != 0) && measured) ? MQ_SLOTS[MQ_VADDR_W-1:0] :
+      MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
   wire [MQ_VADDR_W-1:0] sweep_addr = sweep_row_base_reg + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, sweep_slot_reg};
   wire [LIST_INDEX_W:0] stream_step_index = stream_index_reg +
       ((stream_source_reg == SOURCE_LIST_DOWN) ? {(LIST_INDEX_W + 1) {1'b1}} : {{LIST_INDEX_W{1'b0}}, 1'b1});
@@ -113,7 +117,8 @@ module mq_growth_stream (
     if (stream_list_step) begin
       if (stream_source_reg == SOURCE_TOUCHED) touched_rd_valid = 1'b1;
       else list_rd_valid = 1'b1;
-      if (stream_source_reg == SOURCE_LIST_DOWN) list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
+      if (stream_source_reg == SOURCE_LIST_DOWN)
+        list_rd_index = stream_step_index[LIST_INDEX_W-1:0];
     end
 
     stream_push = 1'b0;
@@ -163,7 +168,7 @@ module mq_growth_stream (
           sweep_slot_reg <= {MQ_SLOT_W{1'b0}};
           if (!sweep_last_row) begin
             sweep_row_reg <= sweep_row_reg + 1'b1;
-            sweep_row_base_reg <= sweep_row_base_reg + MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
+            sweep_row_base_reg <= sweep_row_base_reg + row_stride;
           end else begin
             sweep_row_reg <= {MQ_ROW_W{1'b0}};
             sweep_layer_reg <= sweep_layer_reg + 1'b1;
