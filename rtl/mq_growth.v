@@ -325,6 +325,7 @@ module mq_growth (
   wire [1:0] fill_layer_remainder;
   wire [MQ_ROW_W-1:0] fill_row_quotient;
   wire [1:0] fill_row_remainder;
+  wire [MQ_SLOTS-1:0] fill_mask;
   wire [WORD_W-1:0] fill_data;
 
   wire tracker_verdict_valid;
@@ -525,6 +526,8 @@ module mq_growth (
   ) load (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_two_patches(cfg_two_patches),
+      .job_measured(job_measured),
       .last_slot(last_slot),
       .last_row(last_row),
       .top_layer(top_layer),
@@ -551,6 +554,7 @@ module mq_growth (
       .fill_layer_remainder(fill_layer_remainder),
       .fill_row_quotient(fill_row_quotient),
       .fill_row_remainder(fill_row_remainder),
+      .fill_mask(fill_mask),
       .fill_data(fill_data)
   );
 
@@ -562,6 +566,7 @@ module mq_growth (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_distance(cfg_distance),
+      .cfg_two_patches(cfg_two_patches),
       .job_measured(job_measured),
       .job_merge_layer(job_merge_layer),
       .job_split_layer(job_split_layer),
@@ -575,6 +580,7 @@ module mq_growth (
       .fill_layer_remainder(fill_layer_remainder),
       .fill_row_quotient(fill_row_quotient),
       .fill_row_remainder(fill_row_remainder),
+      .fill_mask(fill_mask),
       .fill_data(fill_data),
       .clear_select(state_reg == S_CLEAR),
       .clear_valid(clear_valid),

@@ -4,9 +4,13 @@
 // row's radius word and gives up one flagged detector per cycle in address
 // order, to touch it and to seed the union-find unit with it if it is a defect.
 // We hold one word and leave the next one waiting in the history's read output.
+// In two-patch mode the rows of M and O have their own strides, and an O row
+// writes only its half of a folded radius word.
 module mq_growth_load (
     clk,
     rst_n,
+    cfg_two_patches,
+    job_measured,
     last_slot,
     last_row,
     top_layer,
@@ -33,6 +37,7 @@ module mq_growth_load (
     fill_layer_remainder,
     fill_row_quotient,
     fill_row_remainder,
+    fill_mask,
     fill_data
 );
 
@@ -48,6 +53,8 @@ module mq_growth_load (
 
   input wire clk;
   input wire rst_n;
+  input wire cfg_two_patches;
+  input wire job_measured;
   input wire [MQ_SLOT_W-1:0] last_slot;
   input wire [MQ_ROW_W-1:0] last_row;
   input wire [MQ_LAYER_W-1:0] top_layer;
@@ -67,11 +74,8 @@ module mq_growth_load (
   output wire hrd_type;
   output wire [MQ_HLAYER_W-1:0] hrd_layer;
   input wire hrd_rvalid;
-  // the lsx build's layer word is wider than one patch
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MQ_VPL-1:0] hrd_events;
   input wire [MQ_VPL-1:0] hrd_erasures;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   output reg ld_valid;
   output reg [MQ_VADDR_W-1:0] ld_addr;
@@ -81,22 +85,31 @@ module mq_growth_load (
   output reg [1:0] fill_layer_remainder;
   output reg [MQ_ROW_W-1:0] fill_row_quotient;
   output reg [1:0] fill_row_remainder;
+  output reg [MQ_SLOTS-1:0] fill_mask;
   output reg [WORD_W-1:0] fill_data;
 
   localparam QUEUE_DEPTH = 2;
+  localparam integer LOW_HALF_I = (1 << MQ_PATCH_SLOTS) - 1;
+  localparam integer HIGH_HALF_I = LOW_HALF_I << MQ_FOLD_SLOT;
+  localparam [MQ_SLOTS-1:0] LOW_HALF = LOW_HALF_I[MQ_SLOTS-1:0];
+  localparam [MQ_SLOTS-1:0] HIGH_HALF = HIGH_HALF_I[MQ_SLOTS-1:0];
 
   integer row;
   integer slot;
 
+  // The mem build has one stride and no fold
+  wire measured = (LSX != 0) && job_measured;
+  wire fold = (LSX != 0) && cfg_two_patches && !job_measured;
+
   // Live rows and slots of the job
-  reg [MQ_PATCH_ROWS-1:0] row_live;
-  reg [MQ_PATCH_SLOTS-1:0] slot_live;
+  reg [MQ_ROWS-1:0] row_live;
+  reg [MQ_SLOTS-1:0] slot_live;
 
   always @(*) begin
-    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
       row_live[row] = (row[MQ_ROW_W:0] <= {1'b0, last_row});
     end
-    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
       slot_live[slot] = (slot[MQ_SLOT_W:0] <= {1'b0, last_slot});
     end
   end
@@ -106,7 +119,7 @@ module mq_growth_load (
   reg [MQ_LAYER_W-1:0] request_layer_reg;
   reg [1:0] flight_reg;
   reg waiting_valid_reg;
-  reg [MQ_PATCH_ROWS-1:0] head_rows_reg;
+  reg [MQ_ROWS-1:0] head_rows_reg;
 
   wire head_valid = |head_rows_reg;
   wire [2:0] words_held = {2'b00, flight_reg[0]} + {2'b00, flight_reg[1]} + {2'b00, head_valid} +
@@ -122,20 +135,27 @@ module mq_growth_load (
   reg [MQ_VADDR_W-1:0] arrival_base_reg;
   reg [MQ_LAYER_W-1:0] arrival_layer_quotient_reg;
   reg [1:0] arrival_layer_remainder_reg;
-  reg [MQ_PATCH_ROWS-1:0] arrival_rows;
+  reg [MQ_ROWS-1:0] arrival_rows;
 
   always @(*) begin
-    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
       arrival_rows[row] = row_live[row] &&
           |((hrd_events[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS] |
-             hrd_erasures[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS]) & slot_live);
+             hrd_erasures[row*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS]) & slot_live[MQ_PATCH_SLOTS-1:0]);
+    end
+    if (measured) begin
+      arrival_rows = {MQ_ROWS{1'b0}};
+      for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+        arrival_rows[row] = row_live[row] &&
+            |((hrd_events[row*MQ_SLOTS+:MQ_SLOTS] | hrd_erasures[row*MQ_SLOTS+:MQ_SLOTS]) & slot_live);
+      end
     end
   end
 
   wire arrival_take = hrd_rvalid && |arrival_rows;
 
   // Head word
-  localparam HEAD_W = MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
+  localparam HEAD_W = MQ_VPL;
 
   reg [HEAD_W-1:0] head_events_reg;
   reg [HEAD_W-1:0] head_erasures_reg;
@@ -144,57 +164,95 @@ module mq_growth_load (
   reg [1:0] head_layer_remainder_reg;
 
   // Lowest flagged row of the head
-  wire [MQ_PATCH_ROWS-1:0] row_lowest = head_rows_reg & (~head_rows_reg + 1'b1);
+  wire [MQ_ROWS-1:0] row_lowest = head_rows_reg & (~head_rows_reg + 1'b1);
   wire head_last_row = ~|(head_rows_reg & ~row_lowest);
-  reg [MQ_PATCH_ROW_W-1:0] move_row;
+  reg [MQ_ROW_W-1:0] move_row;
   reg [MQ_ROW_W-1:0] move_row_quotient;
   reg [1:0] move_row_remainder;
   reg [MQ_VADDR_W-1:0] move_offset;
+  reg [MQ_VADDR_W-1:0] move_measured_offset;
+  reg move_folded;
 
-  // Bank split and offset of each row
-  wire [MQ_PATCH_ROWS*MQ_ROW_W-1:0] row_quotient_terms;
-  wire [MQ_PATCH_ROWS*2-1:0] row_remainder_terms;
-  wire [MQ_PATCH_ROWS*MQ_VADDR_W-1:0] row_offset_terms;
-  wire [MQ_PATCH_SLOTS-1:0] head_event_rows[0:MQ_PATCH_ROWS-1];
-  wire [MQ_PATCH_SLOTS-1:0] head_erasure_rows[0:MQ_PATCH_ROWS-1];
+  // Bank split and offsets of each row, at both strides
+  wire [MQ_ROWS*MQ_ROW_W-1:0] row_quotient_terms;
+  wire [MQ_ROWS*2-1:0] row_remainder_terms;
+  wire [MQ_ROWS*MQ_VADDR_W-1:0] row_offset_terms;
+  wire [MQ_ROWS*MQ_VADDR_W-1:0] row_measured_offset_terms;
+  wire [MQ_ROWS-1:0] row_folded_terms;
+  wire [MQ_PATCH_SLOTS-1:0] head_event_rows[0:MQ_ROWS-1];
+  wire [MQ_PATCH_SLOTS-1:0] head_erasure_rows[0:MQ_ROWS-1];
+  wire [MQ_SLOTS-1:0] head_measured_event_rows[0:MQ_ROWS-1];
+  wire [MQ_SLOTS-1:0] head_measured_erasure_rows[0:MQ_ROWS-1];
 
   genvar gu;
   generate
-    for (gu = 0; gu < MQ_PATCH_ROWS; gu = gu + 1) begin : g_row_constants
+    for (gu = 0; gu < MQ_ROWS; gu = gu + 1) begin : g_row_constants
       localparam [MQ_ROW_W-1:0] QUOTIENT = gu / 3;
       localparam integer REMAINDER_I = gu % 3;
       localparam [1:0] REMAINDER = REMAINDER_I[1:0];
       localparam [MQ_VADDR_W-1:0] OFFSET = gu * MQ_PATCH_SLOTS;
+      localparam [MQ_VADDR_W-1:0] MEASURED_OFFSET = (gu < MQ_PATCH_ROWS) ? gu * MQ_SLOTS : 0;
       assign row_quotient_terms[gu*MQ_ROW_W+:MQ_ROW_W] = QUOTIENT;
       assign row_remainder_terms[gu*2+:2] = REMAINDER;
       assign row_offset_terms[gu*MQ_VADDR_W+:MQ_VADDR_W] = OFFSET;
+      assign row_measured_offset_terms[gu*MQ_VADDR_W+:MQ_VADDR_W] = MEASURED_OFFSET;
+      assign row_folded_terms[gu] = (gu >= MQ_PATCH_ROWS);
       assign head_event_rows[gu] = head_events_reg[gu*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
       assign head_erasure_rows[gu] = head_erasures_reg[gu*MQ_PATCH_SLOTS+:MQ_PATCH_SLOTS];
+      if (gu < MQ_PATCH_ROWS) begin : g_measured
+        assign head_measured_event_rows[gu]   = head_events_reg[gu*MQ_SLOTS+:MQ_SLOTS];
+        assign head_measured_erasure_rows[gu] = head_erasures_reg[gu*MQ_SLOTS+:MQ_SLOTS];
+      end else begin : g_unmeasured
+        assign head_measured_event_rows[gu]   = {MQ_SLOTS{1'b0}};
+        assign head_measured_erasure_rows[gu] = {MQ_SLOTS{1'b0}};
+      end
     end
   endgenerate
 
   always @(*) begin
-    move_row = {MQ_PATCH_ROW_W{1'b0}};
+    move_row = {MQ_ROW_W{1'b0}};
     move_row_quotient = {MQ_ROW_W{1'b0}};
     move_row_remainder = 2'd0;
     move_offset = {MQ_VADDR_W{1'b0}};
-    for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
+    move_measured_offset = {MQ_VADDR_W{1'b0}};
+    move_folded = 1'b0;
+    for (row = 0; row < MQ_ROWS; row = row + 1) begin
       if (row_lowest[row]) begin
-        move_row = move_row | row[MQ_PATCH_ROW_W-1:0];
+        move_row = move_row | row[MQ_ROW_W-1:0];
         move_row_quotient = move_row_quotient | row_quotient_terms[row*MQ_ROW_W+:MQ_ROW_W];
         move_row_remainder = move_row_remainder | row_remainder_terms[row*2+:2];
         move_offset = move_offset | row_offset_terms[row*MQ_VADDR_W+:MQ_VADDR_W];
+        move_measured_offset = move_measured_offset | row_measured_offset_terms[row*MQ_VADDR_W+:MQ_VADDR_W];
+        move_folded = move_folded | row_folded_terms[row];
       end
     end
   end
 
-  wire [MQ_PATCH_SLOTS-1:0] move_events = head_event_rows[move_row] & slot_live;
-  wire [MQ_PATCH_SLOTS-1:0] move_erasures = head_erasure_rows[move_row] & slot_live;
+  // Row register input, one multiplexer for each stride
+  reg [  MQ_SLOTS-1:0] move_events;
+  reg [  MQ_SLOTS-1:0] move_erasures;
+  reg [MQ_VADDR_W-1:0] move_base_offset;
+
+  always @(*) begin
+    move_events = {MQ_SLOTS{1'b0}};
+    move_erasures = {MQ_SLOTS{1'b0}};
+    move_events[MQ_PATCH_SLOTS-1:0] = head_event_rows[move_row];
+    move_erasures[MQ_PATCH_SLOTS-1:0] = head_erasure_rows[move_row];
+    move_base_offset = move_offset;
+    if (measured) begin
+      move_events = head_measured_event_rows[move_row];
+      move_erasures = head_measured_erasure_rows[move_row];
+      move_base_offset = move_measured_offset;
+    end
+    move_events   = move_events & slot_live;
+    move_erasures = move_erasures & slot_live;
+  end
 
   // Row register, lowest flagged slot first
-  reg [MQ_PATCH_SLOTS-1:0] row_pending_reg;
-  reg [MQ_PATCH_SLOTS-1:0] row_events_reg;
-  reg [MQ_PATCH_SLOTS-1:0] row_erasures_reg;
+  reg [MQ_SLOTS-1:0] row_pending_reg;
+  reg [MQ_SLOTS-1:0] row_events_reg;
+  reg [MQ_SLOTS-1:0] row_erasures_reg;
+  reg row_folded_reg;
   reg [MQ_VADDR_W-1:0] row_base_reg;
   reg [MQ_LAYER_W-1:0] row_layer_quotient_reg;
   reg [1:0] row_layer_remainder_reg;
@@ -204,14 +262,14 @@ module mq_growth_load (
   reg [MQ_SLOT_W-1:0] pick_slot;
 
   wire pick_valid = |row_pending_reg;
-  wire [MQ_PATCH_SLOTS-1:0] slot_lowest = row_pending_reg & (~row_pending_reg + 1'b1);
+  wire [MQ_SLOTS-1:0] slot_lowest = row_pending_reg & (~row_pending_reg + 1'b1);
   wire row_last = ~|(row_pending_reg & ~slot_lowest);
   wire row_move = head_valid && (!pick_valid || row_last);
   wire head_pop = row_move && head_last_row;
 
   always @(*) begin
     pick_slot = {MQ_SLOT_W{1'b0}};
-    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
       if (slot_lowest[slot]) pick_slot = pick_slot | slot[MQ_SLOT_W-1:0];
     end
   end
@@ -219,15 +277,24 @@ module mq_growth_load (
   wire pick_defect = |(slot_lowest & row_events_reg);
   wire [MQ_VADDR_W-1:0] pick_addr = row_base_reg + {{(MQ_VADDR_W - MQ_SLOT_W) {1'b0}}, pick_slot};
 
-  // Radius word of the row
+  // Radius word of the row. An O row of two patches writes its own half only,
+  // the upper one from row MQ_PATCH_ROWS on, because the other half belongs to
+  // the row that shares the word.
   reg [WORD_W-1:0] row_word;
+  reg [MQ_SLOTS-1:0] row_mask;
 
   always @(*) begin
     row_word = {WORD_W{1'b0}};
-    for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
+    for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
       row_word[slot*ENTRY_W+ERASED_BIT] = row_erasures_reg[slot];
       row_word[slot*ENTRY_W+DEFECT_BIT] = row_events_reg[slot];
       row_word[slot*ENTRY_W+FLAG_BIT]   = row_events_reg[slot];
+    end
+    row_mask = {MQ_SLOTS{1'b1}};
+    if ((LSX != 0) && fold) row_mask = LOW_HALF;
+    if ((LSX != 0) && row_folded_reg) begin
+      row_word = row_word << (MQ_FOLD_SLOT * ENTRY_W);
+      row_mask = HIGH_HALF;
     end
   end
 
@@ -243,9 +310,9 @@ module mq_growth_load (
       request_active_reg <= 1'b0;
       request_layer_reg <= {MQ_LAYER_W{1'b0}};
       flight_reg <= 2'b00;
-      head_rows_reg <= {MQ_PATCH_ROWS{1'b0}};
+      head_rows_reg <= {MQ_ROWS{1'b0}};
       waiting_valid_reg <= 1'b0;
-      row_pending_reg <= {MQ_PATCH_SLOTS{1'b0}};
+      row_pending_reg <= {MQ_SLOTS{1'b0}};
       row_fresh_reg <= 1'b0;
       arrival_base_reg <= {MQ_VADDR_W{1'b0}};
       arrival_layer_quotient_reg <= {MQ_LAYER_W{1'b0}};
@@ -299,7 +366,8 @@ module mq_growth_load (
     if (row_move) begin
       row_events_reg <= move_events;
       row_erasures_reg <= move_erasures;
-      row_base_reg <= head_base_reg + move_offset;
+      row_base_reg <= head_base_reg + move_base_offset;
+      row_folded_reg <= fold && move_folded;
       row_layer_quotient_reg <= head_layer_quotient_reg;
       row_layer_remainder_reg <= head_layer_remainder_reg;
       row_quotient_reg <= move_row_quotient;
@@ -399,6 +467,7 @@ module mq_growth_load (
       fill_layer_remainder = init_layer_remainder_reg;
       fill_row_quotient = init_row_quotient_reg;
       fill_row_remainder = init_row_remainder_reg;
+      fill_mask = {MQ_SLOTS{1'b1}};
       fill_data = {WORD_W{1'b0}};
     end else begin
       fill_valid = row_fresh_reg;
@@ -406,6 +475,7 @@ module mq_growth_load (
       fill_layer_remainder = row_layer_remainder_reg;
       fill_row_quotient = row_quotient_reg;
       fill_row_remainder = row_remainder_reg;
+      fill_mask = row_mask;
       fill_data = row_word;
     end
   end

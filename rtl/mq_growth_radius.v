@@ -5,6 +5,7 @@ module mq_growth_radius (
     clk,
     rst_n,
     cfg_distance,
+    cfg_two_patches,
     job_measured,
     job_merge_layer,
     job_split_layer,
@@ -18,6 +19,7 @@ module mq_growth_radius (
     fill_layer_remainder,
     fill_row_quotient,
     fill_row_remainder,
+    fill_mask,
     fill_data,
     clear_select,
     clear_valid,
@@ -73,6 +75,7 @@ module mq_growth_radius (
   input wire clk;
   input wire rst_n;
   input wire [MQ_D_W-1:0] cfg_distance;
+  input wire cfg_two_patches;
   input wire job_measured;
   input wire [MQ_MLAYER_W-1:0] job_merge_layer;
   input wire [MQ_MLAYER_W-1:0] job_split_layer;
@@ -87,6 +90,7 @@ module mq_growth_radius (
   input wire [1:0] fill_layer_remainder;
   input wire [MQ_ROW_W-1:0] fill_row_quotient;
   input wire [1:0] fill_row_remainder;
+  input wire [MQ_SLOTS-1:0] fill_mask;
   input wire [WORD_W-1:0] fill_data;
 
   input wire clear_select;
@@ -136,6 +140,23 @@ module mq_growth_radius (
   output wire rc_full;
 
   integer direction;
+
+  localparam integer LOW_HALF_I = (1 << MQ_PATCH_SLOTS) - 1;
+  localparam integer HIGH_HALF_I = LOW_HALF_I << MQ_FOLD_SLOT;
+  localparam [MQ_SLOTS-1:0] LOW_HALF = LOW_HALF_I[MQ_SLOTS-1:0];
+  localparam [MQ_SLOTS-1:0] HIGH_HALF = HIGH_HALF_I[MQ_SLOTS-1:0];
+  localparam [MQ_ROW_W-1:0] FOLD_QUOTIENT = MQ_PATCH_ROWS / 3;
+
+  // The mem build has one stride and no fold
+  wire fold = (LSX != 0) && cfg_two_patches && !job_measured;
+
+  // Whole-row writes of the clear phase keep to the half of their row
+  reg [MQ_SLOTS-1:0] clear_row_mask;
+
+  always @(*) begin
+    clear_row_mask = {MQ_SLOTS{1'b1}};
+    if (fold) clear_row_mask = (clear_row_quotient >= FOLD_QUOTIENT) ? HIGH_HALF : LOW_HALF;
+  end
 
   // Radius clears. A clear is one masked entry write in the cycle after
   // rc_valid, and the write port is free during the peel phase.
@@ -296,7 +317,7 @@ module mq_growth_radius (
       mem_wr_layer_remainder = fill_layer_remainder;
       mem_wr_row_quotient = fill_row_quotient;
       mem_wr_row_remainder = fill_row_remainder;
-      mem_wr_mask = {MQ_SLOTS{1'b1}};
+      mem_wr_mask = (LSX != 0) ? fill_mask : {MQ_SLOTS{1'b1}};
       mem_wr_data = fill_data;
     end else if (clear_select && clear_valid) begin
       mem_wr_valid = 1'b1;
@@ -304,7 +325,7 @@ module mq_growth_radius (
       mem_wr_layer_remainder = clear_layer_remainder;
       mem_wr_row_quotient = clear_row_quotient;
       mem_wr_row_remainder = clear_row_remainder;
-      mem_wr_mask = {MQ_SLOTS{1'b1}};
+      mem_wr_mask = clear_row_mask;
       mem_wr_data = {WORD_W{1'b0}};
     end else if (clear_write_reg) begin
       mem_wr_valid = 1'b1;
