@@ -238,13 +238,18 @@ module mq_growth_lane (
                     (a_kind_reg == KIND_RECHECK);
   wire retire = check_kind && a_active_reg && complete;
 
+  // a folded O row keeps its entries in the upper half of the word
+  localparam [MQ_ROW_W-1:0] FOLD_QUOTIENT = MQ_PATCH_ROWS / 3;
+  wire write_half = (LSX != 0) && (a_row_quotient_reg >= FOLD_QUOTIENT);
+  wire [MQ_SLOT_W-1:0] write_slot = write_half ? a_slot_reg + MQ_FOLD_SLOT[MQ_SLOT_W-1:0] : a_slot_reg;
+
   always @(*) begin
     entry_new = a_self_reg;
     entry_new[MQ_RADIUS_W-1:0] = a_radius_new_reg;
     if (a_kind_reg == KIND_MARK) entry_new[FLAG_BIT] = 1'b1;
     if (retire) entry_new[FLAG_BIT] = 1'b0;
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      wr_mask[slot] = (a_slot_reg == slot[MQ_SLOT_W-1:0]);
+      wr_mask[slot] = (write_slot == slot[MQ_SLOT_W-1:0]);
     end
   end
 

@@ -211,9 +211,13 @@ module mq_growth_radius (
 
   integer slot;
 
+  wire clear_write_half = (LSX != 0) && (clear_write_row_quotient_reg >= FOLD_QUOTIENT);
+  wire [MQ_SLOT_W-1:0] clear_write_entry = clear_write_half ?
+      clear_write_slot_reg + MQ_FOLD_SLOT[MQ_SLOT_W-1:0] : clear_write_slot_reg;
+
   always @(*) begin
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      clear_write_mask[slot] = (clear_write_slot_reg == slot[MQ_SLOT_W-1:0]);
+      clear_write_mask[slot] = (clear_write_entry == slot[MQ_SLOT_W-1:0]);
     end
   end
 

@@ -4,7 +4,9 @@
 // even and one odd slot from every bank, which together are the slots w and
 // w + 1 the visit needs, and moves them to their row positions. Writes are
 // masked per entry, and a write in any of the three cycles of a read is merged
-// into the entries it hits.
+// into the entries it hits. In the lsx build the O rows from MQ_PATCH_ROWS on
+// are folded into the upper entries of the word MQ_PATCH_ROWS rows below, so a
+// row quotient from ROWS_PER_BANK on sets the half bit of its row position.
 module mq_radius_mem (
     clk,
     rst_n,
@@ -44,6 +46,8 @@ module mq_radius_mem (
   localparam LAYERS_BANK2 = MQ_LAYERS / 3;
   localparam BANK_ADDR_W = $clog2(LAYERS_BANK0 * ROWS_PER_BANK);
   localparam PAIR_W = 2 * ENTRY_W;
+  localparam HALF_OFFSET = MQ_FOLD_SLOT / 2;
+  localparam RANGE_QUOTIENT = MQ_ROWS / 3;
 
   // {quotient, remainder} of a layer or a row, rows padded to the layer width
   localparam CODE_W = MQ_LAYER_W + 2;
@@ -237,6 +241,36 @@ module mq_radius_mem (
     end
   endfunction
 
+  // {odd, even} entries of a row position with its half bit
+  function automatic [PAIR_W-1:0] slot_pair_half;
+    input [PAD_SLOTS*ENTRY_W-1:0] word;
+    input odd;
+    input [MQ_SLOT_W-1:0] slot;
+    input half;
+    reg [HALF_W-1:0] offset;
+    begin
+      offset = half ? HALF_OFFSET[HALF_W-1:0] : {HALF_W{1'b0}};
+      slot_pair_half = {
+        half_entry(word, 1'b1, odd_index(odd, slot) + offset),
+        half_entry(word, 1'b0, even_index(odd, slot) + offset)
+      };
+    end
+  endfunction
+
+  // Row code of the word that holds a row, with its half bit on top. A row
+  // below zero or past the graph stays out of reach of every write.
+  function automatic [CODE_W:0] fold_code;
+    input [CODE_W-1:0] code;
+    reg [CODE_W-3:0] quotient;
+    reg half;
+    begin
+      quotient = code[CODE_W-1:2];
+      half = (LSX != 0) && (quotient >= ROWS_PER_BANK[CODE_W-3:0]);
+      if (half) quotient = quotient - ROWS_PER_BANK[CODE_W-3:0];
+      fold_code = {half, quotient, code[1:0]};
+    end
+  endfunction
+
   function automatic [ENTRY_W-1:0] pair_cell;
     input [PAIR_W-1:0] pair;
     input integer kind;
@@ -277,27 +311,65 @@ module mq_radius_mem (
   integer depth_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Row of each residue around the read, before and after the fold
+  reg [CALC_W-1:0] residue_quotient[0:2];
+  reg [CALC_W-1:0] residue_folded[0:2];
+  reg [2:0] residue_half;
+  reg [2:0] residue_live;
+
+  always @(*) begin
+    for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
+      residue_quotient[row_residue] = {{(CALC_W - MQ_ROW_W) {1'b0}}, rd_row_quotient};
+      if ((rd_row_remainder == 2'd2) && (row_residue == 0))
+        residue_quotient[row_residue] = residue_quotient[row_residue] + 1'b1;
+      if ((rd_row_remainder == 2'd0) && (row_residue == 2))
+        residue_quotient[row_residue] = residue_quotient[row_residue] - 1'b1;
+      residue_half[row_residue] = (LSX != 0) && (residue_quotient[row_residue] >= ROWS_PER_BANK_C);
+      residue_folded[row_residue] = residue_half[row_residue] ?
+          residue_quotient[row_residue] - ROWS_PER_BANK_C : residue_quotient[row_residue];
+      residue_live[row_residue] = (residue_quotient[row_residue] < RANGE_QUOTIENT[CALC_W-1:0]);
+    end
+  end
+
+  wire [CALC_W-1:0] centre_layer_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, rd_layer_quotient} *
+      ROWS_PER_BANK_C;
+
   always @(*) begin
     for (layer_residue = 0; layer_residue < 3; layer_residue = layer_residue + 1) begin
       for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-        bank_word = centre_word;
-        if ((rd_layer_remainder == 2'd2) && (layer_residue == 0))
-          bank_word = bank_word + ROWS_PER_BANK_C;
-        if ((rd_layer_remainder == 2'd0) && (layer_residue == 2))
-          bank_word = bank_word - ROWS_PER_BANK_C;
-        if ((rd_row_remainder == 2'd2) && (row_residue == 0)) bank_word = bank_word + 1'b1;
-        if ((rd_row_remainder == 2'd0) && (row_residue == 2)) bank_word = bank_word - 1'b1;
         depth_count = bank_layers(layer_residue) * ROWS_PER_BANK;
-        read_enable[layer_residue*3+row_residue] = rd_valid && (bank_word < depth_count[CALC_W-1:0]);
+        if (LSX != 0) begin
+          // the range check takes the row before the fold
+          bank_word = centre_layer_word;
+          if ((rd_layer_remainder == 2'd2) && (layer_residue == 0))
+            bank_word = bank_word + ROWS_PER_BANK_C;
+          if ((rd_layer_remainder == 2'd0) && (layer_residue == 2))
+            bank_word = bank_word - ROWS_PER_BANK_C;
+          bank_word = bank_word + residue_folded[row_residue];
+          read_enable[layer_residue*3+row_residue] = rd_valid && residue_live[row_residue] &&
+              (bank_word < depth_count[CALC_W-1:0]);
+        end else begin
+          bank_word = centre_word;
+          if ((rd_layer_remainder == 2'd2) && (layer_residue == 0))
+            bank_word = bank_word + ROWS_PER_BANK_C;
+          if ((rd_layer_remainder == 2'd0) && (layer_residue == 2))
+            bank_word = bank_word - ROWS_PER_BANK_C;
+          if ((rd_row_remainder == 2'd2) && (row_residue == 0)) bank_word = bank_word + 1'b1;
+          if ((rd_row_remainder == 2'd0) && (row_residue == 2)) bank_word = bank_word - 1'b1;
+          read_enable[layer_residue*3+row_residue] = rd_valid && (bank_word < depth_count[CALC_W-1:0]);
+        end
         read_address[layer_residue*3+row_residue] = bank_word[BANK_ADDR_W-1:0];
       end
     end
   end
 
   // Write decode
+  wire write_half = (LSX != 0) && (wr_row_quotient >= ROWS_PER_BANK[MQ_ROW_W-1:0]);
+  wire [MQ_ROW_W-1:0] write_row_quotient = write_half ? wr_row_quotient - ROWS_PER_BANK[MQ_ROW_W-1:0] :
+      wr_row_quotient;
   wire [3:0] write_bank = {2'b00, wr_layer_remainder} * 4'd3 + {2'b00, wr_row_remainder};
   wire [CALC_W-1:0] write_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, wr_layer_quotient} *
-      ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, wr_row_quotient};
+      ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, write_row_quotient};
   wire [BANK_ADDR_W-1:0] write_address = write_word[BANK_ADDR_W-1:0];
   wire unused_write_word = write_word[CALC_W-1];
 
@@ -347,7 +419,26 @@ module mq_radius_mem (
     {((PAD_SLOTS - MQ_SLOTS) * ENTRY_W) {1'b0}}, wr_data
   };
   wire [PAD_SLOTS-1:0] write_mask_padded = {{(PAD_SLOTS - MQ_SLOTS) {1'b0}}, wr_mask};
+  // a write's own half is already in its mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CODE_W:0] write_row_fold = fold_code(write_row_code);
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // Half bits of the row positions of a read
+  function automatic [POSITIONS-1:0] position_halves;
+    input [CODE_W-1:0] row_code;
+    reg [CODE_W:0] folded;
+    integer position;
+    begin
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        folded = fold_code(code_step(row_code, row_step(position)));
+        position_halves[position] = folded[CODE_W];
+      end
+    end
+  endfunction
+
+  // Forwarding compares the folded words, and the mask bits of a position's
+  // own half decide which of its entries are taken.
   function automatic [CELLS-1:0] forward_hits;
     input [CODE_W-1:0] layer_code;
     input [CODE_W-1:0] row_code;
@@ -356,6 +447,11 @@ module mq_radius_mem (
     reg [2:0] layer_match;
     reg [2:0] row_match;
     reg [POSITIONS-1:0] position_hit;
+    reg [POSITIONS-1:0] position_half;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [CODE_W:0] position_fold;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [HALF_W-1:0] offset;
     reg even_written;
     reg odd_written;
     integer position;
@@ -368,13 +464,20 @@ module mq_radius_mem (
       row_match[0]   = (row_code == write_row_up);
       row_match[1]   = (row_code == write_row_code);
       row_match[2]   = (row_code == write_row_down);
+      position_half  = position_halves(row_code);
       for (position = 0; position < POSITIONS; position = position + 1) begin
         position_hit[position] = wr_valid && layer_match[layer_step(position)+1] &&
             row_match[row_step(position)+1];
+        if (LSX != 0) begin
+          position_fold = fold_code(code_step(row_code, row_step(position)));
+          position_hit[position] = wr_valid && layer_match[layer_step(position)+1] &&
+              (position_fold[CODE_W-1:0] == write_row_fold[CODE_W-1:0]);
+        end
       end
-      even_written = write_mask_padded[{even_index(odd, slot), 1'b0}];
-      odd_written  = write_mask_padded[{odd_index(odd, slot), 1'b1}];
       for (index = 0; index < CELLS; index = index + 1) begin
+        offset = position_half[cell_position(index)] ? HALF_OFFSET[HALF_W-1:0] : {HALF_W{1'b0}};
+        even_written = write_mask_padded[{even_index(odd, slot)+offset, 1'b0}];
+        odd_written = write_mask_padded[{odd_index(odd, slot)+offset, 1'b1}];
         forward_hits[index] = position_hit[cell_position(index)] &&
             ((cell_kind(index) == CELL_ODD) || ((cell_kind(index) == CELL_SLOT) && slot[0]) ?
              odd_written : even_written);
@@ -397,6 +500,8 @@ module mq_radius_mem (
   reg [MQ_DIRS-1:0] stage2_exists_reg;
   reg [CELLS-1:0] stage1_pending_reg;
   reg [PAIR_W-1:0] stage1_pending_pair_reg;
+  reg [PAIR_W-1:0] stage1_pending_high_reg;
+  reg [2:0] stage1_residue_half_reg;
   reg [CELLS*ENTRY_W-1:0] stage2_cells_reg;
 
   wire [CODE_W-1:0] read_layer_code = {rd_layer_quotient, rd_layer_remainder};
@@ -413,6 +518,15 @@ module mq_radius_mem (
   wire [PAIR_W-1:0] write_pair0 = slot_pair(write_padded, rd_row_odd, rd_slot);
   wire [PAIR_W-1:0] write_pair1 = slot_pair(write_padded, stage1_odd_reg, stage1_slot_reg);
   wire [PAIR_W-1:0] write_pair2 = slot_pair(write_padded, stage2_odd_reg, stage2_slot_reg);
+  wire [PAIR_W-1:0] write_high0 = slot_pair_half(write_padded, rd_row_odd, rd_slot, 1'b1);
+  wire [PAIR_W-1:0] write_high1 = slot_pair_half(
+      write_padded, stage1_odd_reg, stage1_slot_reg, 1'b1
+  );
+  wire [PAIR_W-1:0] write_high2 = slot_pair_half(
+      write_padded, stage2_odd_reg, stage2_slot_reg, 1'b1
+  );
+  wire [POSITIONS-1:0] stage1_halves = position_halves(stage1_row_code_reg);
+  wire [POSITIONS-1:0] stage2_halves = position_halves(stage2_row_code_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -432,6 +546,8 @@ module mq_radius_mem (
     stage1_exists_reg <= rd_exists;
     stage1_pending_reg <= hit0;
     stage1_pending_pair_reg <= write_pair0;
+    stage1_pending_high_reg <= write_high0;
+    stage1_residue_half_reg <= residue_half;
 
     stage2_layer_code_reg <= stage1_layer_code_reg;
     stage2_row_code_reg <= stage1_row_code_reg;
@@ -452,12 +568,13 @@ module mq_radius_mem (
   always @(*) begin
     for (layer_residue = 0; layer_residue < 3; layer_residue = layer_residue + 1) begin
       for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-        bank_pair[layer_residue][row_residue] = slot_pair(
+        bank_pair[layer_residue][row_residue] = slot_pair_half(
           {
             {((PAD_SLOTS - MQ_SLOTS) * ENTRY_W) {1'b0}}, bank_data[layer_residue*3+row_residue]
           },
           stage1_odd_reg,
-          stage1_slot_reg
+          stage1_slot_reg,
+          stage1_residue_half_reg[row_residue]
         );
       end
     end
@@ -496,9 +613,25 @@ module mq_radius_mem (
       stage1_cell = pair_cell(position_pair[cell_position(cell_index)], cell_kind(cell_index),
                               stage1_slot_reg[0]);
       if (stage1_pending_reg[cell_index])
-        stage1_cell = pair_cell(stage1_pending_pair_reg, cell_kind(cell_index), stage1_slot_reg[0]);
+        stage1_cell = pair_cell(
+          stage1_halves[cell_position(
+            cell_index
+          )] ? stage1_pending_high_reg : stage1_pending_pair_reg,
+          cell_kind(
+            cell_index
+          ),
+          stage1_slot_reg[0]
+        );
       if (hit1[cell_index])
-        stage1_cell = pair_cell(write_pair1, cell_kind(cell_index), stage1_slot_reg[0]);
+        stage1_cell = pair_cell(
+          stage1_halves[cell_position(
+            cell_index
+          )] ? write_high1 : write_pair1,
+          cell_kind(
+            cell_index
+          ),
+          stage1_slot_reg[0]
+        );
       cells_next[cell_index*ENTRY_W+:ENTRY_W] = stage1_cell;
     end
   end
@@ -533,7 +666,15 @@ module mq_radius_mem (
     for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
       stage2_cell = stage2_cells_reg[cell_index*ENTRY_W+:ENTRY_W];
       if (hit2[cell_index])
-        stage2_cell = pair_cell(write_pair2, cell_kind(cell_index), stage2_slot_reg[0]);
+        stage2_cell = pair_cell(
+          stage2_halves[cell_position(
+            cell_index
+          )] ? write_high2 : write_pair2,
+          cell_kind(
+            cell_index
+          ),
+          stage2_slot_reg[0]
+        );
       cells_final[cell_index*ENTRY_W+:ENTRY_W] = stage2_cell;
     end
 
