@@ -5,6 +5,8 @@ bind mq_growth mq_growth_checker #(
 ) growth_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .cfg_two_patches       (cfg_two_patches),
+    .job_measured          (job_measured),
     .init_start            (init_start),
     .init_done             (init_done),
     .load_start            (load_start),

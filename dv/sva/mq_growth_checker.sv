@@ -2,6 +2,8 @@
 module mq_growth_checker (
     clk,
     rst_n,
+    cfg_two_patches,
+    job_measured,
     init_start,
     init_done,
     load_start,
@@ -72,6 +74,8 @@ module mq_growth_checker (
 
   input logic clk;
   input logic rst_n;
+  input logic cfg_two_patches;
+  input logic job_measured;
   input logic init_start;
   input logic init_done;
   input logic load_start;
@@ -323,9 +327,15 @@ module mq_growth_checker (
   logic [MQ_RADIUS_W-1:0] shadow[ROW_WORDS][MQ_SLOTS];
   int unsigned row_word;
 
+  // Words are kept by their folded row, so a write to either half of an O
+  // word lands on the same shadow word
+  int unsigned row_quotient;
+
   always_comb begin
+    row_quotient = int'(mem_wr_row_quotient);
+    if (LSX != 0 && row_quotient >= MQ_PATCH_ROWS / 3) row_quotient = row_quotient - MQ_PATCH_ROWS / 3;
     row_word = (int'(mem_wr_layer_quotient) * 3 + int'(mem_wr_layer_remainder)) * MQ_ROWS
-             + int'(mem_wr_row_quotient) * 3 + int'(mem_wr_row_remainder);
+             + row_quotient * 3 + int'(mem_wr_row_remainder);
   end
 
   always_ff @(posedge clk) begin
@@ -344,6 +354,21 @@ module mq_growth_checker (
 
   a_radius_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) !mem_wr_valid || row_word < ROW_WORDS);
+
+  // An O word of two patches holds rows u and u + MQ_PATCH_ROWS, so every
+  // write of an O job stays in one half. The init sweep writes whole words.
+  localparam logic [4:0] STATE_INIT = 5'd1;
+
+  if (LSX != 0) begin : g_fold
+    localparam logic [MQ_SLOTS-1:0] LOWER_HALF = MQ_SLOTS'((1 << MQ_FOLD_SLOT) - 1);
+
+    a_write_in_one_half :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mem_wr_valid && cfg_two_patches && !job_measured && engine_state != STATE_INIT |->
+        !(|(mem_wr_mask & LOWER_HALF) && |(mem_wr_mask & ~LOWER_HALF)));
+  end else begin : g_one_stride
+    wire unused_two_patches = ^{cfg_two_patches, job_measured};
+  end
 
   // Edge scoreboard, cleared with each job. The slow path reports grown edges
   // again in later passes, so the check stops once a job has fallen back.

@@ -39,9 +39,14 @@ module mq_radius_clean_checker #(
 
   logic [WORD_W-1:0] merged_word;
 
+  // Words are kept by their folded row, as the radius memory holds them
+  int unsigned row_quotient;
+
   always_comb begin
+    row_quotient = int'(mem_wr_row_quotient);
+    if (LSX != 0 && row_quotient >= MQ_PATCH_ROWS / 3) row_quotient = row_quotient - MQ_PATCH_ROWS / 3;
     row_word = (int'(mem_wr_layer_quotient) * 3 + int'(mem_wr_layer_remainder)) * MQ_ROWS
-             + int'(mem_wr_row_quotient) * 3 + int'(mem_wr_row_remainder);
+             + row_quotient * 3 + int'(mem_wr_row_remainder);
     merged_word = '0;
     if (row_word < ROW_WORDS && written[row_word]) merged_word = shadow[row_word];
     for (int slot = 0; slot < MQ_SLOTS; slot++) begin

@@ -53,6 +53,16 @@ module mq_radius_mem_checker #(
   input logic [MQ_SLOTS-1:0] wr_mask;
   input logic [WORD_W-1:0] wr_data;
 
+  // The shadow keeps physical words. An O row from MQ_PATCH_ROWS on sits in
+  // the upper entries of the word MQ_PATCH_ROWS rows below.
+  function automatic int fold_row(input int row);
+    return (LSX != 0 && row >= MQ_PATCH_ROWS) ? row - MQ_PATCH_ROWS : row;
+  endfunction
+
+  function automatic int fold_entry(input int row, input int slot);
+    return (LSX != 0 && row >= MQ_PATCH_ROWS) ? slot + MQ_FOLD_SLOT : slot;
+  endfunction
+
   // Shadow entries, each known once written since rst_n
   logic [ENTRY_W-1:0] shadow[ROW_WORDS][MQ_SLOTS];
   bit known[ROW_WORDS][MQ_SLOTS];
@@ -61,7 +71,7 @@ module mq_radius_mem_checker #(
 
   always_comb begin
     write_layer = int'(wr_layer_quotient) * 3 + int'(wr_layer_remainder);
-    write_row   = int'(wr_row_quotient) * 3 + int'(wr_row_remainder);
+    write_row   = fold_row(int'(wr_row_quotient) * 3 + int'(wr_row_remainder));
   end
 
   always_ff @(posedge clk) begin
@@ -165,11 +175,12 @@ module mq_radius_mem_checker #(
       row = request_row[LATENCY-1];
       slot = request_slot[LATENCY-1];
       west = request_odd[LATENCY-1] ? slot - 1 : slot;
-      if (layer < MQ_LAYERS && row < MQ_ROWS && slot < MQ_SLOTS && known[layer*MQ_ROWS+row][slot]) begin
+      if (layer < MQ_LAYERS && row < MQ_ROWS && fold_entry(row, slot) < MQ_SLOTS &&
+          known[layer*MQ_ROWS+fold_row(row)][fold_entry(row, slot)]) begin
         a_self_entry :
-        assert (rd_self == shadow[layer*MQ_ROWS+row][slot])
+        assert (rd_self == shadow[layer*MQ_ROWS+fold_row(row)][fold_entry(row, slot)])
         else $error("radius entry (%0d, %0d, %0d) read as %h, written %h", layer, row, slot, rd_self,
-                    shadow[layer*MQ_ROWS+row][slot]);
+                    shadow[layer*MQ_ROWS+fold_row(row)][fold_entry(row, slot)]);
       end
       for (int direction = 0; direction < MQ_DIRS; direction++) begin
         far_step(direction, layer_step, row_step, slot_step);
@@ -184,9 +195,10 @@ module mq_radius_mem_checker #(
           int far_row;
           int far_slot;
           /* verilator lint_on UNUSEDSIGNAL */
-          far_row  = (layer + layer_step) * MQ_ROWS + row + row_step;
           far_slot = (direction == int'(MQ_DIR_DN) || direction == int'(MQ_DIR_UP)) ? slot : west + slot_step;
-          if (known[far_row][far_slot]) begin
+          far_slot = fold_entry(row + row_step, far_slot);
+          far_row  = (layer + layer_step) * MQ_ROWS + fold_row(row + row_step);
+          if (far_slot < MQ_SLOTS && known[far_row][far_slot]) begin
             a_near_entry :
             assert (rd_near[direction*ENTRY_W+:ENTRY_W] == shadow[far_row][far_slot])
             else $error("direction %0d of (%0d, %0d, %0d) read as %h, written %h", direction, layer,

@@ -11,9 +11,24 @@
 
 namespace {
 
-// Strides of the window address at D_MAX = 17
-constexpr int kRowStride = 8;
+// Window address strides of the build: D_MAX = 17 in the mem build, and
+// D_MAX = 11 in the lsx build, where M rows of two patches have a stride of 11
+#ifdef MQ_LSX
+constexpr bool kLsxBuild = true;
+constexpr int kDMax = 11;
+constexpr int kLayerStride = 132;
+constexpr int kMeasuredStride = 11;
+#else
+constexpr bool kLsxBuild = false;
+constexpr int kDMax = 17;
 constexpr int kLayerStride = 144;
+constexpr int kMeasuredStride = 8;
+#endif
+constexpr int kRowStride = (kDMax - 1) / 2;
+// a search list entry holds two window addresses
+constexpr uint64_t kListMask = (uint64_t{1} << (kDMax == 17 ? 26 : 24)) - 1;
+constexpr int kLayerNotSeen = 2 * kDMax + 1;
+constexpr int kModeLayerMask = (kDMax == 17 ? 1 << 7 : 1 << 6) - 1;
 constexpr int kHistoryLatency = 2;
 constexpr int kLayerWords = (kLayerStride + 31) / 32;
 constexpr int kWeightLatency = 2;
@@ -29,6 +44,9 @@ struct Job {
   mq::Window window;
   mq::WeightTable weights;
   std::string weights_label = "uniform 1";
+  // window layers of t_m and t_s as the job descriptor gives them
+  int merge_layer = kLayerNotSeen;
+  int split_layer = kLayerNotSeen;
 };
 
 struct Scenario {
@@ -40,7 +58,13 @@ struct Scenario {
   bool full_height;   // every window 2d layers high
 };
 
-int hardware_address(int l, int u, int s) { return l * kLayerStride + u * kRowStride + s; }
+int row_stride(const mq::Window& window) {
+  return window.two_patches && window.measured ? kMeasuredStride : kRowStride;
+}
+
+int hardware_address(const mq::Window& window, int l, int u, int s) {
+  return l * kLayerStride + u * row_stride(window) + s;
+}
 
 std::string position(int l, int u, int s) {
   return "(" + std::to_string(l) + "," + std::to_string(u) + "," + std::to_string(s) + ")";
@@ -49,8 +73,12 @@ std::string position(int l, int u, int s) {
 // Stimulus summary for a failure line, listing the first defects and erasures
 std::string describe(const Job& job, const std::string& label) {
   const mq::Window& window = job.window;
-  const mq::Geometry geometry(window.d);
+  const mq::Geometry geometry = mq::window_geometry(window);
   std::string text = label + " d=" + std::to_string(window.d) + " type=" + std::to_string(window.type) +
+                     (window.two_patches ? (window.measured ? " two patches M" : " two patches O") : "") +
+                     (window.two_patches ? " merge layer " + std::to_string(job.merge_layer) + " split layer " +
+                                               std::to_string(job.split_layer)
+                                         : "") +
                      " layers=" + std::to_string(window.layers) + (window.top_open ? " open" : " closed") +
                      (window.first ? " first" : "") + (window.final ? " final" : "") + " weights " +
                      job.weights_label;
@@ -81,6 +109,10 @@ class Driver {
     top_.cfg_distance = 3;
     top_.cfg_watchdog = kWatchdog;
     top_.job_type = 0;
+    top_.cfg_two_patches = 0;
+    top_.job_measured = 0;
+    top_.job_merge_layer = kLayerNotSeen;
+    top_.job_split_layer = kLayerNotSeen;
     top_.job_layers = 1;
     top_.job_top_open = 1;
     top_.job_first = 0;
@@ -130,8 +162,17 @@ class Driver {
     label_ = label;
     const mq::Window& window = job.window;
     const mq::WindowResult expected = mq::decode_window(window, job.weights);
+    const mq::WindowResult by_passes = mq::decode_window_by_passes(window, job.weights);
+    if (by_passes.radius != expected.radius || by_passes.grown != expected.grown) {
+      bench_.fail(describe(job, label) + ": the model's growth by passes differs from its growth by unit steps");
+      return false;
+    }
 
     top_.cfg_distance = window.d;
+    top_.cfg_two_patches = window.two_patches;
+    top_.job_measured = window.two_patches && window.measured;
+    top_.job_merge_layer = job.merge_layer & kModeLayerMask;
+    top_.job_split_layer = job.split_layer & kModeLayerMask;
     top_.job_type = window.type;
     top_.job_layers = window.layers;
     top_.job_top_open = window.top_open;
@@ -294,12 +335,12 @@ class Driver {
     }
     if (!job_) return;
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     if (request.first >= window.layers) return;
     for (int u = 0; u < geometry.rows; ++u) {
       for (int s = 0; s < geometry.slots; ++s) {
         const int x = geometry.address(request.first, u, s);
-        const int bit = u * kRowStride + s;
+        const int bit = u * row_stride(window) + s;
         top_.hrd_events[bit / 32] |= static_cast<uint32_t>(window.events[x]) << (bit % 32);
         top_.hrd_erasures[bit / 32] |= static_cast<uint32_t>(window.erasures[x]) << (bit % 32);
       }
@@ -320,7 +361,7 @@ class Driver {
     const int s = request.second;
     const int cls = std::min(request.third, 2);
     const int cls_up = std::min(request.fourth, 2);
-    const mq::Geometry geometry(job_->window.d);
+    const mq::Geometry geometry = mq::window_geometry(job_->window);
     const auto& table = job_->weights.w[job_->window.type];
     uint64_t word = 0;
     for (int dir = 0; dir < mq::kDirections; ++dir) {
@@ -361,7 +402,7 @@ class Driver {
   // Every detector of the window through nb_*, one read per cycle
   bool read_back(std::vector<Readback>& observed) {
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     const int count = window.layers * geometry.per_layer;
     observed.assign(static_cast<size_t>(count), {0, 0, 0});
     neighbour_seen_.assign(static_cast<size_t>(count), 0);
@@ -370,7 +411,7 @@ class Driver {
       for (int u = 0; u < geometry.rows; ++u)
         for (int s = 0; s < geometry.slots; ++s) {
           top_.nb_valid = 1;
-          top_.nb_addr = hardware_address(l, u, s);
+          top_.nb_addr = hardware_address(window, l, u, s);
           neighbour_requests_.push_back({now_ + kNeighbourLatency, geometry.address(l, u, s), 0, 0, 0});
           tick();
         }
@@ -389,14 +430,14 @@ class Driver {
   // The defect list through dl_*: every defect and erased detector, in address order
   bool check_defect_list() {
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     std::vector<int> expected;
     for (int l = 0; l < window.layers; ++l)
       for (int u = 0; u < geometry.rows; ++u)
         for (int s = 0; s < geometry.slots; ++s) {
           const int x = geometry.address(l, u, s);
           if (window.events[static_cast<size_t>(x)] || window.erasures[static_cast<size_t>(x)])
-            expected.push_back(hardware_address(l, u, s));
+            expected.push_back(hardware_address(window, l, u, s));
         }
     constexpr int kTouchedDepth = 768;
     const bool overflow = expected.size() > static_cast<size_t>(kTouchedDepth);
@@ -453,7 +494,7 @@ class Driver {
   // the first answers come from the pending-clear mask and the last from the RAM
   bool check_radius_clear() {
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     const int count = window.layers * geometry.per_layer;
     std::vector<int> chosen;
     std::vector<uint8_t> cleared(static_cast<size_t>(count), 0);
@@ -467,7 +508,7 @@ class Driver {
     auto hardware = [&](int x) {
       const int l = x / geometry.per_layer;
       const int rest = x % geometry.per_layer;
-      return hardware_address(l, rest / geometry.slots, rest % geometry.slots);
+      return hardware_address(window, l, rest / geometry.slots, rest % geometry.slots);
     };
     std::vector<Readback> observed(static_cast<size_t>(count), {0, 0, 0});
     neighbour_seen_.assign(static_cast<size_t>(count), 0);
@@ -528,7 +569,7 @@ class Driver {
     std::vector<int> data(kEntries);
     for (int entry = 0; entry < kEntries; ++entry) {
       index[entry] = static_cast<int>((now_ * 37 + static_cast<uint64_t>(entry) * 41) % 512);
-      data[entry] = static_cast<int>(filler_() & 0x3ffffff);
+      data[entry] = static_cast<int>(filler_() & kListMask);
     }
     std::sort(index.begin(), index.end());
     index.erase(std::unique(index.begin(), index.end()), index.end());
@@ -554,7 +595,7 @@ class Driver {
 
   bool compare(const mq::WindowResult& expected, const std::vector<Readback>& observed) {
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     const int count = window.layers * geometry.per_layer;
     // The first radius mismatch says most, then a neighbour field, then an edge
     int mismatches = 0;
@@ -581,13 +622,15 @@ class Driver {
                    std::to_string(erased));
           for (int dir = 0; dir < mq::kDirections; ++dir) {
             int fl = 0, fu = 0, fs = 0;
-            bool boundary = false;
+            mq::BoundaryKind kind = mq::kNotBoundary;
             int far_radius = 0;
             int far_erased = 0;
             rank = 1;
-            if (mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) && !boundary) {
-              far_radius = expected.radius[geometry.address(fl, fu, fs)];
-              far_erased = window.erasures[geometry.address(fl, fu, fs)];
+            // a bottom-boundary or merge-boundary edge keeps the erased bit of the detector it replaces
+            if (mq::neighbour_kind(window, l, u, s, dir, fl, fu, fs, kind)) {
+              if (kind == mq::kNotBoundary) far_radius = expected.radius[geometry.address(fl, fu, fs)];
+              if (kind == mq::kNotBoundary || kind == mq::kBoundaryBottom || kind == mq::kBoundaryMerge)
+                far_erased = window.erasures[geometry.address(fl, fu, fs)];
             }
             const int seen_radius = static_cast<int>((seen.radius >> (4 * dir)) & 0xf);
             const int seen_erased = (seen.erased >> dir) & 1;
@@ -843,6 +886,273 @@ bool run_clear(Driver& driver, Growth& bench) {
   return !bench.failed();
 }
 
+// Two-patch stimulus
+
+// Mode of window layer l, as mq_layer_modes derives it from the job descriptor
+int layer_mode(int l, int merge, int split) {
+  if (l == merge) return mq::kModeFirstMerged;
+  if (l == split) return mq::kModeFirstSplit;
+  if (l > merge && l < split) return mq::kModeMerged;
+  return mq::kModeSplit;
+}
+
+bool merged_mode(int mode) { return mode == mq::kModeFirstMerged || mode == mq::kModeMerged; }
+
+// The seam M detector exists only in merged layers and has no event in the first of them
+bool detector_present(const mq::Window& window, const mq::Geometry& geometry, int l, int s) {
+  return s != geometry.seam_slot() || merged_mode(window.modes[static_cast<size_t>(l)]);
+}
+
+bool detector_eventless(const mq::Window& window, const mq::Geometry& geometry, int l, int s) {
+  return s == geometry.seam_slot() && window.modes[static_cast<size_t>(l)] == mq::kModeFirstMerged;
+}
+
+Job two_patch_job(int d, int type, bool measured, int layers, int merge, int split) {
+  Job job;
+  mq::Window& window = job.window;
+  window.d = d;
+  window.type = type;
+  window.layers = layers;
+  window.two_patches = true;
+  window.measured = measured;
+  window.modes.resize(static_cast<size_t>(layers));
+  for (int l = 0; l < layers; ++l) window.modes[static_cast<size_t>(l)] = static_cast<uint8_t>(layer_mode(l, merge, split));
+  job.merge_layer = merge;
+  job.split_layer = split;
+  const mq::Geometry geometry = mq::window_geometry(window);
+  window.events.assign(static_cast<size_t>(layers * geometry.per_layer), 0);
+  window.erasures.assign(static_cast<size_t>(layers * geometry.per_layer), 0);
+  return job;
+}
+
+void random_table(Job& job, std::mt19937_64& random, int weight_max) {
+  for (int type = 0; type < 2; ++type)
+    for (int cls = 0; cls < 3; ++cls)
+      for (int kind = 0; kind < 3; ++kind)
+        for (int a = 0; a < 32; ++a)
+          for (int b = 0; b < 32; ++b)
+            job.weights.w[type][cls][kind][a][b] = static_cast<uint8_t>(random() % (weight_max + 1));
+  job.weights_label = "random 0 to " + std::to_string(weight_max);
+}
+
+// Events and erasures on the detectors of the window, the eventless seam detectors erased more often
+void random_fill(Job& job, std::mt19937_64& random, double event_rate, double erasure_rate) {
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  mq::Window& window = job.window;
+  const mq::Geometry geometry = mq::window_geometry(window);
+  for (int l = 0; l < window.layers; ++l)
+    for (int u = 0; u < geometry.rows; ++u)
+      for (int s = 0; s < geometry.slots; ++s) {
+        if (!detector_present(window, geometry, l, s)) continue;
+        const size_t x = static_cast<size_t>(geometry.address(l, u, s));
+        const bool eventless = detector_eventless(window, geometry, l, s);
+        const bool final_layer = window.final && l == window.layers - 1;
+        window.events[x] = !eventless && chance(random) < event_rate;
+        window.erasures[x] = !final_layer && chance(random) < (eventless ? 0.4 : erasure_rate);
+      }
+}
+
+const int kTwoPatchDistances[] = {3, 5, 7, 9, 11};
+
+// Random two-patch windows with t_m and t_s anywhere around the window
+Job random_two_patch_job(std::mt19937_64& random, int d) {
+  const int layers = 1 + static_cast<int>(random() % (2 * d));
+  int merge = kLayerNotSeen;
+  int split = kLayerNotSeen;
+  const int pick = static_cast<int>(random() % 6);
+  if (pick > 0) merge = -1 + static_cast<int>(random() % (layers + 2));
+  if (pick > 2) split = merge + 1 + static_cast<int>(random() % 4);
+  if (pick == 5) split = merge;
+  if (split == merge) split = kLayerNotSeen;
+  Job job = two_patch_job(d, static_cast<int>(random() % 2), random() % 2 == 0, layers, merge, split);
+  job.window.first = random() % 4 == 0;
+  job.window.final = random() % 4 == 0;
+  job.window.top_open = !job.window.final;
+  random_table(job, random, 7);
+  random_fill(job, random, 0.06, 0.05);
+  return job;
+}
+
+bool run_two_patch_random(Driver& driver, Growth& bench, uint64_t seed, int jobs, const std::string& name) {
+  std::mt19937_64 random(seed);
+  for (int index = 0; index < jobs; ++index) {
+    const int d = kTwoPatchDistances[random() % 5];
+    const Job job = random_two_patch_job(random, d);
+    if (only_job >= 0 && index != only_job) continue;
+    if (!driver.run(job, name + " job " + std::to_string(index) + " seed " + std::to_string(seed))) return false;
+  }
+  return !bench.failed();
+}
+
+// t_m and t_s at every layer of full windows, on the commit line and before it
+bool run_two_patch_modes(Driver& driver, Growth& bench) {
+  std::mt19937_64 random(1101);
+  for (int d : {3, 5})
+    for (int measured = 0; measured < 2; ++measured) {
+      const int layers = 2 * d;
+      std::vector<std::pair<int, int>> pairs;
+      for (int merge = -1; merge <= layers; ++merge)
+        for (int split : {merge + 1, merge + 3, kLayerNotSeen}) pairs.push_back({merge, split});
+      for (int split = 0; split <= layers; ++split) pairs.push_back({-1, split});
+      for (const auto& pair : pairs) {
+        Job job = two_patch_job(d, static_cast<int>(random() % 2), measured != 0, layers, pair.first, pair.second);
+        job.window.first = random() % 4 == 0;
+        random_table(job, random, 5);
+        random_fill(job, random, 0.08, 0.05);
+        const std::string label = "modes d " + std::to_string(d) + " merge " + std::to_string(pair.first) +
+                                  " split " + std::to_string(pair.second);
+        if (!driver.run(job, label)) return false;
+      }
+    }
+  return !bench.failed();
+}
+
+// The merge-boundary example of the design: an erased seam ancilla of the MERGE packet and uneven weights,
+// at d = 3 with window layers 1 and 4 as t_m and t_s. Every defect next to a seam detector of window layer 1
+// is tried in every direction that reaches it, from either side of the seam and from layer 2 below.
+bool run_merge_boundary(Driver& driver, Growth& bench) {
+  const int d = 3;
+  int cases = 0;
+  for (int type = 0; type < 2; ++type) {
+    Job base = two_patch_job(d, type, true, 6, 1, 4);
+    const mq::Geometry geometry = mq::window_geometry(base.window);
+    for (int l : {1, 2})
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s) {
+          if (!detector_present(base.window, geometry, l, s) || detector_eventless(base.window, geometry, l, s)) continue;
+          for (int dir = 0; dir < mq::kDirections; ++dir) {
+            int fl = 0, fu = 0, fs = 0;
+            mq::BoundaryKind kind = mq::kNotBoundary;
+            if (!mq::neighbour_kind(base.window, l, u, s, dir, fl, fu, fs, kind) || kind != mq::kBoundaryMerge) continue;
+            Job job = base;
+            std::memset(job.weights.w, 4, sizeof job.weights.w);
+            job.weights_label = "4, one edge 2";
+            job.window.events[static_cast<size_t>(geometry.address(l, u, s))] = 1;
+            job.window.erasures[static_cast<size_t>(geometry.address(fl, fu, fs))] = 1;
+            // one other space edge of the defect is lighter than the table weight of the merge edge
+            for (int other = mq::kDirNW; other <= mq::kDirSE; ++other) {
+              int ol = 0, ou = 0, os = 0, a = 0, b = 0;
+              mq::BoundaryKind other_kind = mq::kNotBoundary;
+              if (other == dir || !mq::neighbour_kind(job.window, l, u, s, other, ol, ou, os, other_kind)) continue;
+              if (other_kind == mq::kBoundaryMerge || !geometry.data_qubit(u, s, other, a, b)) continue;
+              for (auto& cls : job.weights.w[type]) cls[mq::kKindSpace][a][b] = 2;
+              break;
+            }
+            const mq::WindowResult model = mq::decode_window(job.window, job.weights);
+            const std::string label = "merge boundary type " + std::to_string(type) + " defect " +
+                                      position(l, u, s) + " direction " + std::to_string(dir);
+            if (model.radius[static_cast<size_t>(geometry.address(l, u, s))] != 1) {
+              bench.fail(label + ": expected the model to reach the merge boundary at radius 1, observed radius " +
+                         std::to_string(model.radius[static_cast<size_t>(geometry.address(l, u, s))]));
+              return false;
+            }
+            if (!driver.run(job, label)) return false;
+            ++cases;
+          }
+        }
+  }
+  if (cases < 8) bench.fail("merge boundary: expected at least 8 cases, observed " + std::to_string(cases));
+  return !bench.failed();
+}
+
+// Folded O rows: defects in rows u and u + 12 of one layer, next to each other in the frontier list. Single
+// pairs of weight 1 grow in one pass, and pairs of three-layer chains or full rows with heavier or random
+// weights run into later passes.
+bool run_fold(Driver& driver, Growth& bench) {
+  std::mt19937_64 random(1201);
+  for (int d : {7, 11}) {
+    const int rows = 2 * d + 2;
+    for (int u = 0; u + 12 < rows; ++u) {
+      const int l = static_cast<int>(random() % (2 * d - 2));
+      const int s = static_cast<int>(random() % ((d - 1) / 2));
+      const mq::Geometry geometry = mq::window_geometry(two_patch_job(d, 1, false, 2 * d, kLayerNotSeen, kLayerNotSeen).window);
+      for (int shape = 0; shape < 4; ++shape) {
+        Job job = two_patch_job(d, static_cast<int>(random() % 2), false, 2 * d, kLayerNotSeen, kLayerNotSeen);
+        if (shape == 0) {
+          job.window.events[static_cast<size_t>(geometry.address(l, u, s))] = 1;
+          job.window.events[static_cast<size_t>(geometry.address(l, u + 12, s))] = 1;
+        } else if (shape == 1 || shape == 2) {
+          for (int step = 0; step < 3; ++step) {
+            job.window.events[static_cast<size_t>(geometry.address(l + step, u, s))] = 1;
+            job.window.events[static_cast<size_t>(geometry.address(l + step, u + 12, s))] = 1;
+          }
+          if (shape == 1) {
+            std::memset(job.weights.w, 3, sizeof job.weights.w);
+            job.weights_label = "uniform 3";
+          } else {
+            random_table(job, random, 6);
+          }
+        } else {
+          for (int slot = 0; slot < geometry.slots; ++slot) {
+            job.window.events[static_cast<size_t>(geometry.address(l, u, slot))] = 1;
+            job.window.events[static_cast<size_t>(geometry.address(l, u + 12, slot))] = 1;
+          }
+          job.window.erasures[static_cast<size_t>(geometry.address(l + 1, u + 12, s))] = 1;
+          random_table(job, random, 5);
+        }
+        const std::string label = "fold d " + std::to_string(d) + " rows " + std::to_string(u) + " and " +
+                                  std::to_string(u + 12) + " layer " + std::to_string(l) + " shape " +
+                                  std::to_string(shape);
+        if (!driver.run(job, label)) return false;
+      }
+    }
+    // dense O windows with every row in use
+    for (int index = 0; index < 12; ++index) {
+      Job job = two_patch_job(d, static_cast<int>(random() % 2), false, 2 * d, kLayerNotSeen, kLayerNotSeen);
+      random_table(job, random, 4);
+      random_fill(job, random, 0.2, 0.05);
+      if (!driver.run(job, "fold dense d " + std::to_string(d) + " job " + std::to_string(index))) return false;
+    }
+  }
+  return !bench.failed();
+}
+
+// More defects than the frontier list holds, so that the job finishes on the scan
+bool run_two_patch_scan(Driver& driver, Growth& bench) {
+  for (int measured = 0; measured < 2; ++measured) {
+    Job job = two_patch_job(11, measured, measured != 0, 22, 8, 15);
+    const mq::Geometry geometry = mq::window_geometry(job.window);
+    job.window.events[0] = 1;
+    int placed = 0;
+    for (int l = 4; placed < 540 && l < 22; ++l)
+      for (int u = 0; u < geometry.rows && placed < 540; ++u)
+        for (int s = 0; s < geometry.slots && placed < 540; ++s) {
+          if (!detector_present(job.window, geometry, l, s)) continue;
+          if (detector_eventless(job.window, geometry, l, s)) {
+            job.window.erasures[static_cast<size_t>(geometry.address(l, u, s))] = 1;
+            continue;
+          }
+          job.window.events[static_cast<size_t>(geometry.address(l, u, s))] = 1;
+          ++placed;
+        }
+    const uint64_t before = driver.fallback_cycles();
+    const std::string label = std::string("two-patch scan ") + (measured ? "M" : "O");
+    if (!driver.run(job, label)) return false;
+    if (driver.fallback_cycles() == before) {
+      bench.fail(label + ": expected a fallback for 541 defects on a list of 512, observed none");
+      return false;
+    }
+  }
+  return !bench.failed();
+}
+
+// One-patch windows of the lsx build
+Job random_one_patch_lsx(std::mt19937_64& random) {
+  const int d = kTwoPatchDistances[random() % 5];
+  const Scenario scenario{d, 1, 0.08, 0.06, 7, false};
+  return random_job(random, scenario);
+}
+
+bool run_one_patch_lsx(Driver& driver, Growth& bench) {
+  std::mt19937_64 random(1301);
+  for (int index = 0; index < 150; ++index) {
+    const Job job = random_one_patch_lsx(random);
+    if (only_job >= 0 && index != only_job) continue;
+    if (!driver.run(job, "lsx one patch job " + std::to_string(index))) return false;
+  }
+  return !bench.failed();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -860,31 +1170,44 @@ int main(int argc, char** argv) {
   driver.reset();
   bool ok = driver.init();
 
-  const bool all = name == "growth";
-  if (ok && (all || name == "growth_random_d3")) ok = run_random(driver, bench, 301, {3, 400, 0.15, 0.1, 7, false}, name);
-  if (ok && (all || name == "growth_random_d5")) ok = run_random(driver, bench, 501, {5, 300, 0.08, 0.08, 9, false}, name);
-  if (ok && (all || name == "growth_random_d7")) ok = run_random(driver, bench, 701, {7, 200, 0.05, 0.05, 15, false}, name);
-  if (ok && (all || name == "growth_example")) ok = run_example(driver, bench);
-  if (ok && (all || name == "growth_dense")) {
-    ok = run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
-         run_random(driver, bench, 902, {7, 60, 0.35, 0.1, 3, true}, name);
-    if (ok && driver.union_pairs() < 100)
-      bench.fail("dense windows: expected at least 100 cycles with unions on both lanes, observed " +
-                 std::to_string(driver.union_pairs()));
-  }
-  if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
-  if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
-  if (ok && (all || name == "growth_frontier_full")) ok = run_frontier_full(driver, bench);
-  // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
-  if (ok && name == "growth_recheck_hold") {
-    ok = run_block(driver, bench) && run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
-         run_random(driver, bench, 903, {7, 60, 0.35, 0.1, 3, true}, name);
-    if (ok && driver.recheck_full_cycles() == 0) bench.fail("expected a recheck held at a full queue, observed none");
-  }
+  // Each build knows its own tests, the lsx build the two-patch ones
+  std::vector<std::string> known;
+  if (!kLsxBuild) {
+    const bool all = name == "growth";
+    if (ok && (all || name == "growth_random_d3")) ok = run_random(driver, bench, 301, {3, 400, 0.15, 0.1, 7, false}, name);
+    if (ok && (all || name == "growth_random_d5")) ok = run_random(driver, bench, 501, {5, 300, 0.08, 0.08, 9, false}, name);
+    if (ok && (all || name == "growth_random_d7")) ok = run_random(driver, bench, 701, {7, 200, 0.05, 0.05, 15, false}, name);
+    if (ok && (all || name == "growth_example")) ok = run_example(driver, bench);
+    if (ok && (all || name == "growth_dense")) {
+      ok = run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
+           run_random(driver, bench, 902, {7, 60, 0.35, 0.1, 3, true}, name);
+      if (ok && driver.union_pairs() < 100)
+        bench.fail("dense windows: expected at least 100 cycles with unions on both lanes, observed " +
+                   std::to_string(driver.union_pairs()));
+    }
+    if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
+    if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
+    if (ok && (all || name == "growth_frontier_full")) ok = run_frontier_full(driver, bench);
+    // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
+    if (ok && name == "growth_recheck_hold") {
+      ok = run_block(driver, bench) && run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
+           run_random(driver, bench, 903, {7, 60, 0.35, 0.1, 3, true}, name);
+      if (ok && driver.recheck_full_cycles() == 0) bench.fail("expected a recheck held at a full queue, observed none");
+    }
 
-  const std::vector<std::string> known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
-                                          "growth_example", "growth_dense",     "growth_clear",
-                                          "growth_block",   "growth_recheck_hold", "growth_frontier_full"};
+    known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
+                                            "growth_example", "growth_dense",     "growth_clear",
+                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full"};
+  } else {
+    if (ok && name == "growth_lsx_one_patch") ok = run_one_patch_lsx(driver, bench);
+    if (ok && name == "growth_lsx_random") ok = run_two_patch_random(driver, bench, 1401, 400, name);
+    if (ok && name == "growth_lsx_modes") ok = run_two_patch_modes(driver, bench);
+    if (ok && name == "growth_lsx_merge_boundary") ok = run_merge_boundary(driver, bench);
+    if (ok && name == "growth_lsx_fold") ok = run_fold(driver, bench);
+    if (ok && name == "growth_lsx_scan") ok = run_two_patch_scan(driver, bench);
+    known = {"growth_lsx_one_patch", "growth_lsx_random", "growth_lsx_modes",
+             "growth_lsx_merge_boundary", "growth_lsx_fold", "growth_lsx_scan"};
+  }
   if (std::find(known.begin(), known.end(), name) == known.end()) bench.fail("unknown test " + name);
   std::printf("%llu cycles, fallback high for %llu, unions on both lanes in %llu, recheck held at a full queue in %llu\n",
               static_cast<unsigned long long>(driver.cycles()), static_cast<unsigned long long>(driver.fallback_cycles()),

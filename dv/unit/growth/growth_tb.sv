@@ -1,15 +1,36 @@
-// Growth engine and union-find testbench top, driven from growth_tb.cpp
-// The C++ driver uses the window address strides of D_MAX = 17.
+// Growth engine and union-find testbench top, driven from growth_tb.cpp. The
+// mem build runs at D_MAX = 17 and the lsx build at D_MAX = 11 with LSX = 1.
+`ifdef MQ_LSX
+`define MQ_TB_D_MAX 11
+`define MQ_TB_LSX 1
+`else
+`define MQ_TB_D_MAX 17
+`define MQ_TB_LSX 0
+`endif
+
 module growth_tb #(
-    parameter integer D_MAX = 17,
-    parameter integer RECHECK_DEPTH = 8
+    parameter integer D_MAX = `MQ_TB_D_MAX,
+    parameter integer LSX = `MQ_TB_LSX,
+    parameter integer RECHECK_DEPTH = 8,
+    localparam integer SLOTS = (LSX != 0) ? D_MAX : (D_MAX - 1) / 2,
+    localparam integer ROWS = (LSX != 0) ? 2 * D_MAX + 2 : D_MAX + 1,
+    localparam integer VPL = (LSX != 0) ? D_MAX * (D_MAX + 1) : ROWS * SLOTS,
+    localparam integer VADDR_W = $clog2(2 * D_MAX * VPL),
+    localparam integer SLOT_W = $clog2(SLOTS),
+    localparam integer ROW_W = $clog2(ROWS),
+    localparam integer LAYER_W = $clog2(2 * D_MAX + 1),
+    localparam integer HLAYER_W = $clog2(3 * D_MAX + 2)
 ) (
     input  logic        clk,
     input  logic        rst_n,
     input  logic [ 5:0] cfg_distance,
     input  logic [23:0] cfg_watchdog,
+    input  logic        cfg_two_patches,
+    input  logic        job_measured,
+    input  logic [LAYER_W:0] job_merge_layer,
+    input  logic [LAYER_W:0] job_split_layer,
     input  logic        job_type,
-    input  logic [ 5:0] job_layers,
+    input  logic [LAYER_W-1:0] job_layers,
     input  logic        job_top_open,
     input  logic        job_first,
     input  logic        job_final,
@@ -29,21 +50,21 @@ module growth_tb #(
     output logic        fallback,
     output logic        hrd_valid,
     output logic        hrd_type,
-    output logic [ 5:0] hrd_layer,
+    output logic [HLAYER_W-1:0] hrd_layer,
     input  logic        hrd_rvalid,
-    input  logic [143:0] hrd_events,
-    input  logic [143:0] hrd_erasures,
+    input  logic [VPL-1:0] hrd_events,
+    input  logic [VPL-1:0] hrd_erasures,
     output logic        wrd_valid,
     output logic        wrd_type,
-    output logic [ 4:0] wrd_row,
-    output logic [ 2:0] wrd_slot,
+    output logic [ROW_W-1:0] wrd_row,
+    output logic [SLOT_W-1:0] wrd_slot,
     output logic [ 1:0] wrd_class,
     output logic [ 1:0] wrd_class_up,
     input  logic        wrd_rvalid,
     input  logic [39:0] wrd_weights,
     output logic        uf_idle,
     input  logic        nb_valid,
-    input  logic [12:0] nb_addr,
+    input  logic [VADDR_W-1:0] nb_addr,
     output logic        nb_rvalid,
     output logic [ 6:0] nb_self,
     output logic [39:0] nb_radius,
@@ -51,19 +72,19 @@ module growth_tb #(
     input  logic        sl_valid,
     input  logic        sl_write,
     input  logic [ 8:0] sl_index,
-    input  logic [25:0] sl_wdata,
+    input  logic [2*VADDR_W-1:0] sl_wdata,
     output logic        sl_rvalid,
-    output logic [25:0] sl_rdata,
+    output logic [2*VADDR_W-1:0] sl_rdata,
     output logic        ra_rvalid,
     output logic [15:0] ra_rdata,
     input  logic        dl_valid,
     input  logic [ 9:0] dl_index,
     output logic        dl_rvalid,
-    output logic [12:0] dl_addr,
+    output logic [VADDR_W-1:0] dl_addr,
     output logic [10:0] dl_count,
     output logic        dl_overflow,
     input  logic        rc_valid,
-    input  logic [12:0] rc_addr,
+    input  logic [VADDR_W-1:0] rc_addr,
     output logic        rc_idle,
     output logic        union_pair,
     output logic        recheck_full
@@ -71,29 +92,29 @@ module growth_tb #(
 
   // growth to union-find
   logic        ld_valid;
-  logic [12:0] ld_addr;
+  logic [VADDR_W-1:0] ld_addr;
   logic [ 1:0] sf_valid;
   logic [ 1:0] sf_ready;
-  logic [25:0] sf_addr;
+  logic [2*VADDR_W-1:0] sf_addr;
   logic [19:0] sf_tag;
   logic [ 1:0] sfr_valid;
   logic [19:0] sfr_tag;
-  logic [25:0] sfr_root;
+  logic [2*VADDR_W-1:0] sfr_root;
   logic [ 1:0] sfr_grow;
   logic [ 1:0] un_valid;
   logic [ 1:0] un_ready;
-  logic [25:0] un_a;
-  logic [25:0] un_b;
+  logic [2*VADDR_W-1:0] un_a;
+  logic [2*VADDR_W-1:0] un_b;
   logic [ 1:0] un_boundary;
   logic        jn_valid;
   logic        jn_ready;
-  logic [12:0] jn_addr;
+  logic [VADDR_W-1:0] jn_addr;
   logic        cd_valid;
   logic [ 1:0] cd_delta;
   logic        cd_wake;
   logic        ra_valid;
   logic        ra_write;
-  logic [12:0] ra_addr;
+  logic [VADDR_W-1:0] ra_addr;
   logic [15:0] ra_wdata;
 
   // coverage of both lanes offering a union in one cycle
@@ -106,20 +127,18 @@ module growth_tb #(
       (growth.issue.g_lane[1].lane.emit_have && growth.issue.g_lane[1].lane.emit_recheck &&
        !growth.issue.g_lane[1].lane.recheck_space);
 
-  // one-patch windows: no merge round is ever seen
-  localparam logic [6:0] LAYER_NOT_SEEN = 7'd35;  // MQ_LAYERS + 1 at D_MAX = 17
-
   mq_growth #(
       .D_MAX(D_MAX),
+      .LSX(LSX),
       .RECHECK_DEPTH(RECHECK_DEPTH),
       .PEEL_RETIRES(0)
   ) growth (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg_two_patches(1'b0),
-      .job_measured(1'b0),
-      .job_merge_layer(LAYER_NOT_SEEN),
-      .job_split_layer(LAYER_NOT_SEEN),
+      .cfg_two_patches(cfg_two_patches),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
       .cfg_distance(cfg_distance),
       .cfg_watchdog(cfg_watchdog),
       .job_type    (job_type),
@@ -212,7 +231,8 @@ module growth_tb #(
   assign ra_rdata  = uf_ra_rvalid[1] ? uf_ra_rdata[31:16] : uf_ra_rdata[15:0];
 
   mq_union_find #(
-      .D_MAX(D_MAX)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) union_find (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -6,11 +6,18 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
 out=${BUILD:-build}/ut_growth
 options=
-# The small-queue test builds its own binary with a recheck queue of two
-if [ "$name" = growth_recheck_hold ]; then
-  out=${BUILD:-build}/ut_growth_recheck
-  options=-GRECHECK_DEPTH=2
-fi
+# The small-queue test builds its own binary with a recheck queue of two, and
+# the two-patch tests run on the lsx build's parameters
+case "$name" in
+  growth_recheck_hold)
+    out=${BUILD:-build}/ut_growth_recheck
+    options=-GRECHECK_DEPTH=2
+    ;;
+  growth_lsx_*)
+    out=${BUILD:-build}/ut_growth_lsx
+    options="+define+MQ_LSX -CFLAGS -DMQ_LSX"
+    ;;
+esac
 mkdir -p "$out"
 
 # Same flags as the Makefile's unit builds. The unit-% rule cannot take the
