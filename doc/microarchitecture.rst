@@ -452,7 +452,7 @@ total                                   6,998        4,975
 Radius memory and lanes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The radius memory keeps its nine banks, selected by (layer mod 3, row mod 3), and a bank word still holds one row of MQ_SLOTS entries of 7 bits at address ``(l / 3) * ROWS_PER_BANK + u / 3``, where ROWS_PER_BANK is ``(MQ_ROWS + 2) / 3``. The banks are masked RAMs (mq_ram_1r1w_mask), and every write carries one mask bit per entry. A lane writes only the entry of its own detector, the radius clears of the peeler write one entry of zeros, and the load and the clear part write whole rows. The lanes therefore never read or hold a row word, and no write can undo a later write to another entry of the same row.
+The radius memory keeps its nine banks, selected by (layer mod 3, row mod 3), and a bank word still holds one row of MQ_SLOTS entries of 7 bits at address ``(l / 3) * ROWS_PER_BANK + u / 3``, where ROWS_PER_BANK is ``(MQ_PATCH_ROWS + 2) / 3``. The banks are masked RAMs (mq_ram_1r1w_mask), and every write carries one mask bit per entry. A lane writes only the entry of its own detector, the radius clears of the peeler write one entry of zeros, and the load and the clear part write whole rows. The lanes therefore never read or hold a row word, and no write can undo a later write to another entry of the same row.
 
 A visit of (l, u, s) needs eleven entries from seven rows. With w = s - 1 in odd rows and w = s in even rows, they are:
 
@@ -750,7 +750,7 @@ History, weight table, growth engine and peeler
 
 History. A layer word holds 2 x MQ_VPL bits (264 in the lsx build), and row u of a type sits at bit ``u * stride + s`` with the stride of that type's role. A row write repeats the row at that stride and the mask selects it, so the history has two repeat patterns and two mask decodes, chosen by the row's type and MERGE_CFG. The toggle port uses the same position. The rings keep 3d + 1 layers a type. With both types in one RAM, as in the revised history, that is 68 words of 264 bits.
 
-Load. The row flags cover MQ_ROWS rows, and the row register takes its row through one of two multiplexers by stride. The live mask is rows 0 to d and slots 0 to d - 1 for M, rows 0 to 2d + 1 and slots 0 to (d - 3) / 2 for O. A row write to the radius memory carries the mask of its half (entries 0 to 4 of an O row below MQ_PATCH_ROWS, entries 6 to 10 of a folded row, all entries otherwise), so that two rows sharing a word never overwrite each other. The row writes of the clear phase take the same mask. This builds on the load's row register and on masked radius banks.
+Load. The row flags cover MQ_ROWS rows, and the row register takes its row through one of two multiplexers by stride. The live mask is rows 0 to d and slots 0 to d - 1 for M, rows 0 to 2d + 1 and slots 0 to (d - 3) / 2 for O. The whole-window sweep of the scan uses the same last row and slot and steps its row base by the job's stride. A row write to the radius memory carries the mask of its half (entries 0 to 4 of an O row below MQ_PATCH_ROWS, entries 6 to 10 of a folded row, all entries otherwise), so that two rows sharing a word never overwrite each other. The row writes of the clear phase take the same mask. This builds on the load's row register and on masked radius banks.
 
 Radius memory. A word holds MQ_SLOTS entries of 7 bits (77 bits). The banks keep 4 rows each, since rows are folded to MQ_PATCH_ROWS, so they stay 32 and 28 words deep as in today's lsx build, and the init sweep keeps its length. The locate gives the row quotient q = u / 3 from 0 to 7. The bank address uses q mod 4, and q >= 4 is the half bit, which adds MQ_FOLD_SLOT to the slot. With the even and odd entry select of the revised radius memory, the half bit adds 3 to both entry indices of its row position. The range check of a read row uses the row before the fold, so a row past the graph is still q >= MQ_ROWS / 3. Rows 11 and 12 of an O read are neighbours in different halves, and each row position carries its own half bit.
 
