@@ -495,6 +495,7 @@ module mq_growth_issue (
       else far_offset = mq_far_offset(odd, dir);
     end
   endfunction
+
   wire [MQ_VADDR_W-1:0] previous_offset = previous_addr_reg - p2_addr_reg;
 
   always @(*) begin
