@@ -100,6 +100,101 @@ std::string describe(const Job& job, const std::string& label) {
   return text;
 }
 
+// Radii after every pass of the hardware's pass rule, with the model's edges and weights. Each pass grows
+// every detector of an odd cluster that has an ungrown edge by the largest step that overshoots no edge.
+std::vector<std::vector<uint8_t>> radii_by_pass(const mq::Window& window, const mq::WeightTable& weights) {
+  const mq::Geometry geometry = mq::window_geometry(window);
+  const int count = window.layers * geometry.per_layer;
+  struct Link {
+    int far;  // -1 for a boundary edge
+    int threshold;
+  };
+  std::vector<std::vector<Link>> links(static_cast<size_t>(count));
+  for (int l = 0; l < window.layers; ++l)
+    for (int u = 0; u < geometry.rows; ++u)
+      for (int s = 0; s < geometry.slots; ++s)
+        for (int dir = 0; dir < mq::kDirections; ++dir) {
+          int fl = 0, fu = 0, fs = 0;
+          bool boundary = false;
+          if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) continue;
+          const int threshold = std::max(mq::edge_weight(window, weights, l, u, s, dir), 1);
+          links[static_cast<size_t>(geometry.address(l, u, s))].push_back(
+              {boundary ? -1 : geometry.address(fl, fu, fs), threshold});
+        }
+
+  std::vector<int> parent(static_cast<size_t>(count));
+  std::vector<uint8_t> parity(static_cast<size_t>(count), 0);
+  std::vector<uint8_t> touches(static_cast<size_t>(count), 0);
+  std::vector<uint8_t> member(static_cast<size_t>(count), 0);
+  for (int x = 0; x < count; ++x) {
+    parent[static_cast<size_t>(x)] = x;
+    if (window.events[static_cast<size_t>(x)]) {
+      member[static_cast<size_t>(x)] = 1;
+      parity[static_cast<size_t>(x)] = 1;
+    }
+  }
+  auto find = [&](int x) {
+    while (parent[static_cast<size_t>(x)] != x) x = parent[static_cast<size_t>(x)];
+    return x;
+  };
+  auto join = [&](int x, int y) {
+    member[static_cast<size_t>(x)] = member[static_cast<size_t>(y)] = 1;
+    const int a = find(x);
+    const int b = find(y);
+    if (a == b) return;
+    parent[static_cast<size_t>(b)] = a;
+    parity[static_cast<size_t>(a)] ^= parity[static_cast<size_t>(b)];
+    touches[static_cast<size_t>(a)] |= touches[static_cast<size_t>(b)];
+  };
+  std::vector<uint8_t> radius(static_cast<size_t>(count), 0);
+  auto grown = [&](int x, const Link& link) {
+    const int sum = radius[static_cast<size_t>(x)] + (link.far < 0 ? 0 : radius[static_cast<size_t>(link.far)]);
+    return sum >= link.threshold;
+  };
+
+  std::vector<std::vector<uint8_t>> passes;
+  for (;;) {
+    std::vector<int> growing;
+    bool any = false;
+    for (int x = 0; x < count; ++x) {
+      if (!member[static_cast<size_t>(x)]) continue;
+      const int root = find(x);
+      if (!parity[static_cast<size_t>(root)] || touches[static_cast<size_t>(root)]) continue;
+      any = true;
+      bool complete = true;
+      for (const Link& link : links[static_cast<size_t>(x)]) complete = complete && grown(x, link);
+      if (!complete) growing.push_back(x);
+    }
+    if (!any || growing.empty()) break;
+    int step = mq::kRadiusMax;
+    for (int x : growing) {
+      const int r = radius[static_cast<size_t>(x)];
+      if (r < mq::kRadiusMax) step = std::min(step, mq::kRadiusMax - r);
+      for (const Link& link : links[static_cast<size_t>(x)]) {
+        if (grown(x, link)) continue;
+        if (link.far < 0 || !member[static_cast<size_t>(link.far)])
+          step = std::min(step, link.threshold - r);
+        else
+          step = std::min(step, (link.threshold - r - radius[static_cast<size_t>(link.far)] + 1) / 2);
+      }
+    }
+    // edges grown before the step stay grown, so only new ones join clusters
+    std::vector<std::pair<int, Link>> before;
+    for (int x : growing)
+      for (const Link& link : links[static_cast<size_t>(x)])
+        if (!grown(x, link)) before.push_back({x, link});
+    for (int x : growing)
+      radius[static_cast<size_t>(x)] = static_cast<uint8_t>(std::min(radius[static_cast<size_t>(x)] + step, mq::kRadiusMax));
+    for (const auto& entry : before) {
+      if (!grown(entry.first, entry.second)) continue;
+      if (entry.second.far < 0) touches[static_cast<size_t>(find(entry.first))] = 1;
+      else join(entry.first, entry.second.far);
+    }
+    passes.push_back(radius);
+  }
+  return passes;
+}
+
 class Driver {
  public:
   Driver(Growth& bench, bool trace) : bench_(bench), top_(bench.top()), filler_(77), trace_(trace) {}
@@ -181,7 +276,11 @@ class Driver {
 
     if (!phase(top_.load_start, load_done_, "load")) return false;
     grow_error_ = false;
+    const mq::Geometry geometry = mq::window_geometry(window);
+    shadow_.assign(static_cast<size_t>(window.layers * kLayerStride), 0);
+    pass_radii_.clear();
     if (!phase(top_.grow_start, grow_done_, "grow")) return false;
+    if (check_passes_ && !compare_passes(job, geometry)) return false;
     if (grow_error_) {
       bench_.fail(describe(job, label) + ": expected grow_done without grow_error, observed grow_error");
       return false;
@@ -206,6 +305,10 @@ class Driver {
     if (bench_.failed()) return false;
     return true;
   }
+
+  // Compare the radii after every pass with radii_by_pass
+  void check_passes(bool on) { check_passes_ = on; }
+  uint64_t passes_compared() const { return passes_compared_; }
 
   uint64_t fallback_cycles() const { return fallback_cycles_; }
   uint64_t cycles() const { return now_; }
@@ -277,6 +380,7 @@ class Driver {
     if (top_.fallback) ++fallback_cycles_;
     if (top_.union_pair) ++union_pairs_;
     if (top_.recheck_full) ++recheck_full_cycles_;
+    if (job_ && check_passes_) watch_radius_writes();
     if (trace_)
       std::fprintf(stderr, "%llu:%s%s%s%s%s%s%s%s%s%s%s\n", static_cast<unsigned long long>(now_),
                    top_.load_start ? " load_start" : "", top_.load_done ? " load_done" : "",
@@ -319,6 +423,82 @@ class Driver {
       fail_now("sl_rvalid missing two cycles after the read of entry " + std::to_string(list_requests_.front().first));
       list_requests_.pop_front();
     }
+  }
+
+  // Radius entries as written, by physical word and entry, and a copy of every
+  // detector's radius at the end of each pass
+  void watch_radius_writes() {
+    const mq::Window& window = job_->window;
+    const mq::Geometry geometry = mq::window_geometry(window);
+    constexpr int kSlots = kLsxBuild ? kDMax : kRowStride;
+    if (trace_ && top_.radius_wr_valid)
+      std::fprintf(stderr, "%llu: radius write layer %d/%d row %d/%d mask %x pass_end %d\n",
+                   static_cast<unsigned long long>(now_), top_.radius_wr_layer_quotient, top_.radius_wr_layer_remainder,
+                   top_.radius_wr_row_quotient, top_.radius_wr_row_remainder, top_.radius_wr_mask, top_.pass_end);
+    if (trace_ && top_.pass_end) std::fprintf(stderr, "%llu: pass end\n", static_cast<unsigned long long>(now_));
+    if (top_.radius_wr_valid) {
+      const int layer = top_.radius_wr_layer_quotient * 3 + top_.radius_wr_layer_remainder;
+      int row = top_.radius_wr_row_quotient * 3 + top_.radius_wr_row_remainder;
+      if (kLsxBuild && row >= kDMax + 1) row -= kDMax + 1;
+      for (int entry = 0; entry < kSlots; ++entry) {
+        if (!((top_.radius_wr_mask >> entry) & 1)) continue;
+        const int bit = entry * 7;
+        const uint32_t value = radius_write_bits(bit);
+        const size_t index = static_cast<size_t>(layer * kLayerStride + row * kSlots + entry);
+        if (layer < window.layers && index < shadow_.size()) shadow_[index] = static_cast<uint8_t>(value & 0xf);
+      }
+    }
+    if (!top_.pass_end) return;
+    std::vector<uint8_t> radii(static_cast<size_t>(window.layers * geometry.per_layer), 0);
+    for (int l = 0; l < window.layers; ++l)
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s) {
+          const bool folded = kLsxBuild && u >= kDMax + 1;
+          const int row = folded ? u - (kDMax + 1) : u;
+          const int entry = folded ? s + (kDMax + 1) / 2 : s;
+          radii[static_cast<size_t>(geometry.address(l, u, s))] =
+              shadow_[static_cast<size_t>(l * kLayerStride + row * kSlots + entry)];
+        }
+    pass_radii_.push_back(radii);
+  }
+
+  uint32_t radius_write_bits(int bit) const {
+#ifdef MQ_LSX
+    const uint64_t low = top_.radius_wr_data[bit / 32] >> (bit % 32);
+    const uint64_t high = (bit / 32 + 1 < 3) ? static_cast<uint64_t>(top_.radius_wr_data[bit / 32 + 1]) << (32 - bit % 32) : 0;
+    return static_cast<uint32_t>((low | high) & 0x7f);
+#else
+    return static_cast<uint32_t>((top_.radius_wr_data >> bit) & 0x7f);
+#endif
+  }
+
+  // The engine's first pass takes step 0 and only finds the first step, so
+  // its pass k + 1 grows as pass k of the rule.
+  bool compare_passes(const Job& job, const mq::Geometry& geometry) {
+    std::vector<std::vector<uint8_t>> expected = radii_by_pass(job.window, job.weights);
+    expected.insert(expected.begin(), std::vector<uint8_t>(static_cast<size_t>(geometry.per_layer * job.window.layers), 0));
+    const size_t passes = std::max(expected.size(), pass_radii_.size());
+    for (size_t pass = 0; pass < passes; ++pass) {
+      // a pass after the rule's last one must leave every radius as it was
+      const std::vector<uint8_t>& want = expected[std::min(pass, expected.size() - 1)];
+      if (pass >= pass_radii_.size()) {
+        bench_.fail(describe(job, label_) + ": expected " + std::to_string(expected.size()) + " passes, observed " +
+                    std::to_string(pass_radii_.size()));
+        return false;
+      }
+      for (int x = 0; x < job.window.layers * geometry.per_layer; ++x)
+        if (pass_radii_[pass][static_cast<size_t>(x)] != want[static_cast<size_t>(x)]) {
+          const int l = x / geometry.per_layer;
+          const int u = (x % geometry.per_layer) / geometry.slots;
+          const int s = x % geometry.slots;
+          bench_.fail(describe(job, label_) + ": after pass " + std::to_string(pass + 1) + " detector " +
+                      position(l, u, s) + " expected radius " + std::to_string(want[static_cast<size_t>(x)]) +
+                      ", observed " + std::to_string(pass_radii_[pass][static_cast<size_t>(x)]));
+          return false;
+        }
+      ++passes_compared_;
+    }
+    return true;
   }
 
   // A whole layer per read, detector (u, s) at bit u * 8 + s of each half. The
@@ -704,6 +884,10 @@ class Driver {
   uint64_t last_list_write_ = 0;
   uint64_t union_pairs_ = 0;
   uint64_t recheck_full_cycles_ = 0;
+  bool check_passes_ = false;
+  uint64_t passes_compared_ = 0;
+  std::vector<uint8_t> shadow_;
+  std::vector<std::vector<uint8_t>> pass_radii_;
 };
 
 // Stimulus
@@ -1012,6 +1196,7 @@ bool run_two_patch_modes(Driver& driver, Growth& bench) {
 // is tried in every direction that reaches it, from either side of the seam and from layer 2 below.
 bool run_merge_boundary(Driver& driver, Growth& bench) {
   const int d = 3;
+  driver.check_passes(true);
   int cases = 0;
   for (int type = 0; type < 2; ++type) {
     Job base = two_patch_job(d, type, true, 6, 1, 4);
@@ -1060,6 +1245,7 @@ bool run_merge_boundary(Driver& driver, Growth& bench) {
 // weights run into later passes.
 bool run_fold(Driver& driver, Growth& bench) {
   std::mt19937_64 random(1201);
+  driver.check_passes(true);
   for (int d : {7, 11}) {
     const int rows = 2 * d + 2;
     for (int u = 0; u + 12 < rows; ++u) {
@@ -1104,6 +1290,10 @@ bool run_fold(Driver& driver, Growth& bench) {
       if (!driver.run(job, "fold dense d " + std::to_string(d) + " job " + std::to_string(index))) return false;
     }
   }
+  std::printf("fold: radii compared after %llu passes\n", static_cast<unsigned long long>(driver.passes_compared()));
+  if (driver.passes_compared() < 200)
+    bench.fail("fold: expected radii compared after at least 200 passes, observed " +
+               std::to_string(driver.passes_compared()));
   return !bench.failed();
 }
 

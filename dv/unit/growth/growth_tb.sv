@@ -87,7 +87,15 @@ module growth_tb #(
     input  logic [VADDR_W-1:0] rc_addr,
     output logic        rc_idle,
     output logic        union_pair,
-    output logic        recheck_full
+    output logic        recheck_full,
+    output logic        pass_end,
+    output logic        radius_wr_valid,
+    output logic [LAYER_W-1:0] radius_wr_layer_quotient,
+    output logic [ 1:0] radius_wr_layer_remainder,
+    output logic [ROW_W-1:0] radius_wr_row_quotient,
+    output logic [ 1:0] radius_wr_row_remainder,
+    output logic [SLOTS-1:0] radius_wr_mask,
+    output logic [7*SLOTS-1:0] radius_wr_data
 );
 
   // growth to union-find
@@ -126,6 +134,16 @@ module growth_tb #(
        !growth.issue.g_lane[0].lane.recheck_space) ||
       (growth.issue.g_lane[1].lane.emit_have && growth.issue.g_lane[1].lane.emit_recheck &&
        !growth.issue.g_lane[1].lane.recheck_space);
+
+  // end of each pass and the radius write port, for the radii after every pass
+  assign pass_end = growth.pass_finish;
+  assign radius_wr_valid = growth.mem_wr_valid;
+  assign radius_wr_layer_quotient = growth.mem_wr_layer_quotient;
+  assign radius_wr_layer_remainder = growth.mem_wr_layer_remainder;
+  assign radius_wr_row_quotient = growth.mem_wr_row_quotient;
+  assign radius_wr_row_remainder = growth.mem_wr_row_remainder;
+  assign radius_wr_mask = growth.mem_wr_mask;
+  assign radius_wr_data = growth.mem_wr_data;
 
   mq_growth #(
       .D_MAX(D_MAX),
