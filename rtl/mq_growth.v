@@ -232,9 +232,14 @@ module mq_growth (
   input wire [MQ_VADDR_W-1:0] rc_addr;
   output wire rc_idle;
 
-  // Live geometry of the job
-  wire [MQ_SLOT_W-1:0] last_slot = cfg_distance[MQ_SLOT_W:1] - 1'b1;
-  wire [MQ_ROW_W-1:0] last_row = cfg_distance[MQ_ROW_W-1:0];
+  // Live geometry of the job. In two-patch mode M has d + 1 rows of d slots
+  // and O has 2d + 2 rows of (d - 1) / 2 slots.
+  wire measured = (LSX != 0) && job_measured;
+  wire other = (LSX != 0) && cfg_two_patches && !job_measured;
+  wire [MQ_SLOT_W-1:0] last_slot = measured ? cfg_distance[MQ_SLOT_W-1:0] - 1'b1 :
+      cfg_distance[MQ_SLOT_W:1] - 1'b1;
+  wire [MQ_ROW_W-1:0] last_row = other ? {cfg_distance[MQ_ROW_W-2:0], 1'b1} :
+      cfg_distance[MQ_ROW_W-1:0];
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   // Engine state
@@ -320,6 +325,7 @@ module mq_growth (
   wire [1:0] fill_layer_remainder;
   wire [MQ_ROW_W-1:0] fill_row_quotient;
   wire [1:0] fill_row_remainder;
+  wire [MQ_SLOTS-1:0] fill_mask;
   wire [WORD_W-1:0] fill_data;
 
   wire tracker_verdict_valid;
@@ -344,6 +350,7 @@ module mq_growth (
   ) frontier (
       .clk(clk),
       .rst_n(rst_n),
+      .measured(job_measured),
       .last_slot(last_slot),
       .last_row(last_row),
       .top_layer(top_layer),
@@ -431,6 +438,9 @@ module mq_growth (
       .rst_n(rst_n),
       .cfg_distance(cfg_distance),
       .job_type(job_type),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
@@ -516,6 +526,8 @@ module mq_growth (
   ) load (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_two_patches(cfg_two_patches),
+      .job_measured(job_measured),
       .last_slot(last_slot),
       .last_row(last_row),
       .top_layer(top_layer),
@@ -542,6 +554,7 @@ module mq_growth (
       .fill_layer_remainder(fill_layer_remainder),
       .fill_row_quotient(fill_row_quotient),
       .fill_row_remainder(fill_row_remainder),
+      .fill_mask(fill_mask),
       .fill_data(fill_data)
   );
 
@@ -553,6 +566,10 @@ module mq_growth (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_distance(cfg_distance),
+      .cfg_two_patches(cfg_two_patches),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
@@ -563,6 +580,7 @@ module mq_growth (
       .fill_layer_remainder(fill_layer_remainder),
       .fill_row_quotient(fill_row_quotient),
       .fill_row_remainder(fill_row_remainder),
+      .fill_mask(fill_mask),
       .fill_data(fill_data),
       .clear_select(state_reg == S_CLEAR),
       .clear_valid(clear_valid),
@@ -801,9 +819,5 @@ module mq_growth (
       end
     end
   end
-
-
-  // Two-patch ports, not used by this unit yet
-  wire unused_two_patch_ports = ^{cfg_two_patches, job_measured, job_merge_layer, job_split_layer};
 
 endmodule

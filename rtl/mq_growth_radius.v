@@ -5,6 +5,10 @@ module mq_growth_radius (
     clk,
     rst_n,
     cfg_distance,
+    cfg_two_patches,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     job_layers,
     job_top_open,
     job_bottom_open,
@@ -15,6 +19,7 @@ module mq_growth_radius (
     fill_layer_remainder,
     fill_row_quotient,
     fill_row_remainder,
+    fill_mask,
     fill_data,
     clear_select,
     clear_valid,
@@ -70,6 +75,10 @@ module mq_growth_radius (
   input wire clk;
   input wire rst_n;
   input wire [MQ_D_W-1:0] cfg_distance;
+  input wire cfg_two_patches;
+  input wire job_measured;
+  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  input wire [MQ_MLAYER_W-1:0] job_split_layer;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
   input wire job_bottom_open;
@@ -81,6 +90,7 @@ module mq_growth_radius (
   input wire [1:0] fill_layer_remainder;
   input wire [MQ_ROW_W-1:0] fill_row_quotient;
   input wire [1:0] fill_row_remainder;
+  input wire [MQ_SLOTS-1:0] fill_mask;
   input wire [WORD_W-1:0] fill_data;
 
   input wire clear_select;
@@ -131,6 +141,23 @@ module mq_growth_radius (
 
   integer direction;
 
+  localparam integer LOW_HALF_I = (1 << MQ_PATCH_SLOTS) - 1;
+  localparam integer HIGH_HALF_I = LOW_HALF_I << MQ_FOLD_SLOT;
+  localparam [MQ_SLOTS-1:0] LOW_HALF = LOW_HALF_I[MQ_SLOTS-1:0];
+  localparam [MQ_SLOTS-1:0] HIGH_HALF = HIGH_HALF_I[MQ_SLOTS-1:0];
+  localparam [MQ_ROW_W-1:0] FOLD_QUOTIENT = MQ_PATCH_ROWS / 3;
+
+  // The mem build has one stride and no fold
+  wire fold = (LSX != 0) && cfg_two_patches && !job_measured;
+
+  // Whole-row writes of the clear phase keep to the half of their row
+  reg [MQ_SLOTS-1:0] clear_row_mask;
+
+  always @(*) begin
+    clear_row_mask = {MQ_SLOTS{1'b1}};
+    if (fold) clear_row_mask = (clear_row_quotient >= FOLD_QUOTIENT) ? HIGH_HALF : LOW_HALF;
+  end
+
   // Radius clears. A clear is one masked entry write in the cycle after
   // rc_valid, and the write port is free during the peel phase.
   wire [MQ_LAYER_W-1:0] clear_layer;
@@ -145,6 +172,7 @@ module mq_growth_radius (
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) clear_locate (
+      .measured(job_measured),
       .addr(rc_addr),
       .layer(clear_layer),
       .layer_quotient(clear_entry_layer_quotient),
@@ -183,9 +211,13 @@ module mq_growth_radius (
 
   integer slot;
 
+  wire clear_write_half = (LSX != 0) && (clear_write_row_quotient_reg >= FOLD_QUOTIENT);
+  wire [MQ_SLOT_W-1:0] clear_write_entry = clear_write_half ?
+      clear_write_slot_reg + MQ_FOLD_SLOT[MQ_SLOT_W-1:0] : clear_write_slot_reg;
+
   always @(*) begin
     for (slot = 0; slot < MQ_SLOTS; slot = slot + 1) begin
-      clear_write_mask[slot] = (clear_write_slot_reg == slot[MQ_SLOT_W-1:0]);
+      clear_write_mask[slot] = (clear_write_entry == slot[MQ_SLOT_W-1:0]);
     end
   end
 
@@ -205,6 +237,7 @@ module mq_growth_radius (
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) peel_locate (
+      .measured(job_measured),
       .addr(nb_addr),
       .layer(peel_layer),
       .layer_quotient(peel_layer_quotient),
@@ -288,7 +321,7 @@ module mq_growth_radius (
       mem_wr_layer_remainder = fill_layer_remainder;
       mem_wr_row_quotient = fill_row_quotient;
       mem_wr_row_remainder = fill_row_remainder;
-      mem_wr_mask = {MQ_SLOTS{1'b1}};
+      mem_wr_mask = (LSX != 0) ? fill_mask : {MQ_SLOTS{1'b1}};
       mem_wr_data = fill_data;
     end else if (clear_select && clear_valid) begin
       mem_wr_valid = 1'b1;
@@ -296,7 +329,7 @@ module mq_growth_radius (
       mem_wr_layer_remainder = clear_layer_remainder;
       mem_wr_row_quotient = clear_row_quotient;
       mem_wr_row_remainder = clear_row_remainder;
-      mem_wr_mask = {MQ_SLOTS{1'b1}};
+      mem_wr_mask = clear_row_mask;
       mem_wr_data = {WORD_W{1'b0}};
     end else if (clear_write_reg) begin
       mem_wr_valid = 1'b1;
@@ -318,8 +351,13 @@ module mq_growth_radius (
   reg [MQ_DIRS-1:0] peel_mask_reg[0:1];
   reg [MQ_DIRS-1:0] peel_erased_mask_reg[0:1];
   reg [MQ_NBR_W-1:0] peel_neighbour;
+  reg [MQ_NBR_MODES_W-1:0] peel_neighbour_modes;
   reg [MQ_DIRS-1:0] peel_mask_next;
   reg [MQ_DIRS-1:0] peel_erased_mask_next;
+  wire measured = (LSX != 0) && job_measured;
+  wire [MQ_MODES_W-1:0] peel_modes = mq_layer_modes(
+      peel_layer_reg, job_merge_layer, job_split_layer
+  );
 
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
@@ -333,10 +371,30 @@ module mq_growth_radius (
         peel_slot_reg,
         direction[MQ_DIR_W-1:0]
       );
-      peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
-      // bottom-boundary edges keep the erased bit of their layer-0 far end
-      peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
-          (!peel_neighbour[MQ_NBR_W-2] || MQ_DIRS_BELOW[direction]);
+      peel_neighbour_modes = mq_neighbour_modes(
+        cfg_distance,
+        job_layers,
+        job_top_open,
+        job_bottom_open,
+        measured,
+        peel_modes,
+        peel_layer_reg,
+        peel_row_reg,
+        peel_slot_reg,
+        direction[MQ_DIR_W-1:0]
+      );
+      // bottom-boundary and merge-boundary edges keep the erased bit of the
+      // detector they replace
+      if (LSX != 0) begin
+        peel_mask_next[direction] = peel_neighbour_modes[MQ_NBR_MODES_W-1] &&
+            !peel_neighbour_modes[MQ_NBR_MODES_W-2];
+        peel_erased_mask_next[direction] = peel_mask_next[direction] ||
+            mq_far_erased_used(peel_neighbour_modes, direction[MQ_DIR_W-1:0]);
+      end else begin
+        peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
+        peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
+            (!peel_neighbour[MQ_NBR_W-2] || MQ_DIRS_BELOW[direction]);
+      end
     end
   end
 
