@@ -3,7 +3,9 @@
 // banks by class, row parity and slot parity. A lane read fetches its own word
 // and its two south neighbours in the class of its layer and the class above,
 // which always fall in different banks, and picks each of the ten weights from
-// one field. An APB write replaces its field through the write mask.
+// one field. An APB write replaces its field through the write mask. In
+// two-patch mode each half of a word follows its type's role, and O rows from
+// MQ_PATCH_ROWS on are folded into the upper slots of the rows below.
 module mq_weight_table (
     clk,
     rst_n,
@@ -58,6 +60,13 @@ module mq_weight_table (
   localparam [ADDR_W-1:0] LAST_WORD = DEPTH_MAX[ADDR_W-1:0] - 1'b1;
   localparam [MQ_ROW_W:0] ROWS = MQ_ROWS[MQ_ROW_W:0];
   localparam [MQ_SLOT_W:0] SLOTS = MQ_SLOTS[MQ_SLOT_W:0];
+
+  // folded O rows, lsx build only
+  localparam FOLD = LSX != 0;
+  localparam [MQ_ROW_W:0] FOLD_ROW = MQ_PATCH_ROWS[MQ_ROW_W:0];
+  localparam [MQ_ROW_W-1:0] FOLD_ROW_HALF = MQ_PATCH_ROWS[MQ_ROW_W:1];
+  localparam [MQ_SLOT_W:0] FOLD_SLOT = MQ_FOLD_SLOT[MQ_SLOT_W:0];
+  localparam [MQ_SLOT_W-1:0] FOLD_SLOT_HALF = MQ_FOLD_SLOT[MQ_SLOT_W:1];
 
   // WEIGHT_ADDR fields
   localparam WT_ADDR_W = 15;
@@ -136,15 +145,30 @@ module mq_weight_table (
   wire [MQ_ROW_W:0] south_row = {1'b0, wrd_row} + 1'b1;
   wire [MQ_SLOT_W:0] east_slot = {1'b0, wrd_slot} + {{MQ_SLOT_W{1'b0}}, !lane_odd};
   wire east_odd = east_slot[0];
+
+  // Fold. Each word computes it from its own row, so a lane in row 11 can
+  // read its own word unfolded and its south words folded.
+  wire own_fold = FOLD && ({1'b0, wrd_row} >= FOLD_ROW);
+  wire south_fold = FOLD && (south_row >= FOLD_ROW);
+  wire [MQ_SLOT_W:0] east_place = south_fold ? east_slot + FOLD_SLOT : east_slot;
+  wire [MQ_ROW_W-1:0] own_row_half = own_fold ? (wrd_row >> 1) - FOLD_ROW_HALF : wrd_row >> 1;
+  wire [MQ_ROW_W-1:0] south_row_half = south_fold ? south_row[MQ_ROW_W:1] - FOLD_ROW_HALF : south_row[MQ_ROW_W:1];
+  wire [MQ_SLOT_W-1:0] own_slot_half = own_fold ? (wrd_slot >> 1) + FOLD_SLOT_HALF : wrd_slot >> 1;
+
+  // The bottom M row of d = 11 has south words in row 12, which would fold
+  // past the last slot, so both south reads check the slot after the fold.
   wire south_in_range = south_row < ROWS;
-  wire east_in_range = east_slot < SLOTS;
-  wire west_in_range = east_slot != {(MQ_SLOT_W + 1) {1'b0}};
-  wire [MQ_SLOT_W-1:0] east_half = east_slot[MQ_SLOT_W:1];
+  wire east_in_range = east_place < SLOTS;
+  wire west_in_range = (east_slot != {(MQ_SLOT_W + 1) {1'b0}}) && (!FOLD || (east_place <= SLOTS));
+  wire [MQ_SLOT_W-1:0] east_half = east_place[MQ_SLOT_W:1];
   wire [MQ_SLOT_W-1:0] odd_south_half = east_half - {{(MQ_SLOT_W - 1) {1'b0}}, !east_odd};
 
-  wire [ADDR_W-1:0] own_addr = word_address(wrd_row >> 1, wrd_slot >> 1);
-  wire [ADDR_W-1:0] south_even_addr = word_address(south_row[MQ_ROW_W:1], east_half);
-  wire [ADDR_W-1:0] south_odd_addr = word_address(south_row[MQ_ROW_W:1], odd_south_half);
+  wire [ADDR_W-1:0] own_addr = word_address(own_row_half, own_slot_half);
+  wire [ADDR_W-1:0] south_even_addr = word_address(south_row_half, east_half);
+  wire [ADDR_W-1:0] south_odd_addr = word_address(south_row_half, odd_south_half);
+
+  // role of the lane's type, M is X for an XX merge
+  wire lane_measured = FOLD && cfg_two_patches && (wrd_type ^ cfg_merge_xx);
 
   // Lane read, cycle 1: bank selects
   reg lane_valid_reg;
@@ -156,7 +180,8 @@ module mq_weight_table (
   reg lane_east_odd_reg;
   reg lane_west_bound_reg;
   reg lane_east_bound_reg;
-  wire [MQ_SLOT_W:0] last_slot = cfg_distance[MQ_SLOT_W+1:1] - 1'b1;
+  wire [MQ_SLOT_W:0] patch_last_slot = cfg_distance[MQ_SLOT_W+1:1] - 1'b1;
+  wire [MQ_SLOT_W:0] last_slot = lane_measured ? cfg_distance[MQ_SLOT_W:0] - 1'b1 : patch_last_slot;
 
   always @(posedge clk) begin
     if (!rst_n) lane_valid_reg <= 1'b0;
@@ -305,20 +330,31 @@ module mq_weight_table (
     access_high_wide[WT_INDEX_W-1:0] = access_high;
   end
 
+  // Ranges of the entry's role. M has a < d, b <= 2d, u <= d and s < d, O has
+  // a <= 2d, b < d, u <= 2d + 1 and s <= (d - 3) / 2, and one patch has the
+  // one-patch ranges.
+  wire access_measured = FOLD && cfg_two_patches && (access_type ^ cfg_merge_xx);
+  wire access_other = FOLD && cfg_two_patches && !access_measured;
+  wire [WT_INDEX_W:0] distance_twice = {distance_wide[WT_INDEX_W-1:0], 1'b0};
+  wire [WT_INDEX_W:0] column_limit = access_measured ? distance_twice : distance_wide - 1'b1;
+  wire [WT_INDEX_W:0] high_limit = access_other ? distance_twice + 1'b1 : distance_wide;
+  wire [WT_INDEX_W:0] low_limit = access_measured ? distance_twice + 1'b1 : distance_wide;
+  wire [WT_INDEX_W:0] row_last = access_other ? distance_twice + 1'b1 : distance_wide;
+  wire [WT_INDEX_W:0] slot_last = access_measured ? distance_wide - 1'b1 : (distance_wide - THREE) >> 1;
+
   always @(*) begin
     decode_west_case = access_high[0] == access_low[0];
-    decode_owner_below = decode_west_case ? ({1'b0, access_low} != distance_wide - 1'b1) : (access_low != 0);
+    decode_owner_below = decode_west_case ? ({1'b0, access_low} != column_limit) : (access_low != 0);
     decode_ok = (access_class != 2'd3) && (access_kind != 2'd3);
     decode_row = {(WT_INDEX_W + 1) {1'b0}};
     decode_field = FIELD_DN;
     decode_slot = {(MQ_SLOT_W + 1) {1'b0}};
     if (access_kind == KIND_TIME) begin
-      decode_ok = decode_ok && ({1'b0, access_high} <= distance_wide) &&
-          ({1'b0, access_low} <= (distance_wide - THREE) >> 1);
+      decode_ok = decode_ok && ({1'b0, access_high} <= row_last) && ({1'b0, access_low} <= slot_last);
       decode_row = {1'b0, access_high};
       decode_slot = access_low[MQ_SLOT_W:0];
     end else begin
-      decode_ok = decode_ok && ({1'b0, access_high} < distance_wide) && ({1'b0, access_low} < distance_wide);
+      decode_ok = decode_ok && ({1'b0, access_high} < high_limit) && ({1'b0, access_low} < low_limit);
       if (decode_owner_below) begin
         // the detector in row a + 1 has this qubit as NW or NE
         decode_row = {1'b0, access_high} + 1'b1;
@@ -356,7 +392,12 @@ module mq_weight_table (
   reg [HALF_W-1:0] access_hold_reg;
   reg wt_rsp_valid_reg;
   reg [MQ_WEIGHT_W-1:0] wt_rsp_data_reg;
-  wire [ADDR_W-1:0] decode_word = word_address(decode_row[MQ_ROW_W:1], decode_slot[MQ_SLOT_W:1]);
+  // fold of an O entry
+  localparam [WT_INDEX_W:0] FOLD_ENTRY_ROW = MQ_PATCH_ROWS[WT_INDEX_W:0];
+  wire decode_fold = FOLD && (decode_row >= FOLD_ENTRY_ROW);
+  wire [WT_INDEX_W:0] place_row = decode_fold ? decode_row - FOLD_ENTRY_ROW : decode_row;
+  wire [MQ_SLOT_W:0] place_slot = decode_fold ? decode_slot + FOLD_SLOT : decode_slot;
+  wire [ADDR_W-1:0] decode_word = word_address(place_row[MQ_ROW_W:1], place_slot[MQ_SLOT_W:1]);
   wire [MQ_WEIGHT_W-1:0] hold_fields[0:FIELDS-1];
 
   generate
@@ -402,7 +443,7 @@ module mq_weight_table (
     end
     if (access_state_reg == ACCESS_DECODE) begin
       access_ok_reg <= decode_ok;
-      access_bank_reg <= {access_class, decode_row[0], decode_slot[0]};
+      access_bank_reg <= {access_class, place_row[0], place_slot[0]};
       access_type_reg <= access_type;
       access_word_reg <= decode_word;
       access_field_reg <= decode_field + (access_type ? FIELDS_WIDE : {(FIELD_W + 1) {1'b0}});
@@ -493,9 +534,5 @@ module mq_weight_table (
   assign wt_rsp_valid = wt_rsp_valid_reg;
   assign wt_rsp_data  = wt_rsp_data_reg;
   assign wt_init_busy = init_busy_reg;
-
-
-  // Two-patch ports, not used by this unit yet
-  wire unused_two_patch_ports = ^{cfg_two_patches, cfg_merge_xx};
 
 endmodule
