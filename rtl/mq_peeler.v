@@ -258,6 +258,8 @@ module mq_peeler (
   ) scan (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_two_patches(cfg_two_patches),
+      .job_measured(job_measured),
       .top_layer(top_layer),
       .start((state_reg == ST_IDLE) && peel_start),
       .list_overflow(dl_overflow),
@@ -302,6 +304,7 @@ module mq_peeler (
   wire [MQ_SLOT_W-1:0] nt_slot;
   wire [MQ_DIRS-1:0] nt_exists;
   wire [MQ_DIRS-1:0] nt_boundary;
+  wire [MQ_DIRS-1:0] nt_erased_used;
   wire [MQ_VADDR_W-1:0] nt_addr;
   wire [MQ_DIR_W-1:0] step_dir;
   wire [MQ_LAYER_W-1:0] step_layer;
@@ -318,6 +321,9 @@ module mq_peeler (
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
       .conv_start(conv_start),
       .conv_addr(prefetch_issue ? prefetch_addr : x_addr_reg),
       .conv_load(claim_next),
@@ -340,6 +346,7 @@ module mq_peeler (
       .nt_slot(nt_slot),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
+      .nt_erased_used(nt_erased_used),
       .nt_addr(nt_addr),
       .step_dir(step_dir),
       .step_layer(step_layer),
@@ -370,6 +377,7 @@ module mq_peeler (
       .LSX  (LSX)
   ) node (
       .clk(clk),
+      .job_measured(job_measured),
       .state(state_reg),
       .probe_issue(probe_issue),
       .nb_back_engine(nb_back_engine),
@@ -385,6 +393,7 @@ module mq_peeler (
       .ra_tag_dir(ra_tag_dir_reg[1]),
       .nt_exists(nt_exists),
       .nt_boundary(nt_boundary),
+      .nt_erased_used(nt_erased_used),
       .nt_odd(nt_row[0]),
       .nt_addr(nt_addr),
       .x_dir(x_dir),
@@ -550,6 +559,7 @@ module mq_peeler (
   ) walk (
       .clk(clk),
       .rst_n(rst_n),
+      .job_measured(job_measured),
       .state(state_reg),
       .walk_start((state_reg == ST_POP) && (count_reg == 0)),
       .walk_search(walk_search_reg),
@@ -1053,9 +1063,5 @@ module mq_peeler (
   assign sl_write = sl_write_next;
   assign sl_index = sl_index_next;
   assign sl_wdata = sl_wdata_next;
-
-
-  // Two-patch ports, not used by this unit yet
-  wire unused_two_patch_ports = ^{cfg_two_patches, job_measured, job_merge_layer, job_split_layer};
 
 endmodule

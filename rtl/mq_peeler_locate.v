@@ -7,7 +7,9 @@
 // register sets, so the search can fill the next detector's table while the
 // current one is still in use and swap the two when it moves on. Far ends are
 // not kept. The step output derives the coordinates of one of them at a time
-// from the selected set.
+// from the selected set. In the lsx build an M job of two-patch mode has rows
+// of MQ_SLOTS, so its row comes from a second reciprocal, and the table takes
+// the layer modes of the job.
 module mq_peeler_locate (
     clk,
     rst_n,
@@ -15,6 +17,9 @@ module mq_peeler_locate (
     job_layers,
     job_top_open,
     job_bottom_open,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     conv_start,
     conv_addr,
     conv_load,
@@ -37,6 +42,7 @@ module mq_peeler_locate (
     nt_slot,
     nt_exists,
     nt_boundary,
+    nt_erased_used,
     nt_addr,
     step_dir,
     step_layer,
@@ -99,12 +105,27 @@ module mq_peeler_locate (
   localparam [MQ_VADDR_W-1:0] VPL_C = MQ_VPL[MQ_VADDR_W-1:0];
   localparam [REM_W-1:0] SLOTS_C = MQ_PATCH_SLOTS[REM_W-1:0];
 
+  // rows of an M job, lsx build only
+  localparam MEASURED_ROWS = LSX != 0;
+  localparam WIDE_TZ = trailing_zeros(MQ_SLOTS);
+  localparam WIDE_DIV = MQ_SLOTS >> WIDE_TZ;
+  localparam WIDE_IN_W = REM_W - WIDE_TZ;
+  localparam WIDE_SHIFT = reciprocal_shift(WIDE_DIV, (MQ_VPL - 1) >> WIDE_TZ);
+  localparam WIDE_MUL = ((1 << WIDE_SHIFT) + WIDE_DIV - 1) / WIDE_DIV;
+  localparam WIDE_MUL_W = $clog2(WIDE_MUL + 1);
+  localparam WIDE_PROD_W = WIDE_IN_W + WIDE_MUL_W;
+  localparam [WIDE_MUL_W-1:0] WIDE_MUL_C = WIDE_MUL[WIDE_MUL_W-1:0];
+  localparam [REM_W-1:0] WIDE_SLOTS_C = MQ_SLOTS[REM_W-1:0];
+
   input wire clk;
   input wire rst_n;
   input wire [MQ_D_W-1:0] cfg_distance;
   input wire [MQ_LAYER_W-1:0] job_layers;
   input wire job_top_open;
   input wire job_bottom_open;
+  input wire job_measured;
+  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
+  input wire [MQ_MLAYER_W-1:0] job_split_layer;
 
   input wire conv_start;
   input wire [MQ_VADDR_W-1:0] conv_addr;
@@ -129,6 +150,7 @@ module mq_peeler_locate (
   output wire [MQ_SLOT_W-1:0] nt_slot;
   output wire [MQ_DIRS-1:0] nt_exists;
   output wire [MQ_DIRS-1:0] nt_boundary;
+  output wire [MQ_DIRS-1:0] nt_erased_used;
   output wire [MQ_VADDR_W-1:0] nt_addr;
 
   input wire [MQ_DIR_W-1:0] step_dir;
@@ -156,8 +178,12 @@ module mq_peeler_locate (
   wire [REM_W-1:0] layer_rem = conv_addr_reg - layer_start[REM_W-1:0];
   wire [ROW_PROD_W-1:0] row_prod = {{ROW_MUL_W{1'b0}}, layer_rem[REM_W-1:ROW_TZ]} * {{ROW_IN_W{1'b0}}, ROW_MUL_C};
   wire [ROW_PROD_W-1:0] row_quotient_full = row_prod >> ROW_SHIFT;
-  wire [MQ_ROW_W-1:0] row_quotient = row_quotient_full[MQ_ROW_W-1:0];
-  wire [REM_W-1:0] row_start = {{(REM_W - MQ_ROW_W) {1'b0}}, row_quotient} * SLOTS_C;
+  wire [WIDE_PROD_W-1:0] wide_prod = {{WIDE_MUL_W{1'b0}}, layer_rem[REM_W-1:WIDE_TZ]} * {{WIDE_IN_W{1'b0}}, WIDE_MUL_C};
+  wire [WIDE_PROD_W-1:0] wide_quotient_full = wide_prod >> WIDE_SHIFT;
+  wire conv_wide = MEASURED_ROWS && job_measured;
+  wire [MQ_ROW_W-1:0] row_quotient = conv_wide ? wide_quotient_full[MQ_ROW_W-1:0] : row_quotient_full[MQ_ROW_W-1:0];
+  wire [REM_W-1:0] row_start = conv_wide ? {{(REM_W - MQ_ROW_W) {1'b0}}, row_quotient} * WIDE_SLOTS_C :
+      {{(REM_W - MQ_ROW_W) {1'b0}}, row_quotient} * SLOTS_C;
   wire [MQ_SLOT_W-1:0] slot_rem = layer_rem[MQ_SLOT_W-1:0] - row_start[MQ_SLOT_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -220,7 +246,8 @@ module mq_peeler_locate (
       nt_layer_reg[nt_start_set] <= nt_layer_next;
       nt_row_reg[nt_start_set] <= nt_row_next;
       nt_slot_reg[nt_start_set] <= nt_slot_next;
-      nt_addr_reg[nt_start_set] <= mq_vaddr(nt_layer_next, nt_row_next, nt_slot_next);
+      nt_addr_reg[nt_start_set] <= conv_wide ? mq_vaddr_stride(1'b1, nt_layer_next, nt_row_next, nt_slot_next) :
+          mq_vaddr(nt_layer_next, nt_row_next, nt_slot_next);
     end
   end
 
@@ -238,22 +265,61 @@ module mq_peeler_locate (
     end
   endfunction
 
+  // Modes of the fill layer and its two neighbours
+  wire [MQ_MODES_W-1:0] fill_modes = mq_layer_modes(fill_layer, job_merge_layer, job_split_layer);
+
   generate
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin : g_nt
       localparam [MQ_DIR_W-1:0] DIR = direction;
       reg exists_reg[0:1];
       reg boundary_reg[0:1];
-      // only the flags are kept
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [MQ_NBR_W-1:0] info = mq_neighbour(
-          cfg_distance, job_layers, job_top_open, job_bottom_open, fill_layer, fill_row, fill_slot, DIR
-      );
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire fill_exists;
+      wire fill_boundary;
+
+      if (LSX != 0) begin : g_modes
+        reg erased_used_reg[0:1];
+        // only the flags are kept
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [MQ_NBR_MODES_W-1:0] info = mq_neighbour_modes(
+            cfg_distance,
+            job_layers,
+            job_top_open,
+            job_bottom_open,
+            job_measured,
+            fill_modes,
+            fill_layer,
+            fill_row,
+            fill_slot,
+            DIR
+        );
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        // The far erased bit counts on an edge between two detectors and on a
+        // boundary edge that replaces one.
+        always @(posedge clk) begin
+          if (nt_stage_reg == 2'd2) erased_used_reg[nt_target_reg] <= !info[MQ_NBR_MODES_W-2] || mq_far_erased_used(info, DIR);
+        end
+
+        assign fill_exists = info[MQ_NBR_MODES_W-1];
+        assign fill_boundary = info[MQ_NBR_MODES_W-2];
+        assign nt_erased_used[direction] = erased_used_reg[nt_select_reg];
+      end else begin : g_one_patch
+        // only the flags are kept
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [MQ_NBR_W-1:0] info = mq_neighbour(
+            cfg_distance, job_layers, job_top_open, job_bottom_open, fill_layer, fill_row, fill_slot, DIR
+        );
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign fill_exists = info[MQ_NBR_W-1];
+        assign fill_boundary = info[MQ_NBR_W-2];
+        assign nt_erased_used[direction] = 1'b1;
+      end
 
       always @(posedge clk) begin
         if (nt_stage_reg == 2'd2) begin
-          exists_reg[nt_target_reg] <= info[MQ_NBR_W-1];
-          boundary_reg[nt_target_reg] <= info[MQ_NBR_W-2];
+          exists_reg[nt_target_reg] <= fill_exists;
+          boundary_reg[nt_target_reg] <= fill_boundary;
         end
       end
 
@@ -274,6 +340,13 @@ module mq_peeler_locate (
       cfg_distance, job_layers, job_top_open, job_bottom_open, nt_layer, nt_row, nt_slot, step_dir
   );
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The mem build has no layer modes.
+  generate
+    if (LSX == 0) begin : g_no_modes
+      wire unused_modes = ^{fill_modes, job_measured};
+    end
+  endgenerate
 
   assign step_layer = far_layer_of(nt_layer, step_info[MQ_ROW_W+MQ_SLOT_W+:2]);
   assign step_row = step_info[MQ_SLOT_W+:MQ_ROW_W];

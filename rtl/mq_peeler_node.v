@@ -7,9 +7,12 @@
 // the answers are evaluated, so the parent is masked out of the probes in the
 // cycle the word arrives. To keep that word out of the address sum, the lowest
 // and the second-lowest direction left are both turned into addresses ahead,
-// and the word only picks one of the two.
+// and the word only picks one of the two. In the lsx build the far erased bit
+// counts only where the neighbour table says it does, which covers the
+// merge-boundary edges of two-patch mode.
 module mq_peeler_node (
     clk,
+    job_measured,
     state,
     probe_issue,
     nb_back_engine,
@@ -25,6 +28,7 @@ module mq_peeler_node (
     ra_tag_dir,
     nt_exists,
     nt_boundary,
+    nt_erased_used,
     nt_odd,
     nt_addr,
     x_dir,
@@ -59,6 +63,7 @@ module mq_peeler_node (
   localparam [STATE_W-1:0] ST_PROBE = 5'd8;
 
   input wire clk;
+  input wire job_measured;
   input wire [STATE_W-1:0] state;
   input wire probe_issue;
 
@@ -75,6 +80,7 @@ module mq_peeler_node (
   input wire [MQ_DIR_W-1:0] ra_tag_dir;
   input wire [MQ_DIRS-1:0] nt_exists;
   input wire [MQ_DIRS-1:0] nt_boundary;
+  input wire [MQ_DIRS-1:0] nt_erased_used;
   input wire nt_odd;
   input wire [MQ_VADDR_W-1:0] nt_addr;
 
@@ -114,8 +120,12 @@ module mq_peeler_node (
   wire [MQ_DIRS-1:0] probe_base = probe_mask_reg & ~known_parent;
   wire [MQ_DIR_W-1:0] first_dir = mq_first_dir(probe_base);
   wire [MQ_DIR_W-1:0] second_dir = mq_first_dir(probe_base & ~mq_dir_bit(first_dir));
-  wire [MQ_VADDR_W-1:0] first_addr = nt_addr + mq_far_offset(nt_odd, first_dir);
-  wire [MQ_VADDR_W-1:0] second_addr = nt_addr + mq_far_offset(nt_odd, second_dir);
+  wire [MQ_VADDR_W-1:0] first_offset = (LSX != 0) ? mq_far_offset_stride(job_measured, nt_odd, first_dir) :
+      mq_far_offset(nt_odd, first_dir);
+  wire [MQ_VADDR_W-1:0] second_offset = (LSX != 0) ? mq_far_offset_stride(job_measured, nt_odd, second_dir) :
+      mq_far_offset(nt_odd, second_dir);
+  wire [MQ_VADDR_W-1:0] first_addr = nt_addr + first_offset;
+  wire [MQ_VADDR_W-1:0] second_addr = nt_addr + second_offset;
   wire skip_first = self_back && (ra_dir == first_dir);
 
   assign probe_dir = skip_first ? second_dir : first_dir;
@@ -138,6 +148,7 @@ module mq_peeler_node (
   wire [MQ_RADIUS_W-1:0] x_radius = x_self_reg[MQ_RADIUS_W-1:0];
   wire x_erased = x_self_reg[SELF_ERASED_BIT];
   wire unused_self = x_self_reg[SELF_W-1];
+  wire [MQ_DIRS-1:0] far_erased = (LSX != 0) ? x_erased_reg & nt_erased_used : x_erased_reg;
 
   // A boundary edge has no far end, so its far radius is taken as zero and the
   // same test serves both kinds of edge. An edge of weight 0 needs growth 1,
@@ -145,7 +156,7 @@ module mq_peeler_node (
   // needs one carry chain.
   always @(*) begin
     for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin
-      weight = (x_erased || x_erased_reg[dir]) ? {MQ_WEIGHT_W{1'b0}} : x_weights_reg[dir*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+      weight = (x_erased || far_erased[dir]) ? {MQ_WEIGHT_W{1'b0}} : x_weights_reg[dir*MQ_WEIGHT_W+:MQ_WEIGHT_W];
       far_radius = nt_boundary[dir] ? {MQ_RADIUS_W{1'b0}} : x_radius_reg[dir*MQ_RADIUS_W+:MQ_RADIUS_W];
       threshold = (weight == {MQ_WEIGHT_W{1'b0}}) ? {{(MQ_WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;
       margin = {2'b00, x_radius} + {2'b00, far_radius} + {2'b00, ~threshold} + 1'b1;

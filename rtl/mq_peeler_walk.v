@@ -11,6 +11,7 @@
 module mq_peeler_walk (
     clk,
     rst_n,
+    job_measured,
     state,
     walk_start,
     walk_search,
@@ -70,6 +71,7 @@ module mq_peeler_walk (
 
   input wire clk;
   input wire rst_n;
+  input wire job_measured;
   input wire [STATE_W-1:0] state;
   input wire walk_start;
   input wire walk_search;
@@ -222,7 +224,8 @@ module mq_peeler_walk (
     end
   end
 
-  wire [MQ_VADDR_W-1:0] move_sum = sum_base + mq_far_offset(sum_odd, sum_dir);
+  wire [MQ_VADDR_W-1:0] move_sum = sum_base + ((LSX != 0) ? mq_far_offset_stride(job_measured, sum_odd, sum_dir) :
+      mq_far_offset(sum_odd, sum_dir));
 
   always @(posedge clk) begin
     if (word_back || cached_return) down_addr_reg <= move_sum;

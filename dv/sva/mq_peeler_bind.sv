@@ -7,6 +7,10 @@ bind mq_peeler mq_peeler_checker #(
 ) peeler_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .cfg_two_patches(cfg_two_patches),
+    .job_measured (job_measured),
+    .job_merge_layer(job_merge_layer),
+    .job_split_layer(job_split_layer),
     .cfg_distance (cfg_distance),
     .job_layers   (job_layers),
     .job_top_open (job_top_open),

@@ -7,6 +7,10 @@ module mq_peeler_checker #(
 ) (
     clk,
     rst_n,
+    cfg_two_patches,
+    job_measured,
+    job_merge_layer,
+    job_split_layer,
     cfg_distance,
     job_layers,
     job_top_open,
@@ -55,6 +59,10 @@ module mq_peeler_checker #(
 
   input logic clk;
   input logic rst_n;
+  input logic cfg_two_patches;
+  input logic job_measured;
+  input logic [MQ_MLAYER_W-1:0] job_merge_layer;
+  input logic [MQ_MLAYER_W-1:0] job_split_layer;
   input logic [MQ_D_W-1:0] cfg_distance;
   input logic [MQ_LAYER_W-1:0] job_layers;
   input logic job_top_open;
@@ -183,9 +191,25 @@ module mq_peeler_checker #(
         $past(ra_valid[bank] && !ra_write[bank], 2) |-> ra_rvalid[bank]);
   end
 
+  // Last row and slot of the job's graph, wider for both roles of two-patch mode
+  int last_row;
+  int last_slot;
+  logic two_patch_job;
+
+  always_comb begin
+    two_patch_job = LSX != 0 && cfg_two_patches;
+    last_row = int'(cfg_distance);
+    last_slot = (int'(cfg_distance) - 3) / 2;
+    if (two_patch_job && job_measured) last_slot = int'(cfg_distance) - 1;
+    if (two_patch_job && !job_measured) last_row = 2 * int'(cfg_distance) + 1;
+  end
+
+  a_measured_only_with_two_patches :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_start && job_measured |-> two_patch_job);
+
   a_wrd_request_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrd_valid |-> int'(wrd_row) <= int'(cfg_distance) && int'(wrd_slot) <= (int'(cfg_distance) - 3) / 2 &&
+      wrd_valid |-> int'(wrd_row) <= last_row && int'(wrd_slot) <= last_slot &&
       wrd_class != 2'd3 && wrd_class_up != 2'd3);
 
   // Every read is answered after its fixed latency. The answer valids are
@@ -200,22 +224,26 @@ module mq_peeler_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3)
       $past(sl_valid && !sl_write, 2) |-> sl_rvalid);
 
-  // Correction edges
-  logic [MQ_NBR_W-1:0] ce_edge;
+  // Correction edges, on the graph of the job's role and layer modes
+  logic [MQ_NBR_MODES_W-1:0] ce_edge;
+  logic [MQ_MODES_W-1:0] ce_modes;
 
-  always_comb ce_edge = mq_neighbour(cfg_distance, job_layers, job_top_open, job_bottom_open, ce_layer, ce_row, ce_slot, ce_dir);
+  always_comb begin
+    ce_modes = mq_layer_modes(ce_layer, job_merge_layer, job_split_layer);
+    ce_edge = mq_neighbour_modes(cfg_distance, job_layers, job_top_open, job_bottom_open, job_measured && two_patch_job,
+                                 ce_modes, ce_layer, ce_row, ce_slot, ce_dir);
+  end
 
   a_ce_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ce_valid && !ce_ready |=> ce_valid && $stable({ce_layer, ce_row, ce_slot, ce_dir}));
 
   a_ce_edge_exists :
-  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> ce_edge[MQ_NBR_W-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> ce_edge[MQ_NBR_MODES_W-1]);
 
   a_ce_detector_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ce_valid |-> ce_layer < job_layers && int'(ce_row) <= int'(cfg_distance) &&
-      int'(ce_slot) <= (int'(cfg_distance) - 3) / 2);
+      ce_valid |-> ce_layer < job_layers && int'(ce_row) <= last_row && int'(ce_slot) <= last_slot);
 
   // Peel lengths from peel_start to peel_done, printed at the end of the run
   int unsigned peel_length;
