@@ -14,10 +14,16 @@ namespace {
 
 using Peeler = Bench<Vpeeler_tb>;
 
-// Window addressing at D_MAX = 17
-constexpr int kSlotStride = 8;
-constexpr int kLayerStride = 18 * kSlotStride;
-constexpr int kVertices = 34 * kLayerStride;
+// Window addressing at D_MAX = 17, or at D_MAX = 11 in the lsx build, where
+// an M job of two-patch mode has rows of D_MAX slots
+#ifndef MQ_PEELER_LSX
+#define MQ_PEELER_LSX 0
+#endif
+constexpr bool kLsx = MQ_PEELER_LSX != 0;
+constexpr int kDMax = kLsx ? 11 : 17;
+constexpr int kLayerStride = kLsx ? kDMax * (kDMax + 1) : (kDMax + 1) * ((kDMax - 1) / 2);
+constexpr int kVertices = 2 * kDMax * kLayerStride;
+constexpr int kLayerNotSeen = 2 * kDMax + 1;
 
 constexpr int kNeighbourLatency = 3;
 constexpr int kWeightLatency = 2;
@@ -49,7 +55,13 @@ constexpr double kErasureRates[] = {0.0, 0.0, 0.03, 0.15};
 constexpr double kReadyRates[] = {1.0, 0.8, 0.5, 0.2};
 constexpr int kUniformWeights[] = {1, 1, 0, 3, 15};
 
-int hardware_address(int l, int u, int s) { return l * kLayerStride + u * kSlotStride + s; }
+int row_stride(const mq::Window& window) {
+  return window.two_patches && window.measured ? kDMax : (kDMax - 1) / 2;
+}
+
+int hardware_address(const mq::Window& window, int l, int u, int s) {
+  return l * kLayerStride + u * row_stride(window) + s;
+}
 
 std::string edge_name(const mq::Edge& edge) {
   return "(" + std::to_string(edge.layer) + "," + std::to_string(edge.row) + "," +
@@ -75,12 +87,21 @@ struct Job {
   double ready_rate = 1.0;
   bool expect_fallback = false;
   bool list_overflow = false;
+  // two patches: the role's merge type and the job's signed merge and split layers
+  bool merge_xx = false;
+  int merge_layer = kLayerNotSeen;
+  int split_layer = kLayerNotSeen;
 
-  int detectors() const { return window.layers * mq::Geometry(window.d).per_layer; }
+  int detectors() const { return window.layers * mq::window_geometry(window).per_layer; }
 
   std::string describe() const {
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     std::string text = "window " + std::to_string(number) + " d=" + std::to_string(window.d) +
+                       (window.two_patches ? std::string(merge_xx ? " XX" : " ZZ") +
+                                                 " measured=" + std::to_string(window.measured) +
+                                                 " merge_layer=" + std::to_string(merge_layer) +
+                                                 " split_layer=" + std::to_string(split_layer)
+                                           : std::string()) +
                        " type=" + std::to_string(window.type) +
                        " layers=" + std::to_string(window.layers) +
                        " top_open=" + std::to_string(window.top_open) +
@@ -158,7 +179,7 @@ Job random_job(std::mt19937_64& random, int number, int distance) {
 // Cluster of every detector from the model's grown edges, -1 when free
 std::vector<int> clusters_of(const Job& job) {
   const mq::Window& window = job.window;
-  const mq::Geometry geometry(window.d);
+  const mq::Geometry geometry = mq::window_geometry(window);
   std::vector<int> parent(job.detectors());
   std::iota(parent.begin(), parent.end(), 0);
   auto find = [&](int x) {
@@ -220,7 +241,7 @@ bool has_shape(const Job& job, Shape shape) {
   // after the clear phase has written that row would bring the erased bit back.
   if (shape == Shape::kLastRootErasedRow) {
     const std::vector<int> cluster = clusters_of(job);
-    const mq::Geometry geometry(job.window.d);
+    const mq::Geometry geometry = mq::window_geometry(job.window);
     int last = -1;
     for (int x = 0; x < job.detectors(); ++x)
       if (job.window.events[x] || job.window.erasures[x]) last = x;
@@ -378,7 +399,7 @@ Job fully_grown_job(int number) {
 
 // Edges between two detectors of the window, by canonical name
 int detector_edges(const mq::Window& window) {
-  const mq::Geometry geometry(window.d);
+  const mq::Geometry geometry = mq::window_geometry(window);
   std::set<mq::Edge> edges;
   for (int l = 0; l < window.layers; ++l)
     for (int u = 0; u < geometry.rows; ++u)
@@ -400,7 +421,7 @@ class Memories {
   void load(std::mt19937_64& random, const Job& job) {
     job_ = &job;
     const mq::Window& window = job.window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     const int count = job.detectors();
 
     // Cluster members and their union-find words
@@ -501,19 +522,19 @@ class Memories {
   // Live detector of the job at a window address, as a dense model address
   int dense(int address) const {
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     const int l = address / kLayerStride;
-    const int u = address % kLayerStride / kSlotStride;
-    const int s = address % kSlotStride;
+    const int u = address % kLayerStride / row_stride(window);
+    const int s = address % kLayerStride % row_stride(window);
     if (l >= window.layers || u >= geometry.rows || s >= geometry.slots) return -1;
     return geometry.address(l, u, s);
   }
 
   int hardware(int dense_address) const {
-    const mq::Geometry geometry(job_->window.d);
+    const mq::Geometry geometry = mq::window_geometry(job_->window);
     const int l = dense_address / geometry.per_layer;
     const int rest = dense_address % geometry.per_layer;
-    return hardware_address(l, rest / geometry.slots, rest % geometry.slots);
+    return hardware_address(job_->window, l, rest / geometry.slots, rest % geometry.slots);
   }
 
   // {cluster flag, defect, erased, radius}
@@ -534,15 +555,27 @@ class Memories {
     const int x = dense(address);
     if (x < 0) return answer;
     const mq::Window& window = job_->window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     const int l = x / geometry.per_layer;
     const int u = x % geometry.per_layer / geometry.slots;
     const int s = x % geometry.slots;
     answer.self = radius_words_[x];
     for (int dir = 0; dir < mq::kDirections; ++dir) {
       int fl, fu, fs;
-      bool boundary;
-      if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) || boundary) continue;
+      mq::BoundaryKind kind = mq::kNotBoundary;
+      const bool exists = mq::neighbour_kind(window, l, u, s, dir, fl, fu, fs, kind);
+      // The lsx build's radius side gives the far erased bit of an edge that
+      // replaces a detector, and we leave junk in the other directions, which
+      // the peeler must mask itself.
+      const bool replaced = kind == mq::kBoundaryMerge || kind == mq::kBoundaryBottom;
+      if (kLsx && exists && replaced) {
+        answer.erased |= (radius_words_[geometry.address(fl, fu, fs)] >> 4 & 1) << dir;
+        continue;
+      }
+      if (!exists || kind != mq::kNotBoundary) {
+        if (kLsx) answer.erased |= static_cast<int>(junk_() & 1) << dir;
+        continue;
+      }
       const int y = geometry.address(fl, fu, fs);
       answer.radius |= static_cast<uint64_t>(radius_words_[y] & 0xf) << (4 * dir);
       answer.erased |= (radius_words_[y] >> 4 & 1) << dir;
@@ -553,8 +586,7 @@ class Memories {
   // Weights of directions 0 to 9 without erasure. Directions with no edge read 0,
   // the value most likely to expose a peeler that follows them.
   uint64_t weights(int type, int u, int s, int cls, int cls_up) const {
-    const int d = job_->window.d;
-    const mq::Geometry geometry(d);
+    const mq::Geometry geometry = mq::window_geometry(job_->window);
     if (u >= geometry.rows || s >= geometry.slots || cls > 2 || cls_up > 2) return 0;
     const auto& table = job_->weights.w[type];
     const int v = geometry.column(u, s);
@@ -566,7 +598,7 @@ class Memories {
       const bool west = dir == mq::kDirNW || dir == mq::kDirSW || dir == mq::kDirDNW ||
                         dir == mq::kDirUSW;
       const int far_column = west ? v - 1 : v + 1;
-      const bool inner = far_column >= 1 && far_column <= d - 1;
+      const bool inner = far_column >= 1 && far_column <= geometry.column_limit();
       switch (dir) {
         case mq::kDirNW: case mq::kDirNE: case mq::kDirSW: case mq::kDirSE:
           if (qubit) weight = table[cls][mq::kKindSpace][a][b];
@@ -589,6 +621,7 @@ class Memories {
     return word;
   }
 
+  bool erased_now(int x) const { return radius_words_[x] >> 4 & 1; }
   std::vector<uint16_t>& vertex_words() { return vertex_words_; }
   std::vector<uint8_t>& vertex_cleared() { return vertex_cleared_; }
   std::vector<uint32_t>& list() { return list_; }
@@ -608,6 +641,7 @@ class Memories {
   std::vector<int> defect_list_;
   int list_count_ = 0;
   bool list_overflow_ = false;
+  mutable std::mt19937_64 junk_{0x5eed3};
 };
 
 // A read answer due at a given clock edge
@@ -655,10 +689,14 @@ class Driver {
               bool& fallback, uint64_t reset_after = 0) {
     Vpeeler_tb& top = top_;
     const mq::Window& window = job.window;
-    const mq::Geometry geometry(window.d);
+    const mq::Geometry geometry = mq::window_geometry(window);
     std::uniform_real_distribution<double> chance(0.0, 1.0);
 
     memories_.load(random, job);
+    top.cfg_two_patches = window.two_patches;
+    top.job_measured = window.measured;
+    top.job_merge_layer = job.merge_layer & 0x7f;
+    top.job_split_layer = job.split_layer & 0x7f;
     top.cfg_distance = window.d;
     top.job_type = window.type;
     top.job_layers = window.layers;
@@ -683,6 +721,7 @@ class Driver {
       top.eval();
 
       take_requests(clock_edge, window.type);
+      if (kLsx && top.eval_valid) check_erased(job);
       if (top.ce_valid && top.ce_ready) {
         const mq::Edge named{top.ce_layer, top.ce_row, top.ce_slot, top.ce_dir, false};
         int fl, fu, fs;
@@ -736,10 +775,48 @@ class Driver {
 
   uint64_t cycles() const { return cycles_; }
   uint64_t cache_moves() const { return cache_moves_; }
+  uint64_t seam_erased_checks() const { return seam_erased_checks_; }
   uint64_t last_cycles() const { return last_cycles_; }
   int last_members() const { return memories_.members(); }
 
  private:
+  // The far erased bits that the weights of the detector under evaluation
+  // take, against the edges of the model that replace or reach an erased
+  // detector
+  void check_erased(const Job& job) {
+    Vpeeler_tb& top = top_;
+    const mq::Window& window = job.window;
+    const mq::Geometry geometry = mq::window_geometry(window);
+    const int x = memories_.dense(top.eval_addr);
+    if (x < 0) {
+      bench_.fail(job.describe() + ": detector at address " + std::to_string(top.eval_addr) +
+                  " evaluated, outside the window");
+      return;
+    }
+    const int l = x / geometry.per_layer;
+    const int u = x % geometry.per_layer / geometry.slots;
+    const int s = x % geometry.slots;
+    for (int dir = 0; dir < mq::kDirections; ++dir) {
+      int fl, fu, fs;
+      mq::BoundaryKind kind = mq::kNotBoundary;
+      const bool exists = mq::neighbour_kind(window, l, u, s, dir, fl, fu, fs, kind);
+      const bool counts = exists && (kind == mq::kNotBoundary || kind == mq::kBoundaryMerge ||
+                                     kind == mq::kBoundaryBottom);
+      // A detector of a cluster peeled earlier has lost its erased bit with
+      // its radius word.
+      const bool expected = counts && memories_.erased_now(geometry.address(fl, fu, fs));
+      const bool observed = top.eval_erased >> dir & 1;
+      if (expected != observed) {
+        bench_.fail(job.describe() + ": detector (" + std::to_string(l) + "," + std::to_string(u) + "," +
+                    std::to_string(s) + ") takes far erased bit " + std::to_string(observed) +
+                    " in direction " + std::to_string(dir) + ", the model " + std::to_string(expected));
+        return;
+      }
+      if (expected && kind == mq::kBoundaryMerge && window.erasures[geometry.address(fl, fu, fs)])
+        ++seam_erased_checks_;
+    }
+  }
+
   void idle(std::mt19937_64& random) {
     drive_answers(random, bench_.cycle() + 1);
     top_.ce_ready = 0;
@@ -878,6 +955,7 @@ class Driver {
   uint64_t cycles_ = 0;
   uint64_t cache_moves_ = 0;
   uint64_t last_cycles_ = 0;
+  uint64_t seam_erased_checks_ = 0;
   int clear_queue_ = 0;
   int clear_flight_ = 0;
   int clear_hold_ = 0;
@@ -918,11 +996,193 @@ int built_list_depth() {
   return depth;
 }
 
+
+// Two-patch windows of the lsx build
+
+int layer_mode(int l, int merge_layer, int split_layer) {
+  if (l == merge_layer) return mq::kModeFirstMerged;
+  if (l == split_layer) return mq::kModeFirstSplit;
+  if (l > merge_layer && l < split_layer) return mq::kModeMerged;
+  return mq::kModeSplit;
+}
+
+// A seam M detector exists only in merged layers, and has no event in the
+// first merged layer.
+bool seam_position(const mq::Window& window, int s) {
+  return window.two_patches && window.measured && s == (window.d - 1) / 2;
+}
+
+bool present(const mq::Window& window, int l, int s) {
+  const int mode = window.modes.empty() ? mq::kModeSplit : window.modes[l];
+  return !seam_position(window, s) || mode == mq::kModeFirstMerged || mode == mq::kModeMerged;
+}
+
+bool eventless(const mq::Window& window, int l, int s) {
+  return seam_position(window, s) && !window.modes.empty() && window.modes[l] == mq::kModeFirstMerged;
+}
+
+// The window shell of a two-patch job: role, modes and flags
+Job surgery_shell(std::mt19937_64& random, int number, int distance, bool merge_xx, int type, int layers,
+                  int merge_layer, int split_layer) {
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  Job job;
+  job.number = number;
+  job.merge_xx = merge_xx;
+  job.merge_layer = merge_layer;
+  job.split_layer = split_layer;
+  mq::Window& window = job.window;
+  window.d = distance;
+  window.type = type;
+  window.two_patches = true;
+  window.measured = type == (merge_xx ? 0 : 1);
+  window.layers = layers;
+  for (int l = 0; l < layers; ++l) window.modes.push_back(static_cast<uint8_t>(layer_mode(l, merge_layer, split_layer)));
+  window.first = chance(random) < 0.3;
+  // The final layer is always split.
+  window.final = window.modes[layers - 1] == mq::kModeSplit && chance(random) < 0.25;
+  window.top_open = window.final ? false : chance(random) < 0.6;
+  window.events.assign(job.detectors(), 0);
+  window.erasures.assign(job.detectors(), 0);
+  job.ready_rate = kReadyRates[random() % (sizeof kReadyRates / sizeof(double))];
+  return job;
+}
+
+Job surgery_job(std::mt19937_64& random, int number, int distance, bool merge_xx, int layers, int merge_layer,
+                int split_layer) {
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  Job job = surgery_shell(random, number, distance, merge_xx, static_cast<int>(random() % 2), layers, merge_layer,
+                          split_layer);
+  mq::Window& window = job.window;
+  const mq::Geometry geometry = mq::window_geometry(window);
+  const double event_rate = kEventRates[random() % (sizeof kEventRates / sizeof(double))];
+  const double erasure_rate = kErasureRates[random() % (sizeof kErasureRates / sizeof(double))];
+  for (int x = 0; x < job.detectors(); ++x) {
+    const int l = x / geometry.per_layer;
+    const int s = x % geometry.slots;
+    if (!present(window, l, s)) continue;
+    const bool final_layer = window.final && l == window.layers - 1;
+    // seam ancillas of the first merged layer are erased more often
+    const double rate = eventless(window, l, s) ? 0.3 : erasure_rate;
+    window.erasures[x] = !final_layer && chance(random) < rate;
+    window.events[x] = !eventless(window, l, s) && chance(random) < event_rate;
+  }
+  random_weights(random, job);
+  job.list_overflow = chance(random) < 0.1;
+  job.expected = mq::decode_window(job.window, job.weights);
+  return job;
+}
+
+// The example of an erased seam ancilla: a defect in the first merged layer
+// next to the seam, its edge to the erased ancilla at table weight 4 and its
+// edge to the unerased one at 2. With the erasure the first edge has weight 0
+// and must be in the correction. The defect sits west of the seam in row 2 or
+// east of it in row 1.
+Job seam_example(Peeler& bench, std::mt19937_64& random, int number, int distance, bool merge_xx, bool east) {
+  constexpr int kLayers = 6;
+  constexpr int kMergeLayer = 1;
+  constexpr int kSplitLayer = 4;
+  const int type = merge_xx ? 0 : 1;
+  Job job = surgery_shell(random, number, distance, merge_xx, type, kLayers, kMergeLayer, kSplitLayer);
+  mq::Window& window = job.window;
+  window.first = false;
+  window.final = false;
+  window.top_open = false;
+  const mq::Geometry geometry = mq::window_geometry(window);
+  const int seam = (distance - 1) / 2;
+  const int row = east ? 1 : 2;
+  const int slot = east ? seam + 1 : seam - 1;
+  const int erased_dir = east ? mq::kDirNW : mq::kDirNE;
+  const int cheap_dir = east ? mq::kDirSW : mq::kDirSE;
+  window.events[geometry.address(kMergeLayer, row, slot)] = 1;
+  window.erasures[geometry.address(kMergeLayer, row - 1, seam)] = 1;
+  std::memset(job.weights.w, 4, sizeof job.weights.w);
+  int a = 0, b = 0;
+  geometry.data_qubit(row, slot, cheap_dir, a, b);
+  job.weights.w[type][mq::kClassBulk][mq::kKindSpace][a][b] = 2;
+  job.weight_mode = std::string("4, 2 on the edge away from the erased seam ancilla, defect ") +
+                    (east ? "east" : "west") + " of the seam";
+  job.ready_rate = 0.8;
+  job.expected = mq::decode_window(job.window, job.weights);
+  const mq::Edge wanted{kMergeLayer, row, slot, erased_dir, true};
+  if (std::find(job.expected.correction.begin(), job.expected.correction.end(), wanted) ==
+      job.expected.correction.end())
+    bench.fail(job.describe() + ": the model's correction " + edge_list(job.expected.correction) +
+               " does not take the merge-boundary edge " + edge_name(wanted));
+  return job;
+}
+
+bool peel_and_check(Peeler& bench, Driver& driver, std::mt19937_64& timing, const Job& job, int list_depth,
+                    int& fallbacks, int& edges) {
+  std::vector<mq::Edge> observed;
+  bool fallback = false;
+  if (driver.run(timing, job, observed, fallback) != Driver::kDone) return false;
+  check(bench, job, observed, fallback, list_depth);
+  fallbacks += fallback;
+  edges += static_cast<int>(observed.size());
+  return !bench.failed();
+}
+
+void lsx_suite(Peeler& bench, Driver& driver, std::mt19937_64& timing, int list_depth, int& number, int& fallbacks,
+               int& edges) {
+  std::mt19937_64 stimulus(kSeed + 3);
+
+  // One-patch windows, as before the two-patch mode
+  for (int distance = 3; distance <= kDMax && !bench.failed(); distance += 2)
+    for (int window = 0; window < 40 && !bench.failed(); ++window)
+      peel_and_check(bench, driver, timing, random_job(stimulus, number++, distance), list_depth, fallbacks, edges);
+
+  for (const bool merge_xx : {true, false}) {
+    for (int distance = 3; distance <= kDMax && !bench.failed(); distance += 2) {
+      // The erased seam example, on both sides of the seam
+      for (const bool east : {false, true}) {
+        if (bench.failed()) return;
+        const Job job = seam_example(bench, stimulus, number++, distance, merge_xx, east);
+        if (bench.failed()) return;
+        peel_and_check(bench, driver, timing, job, list_depth, fallbacks, edges);
+      }
+
+      // t_m at every layer of the window, on the commit line, below the
+      // window and not yet seen, each with t_s on the next round, later or
+      // not yet seen
+      const int layers = std::uniform_int_distribution<int>(1, 2 * distance)(stimulus);
+      std::vector<int> merges;
+      for (int layer = -1; layer <= layers; ++layer) merges.push_back(layer);
+      merges.push_back(kLayerNotSeen);
+      for (const int merge_layer : merges) {
+        std::vector<int> splits;
+        if (merge_layer == kLayerNotSeen) {
+          splits.push_back(kLayerNotSeen);
+        } else {
+          splits.push_back(merge_layer + 1);
+          splits.push_back(std::uniform_int_distribution<int>(merge_layer + 1, layers + 1)(stimulus));
+          splits.push_back(kLayerNotSeen);
+          // a merge and a split both below the window
+          if (merge_layer == -1) splits.push_back(-1);
+        }
+        for (const int split_layer : splits) {
+          if (bench.failed()) return;
+          const Job job = surgery_job(stimulus, number++, distance, merge_xx, layers, merge_layer, split_layer);
+          peel_and_check(bench, driver, timing, job, list_depth, fallbacks, edges);
+        }
+      }
+
+      // Full-height windows with the merge inside
+      for (int window = 0; window < 10 && !bench.failed(); ++window) {
+        const int full = 2 * distance;
+        const int merge_layer = std::uniform_int_distribution<int>(0, full - 1)(stimulus);
+        const int split_layer = std::uniform_int_distribution<int>(merge_layer + 1, full + 1)(stimulus);
+        const Job job = surgery_job(stimulus, number++, distance, merge_xx, full, merge_layer, split_layer);
+        peel_and_check(bench, driver, timing, job, list_depth, fallbacks, edges);
+      }
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   const int list_depth = built_list_depth();
-  const std::string name = "peeler_sl" + std::to_string(list_depth);
+  const std::string name = std::string(kLsx ? "peeler_lsx_sl" : "peeler_sl") + std::to_string(list_depth);
   Peeler bench(name.c_str(), argc, argv, kCycleLimit);
   Vpeeler_tb& top = bench.top();
   top.clk = 0;
@@ -938,100 +1198,104 @@ int main(int argc, char** argv) {
   int fallbacks = 0;
   int edges = 0;
   int resets = 0;
-  for (const Group& group : kGroups) {
-    for (int window = 0; window < group.windows && !bench.failed(); ++window) {
-      const Job job = random_job(stimulus, number++, group.distance);
-      std::vector<mq::Edge> observed;
-      bool fallback = false;
+  if (kLsx) {
+    lsx_suite(bench, driver, timing, list_depth, number, fallbacks, edges);
+  } else {
+    for (const Group& group : kGroups) {
+      for (int window = 0; window < group.windows && !bench.failed(); ++window) {
+        const Job job = random_job(stimulus, number++, group.distance);
+        std::vector<mq::Edge> observed;
+        bool fallback = false;
 
-      // A few peels are cut by a reset and then run again from the start.
-      if (std::uniform_int_distribution<int>(0, 19)(timing) == 0) {
-        const uint64_t reset_after = std::uniform_int_distribution<uint64_t>(1, 300)(timing);
-        const Driver::Outcome outcome = driver.run(timing, job, observed, fallback, reset_after);
-        if (outcome == Driver::kFailed) break;
-        resets += outcome == Driver::kInterrupted;
-      }
+        // A few peels are cut by a reset and then run again from the start.
+        if (std::uniform_int_distribution<int>(0, 19)(timing) == 0) {
+          const uint64_t reset_after = std::uniform_int_distribution<uint64_t>(1, 300)(timing);
+          const Driver::Outcome outcome = driver.run(timing, job, observed, fallback, reset_after);
+          if (outcome == Driver::kFailed) break;
+          resets += outcome == Driver::kInterrupted;
+        }
 
-      if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
-      check(bench, job, observed, fallback, list_depth);
-      fallbacks += fallback;
-      edges += static_cast<int>(observed.size());
-    }
-  }
-
-  if (!bench.failed()) {
-    Job job = fully_grown_job(number++);
-    job.expect_fallback = list_depth < job.detectors();
-    const mq::Geometry geometry(job.window.d);
-    int inner_grown = 0;
-    for (const mq::Edge& edge : job.expected.grown) inner_grown += !edge.boundary;
-    if (inner_grown != detector_edges(job.window)) {
-      bench.fail(job.describe() + ": the model grew " + std::to_string(inner_grown) + " of " +
-                 std::to_string(detector_edges(job.window)) +
-                 " edges, so the window is not fully grown");
-    } else {
-      std::vector<mq::Edge> observed;
-      bool fallback = false;
-      if (driver.run(timing, job, observed, fallback) == Driver::kDone) {
+        if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
         check(bench, job, observed, fallback, list_depth);
         fallbacks += fallback;
         edges += static_cast<int>(observed.size());
       }
     }
-  }
 
-  // Directed shapes at d = 5 and d = 17
-  for (const int distance : {5, 17}) {
-    for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath,
-                              Shape::kPairAfterClear, Shape::kClusterDuringScan,
-                              Shape::kLastRootErasedRow}) {
-      if (bench.failed()) break;
-      if (shape == Shape::kClusterDuringScan && distance < 17) continue;
-      const Job job = directed_job(bench, number++, distance, shape);
-      if (bench.failed()) break;
-      std::vector<mq::Edge> observed;
-      bool fallback = false;
-      if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
-      check(bench, job, observed, fallback, list_depth);
-      fallbacks += fallback;
-      edges += static_cast<int>(observed.size());
+    if (!bench.failed()) {
+      Job job = fully_grown_job(number++);
+      job.expect_fallback = list_depth < job.detectors();
+      const mq::Geometry geometry(job.window.d);
+      int inner_grown = 0;
+      for (const mq::Edge& edge : job.expected.grown) inner_grown += !edge.boundary;
+      if (inner_grown != detector_edges(job.window)) {
+        bench.fail(job.describe() + ": the model grew " + std::to_string(inner_grown) + " of " +
+                   std::to_string(detector_edges(job.window)) +
+                   " edges, so the window is not fully grown");
+      } else {
+        std::vector<mq::Edge> observed;
+        bool fallback = false;
+        if (driver.run(timing, job, observed, fallback) == Driver::kDone) {
+          check(bench, job, observed, fallback, list_depth);
+          fallbacks += fallback;
+          edges += static_cast<int>(observed.size());
+        }
+      }
     }
-  }
 
-  // Peel cycles at d = 17, always ready, from the defect list and after an
-  // overflow. The scan of the overflow path also has to leave the growth
-  // engine its cycles for the radius clears of big clusters.
-  std::mt19937_64 timing_stimulus(kSeed + 2);
-  for (const bool overflow : {false, true}) {
-    uint64_t timed_cycles = 0;
-    uint64_t timed_max = 0;
-    int timed_defects = 0;
-    int timed_members = 0;
-    int timed_jobs = 0;
-    const int jobs = overflow ? kOverflowTimingJobs : kTimingJobs;
-    for (int index = 0; index < jobs && !bench.failed(); ++index) {
-      const Job job = timing_job(timing_stimulus, number++, overflow);
-      std::vector<mq::Edge> observed;
-      bool fallback = false;
-      if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
-      check(bench, job, observed, fallback, list_depth);
-      fallbacks += fallback;
-      edges += static_cast<int>(observed.size());
-      timed_cycles += driver.last_cycles();
-      timed_max = std::max(timed_max, driver.last_cycles());
-      const auto& events = job.window.events;
-      timed_defects += static_cast<int>(std::count(events.begin(), events.end(), 1));
-      timed_members += driver.last_members();
-      ++timed_jobs;
+    // Directed shapes at d = 5 and d = 17
+    for (const int distance : {5, 17}) {
+      for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath,
+                                Shape::kPairAfterClear, Shape::kClusterDuringScan,
+                                Shape::kLastRootErasedRow}) {
+        if (bench.failed()) break;
+        if (shape == Shape::kClusterDuringScan && distance < 17) continue;
+        const Job job = directed_job(bench, number++, distance, shape);
+        if (bench.failed()) break;
+        std::vector<mq::Edge> observed;
+        bool fallback = false;
+        if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
+        check(bench, job, observed, fallback, list_depth);
+        fallbacks += fallback;
+        edges += static_cast<int>(observed.size());
+      }
     }
-    if (!bench.failed() && timed_jobs > 0)
-      std::printf("d=17 peel%s: %d windows, %.1f defects and %.1f cluster detectors a window, "
-                  "%.1f cycles a window from peel_start to peel_done, at most %llu\n",
-                  overflow ? " after an overflow" : "", timed_jobs,
-                  static_cast<double>(timed_defects) / timed_jobs,
-                  static_cast<double>(timed_members) / timed_jobs,
-                  static_cast<double>(timed_cycles) / timed_jobs,
-                  static_cast<unsigned long long>(timed_max));
+
+    // Peel cycles at d = 17, always ready, from the defect list and after an
+    // overflow. The scan of the overflow path also has to leave the growth
+    // engine its cycles for the radius clears of big clusters.
+    std::mt19937_64 timing_stimulus(kSeed + 2);
+    for (const bool overflow : {false, true}) {
+      uint64_t timed_cycles = 0;
+      uint64_t timed_max = 0;
+      int timed_defects = 0;
+      int timed_members = 0;
+      int timed_jobs = 0;
+      const int jobs = overflow ? kOverflowTimingJobs : kTimingJobs;
+      for (int index = 0; index < jobs && !bench.failed(); ++index) {
+        const Job job = timing_job(timing_stimulus, number++, overflow);
+        std::vector<mq::Edge> observed;
+        bool fallback = false;
+        if (driver.run(timing, job, observed, fallback) != Driver::kDone) break;
+        check(bench, job, observed, fallback, list_depth);
+        fallbacks += fallback;
+        edges += static_cast<int>(observed.size());
+        timed_cycles += driver.last_cycles();
+        timed_max = std::max(timed_max, driver.last_cycles());
+        const auto& events = job.window.events;
+        timed_defects += static_cast<int>(std::count(events.begin(), events.end(), 1));
+        timed_members += driver.last_members();
+        ++timed_jobs;
+      }
+      if (!bench.failed() && timed_jobs > 0)
+        std::printf("d=17 peel%s: %d windows, %.1f defects and %.1f cluster detectors a window, "
+                    "%.1f cycles a window from peel_start to peel_done, at most %llu\n",
+                    overflow ? " after an overflow" : "", timed_jobs,
+                    static_cast<double>(timed_defects) / timed_jobs,
+                    static_cast<double>(timed_members) / timed_jobs,
+                    static_cast<double>(timed_cycles) / timed_jobs,
+                    static_cast<unsigned long long>(timed_max));
+    }
   }
 
   // A short list must overflow on more than the fully grown window.
@@ -1042,6 +1306,13 @@ int main(int argc, char** argv) {
   // The parent cache changes no result, only cycles, so its use is checked here.
   if (!bench.failed() && driver.cache_moves() == 0) bench.fail("no move up was answered by the parent cache");
 
+  // The erased seam ancillas must have reached the weights of their neighbours.
+  if (!bench.failed() && kLsx && driver.seam_erased_checks() == 0)
+    bench.fail("no merge-boundary edge took the far erased bit of a seam ancilla");
+
+  if (!bench.failed() && kLsx)
+    std::printf("%llu far erased bits of erased seam ancillas taken by merge-boundary edges\n",
+                static_cast<unsigned long long>(driver.seam_erased_checks()));
   if (!bench.failed())
     std::printf("%d windows, %d correction edges, %d fallbacks, %d resets, %llu cycles\n", number,
                 edges, fallbacks, resets, static_cast<unsigned long long>(driver.cycles()));

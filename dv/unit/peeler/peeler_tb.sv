@@ -1,10 +1,16 @@
 // Peeler testbench top, driven from peeler_tb.cpp
 module peeler_tb #(
-    parameter int SL_DEPTH = 512
+    parameter int SL_DEPTH = 512,
+    parameter int LSX = 0
 ) (
     input  logic        clk,
     input  logic        rst_n,
     output logic [15:0] sl_depth,
+    output logic        lsx_build,
+    input  logic        cfg_two_patches,
+    input  logic        job_measured,
+    input  logic [ 6:0] job_merge_layer,
+    input  logic [ 6:0] job_split_layer,
     input  logic [ 5:0] cfg_distance,
     input  logic        job_type,
     input  logic [ 5:0] job_layers,
@@ -33,7 +39,7 @@ module peeler_tb #(
     output logic        wrd_valid,
     output logic        wrd_type,
     output logic [ 4:0] wrd_row,
-    output logic [ 2:0] wrd_slot,
+    output logic [ 3:0] wrd_slot,
     output logic [ 1:0] wrd_class,
     output logic [ 1:0] wrd_class_up,
     input  logic        wrd_rvalid,
@@ -54,88 +60,116 @@ module peeler_tb #(
     input  logic        ce_ready,
     output logic [ 5:0] ce_layer,
     output logic [ 4:0] ce_row,
-    output logic [ 2:0] ce_slot,
-    output logic [ 3:0] ce_dir
+    output logic [ 3:0] ce_slot,
+    output logic [ 3:0] ce_dir,
+    output logic        eval_valid,
+    output logic [12:0] eval_addr,
+    output logic [ 9:0] eval_erased
 );
 
+  // The ports are as wide as the wider build needs, and the lsx build
+  // (D_MAX = 11) takes the low bits.
+  localparam int DMax = LSX != 0 ? 11 : 17;
+  localparam int AddrWidth = LSX != 0 ? 12 : 13;
+  localparam int LayerWidth = LSX != 0 ? 5 : 6;
+  localparam int SlotWidth = LSX != 0 ? 4 : 3;
   localparam int SlIndexWidth = $clog2(SL_DEPTH);
+  localparam int StateEval = 7;
 
   logic [SlIndexWidth-1:0] sl_index_short;
+  logic [AddrWidth-1:0] nb_addr_short;
+  logic [AddrWidth-1:0] rc_addr_short;
+  logic [2*AddrWidth-1:0] ra_addr_short;
+  logic [2*AddrWidth-1:0] sl_wdata_short;
+  logic [SlotWidth-1:0] wrd_slot_short;
+  logic [SlotWidth-1:0] ce_slot_short;
+  logic [LayerWidth-1:0] ce_layer_short;
 
-  assign sl_depth = 16'(SL_DEPTH);
+  assign sl_depth  = 16'(SL_DEPTH);
+  assign lsx_build = LSX != 0;
 
   always_comb begin
     sl_index = '0;
     sl_index[SlIndexWidth-1:0] = sl_index_short;
+    nb_addr = 13'(nb_addr_short);
+    rc_addr = 13'(rc_addr_short);
+    ra_addr = {13'(ra_addr_short[AddrWidth+:AddrWidth]), 13'(ra_addr_short[0+:AddrWidth])};
+    sl_wdata = 26'(sl_wdata_short);
+    wrd_slot = 4'(wrd_slot_short);
+    ce_slot = 4'(ce_slot_short);
+    ce_layer = 6'(ce_layer_short);
   end
 
   // The walk's moves up that the parent cache answered, counted by the driver
   assign parent_cache_used = peeler.up_cached;
 
-  // one-patch windows: no merge round is ever seen
-  localparam logic [6:0] LAYER_NOT_SEEN = 7'd35;  // MQ_LAYERS + 1 at D_MAX = 17
+  // Far erased bits of the detector under evaluation, as the weights take them
+  assign eval_valid = peeler.state_reg == 5'(StateEval);
+  assign eval_addr = 13'(peeler.nt_addr);
+  assign eval_erased = peeler.node.far_erased & peeler.nt_exists;
 
   mq_peeler #(
-      .D_MAX   (17),
+      .D_MAX   (DMax),
+      .LSX     (LSX),
       .SL_DEPTH(SL_DEPTH)
   ) peeler (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_two_patches(1'b0),
-      .job_measured(1'b0),
-      .job_merge_layer(LAYER_NOT_SEEN),
-      .job_split_layer(LAYER_NOT_SEEN),
-      .cfg_distance (cfg_distance),
-      .job_type     (job_type),
-      .job_layers   (job_layers),
-      .job_top_open (job_top_open),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_two_patches(cfg_two_patches),
+      .job_measured   (job_measured),
+      .job_merge_layer(job_merge_layer[LayerWidth:0]),
+      .job_split_layer(job_split_layer[LayerWidth:0]),
+      .cfg_distance   (cfg_distance),
+      .job_type       (job_type),
+      .job_layers     (job_layers[LayerWidth-1:0]),
+      .job_top_open   (job_top_open),
       .job_bottom_open(1'b0),
-      .job_first    (job_first),
-      .job_final    (job_final),
-      .peel_start   (peel_start),
-      .peel_done    (peel_done),
-      .peel_fallback(peel_fallback),
-      .dl_count     (dl_count),
-      .dl_overflow  (dl_overflow),
-      .dl_valid     (dl_valid),
-      .dl_index     (dl_index),
-      .dl_rvalid    (dl_rvalid),
-      .dl_addr      (dl_addr),
-      .rc_valid     (rc_valid),
-      .rc_addr      (rc_addr),
-      .rc_idle      (rc_idle),
-      .nb_valid     (nb_valid),
-      .nb_addr      (nb_addr),
-      .nb_rvalid    (nb_rvalid),
-      .nb_self      (nb_self),
-      .nb_radius    (nb_radius),
-      .nb_erased    (nb_erased),
-      .wrd_valid    (wrd_valid),
-      .wrd_type     (wrd_type),
-      .wrd_row      (wrd_row),
-      .wrd_slot     (wrd_slot),
-      .wrd_class    (wrd_class),
-      .wrd_class_up (wrd_class_up),
-      .wrd_rvalid   (wrd_rvalid),
-      .wrd_weights  (wrd_weights),
-      .ra_valid     (ra_valid),
-      .ra_write     (ra_write),
-      .ra_addr      (ra_addr),
-      .ra_wdata     (ra_wdata),
-      .ra_rvalid    (ra_rvalid),
-      .ra_rdata     (ra_rdata),
-      .sl_valid     (sl_valid),
-      .sl_write     (sl_write),
-      .sl_index     (sl_index_short),
-      .sl_wdata     (sl_wdata),
-      .sl_rvalid    (sl_rvalid),
-      .sl_rdata     (sl_rdata),
-      .ce_valid     (ce_valid),
-      .ce_ready     (ce_ready),
-      .ce_layer     (ce_layer),
-      .ce_row       (ce_row),
-      .ce_slot      (ce_slot),
-      .ce_dir       (ce_dir)
+      .job_first      (job_first),
+      .job_final      (job_final),
+      .peel_start     (peel_start),
+      .peel_done      (peel_done),
+      .peel_fallback  (peel_fallback),
+      .dl_count       (dl_count),
+      .dl_overflow    (dl_overflow),
+      .dl_valid       (dl_valid),
+      .dl_index       (dl_index),
+      .dl_rvalid      (dl_rvalid),
+      .dl_addr        (dl_addr[AddrWidth-1:0]),
+      .rc_valid       (rc_valid),
+      .rc_addr        (rc_addr_short),
+      .rc_idle        (rc_idle),
+      .nb_valid       (nb_valid),
+      .nb_addr        (nb_addr_short),
+      .nb_rvalid      (nb_rvalid),
+      .nb_self        (nb_self),
+      .nb_radius      (nb_radius),
+      .nb_erased      (nb_erased),
+      .wrd_valid      (wrd_valid),
+      .wrd_type       (wrd_type),
+      .wrd_row        (wrd_row),
+      .wrd_slot       (wrd_slot_short),
+      .wrd_class      (wrd_class),
+      .wrd_class_up   (wrd_class_up),
+      .wrd_rvalid     (wrd_rvalid),
+      .wrd_weights    (wrd_weights),
+      .ra_valid       (ra_valid),
+      .ra_write       (ra_write),
+      .ra_addr        (ra_addr_short),
+      .ra_wdata       (ra_wdata),
+      .ra_rvalid      (ra_rvalid),
+      .ra_rdata       (ra_rdata),
+      .sl_valid       (sl_valid),
+      .sl_write       (sl_write),
+      .sl_index       (sl_index_short),
+      .sl_wdata       (sl_wdata_short),
+      .sl_rvalid      (sl_rvalid),
+      .sl_rdata       (sl_rdata[2*AddrWidth-1:0]),
+      .ce_valid       (ce_valid),
+      .ce_ready       (ce_ready),
+      .ce_layer       (ce_layer_short),
+      .ce_row         (ce_row),
+      .ce_slot        (ce_slot_short),
+      .ce_dir         (ce_dir)
   );
 
 endmodule
