@@ -760,13 +760,15 @@ Forwarding compares the folded word, not the row before the fold. The write's la
 
 For example, take d = 11 and an O job whose window holds only x = (layer 5, u 2, slot 0) and y = (layer 5, u 14, slot 0), with every weight 1. Both sit in the radius word of layer 5 and row 2, x in entry 0 and y in entry 6. The first pass issues x in cycle t and y in cycle t + 1. Lane 0 writes entry 0 in cycle t + 4 and lane 1 writes entry 6 in cycle t + 5, each with the mask of that entry alone, so both radii are 1 after the pass. Had lane 1 written back the word it read in cycle t + 1, r(x) would have returned to 0.
 
-Weight table. The folded grid is MQ_PATCH_ROWS rows of MQ_SLOTS slots, so the even-slot banks are 36 words deep and the odd-slot banks 30 at d = 11. A word still holds both types, and each half follows its type's role. For a folded O word, ``s >> 1`` gains 3 in the word address, which the own word and the two south words each compute from their own row. SB is taken at slot d - 1 for M. The DIAG entries of boundary qubits stay in the north fields of row 0 at slot a >> 2. M has d of them (slots 0 to 2 at d = 11), and O has 2d + 1, up to slot 5, which is the free entry between the two halves. WEIGHT_ADDR decodes by role, with the ranges of :doc:`interface`. The init sweep takes 36 cycles instead of 18.
+Weight table. The folded grid is MQ_PATCH_ROWS rows of MQ_SLOTS slots, so the even-slot banks are 36 words deep and the odd-slot banks 30 at d = 11. A word still holds both types, and each half follows its type's role. For a folded O word, ``s >> 1`` gains 3 in the word address, which the own word and the two south words each compute from their own row. The bottom M row at d = 11 has its south words in row 12, where the fold would put them past the last slot. Those edges do not exist, and both south reads check their slot after the fold, so no bank is read out of range. SB is taken at slot d - 1 for M. The DIAG entries of boundary qubits stay in the north fields of row 0 at slot a >> 2. M has d of them (slots 0 to 2 at d = 11), and O has 2d + 1, up to slot 5, which is the free entry between the two halves. WEIGHT_ADDR decodes by role, with the ranges of :doc:`interface`. The init sweep takes 36 cycles instead of 18.
 
 The fold never puts two entries of one type in a word, because a folded O row moves to other slots of the grid. The word of a folded position holds O row u + MQ_PATCH_ROWS in its O half and M row u in its M half, just as every word holds two types. An APB access reads the word, replaces one field and writes the word back before ``wt_req_ready`` rises again, and the init sweep runs before any access, so the other half is always written back as it was read.
 
 Union-find unit. Only the widths change. 2,904 words fit the 13-bit parent and size fields.
 
-Peeler. The address conversion takes the layer from the reciprocal of 132 and the row from the reciprocal of 11 or 5, chosen by ``job_measured``. The neighbour table takes its flags from mq_neighbour with the modes. ``nb_erased`` carries the far erased bit of every merge-boundary edge, in the space directions of layer t_m as well as in DN, DNW and DNE of layer t_m + 1, and ``nb_radius`` stays zero there. The peeler takes weight 0 for such an edge when that bit is set, as it does for the bottom-boundary edges. This builds on the conversion and far offsets of the revised peeler.
+Peeler. The address conversion takes the layer from the reciprocal of 132 and the row from the reciprocal of 11 or 5, chosen by ``job_measured``. The neighbour table takes its flags from mq_neighbour with the modes, and the window address of its detector, the probe addresses and the walk's moves use the stride of the role. ``nb_erased`` carries the far erased bit of every merge-boundary edge, in the space directions of layer t_m as well as in DN, DNW and DNE of layer t_m + 1, and ``nb_radius`` stays zero there. The peeler takes weight 0 for such an edge when that bit is set, as it does for the bottom-boundary edges. This builds on the conversion and far offsets of the revised peeler.
+
+The neighbour table keeps a third flag per direction in the lsx build, set for an edge between two detectors and for a boundary edge that replaces one (``mq_far_erased_used``). The weights take ``nb_erased`` only where it is set, so the peeler does not depend on the radius side clearing the bit of the other boundary directions. In the mem build the flag is a constant 1. The overflow scan reads to the end of the role's graph, which is the whole layer of 132 positions for M and 120 positions for O, instead of the 60 of one patch.
 
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

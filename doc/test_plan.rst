@@ -404,6 +404,24 @@ peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them
                                used after its clear, and at most eight radius clears may wait for a free
                                cycle. The second test has a search list of four words, so every cluster
                                overflows it
+peeler_lsx_sl512               the peeler of the lsx build (D_MAX = 11): one-patch windows at d = 3 to 11,
+                               then for XX and ZZ at every d two-patch windows of a random role with t_m at
+                               every layer of the window, on the commit line, below it and not yet seen,
+                               each with t_s on the next round, later or not yet seen, and ten full-height
+                               windows. Seam ancillas of the first merged layer are erased at a rate of
+                               0.3. The example of an erased seam ancilla with uneven weights (weight 4,
+                               and 2 on the other edge) runs with the defect on either side of the seam,
+                               and the model's correction must take the merge-boundary edge. The radius
+                               side's answer leaves junk in the erased bit of every direction that does not
+                               replace a detector, and at every evaluated detector the far erased bits the
+                               weights take are compared per direction with the model's edges. Results as
+                               for peeler_sl512
+weight_table                   mq_weight_table of the lsx build for one patch and for XX and ZZ at d = 3 to
+                               11: every entry of both roles written with a random weight and read back,
+                               out-of-range accesses answering 0 and storing nothing, and lane reads of
+                               every detector of three-layer windows, split and merged, against the
+                               model's ``edge_weight`` in every direction where an edge exists, folded rows
+                               included
 =============================  ===============================================================================
 
 Not covered yet
