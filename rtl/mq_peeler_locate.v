@@ -297,7 +297,9 @@ module mq_peeler_locate (
         // The far erased bit counts on an edge between two detectors and on a
         // boundary edge that replaces one.
         always @(posedge clk) begin
-          if (nt_stage_reg == 2'd2) erased_used_reg[nt_target_reg] <= !info[MQ_NBR_MODES_W-2] || mq_far_erased_used(info, DIR);
+          if (nt_stage_reg == 2'd2) begin
+            erased_used_reg[nt_target_reg] <= !info[MQ_NBR_MODES_W-2] || mq_far_erased_used(info, DIR);
+          end
         end
 
         assign fill_exists = info[MQ_NBR_MODES_W-1];

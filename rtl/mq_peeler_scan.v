@@ -79,14 +79,14 @@ module mq_peeler_scan (
   reg [TOUCH_INDEX_W:0] list_index_reg;
   reg scan_active_reg;
   reg [MQ_VADDR_W-1:0] scan_addr_reg;
-  wire [MQ_VADDR_W-1:0] patch_last = mq_vaddr(top_layer, MQ_PATCH_ROWS[MQ_ROW_W-1:0] - 1'b1, MQ_PATCH_SLOTS[MQ_SLOT_W-1:0] - 1'b1);
-
-  // Two-patch graphs fill more of a layer, M rows of MQ_SLOTS and O rows up
-  // to MQ_ROWS.
   localparam [MQ_ROW_W-1:0] LAST_ROW = MQ_ROWS[MQ_ROW_W-1:0] - 1'b1;
   localparam [MQ_ROW_W-1:0] LAST_PATCH_ROW = MQ_PATCH_ROWS[MQ_ROW_W-1:0] - 1'b1;
   localparam [MQ_SLOT_W-1:0] LAST_SLOT = MQ_SLOTS[MQ_SLOT_W-1:0] - 1'b1;
   localparam [MQ_SLOT_W-1:0] LAST_PATCH_SLOT = MQ_PATCH_SLOTS[MQ_SLOT_W-1:0] - 1'b1;
+  wire [MQ_VADDR_W-1:0] patch_last = mq_vaddr(top_layer, LAST_PATCH_ROW, LAST_PATCH_SLOT);
+
+  // Two-patch graphs fill more of a layer, M rows of MQ_SLOTS and O rows up
+  // to MQ_ROWS.
   wire [MQ_VADDR_W-1:0] measured_last = mq_vaddr_stride(1'b1, top_layer, LAST_PATCH_ROW, LAST_SLOT);
   wire [MQ_VADDR_W-1:0] other_last = mq_vaddr_stride(1'b0, top_layer, LAST_ROW, LAST_PATCH_SLOT);
   wire [MQ_VADDR_W-1:0] scan_last = ((LSX != 0) && cfg_two_patches) ? (job_measured ? measured_last : other_last) :
