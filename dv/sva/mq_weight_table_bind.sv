@@ -5,7 +5,10 @@ bind mq_weight_table mq_weight_table_checker #(
 ) weight_table_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .cfg_two_patches(cfg_two_patches),
+    .cfg_merge_xx(cfg_merge_xx),
     .wrd_valid   (wrd_valid),
+    .wrd_type    (wrd_type),
     .wrd_row     (wrd_row),
     .wrd_class   (wrd_class),
     .wrd_class_up(wrd_class_up),

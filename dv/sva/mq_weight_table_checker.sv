@@ -5,7 +5,10 @@ module mq_weight_table_checker #(
 ) (
     clk,
     rst_n,
+    cfg_two_patches,
+    cfg_merge_xx,
     wrd_valid,
+    wrd_type,
     wrd_row,
     wrd_class,
     wrd_class_up,
@@ -35,7 +38,10 @@ module mq_weight_table_checker #(
 
   input logic clk;
   input logic rst_n;
+  input logic cfg_two_patches;
+  input logic cfg_merge_xx;
   input logic wrd_valid;
+  input logic wrd_type;
   input logic [MQ_ROW_W-1:0] wrd_row;
   input logic [1:0] wrd_class;
   input logic [1:0] wrd_class_up;
@@ -93,6 +99,12 @@ module mq_weight_table_checker #(
   a_lane_request_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrd_valid |-> int'(wrd_row) < MQ_ROWS && wrd_class != 2'd3 && wrd_class_up != 2'd3);
+
+  // Only O rows of two-patch mode reach the folded half of the grid, and M is
+  // X for an XX merge.
+  a_lane_fold_only_for_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrd_valid && int'(wrd_row) >= MQ_PATCH_ROWS |-> LSX != 0 && cfg_two_patches && wrd_type == cfg_merge_xx);
 
   a_lane_latency :
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 2'd2) wrd_rvalid == $past(wrd_valid, 2));
