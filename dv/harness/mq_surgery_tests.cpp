@@ -238,10 +238,10 @@ int surgery_rounds(Testbench &tb) {
   return rounds;
 }
 
-void finish_clean(Testbench &tb, TruthCheck &truth) {
+void finish_clean(Testbench &tb, TruthCheck &truth, bool windows_known = true) {
   tb.drain("records of the last shot");
   truth.finish(tb.options().truth_limit);
-  check_counters(tb);
+  check_counters(tb, windows_known);
 }
 
 // merges at random rounds, with the sampler's noise
@@ -369,7 +369,7 @@ int test_surgery_abort(Testbench &tb) {
     send_surgery_shot(tb, truth, random_shot(tb, sampler, rounds));
     tb.drain("experiment after the ABORT");
   }
-  finish_clean(tb, truth);
+  finish_clean(tb, truth, false);
   return 0;
 }
 

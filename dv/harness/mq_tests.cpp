@@ -69,8 +69,9 @@ void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round) {
   tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, last_round);
 }
 
-// counters after clean traffic
-void check_counters(Testbench &tb) {
+// counters after clean traffic. An abort stops the job in flight, so after one
+// the number of completed windows depends on timing and is not compared.
+void check_counters(Testbench &tb, bool windows_known) {
   if (tb.options().loopback) return;
   // BUSY falls once the last record is out and the last job is cleared. A
   // clear after a touched-list overflow sweeps the whole window, so we allow
@@ -94,6 +95,7 @@ void check_counters(Testbench &tb) {
       {kRegCntAborts, tb.model_counters().aborts, "CNT_ABORTS"},
   };
   for (const Expect &expect : expects) {
+    if (!windows_known && expect.addr == kRegCntWindows) continue;
     uint32_t value = read(tb, expect.addr);
     if (value != expect.value) {
       char text[128];

@@ -21,7 +21,7 @@ void set_rounds(Testbench &tb, int rounds);
 void set_basis(Testbench &tb, int basis);
 Layers zeros(int rounds, int width);
 void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round = -1);
-void check_counters(Testbench &tb);
+void check_counters(Testbench &tb, bool windows_known = true);
 void report_window_cycles(Testbench &tb);
 
 int test_perf(Testbench &tb);
