@@ -178,7 +178,7 @@ Lattice-surgery build
 
 The lsx build decodes two patches of distance d side by side with a strip of d data qubits between them, and measures the product of one logical operator of each patch by merging the patches across the strip for some rounds and splitting them again. MERGE_CFG.TWO_PATCHES turns this on. With it cleared the lsx build decodes one patch exactly as the sections above describe, and so does the mem build always. MERGE_CFG.XX selects an XX merge (1) or a ZZ merge (0) for the whole experiment.
 
-The merge controller is not built yet (:doc:`known_issues`). We call the measured type M (X for an XX merge, Z for a ZZ merge) and the other type O. Everything below is written in terms of M and O, so an XX and a ZZ experiment differ only in which Pauli each role stands for.
+We call the measured type M (X for an XX merge, Z for a ZZ merge) and the other type O. Everything below is written in terms of M and O, so an XX and a ZZ experiment differ only in which Pauli each role stands for.
 
 Patches and strip
 ~~~~~~~~~~~~~~~~~

@@ -109,12 +109,12 @@ A second reading of the plan found six more cases. Each held for the plan as it 
      - lsx, ZZ merge at round m. An X error on a qubit of patch A's column d - 1, five rounds earlier, was matched to the seam-side boundary and recorded in the frame. The qubit stays flipped, so the raw merged parity is inverted, and the controller added only corrections crossing into the merged layer.
      - serious
      - The merged parity also adds the measured type's flips committed before the merge on the seam columns d - 1 and d + 1 (:doc:`decoder`, lattice-surgery build).
-     - cannot run yet, because the merge controller is not built. The test is in :doc:`test_plan`.
+     - top_lsx_seam_error_xx_d3 and top_lsx_seam_error_zz_d5 (a flip on column d - 1 or d + 1 before the merge, every record bit-exact and the MERGED record equal to the sampler's truth), and model_surgery_corr, which checks the commit rules of CORR at d = 7.
    * - 17
      - lsx split. The weight-two seam plaquettes were weight four while merged. Their strip qubits are read out at random at the split, and XOR with the previous raw round alone gives false defects, about five per split at d = 11. A Pauli-frame sampler shows zeros there and hides it.
      - serious
      - The strip readout travels in the split round and enters the seam plaquettes' events and the logical operators that crossed the strip. The sampler draws random values for such outcomes.
-     - cannot run yet, because the merge controller is not built. The test is in :doc:`test_plan`.
+     - top_lsx_split_strip (random strip readout at the split, with a flipped strip readout or strip preparation in some shots, in both bases, every record bit-exact and the results equal to the sampler's truth).
    * - 18
      - An abort during a stalled six-beat record: stopping at once drops TVALID before its handshake or ends the record without TLAST, and flips of the aborted job stay in the commit buffer for the next experiment.
      - serious

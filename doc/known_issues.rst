@@ -12,12 +12,6 @@ Features not built
 
    * - item
      - state
-   * - two-patch mode of the lsx build
-     - Partly built, in the order of the work items of :doc:`microarchitecture` (two-patch mode). Built: the constants, so the lsx build's layers hold 132 detectors, its row words 11 entries and its window addresses 12 bits, and it decodes one patch with them; the two-patch geometry functions of ``mq_defs.vh`` (``mq_layer_modes``, ``mq_neighbour_modes``, ``mq_vaddr_stride``, ``mq_far_offset_stride``, ``mq_data_qubit_role``), checked against the model by ``geometry``; MERGE_CFG.TWO_PATCHES and the two-patch WEIGHT_ADDR ranges in mq_csr; mq_merge_ctrl with its bound checker and the unit test ``merge_ctrl``; and the ingress and history of two patches (the three-pass walk, both round RAMs, the header checks with BAD_MERGE, RAW and both raw parities, and the two row strides of the history), checked by the unit test ``ingress``; and the commit filter, window manager and frame parts, with the unit tests ``commit_filter`` and ``frame``. Not built: the weight table, growth engine and peeler parts. The overflow scan of the peeler has not been run in the lsx build since the layer stride grew to 132, and the positions 60 to 131 of each layer that it now reads hold no detector.
-   * - weight entries in two-patch mode
-     - With MERGE_CFG.TWO_PATCHES set, WEIGHT_ADDR accepts the two-patch ranges, but the weight table still stores entries in the one-patch layout, so an entry outside the one-patch range can land on the field of another entry. Nothing decodes in two-patch mode yet.
-   * - two-patch top-level tests (lsx)
-     - The 22 two-patch tests in dv/known_failures.txt fail, because the units after the history do not decode two patches yet. The ingress takes the two-patch packets, and in top_lsx_merge_headers, top_lsx_merge_zz_d3_phen and top_lsx_merge_xx_d5_phen the first FRAME record then differs from the model's, while top_lsx_split_strip waits for a MERGED record that the window manager cannot send.
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader
@@ -26,6 +20,22 @@ Features not built
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
      - The sampler's weight derivation leaves out weight-two hook errors. Placing them on their two-edge chains did not improve decoding (:doc:`accuracy`). The sampler has no idle noise.
+
+Tests that fail
+---------------
+
+Both are in dv/known_failures.txt and run in every ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - state
+   * - top_lsx_merged_soft_reset
+     - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
+   * - top_lsx_merged_watchdog
+     - The test tells the model in advance which jobs end by the watchdog, and it expects the measured type's job of rounds 7 to 20 in its second experiment to run past 1,024 cycles. The RTL finishes that job sooner and sends its FRAME records, so the records differ from the first expected ERROR record on. The first experiment, whose job that commits t_m does end by the watchdog and still sends its MERGED record, passes.
 
 Targets not yet met or measured
 -------------------------------
@@ -43,7 +53,7 @@ Targets not yet met or measured
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - Not met or not measured on the design as it stands. make pnr ran on the design before the area revision. Its floorplan found the union lane's path into the halving register about 1,000 ps over the clock, and after clock-tree synthesis the worst setup slack was -139 ps (496 MHz) on a path of the old radius memory, with hold met. That run was stopped during global routing, because the revision had replaced the design it was timing. Both paths were rebuilt by the revision (the lanes snoop a registered bank write, and the radius memory no longer forwards row words), and no timing has been run since. The union-find unit's longest paths left are the size order and the size add of the decide stage and the read issue through the lane and bank arbiters, about 29 gate levels.
+     - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
    * - area (45,000 cells)
      - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), the frame (3,017 against 2,500) and the window manager, history and registers (7,002 against 5,000 together). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
    * - SRAM macro capacity
@@ -70,3 +80,13 @@ Weaknesses
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
      - make formal took 12 minutes in the last .ci/run and 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The one-lane forest proof (269 s) and, on a busy machine, the history proof's cover task come closest to the limit.
+   * - mem-build gate count of the two-patch work
+     - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
+   * - growth radii between passes (lsx bench)
+     - The lsx growth testbench compares every radius after each pass with its own copy of the pass rule only in its fold and merge-boundary tests. In some other windows, one-patch ones included, a radius after an intermediate pass differs from that copy while every final radius and grown edge matches the model (for example a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2). Whether the engine or the copy departs from the pass rule was not found. Only final results are visible at the top level.
+   * - timing of the two-patch paths
+     - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
+   * - coverage exclusions by line
+     - dv/coverage_exclusions.txt names lines by number. The two-patch work moved four of its entries onto other lines, and they were set again by hand. Nothing checks that an excluded line still holds the code its reason describes.
+   * - duplicated constant function
+     - ``pair_stab_beats`` is written in both mq_ingress and mq_ingress_merge. mq_defs.vh still holds the one-patch geometry functions (mq_vaddr, mq_far_offset, mq_neighbour, mq_data_qubit) beside their two-patch versions, which give the same results in one-patch mode. The units call the one-patch versions in the mem build and the two-patch versions in the lsx build, behind generate blocks, so each caller carries both forms.

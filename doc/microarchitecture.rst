@@ -868,7 +868,7 @@ Cycles. A two-patch window at d = 11 holds 2,904 detectors, 2.2 times a one-patc
 Work items
 ~~~~~~~~~~
 
-The units are built in this order. Each item ends with ``make lint elab``, its tests, and a Yosys count of the mem build's generic gates per unit with the hierarchy kept, which must not change.
+The units were built in this order, and every item is now in the RTL. Each item ended with ``make lint elab`` and its tests. Each was also meant to keep the mem build's generic gate count per unit, with the hierarchy kept, exactly as it was. After ABC these counts moved by a few gates, also in units that the item did not touch, while the counts before ABC stayed the same, so the changed units were checked against their earlier versions with Yosys equivalence at LSX = 0 instead (:doc:`known_issues`).
 
 #. Constants and the LSX parameter. ``mq_defs.vh`` as above and LSX on every module. Each use of MQ_SLOTS and MQ_ROWS that means the one-patch shape (the row stride, the ingress walk, HALF_ROWS of the weight table, the rows per radius bank) moves to MQ_PATCH_SLOTS or MQ_PATCH_ROWS. The lsx build then has the two-patch RAM shapes and decodes one patch with the layer stride of 132 and the results of today. Tests: all of ``make test``, and ``make sram`` for both builds.
 #. Geometry functions. ``mq_layer_modes``, mq_neighbour with modes, ``merge`` and ``job_measured``, mq_vaddr and mq_far_offset by stride, mq_data_qubit by role. Tests: a unit test that compares every function at d = 3 to 11 with the model's ``neighbour_kind``, ``data_qubit`` and ``raster`` for every mode of three layers, every row, slot and direction, and with open top and bottom. It also checks that the far erased bit is taken in exactly the directions where the model's edge replaces a detector, the space merge-boundary edges of layer t_m included.
@@ -882,7 +882,7 @@ The units are built in this order. Each item ends with ``make lint elab``, its t
 #. Commit filter, window manager and frame. Tests: the commit filter unit test for merge-boundary edges and CORR, then the top-level tests below.
 #. Top level, every record bit-exact against the model: ZZ and XX merges at d = 3, 5, 7 and 11, merge and split on consecutive rounds, merge and split at every phase of the window and on the commit line, a pre-merge error on a seam column, an erased seam ancilla in the MERGE packet with the defect on either side, a split with random strip readout, abort and soft reset while merged, and MERGE and SPLIT rejected in the mem build.
 
-Open points. The timing of mq_neighbour with the mode terms is not known until layout. The design assumes four area revisions of the shared units: masked radius banks with the even and odd entry select, the load's row register, the ingress round RAMs and the history in one RAM. The fold needs the first two, because it relies on writes of one entry or one half and on forwarding by row and entry, and the other two only change the counts above.
+Open points. The timing of mq_neighbour with the mode terms is not known, because ``make pnr`` lays out the mem build, where those terms are constants. The design assumes four area revisions of the shared units: masked radius banks with the even and odd entry select, the load's row register, the ingress round RAMs and the history in one RAM. The fold needs the first two, because it relies on writes of one entry or one half and on forwarding by row and entry, and the other two only change the counts above.
 
 Cycle budgets and area
 ----------------------

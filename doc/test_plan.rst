@@ -489,4 +489,4 @@ Not covered yet
 
 top_watchdog sets WATCHDOG to 1024 and all weights to 15, and makes rounds 0 to 5 of a d = 7 experiment random, so both jobs of the first window end by the watchdog. Their rounds must come as empty FRAME records followed by ERROR records with code 6, CNT_ERRORS must count both, and the later windows and the LOGICAL record must match the model. No test aims at an overflow of the frontier list at the top level. CNT_FALLBACK counts overflows of both lists without telling them apart. It read 0 after the last ``make perf``.
 
-The two-patch tests have run only in loopback against the model, because the merge controller is not built. The truth limits were set from those runs, so they may need a second look once the RTL passes the model comparison.
+The truth limits of the two-patch tests were set from loopback runs against the model, before the RTL decoded two patches. top_lsx_merged_soft_reset matches the model on every record but fails its truth check, because at d = 3 and p = 1 % one of its two checked experiments decodes wrong and its limit of 10 % on four results allows none (:doc:`known_issues`).

@@ -18,7 +18,7 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
                    v            '--------------------| mq_peeler |
             +-------------+                          +-----------+
  m_axis <---| mq_frame    |   APB ---> mq_csr (registers, counters, irq)
- (records)  +-------------+
+ (records)  +-------------+   lsx build: mq_merge_ctrl (merge state, merged parity)
 ```
 
 ## Features
@@ -31,9 +31,10 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 - A history of whole-layer words written through the macros' write mask, so a 34-layer load at d = 17 takes about 100 cycles.
 - Sliding windows of 2d layers committing d, carry across the commit line, an open top for the last window of the non-basis type and an open bottom for its first window, preemption of the other type's job by a final readout.
 - Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries.
-- A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise) and a Verilator testbench that compares every record bit for bit.
+- In the lsx build, two patches of distance up to 11 with a merge strip between them (MERGE_CFG.TWO_PATCHES) for lattice-surgery XX or ZZ measurements chosen at run time: MERGE and SPLIT packets, the strip readout at the split, the merged parity with its correction in a MERGED record, and one LOGICAL record per patch.
+- A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise, and a lattice-surgery sampler that knows the true merged parity) and a Verilator testbench that compares every record bit for bit.
 
-The two-patch (lattice-surgery) mode of the lsx build is specified, the reference model, the sampler and the testbench follow it, and its hardware design is written. Its RTL is partly built (the lsx build's two-patch memory shapes and geometry functions, the MERGE_CFG.TWO_PATCHES register bit and the patch merge controller, each with its unit test), but no other unit uses them yet, so the lsx build decodes one patch and rejects MERGE and SPLIT headers. See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
+See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
 
 ## Running
 
@@ -49,19 +50,21 @@ make lint elab formal coverage mutants test
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
-| SRAM, lsx build at d = 11 | 131.6 kbit logical in 30 RAM wrappers (two-patch shapes except the ingress round RAMs), 209.7 kbit in 48 macros | | `make sram` |
+| SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
 | logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
+| logic, lsx build at d = 11 | 51,394 standard cells (6,751 flip-flops), measured before the units' two-patch logic was built | | `make synth` |
+| clock, mem build in ASAP7 | setup met after clock-tree synthesis (1,874 ps, 533.6 MHz); worst slack -24.9 ps after global routing (526 MHz); detailed routing not finished | 533 MHz | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 13,829 cycles from a window becoming ready to its second job's end (mean 6,406) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
 | reaction time at d = 17, same run | 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
 | cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 929 / 1,683, peel 1,744 / 2,798, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 99.3 % lines, 99.1 % branches | 90 % | `make coverage` |
-| top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 9 in the lsx build (one patch); the 18 two-patch tests fail as known issues | bit-exact | `make test` |
+| top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 116 tests pass, and 2 two-patch tests fail as known issues (a truth check at d = 3 and p = 1 %, and a watchdog timing that the test assumed) | bit-exact | `make test` |
 | mutation table | 29 deliberate one-line faults: 27 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
 | proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8) | | `make formal` |
 
-The throughput, reaction-time and area targets are missed, and no layout has been run on the design as it stands. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
+The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
 ## Layout
 
