@@ -379,6 +379,16 @@ top_lsx_merged_watchdog              XX merge at d = 7, WATCHDOG 1024 and every 
                                      seam parity as RAW and CORR 0 and then 1, and the model's trace must
                                      show that the job committing t_m is a watchdog job. A third
                                      experiment at the usual limit follows.
+top_lsx_merged_watchdog_seam         XX merge at d = 7, X basis (M), every weight 15, t_m = d + 1 and
+                                     t_s = 2d + 1. An M error on (1, d - 1) before round 2 is flipped by
+                                     the first window, and the M outcomes of rounds 2d to 3d - 1 are
+                                     random, so only M's second and last windows hold random layers. The
+                                     shot runs first at the test's WATCHDOG, where those two jobs must
+                                     take at least 2,048 cycles of load and grow (phase monitor) and the
+                                     others at most 512, and then at WATCHDOG 1024. There the MERGED
+                                     record must carry t_m, the seam parity as RAW and CORR 1, the
+                                     model's trace must show a watchdog job committing t_m, and two
+                                     WATCHDOG ERROR records must come. A clean experiment follows.
 top_merge_bad_kind                   mem build: MERGE_CFG writes refused, then MERGE and SPLIT headers
                                      with and without an experiment and at R, each refused with BAD_KIND
 top_lsx_merge_bad_kind_one_patch     The same on the lsx build with MERGE_CFG.XX set and TWO_PATCHES clear

@@ -743,6 +743,143 @@ int test_surgery_watchdog(Testbench &tb) {
   return 0;
 }
 
+// Load and grow cycles of the phase monitor's jobs from index first on, keyed by type and first round.
+// An abandoned run is skipped, because its window runs again in its place.
+std::map<std::pair<int, int>, uint64_t> job_cycles(Testbench &tb, size_t first, int d) {
+  std::map<std::pair<int, int>, uint64_t> cycles;
+  const std::vector<JobPhases> &jobs = tb.monitor().jobs();
+  int windows[2] = {0, 0};
+  for (size_t n = first; n < jobs.size(); n++) {
+    const JobPhases &job = jobs[n];
+    if (job.abandoned) continue;
+    // a window without events skips growth
+    int phase = job.seen[kPhaseGrow] ? kPhaseGrow : kPhaseLoad;
+    cycles[{job.type, d * windows[job.type]++}] = job.done[phase] - job.start[kPhaseLoad];
+  }
+  return cycles;
+}
+
+// The measured type's job that commits t_m ends by the watchdog after the first window has committed
+// a flip on seam column d - 1, so its MERGED record carries RAW and a CORR of 1 from that window alone.
+// The shot runs twice, first with the test's raised watchdog to time every job, then at 1024 cycles.
+// A clean experiment follows.
+int test_surgery_watchdog_seam(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = 3 * d + 1;
+  int merge = d + 1;
+  int split = 2 * d + 1;
+  int measured = measured_type(opt.merge_xx);
+  const uint32_t limit = 1024;
+  if (opt.basis != measured) tb.fail("the watchdog seam test needs the measured type as basis");
+  start_two_patches(tb, d, rounds, opt.basis, opt.merge_xx);
+  for_each_surgery_weight(d, opt.merge_xx, [&](int type, int cls, int kind, int a, int b) {
+    tb.write_weight(type, cls, kind, a, b, 15);
+  });
+  tb.update_model_config();
+  tb.model().trace_jobs(true);
+
+  struct Seen {
+    int merged = 0;
+    int merged_round = -1;
+    int merged_raw = -1;
+    int merged_corr = -1;
+    int watchdogs = 0;
+  } seen[3];
+  tb.watch_records([&](const Record &record) {
+    uint64_t header = record[0];
+    int seq = record_seq(header);
+    if (seq > 2) return;
+    Seen &entry = seen[seq];
+    if (record_kind(header) == kRecordMerged) {
+      entry.merged++;
+      entry.merged_round = int((header >> 8) & 0xFFFF);
+      entry.merged_raw = int((header >> 49) & 1);
+      entry.merged_corr = int((header >> 50) & 1);
+    }
+    if (record_kind(header) == kRecordError && record_code(header) == kErrorWatchdog) entry.watchdogs++;
+  });
+
+  // Seam flip in round 2, random M outcomes in rounds 2d to 3d - 1
+  SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), opt.p, opt.seed);
+  std::vector<SurgeryPlaquette> lattice = surgery_lattice(d, opt.merge_xx);
+  SurgeryFault fault{opt.merge_xx ? SurgeryFault::DataZ : SurgeryFault::DataX, 2, surgery_qubit(d, 1, d - 1)};
+  SurgeryShot shot = sampler.sample_faults(rounds, merge, split, {fault});
+  for (int round = 2 * d; round < 3 * d; round++)
+    for (size_t n = 0; n < lattice.size(); n++)
+      if (lattice[n].measured && lattice[n].patch != 2) shot.outcome[round][n] = uint8_t(tb.rng()() & 1);
+  int raw = 0;
+  for (size_t n = 0; n < lattice.size(); n++)
+    if (lattice[n].patch == 2) raw ^= shot.outcome[merge][n];
+
+  // Only the measured type's windows from d and 2d hold random layers. The other type's jobs stay
+  // clean on purpose: the basis type's last job runs ahead of them, and their ERROR records would then
+  // follow its LOGICAL records, which the scoreboard's order of ERROR and LOGICAL does not allow.
+  const std::pair<int, int> marked[] = {{measured, d}, {measured, 2 * d}};
+  auto is_marked = [&](const std::pair<int, int> &job) {
+    return job == marked[0] || job == marked[1];
+  };
+
+  // Timing run
+  size_t first_job = tb.monitor().jobs().size();
+  for (int round = 0; round <= rounds; round++) tb.send(surgery_packet(tb, shot, round));
+  tb.drain("records of the timing run");
+  tb.model().take_jobs();
+  if (!opt.loopback) {
+    // At d = 7, seed 225: the marked jobs took 3766 and 4111 cycles, the others at most 129
+    std::map<std::pair<int, int>, uint64_t> cycles = job_cycles(tb, first_job, d);
+    if (cycles.size() != 6) tb.fail("timing run: the phase monitor did not see six jobs");
+    for (const auto &entry : cycles) {
+      bool overrun = is_marked(entry.first);
+      printf("INFO %s: type %d, first round %d: %llu cycles of load and grow%s\n", opt.name.c_str(),
+             entry.first.first, entry.first.second, (unsigned long long)entry.second, overrun ? ", marked" : "");
+      char text[160];
+      snprintf(text, sizeof text, "timing run: job of type %d from round %d took %llu cycles, %s", entry.first.first,
+               entry.first.second, (unsigned long long)entry.second,
+               overrun ? "below twice the watchdog" : "above half the watchdog");
+      tb.check(overrun ? entry.second >= 2 * limit : entry.second <= limit / 2, text);
+    }
+  }
+  tb.check(seen[0].merged == 1 && seen[0].merged_corr == 1 && seen[0].watchdogs == 0,
+           "timing run: expected one MERGED record with CORR 1 and no watchdog");
+
+  // Watchdog run
+  tb.wait_idle();
+  tb.write_ok(kRegWatchdog, limit, "WATCHDOG at its minimum");
+  tb.config().watchdog = limit;
+  tb.update_model_config();
+  for (const auto &job : marked) tb.model().mark_watchdog(1, job.first, job.second);
+  for (int round = 0; round <= rounds; round++) tb.send(surgery_packet(tb, shot, round));
+  tb.drain("records of the watchdog run");
+
+  std::vector<JobTrace> jobs = tb.model().take_jobs();
+  const JobTrace *job = committing_job(jobs, measured, merge, d);
+  tb.check(job != nullptr && job->watchdog && job->first_round == d,
+           "watchdog run: the job that commits t_m is not the marked one");
+  char text[160];
+  snprintf(text, sizeof text, "watchdog run: MERGED records %d, ROUND %d, RAW %d, CORR %d, expected RAW %d and CORR 1",
+           seen[1].merged, seen[1].merged_round, seen[1].merged_raw, seen[1].merged_corr, raw);
+  tb.check(seen[1].merged == 1 && seen[1].merged_round == merge && seen[1].merged_raw == raw &&
+               seen[1].merged_corr == 1,
+           text);
+  snprintf(text, sizeof text, "watchdog run: %d WATCHDOG ERROR records, expected 2", seen[1].watchdogs);
+  tb.check(seen[1].watchdogs == 2, text);
+  if (!opt.loopback)
+    tb.check(read(tb, kRegCntErrors) == tb.model_counters().errors, "CNT_ERRORS differs from the model");
+
+  // Clean experiment
+  tb.wait_idle();
+  tb.write_ok(kRegWatchdog, opt.watchdog, "WATCHDOG back to the test limit");
+  tb.config().watchdog = opt.watchdog;
+  tb.update_model_config();
+  SurgeryShot clean = sampler.sample(rounds, merge, split);
+  for (int round = 0; round <= rounds; round++) tb.send(surgery_packet(tb, clean, round));
+  tb.drain("records of the clean experiment");
+  tb.check(seen[2].merged == 1 && seen[2].watchdogs == 0, "clean experiment: expected one MERGED record, no watchdog");
+  tb.watch_records(nullptr);
+  return 0;
+}
+
 // MERGE and SPLIT refused with BAD_KIND by the mem build and by the lsx build in one-patch mode
 int test_surgery_bad_kind(Testbench &tb) {
   const Options &opt = tb.options();
@@ -814,6 +951,7 @@ bool run_surgery(Testbench &tb, const std::string &test, int &result) {
   else if (test == "surgery_header_limits") result = test_surgery_header_limits(tb);
   else if (test == "surgery_erased_seam") result = test_surgery_erased_seam(tb);
   else if (test == "surgery_watchdog") result = test_surgery_watchdog(tb);
+  else if (test == "surgery_watchdog_seam") result = test_surgery_watchdog_seam(tb);
   else return false;
   return true;
 }
