@@ -826,7 +826,7 @@ int test_surgery_watchdog_seam(Testbench &tb) {
   tb.drain("records of the timing run");
   tb.model().take_jobs();
   if (!opt.loopback) {
-    // At d = 7, seed 225: the marked jobs took 3766 and 4111 cycles, the others at most 129
+    // Seed 225 at d = 7: marked jobs 3766 and 4111 cycles (3.7 times the limit), the others at most 129
     std::map<std::pair<int, int>, uint64_t> cycles = job_cycles(tb, first_job, d);
     if (cycles.size() != 6) tb.fail("timing run: the phase monitor did not see six jobs");
     for (const auto &entry : cycles) {
