@@ -24,7 +24,7 @@ Features not built
 Tests that fail
 ---------------
 
-Both are in dv/known_failures.txt and run in every ``make test``.
+This test is listed in dv/known_failures.txt and runs in every ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -34,8 +34,6 @@ Both are in dv/known_failures.txt and run in every ``make test``.
      - state
    * - top_lsx_merged_soft_reset
      - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
-   * - top_lsx_merged_watchdog
-     - The test tells the model in advance which jobs end by the watchdog, and in its second experiment it expects both types' jobs of rounds 7 to 20 and of the last window to run past 1,024 cycles. The measured type's job of rounds 7 to 20 took 5,855 cycles of load and grow (phase monitor) in a run of the test changed only to keep WATCHDOG at 0xFFFFFF and mark no job, and at 1,024 it does end by the watchdog and sends its MERGED record (RAW 1, CORR 1), its empty FRAME records and its ERROR record as the model does, so the intent now runs as top_lsx_merged_watchdog_seam, where only the measured type's windows overrun. The records differ at the next ERROR record, which comes from the other type's job of rounds 7 to 20. The RTL runs the basis type's last job ahead of that job, as :doc:`interface` allows, and so sends the LOGICAL records first, while the scoreboard keeps ERROR and LOGICAL records in one queue in the model's order. The first experiment passes.
 
 Targets not yet met or measured
 -------------------------------

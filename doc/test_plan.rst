@@ -396,7 +396,7 @@ top_lsx_merge_bad_kind_one_patch     The same on the lsx build with MERGE_CFG.XX
 
 Every two-patch test except the two BAD_KIND tests fails on today's RTL and is listed in ``dv/known_failures.txt``. In loopback all of them ran to their end except two, which stop at a register the RTL does not have yet: top_lsx_merge_weighted_d5 at its first WEIGHT_ADDR write outside the one-patch range, and top_lsx_merged_soft_reset at its final MERGE_CFG read. The four tests from top_lsx_merge_header_limits to top_lsx_merged_watchdog ran to their end in loopback with their own checks of the scenario passing.
 
-Note that top_lsx_merged_watchdog tells the model in advance which jobs end by the watchdog, as top_watchdog does. The dense windows are larger than those of top_watchdog, which run past 2,048 cycles in the mem build, and the windows without random rounds hold at most one defect, but the split between jobs that end and jobs that finish has not been seen on the RTL yet.
+Note that top_lsx_merged_watchdog and top_lsx_merged_watchdog_seam tell the model in advance which jobs end by the watchdog, as top_watchdog does. In top_lsx_merged_watchdog the measured type's job of rounds 7 to 20 took 5,855 cycles with the watchdog raised. The basis type's last job overtakes the other type's watchdog job there, so its LOGICAL records come before that job's ERROR record, which :doc:`interface` allows. The scoreboard keeps the watchdog ERROR records in a queue per job type, each due after its job's FRAME records, and matches an observed one to the queue whose head it equals, because the record's TYPE field is always 0. top_lsx_merged_watchdog_seam times its jobs on the RTL before its watchdog run.
 
 The customer's list of two-patch cases maps onto the tests as follows:
 

@@ -33,6 +33,30 @@ int Scoreboard::record_class(const Record &record) {
   return kind == kRecordMerged ? 2 : 3;
 }
 
+static bool is_watchdog_error(const Record &record) {
+  return record_kind(record[0]) == kRecordError && record_code(record[0]) == kErrorWatchdog;
+}
+
+// The watchdog queue whose head the observed record equals, the one whose job has sent all its FRAME
+// records first
+int Scoreboard::watchdog_class(const Record &record) const {
+  int fallback = -1;
+  for (int type = 0; type < 2; type++) {
+    const std::deque<Expected> &queue = queue_[kWatchdogQueue + type];
+    if (queue.empty()) continue;
+    if (fallback < 0) fallback = kWatchdogQueue + type;
+    const Expected &head = queue.front();
+    if (head.record == record && frames_received_[type].count(head.epoch) &&
+        frames_received_[type].at(head.epoch) == head.order_frames_before)
+      return kWatchdogQueue + type;
+  }
+  for (int type = 0; type < 2; type++) {
+    const std::deque<Expected> &queue = queue_[kWatchdogQueue + type];
+    if (!queue.empty() && queue.front().record == record) return kWatchdogQueue + type;
+  }
+  return fallback < 0 ? kWatchdogQueue : fallback;
+}
+
 std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, int basis) {
   basis_of_epoch_[epoch] = basis;
 
@@ -43,6 +67,7 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
   if (aborts) make_outstanding_optional();
 
   bool merged_in_batch = false;
+  int last_frame_type = -1;
   for (const Record &record : records) {
     if (record.empty()) return "model gave an empty record";
     Expected entry;
@@ -60,6 +85,13 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
     // A job that commits round t_m and is the basis type's last sends MERGED before LOGICAL
     if (kind == kRecordMerged && record_type(record[0]) == basis) merged_in_batch = true;
     if (kind == kRecordLogical) entry.merged_first = merged_in_batch;
+    if (kind == kRecordFrame) last_frame_type = record_type(record[0]);
+    if (is_watchdog_error(record) && last_frame_type >= 0) {
+      entry.order_type = last_frame_type;
+      entry.order_frames_before = frames_expected_[last_frame_type][epoch];
+      queue_[kWatchdogQueue + last_frame_type].push_back(entry);
+      continue;
+    }
     queue_[record_class(record)].push_back(entry);
   }
   return "";
@@ -67,7 +99,7 @@ std::string Scoreboard::expect(const std::vector<Record> &records, int epoch, in
 
 std::string Scoreboard::observe(const Record &record) {
   if (record.empty()) return "empty record";
-  std::deque<Expected> &queue = queue_[record_class(record)];
+  std::deque<Expected> &queue = queue_[is_watchdog_error(record) ? watchdog_class(record) : record_class(record)];
 
   // skipped optional records never come later
   if (!queue.empty() && queue.front().optional && queue.front().record != record) {
@@ -103,6 +135,15 @@ std::string Scoreboard::observe(const Record &record) {
     if (kind == kRecordLogical && entry.merged_first && merged_received_[entry.epoch] == 0)
       return "LOGICAL before the MERGED record of its job: " + describe_record(record);
     if (kind == kRecordMerged) merged_received_[entry.epoch]++;
+  }
+  if (is_watchdog_error(record) && entry.order_frames_before > 0) {
+    int received = frames_received_[entry.order_type][entry.epoch];
+    if (received != entry.order_frames_before) {
+      char text[160];
+      snprintf(text, sizeof text, "watchdog ERROR after %d FRAME records of its job's type, expected after %d: ",
+               received, entry.order_frames_before);
+      return text + describe_record(record);
+    }
   }
   if (kind == kRecordAbort && !entry.optional) purge_optional();
   return "";
@@ -153,9 +194,9 @@ std::string Scoreboard::first_outstanding() const {
 }
 
 std::string Scoreboard::summary() const {
-  static const char *const names[] = {"X FRAME", "Z FRAME", "MERGED", "other"};
+  static const char *const names[] = {"X FRAME", "Z FRAME", "MERGED", "other", "X watchdog", "Z watchdog"};
   std::string text;
-  for (int k = 0; k < 4; k++) {
+  for (int k = 0; k < kQueues; k++) {
     int count = 0;
     const Expected *first = nullptr;
     for (const Expected &entry : queue_[k])

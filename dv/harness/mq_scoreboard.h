@@ -23,7 +23,8 @@ struct Expected {
   Record record;
   int epoch = 0;
   bool optional = false;
-  // LOGICAL and MERGED: FRAME records of the ordering type (basis or measured) due before it
+  // LOGICAL, MERGED and a watchdog ERROR: FRAME records of the ordering type (basis, measured, or the
+  // type of the job that ended) due before it
   int order_type = 0;
   int order_frames_before = 0;
   int other_frames_before = 0;
@@ -50,10 +51,16 @@ class Scoreboard {
 
  private:
   static int record_class(const Record &record);
+  int watchdog_class(const Record &record) const;
 
-  // X FRAME, Z FRAME, MERGED, and the other records. MERGED has its own queue because its job and the
-  // basis type's last job may finish in either order.
-  std::deque<Expected> queue_[4];
+  // X FRAME, Z FRAME, MERGED, the other records, and the watchdog ERROR records of X jobs and of Z
+  // jobs. MERGED has its own queue because its job and the basis type's last job may finish in either
+  // order. A watchdog ERROR follows its own job's FRAME records, and the basis type's last job may
+  // overtake that job, so these go by the job's type. Their TYPE field is always 0, so an observed one
+  // is matched to the queue whose head it equals.
+  static constexpr int kQueues = 6;
+  static constexpr int kWatchdogQueue = 4;
+  std::deque<Expected> queue_[kQueues];
   std::map<int, int> merged_received_;
   std::map<int, int> basis_of_epoch_;
   std::map<int, int> frames_expected_[2];
