@@ -42,7 +42,7 @@ See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
 make lint elab formal coverage mutants test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` also prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` runs both builds and prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
 
 ## Measured results
 
@@ -62,7 +62,7 @@ make lint elab formal coverage mutants test
 | line and branch coverage of rtl/ | 99.3 % lines, 99.1 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 118 tests pass, and 1 two-patch test fails as a known issue (its check against the sampler's truth at d = 3 and p = 1 %) | bit-exact | `make test` |
 | mutation table | 29 deliberate one-line faults: 27 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
-| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8) | | `make formal` |
+| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
 The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
