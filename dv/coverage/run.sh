@@ -47,6 +47,7 @@ while read -r name kind command; do
   case $command in
     *run_top.sh\ mem*) group=top_mem ;;
     *run_top.sh\ lsx*) group=top_lsx ;;
+    *unit/growth/run.sh\ growth_lsx_*) group=growth_lsx ;;
     *unit/growth/run.sh*) group=growth ;;
     *unit/peeler/run.sh*) group=peeler_${command##*run.sh } ;;
   esac
