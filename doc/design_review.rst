@@ -294,7 +294,7 @@ The two-patch mode of the lsx build was specified in :doc:`decoder` and :doc:`in
      - At d = 11, two patches, XX: WEIGHT_ADDR with b = 20 is accepted, then MERGE_CFG or DISTANCE is changed, and a WEIGHT_DATA access would use an address that is now out of range.
      - minor
      - Every WEIGHT_DATA access checks WEIGHT_ADDR again against the current DISTANCE and MERGE_CFG. An out-of-range access answers PSLVERR, stores nothing and reads 0.
-     - top_registers and top_lsx_registers (the DISTANCE case). The MERGE_CFG case waits for the merge controller.
+     - top_registers and top_lsx_registers (the DISTANCE case). The MERGE_CFG case has no test.
 
 Review of the two-patch hardware design
 ---------------------------------------
@@ -314,9 +314,9 @@ The hardware design of the two-patch mode (:doc:`microarchitecture`, two-patch m
      - d = 3, XX merge: the MERGE packet erases seam ancilla (1, 3) and a defect in layer t_m has merge-boundary NE and SE edges. The design applied the far erased bit only to the downward directions, so NE kept weight 4 instead of 0 and the peel flipped the wrong qubit.
      - serious
      - The far erased bit applies to every merge-boundary edge in every direction, in the lanes, the peel neighbour mask and ``nb_erased``.
-     - Planned in the two-patch work items (growth, peeler and top-level tests with an erased seam ancilla). They cannot run before the RTL exists.
+     - growth_lsx_merge_boundary and peeler_lsx_sl512 (the erased seam ancilla with uneven weights, the defect on either side, XX and ZZ), and top_lsx_erased_seam_xx_d3 and top_lsx_erased_seam_zz_d5 at the top level.
    * - 43
      - d = 11, an O job with defects in rows 2 and 14 of one layer, which share a folded radius word. Lane 0 writes the word, lane 1 reads it before the write lands, and forwarding matched on the unfolded row misses it, so lane 1's whole-word write-back restores the old radius.
      - serious
      - Every write of a folded word carries the mask of its own entries, and forwarding and snooping match on the folded word.
-     - Planned in the two-patch work items (defects in rows u and u + 12 issued back to back at d = 7 and 11, every radius compared). They cannot run before the RTL exists.
+     - growth_lsx_fold (defects in rows u and u + 12 issued back to back at d = 7 and 11, in the first and in later passes, every radius compared after each pass) and the growth checker's assertion that no O radius write has mask bits in both halves.
