@@ -320,3 +320,34 @@ The hardware design of the two-patch mode (:doc:`microarchitecture`, two-patch m
      - serious
      - Every write of a folded word carries the mask of its own entries, and forwarding and snooping match on the folded word.
      - growth_lsx_fold (defects in rows u and u + 12 issued back to back at d = 7 and 11, in the first and in later passes, every radius compared after each pass) and the growth checker's assertion that no O radius write has mask bits in both halves.
+
+Review of the two-patch mode as built
+-------------------------------------
+
+After the two-patch units were built, the section of :doc:`microarchitecture` on the two-patch mode, with the details added while building it, was read by a reviewer who had only the requirements and that text. The three findings were each checked against the specification, the model and the RTL. None is a fault of the design as built, and two showed gaps in the text, which were closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 44
+     - d = 3, MERGE on the last round that a window commits, a seam ancilla misread in rounds t_m and t_m + 2. The job that commits t_m pairs the detector of layer t_m + 1 upward, so it sends the MERGED record without that edge, and the next job was taken to commit the merge-boundary DN from its layer 0 and toggle CORR after the record.
+     - serious as reported, not a fault
+     - None in the RTL. Every merge-boundary edge has its lower layer at t_m, and the window that commits t_m holds t_m + 1 (:doc:`decoder`, lattice-surgery build), so that job decides every edge that enters CORR. A later job's layer 0 has no downward edges. Which way a tie of two equal matchings goes with two faults at d = 3 is a decoding choice that the model makes the same way. The text now says why CORR is complete at the record.
+     - The new assertion a_no_corr_after_merged in the merge controller's checker (no CORR pulse after the MERGED record) in every two-patch test, model_surgery_corr (merge rounds on the commit line and one to three rounds below it at d = 7), and top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5.
+   * - 45
+     - d = 3, MERGE at round 5, SPLIT at round 6, line 3, seam ancilla erased. The text let only a merge-boundary DN toggle its detector on the commit line, so the event under a committed merge-boundary DNW or DNE would stay in the history and be corrected twice.
+     - serious as reported, a gap in the text
+     - The RTL and the model already toggle the detector for all three downward merge-boundary directions, as the commit table of :doc:`decoder` gives. The text now names DNW and DNE too.
+     - commit_filter (merge-boundary edges from the model's windows against the commit rules), top_lsx_erased_seam_xx_d3 and top_lsx_erased_seam_zz_d5, every record bit-exact.
+   * - 46
+     - The example of the text (d = 3, t_m = 4, t_s = 7) at line 9: both layer values clamp to -1, so layer -1 reads as FIRST MERGED although it is split, and layer 0 was taken to get diagonal merge-boundary edges.
+     - serious as reported, not a fault
+     - None in the RTL. Layer 0 of a window has no downward edges, so no edge takes the mode of layer -1. The text now says so.
+     - top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5 (windows after the split), top_lsx_merge_consecutive, bit-exact against the model, which takes the modes from absolute rounds.
+

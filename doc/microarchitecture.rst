@@ -620,7 +620,7 @@ Layer modes
 
 An experiment has at most one merge, so the mode of every layer follows from t_m and t_s. mq_merge_ctrl keeps the two rounds and nothing stores a mode per layer. The history needs none, because the ingress writes the seam M slots of split layers as zero, and the seam M detectors of the FIRST MERGED layer with event 0 and their erasure flags. An eventless detector has no edges, so its stored 0 never counts as an event.
 
-For each type, mq_merge_ctrl registers both rounds relative to that type's commit line, which is window layer 0 of the type's next job. The two values are ``merge_layer = t_m - line`` and ``split_layer = t_s - line``, clamped to the range -1 to MQ_LAYERS + 1 and held as signed values of MQ_LAYER_W + 1 bits. A round not yet seen reads MQ_LAYERS + 1. At a job start the window manager copies the pair of the job's type into ``job_merge_layer`` and ``job_split_layer``. The registers trail a MERGE or SPLIT header by a cycle, which does no harm, because no window can hold layer t_m or t_s before the rows of that round's packet are in the history.
+For each type, mq_merge_ctrl registers both rounds relative to that type's commit line, which is window layer 0 of the type's next job. The two values are ``merge_layer = t_m - line`` and ``split_layer = t_s - line``, clamped to the range -1 to MQ_LAYERS + 1 and held as signed values of MQ_LAYER_W + 1 bits. A round not yet seen reads MQ_LAYERS + 1. Once both rounds lie below the line, both values clamp to -1, and layer -1 then reads as FIRST MERGED although it is split. No edge takes the mode of layer -1, because layer 0 of a window has no downward edges, so the clamp does no harm. At a job start the window manager copies the pair of the job's type into ``job_merge_layer`` and ``job_split_layer``. The registers trail a MERGE or SPLIT header by a cycle, which does no harm, because no window can hold layer t_m or t_s before the rows of that round's packet are in the history.
 
 Window layer l is FIRST MERGED when l equals ``job_merge_layer``, FIRST SPLIT when it equals ``job_split_layer``, MERGED between the two, and SPLIT otherwise. A new function ``mq_layer_modes`` in ``mq_defs.vh`` gives the modes of l - 1, l and l + 1 (2 bits each) from six small compares. Each user of the neighbour rule calls it from the register that already holds the layer and passes the six bits to mq_neighbour in the same cycle:
 
@@ -708,7 +708,7 @@ CORR. The commit filter raises ``cf_corr`` for an edge of an M job in two-patch 
 
 The two never hold together, because a merge-boundary edge flips a qubit in round t_m or not at all. Before the MERGE header ``job_merge_layer`` reads MQ_LAYERS + 1, so every committed round of such a job counts, as the model does. ``corr_reg`` toggles at the end of the cycle. The window manager leaves STATE_DRAIN only when ``filter_empty`` is high, and that is low in the cycle of the pulse, so CORR holds every edge of the job when the records are requested. A job that is abandoned, discarded or ended by the watchdog sends no edges.
 
-MERGED record. ``mc_merged_due`` is high while ``job_measured`` is set, the state is not ST_SPLIT, ``sent_reg`` is 0 and ``job_merge_layer`` lies from 0 to ``job_commit_layers - 1``. The window manager tests it in STATE_COMMIT and then goes to a new state STATE_MERGED before STATE_LOGICAL and STATE_FRAME. There it requests kind MERGED with ``mc_merge_round``, ``mc_raw`` and ``mc_corr``, and it pulses ``mc_merged_taken`` when the frame takes the request. RAW is in by then, because the job loaded layer t_m. A watchdog job that commits t_m still sends the MERGED record, ahead of its FRAME and ERROR records.
+MERGED record. ``mc_merged_due`` is high while ``job_measured`` is set, the state is not ST_SPLIT, ``sent_reg`` is 0 and ``job_merge_layer`` lies from 0 to ``job_commit_layers - 1``. The window manager tests it in STATE_COMMIT and then goes to a new state STATE_MERGED before STATE_LOGICAL and STATE_FRAME. There it requests kind MERGED with ``mc_merge_round``, ``mc_raw`` and ``mc_corr``, and it pulses ``mc_merged_taken`` when the frame takes the request. RAW is in by then, because the job loaded layer t_m. A watchdog job that commits t_m still sends the MERGED record, ahead of its FRAME and ERROR records. CORR is complete by then. Every merge-boundary edge has its lower layer at t_m and a seam-column flip counts only below t_m, and the window that commits t_m also holds t_m + 1, so that job decides every edge that enters CORR. A later job's layer 0 has no downward edge to reach back to t_m. The merge controller's checker asserts that no CORR pulse comes after the record.
 
 Ingress
 ~~~~~~~
@@ -778,7 +778,7 @@ The neighbour table keeps a third flag per direction in the lsx build, set for a
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN is not a time boundary, so it toggles its own detector when t_m + 1 is the commit line. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
+Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
 
 ========================  ===============================  ===================================
 basis role                A's cut                          B's cut

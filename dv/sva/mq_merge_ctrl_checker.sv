@@ -122,6 +122,11 @@ module mq_merge_ctrl_checker #(
   a_raw_before_merged :
   assert property (@(posedge clk) disable iff (!rst_n) mc_merged_taken |-> raw_seen);
 
+  // Every edge that enters CORR has its lower layer at or below t_m, and the
+  // job that commits t_m decides them all, so none comes after the record.
+  a_no_corr_after_merged :
+  assert property (@(posedge clk) disable iff (!rst_n) cf_corr |-> !sent_reg);
+
   // Layers stay within -1 to MQ_LAYERS + 1
   a_layers_clamped :
   assert property (@(posedge clk) disable iff (!rst_n) layer_in_range(
