@@ -39,13 +39,13 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-20 by ``.ci/run``, after the area revision and the first two-patch items, with 75 tests passing, none failing and the 18 two-patch tests of :doc:`known_issues` failing as known. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-21 by ``.ci/run``, after the two-patch units were built, with 108 tests passing, none failing and top_lsx_merged_soft_reset failing as known (:doc:`known_issues`). The model self-tests run no RTL and are left out. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3377 / 3400      99.3 %
-branches    4177 / 4213      99.1 %
+lines       3726 / 3752      99.3 %
+branches    4628 / 4666      99.2 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -53,21 +53,21 @@ The least covered files were:
 ============================  ======  ========
 file                          lines   branches
 ============================  ======  ========
-``mq_window_manager.v``       94.3 %  94.0 %
-``mq_frame.v``                97.0 %  96.3 %
-``mq_commit_filter.v``        100 %   97.9 %
+``mq_window_manager.v``       93.3 %  92.9 %
+``mq_frame.v``                97.8 %  97.7 %
 ``mq_peeler.v``               98.0 %  98.0 %
 ``mq_csr.v``                  100 %   98.7 %
+``mq_growth.v``               100 %   99.4 %
 ============================  ======  ========
 
-The uncovered lines of these files were not analysed one by one after the revision. An earlier run named the watchdog end of a job and soft reset in some states for the window manager, and distances 13 and 15 for the frame unit.
+Among the window manager's uncovered lines are an abort or soft reset that arrives while the MERGED request waits, and the mem build's exit from STATE_MERGED, a state that build never enters. The other uncovered lines were not analysed one by one. An earlier run named the watchdog end of a job and soft reset in some states for the window manager, and distances 13 and 15 for the frame unit.
 
 Exclusions
 ----------
 
 ``dv/coverage_exclusions.txt`` holds one range of lines per entry, each with its reason. Only code that no build can reach by design may be listed, never code that the tests miss. Two kinds are listed today:
 
-* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, two functions of the ingress and two of the peeler's address conversion), which run at elaboration and never in simulation,
+* constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, four functions of the ingress, one of mq_ingress_merge and two of the peeler's address conversion), which run at elaboration and never in simulation,
 * the ``default`` arm of the state machines of the frame unit and the window manager, whose state registers are reset and only loaded with named states.
 
 The lsx and mem builds share their sources, and both are measured, so no register path of either build needs an exclusion.

@@ -842,26 +842,26 @@ total                  5,500
 
 The wider words cost more than this logic. The lsx build's layers of 132 detectors, rows of 11 entries and 12-bit addresses come close to the mem build's 144, 8 and 13, so its shared units come close to the mem build's sizes.
 
-``make synth`` has measured the lsx build at d = 11 once, with the two-patch ports of every unit in place and the merge controller built, but before the two-patch logic of the ingress, history, weight table, growth engine, peeler, commit filter, window manager and frame. The flow's flat synthesis gives 51,394 standard cells with 6,751 flip-flops, and 45 regfile macros (13 of 128 x 64, 12 of 64 x 64 and 20 of 32 x 46, 185.1 kbit of capacity). The mem build at d = 17 has 54,072 standard cells, 7,138 flip-flops and 44 macros (`Cycle budgets and area`_). The same run gives these units with the hierarchy kept, next to the mem build's figures of that section:
+``make synth`` measured the lsx build at d = 11 twice, first with the two-patch ports of every unit in place and only the merge controller built, and then with every unit's two-patch logic built. The flow's flat synthesis of the built design gives 58,701 standard cells with 7,218 flip-flops, and 48 regfile macros (16 of 128 x 64, 12 of 64 x 64 and 20 of 32 x 46, 209.7 kbit of capacity). The first run gave 51,394 standard cells, 6,751 flip-flops and 45 macros. The mem build at d = 17 has 54,072 standard cells, 7,138 flip-flops and 44 macros (`Cycle budgets and area`_). With the hierarchy kept, the units compare as follows, next to the mem build's figures of that section:
 
-================  =========  =========  =========
-unit              mem cells  lsx cells  lsx flops
-================  =========  =========  =========
-ingress           1,958      1,797      217
-weight table      3,194      3,229      131
-growth engine     21,580     20,124     3,010
-union-find        12,718     11,750     1,312
-peeler            5,786      6,244      715
-frame             3,017      3,068      519
-window manager    3,493      3,531      479
-history           1,274      979        83
-registers         2,235      2,447      353
-merge controller             1,158      78
-top glue          168        167        0
-total             55,423     54,494
-================  =========  =========  =========
+================  =========  ===========  =========  =========  ======
+unit              mem cells  lsx, ports   lsx cells  lsx flops  budget
+================  =========  ===========  =========  =========  ======
+ingress           1,958      1,797        2,408      287        1,200
+weight table      3,194      3,229        3,352      131        300
+growth engine     21,580     20,124       24,101     3,272      1,500
+union-find        12,718     11,750       11,561     1,312
+peeler            5,786      6,244        7,215      743        300
+frame             3,017      3,068        3,021      524        300
+window manager    3,493      3,531        4,145      502
+history           1,274      979          1,503      83         200
+registers         2,235      2,447        2,352      353        100
+merge controller               1,158        1,158      78         600
+top glue          168        167          167        0
+total             55,423     54,494       60,983                5,500
+================  =========  ===========  =========  =========  ======
 
-The merge controller takes 1,158 cells against its budget of 600 in the table above. Every shared unit is within 10 % of its size in the mem build except the history, which is 23 % smaller.
+The budget column is the two-patch logic over the first run, from the table above (the frame and the window manager share 300). The two-patch logic came to 6,489 cells with the hierarchy kept and 7,307 flat, against 5,500. The growth engine (3,977 against 1,500), the peeler (971 against 300), the history (524 against 200), the window manager (614) and the merge controller (1,158 against 600) are over, and the ingress and the weight table are within theirs. Per-unit figures of this flow move by up to about 4 % from run to run.
 
 Cycles. A two-patch window at d = 11 holds 2,904 detectors, 2.2 times a one-patch window at the same d and 0.59 times a window at d = 17. At the same noise a job has about 2.2 times the defects of a one-patch job, and the load, the frontier streams of each pass, the peel and the clear grow with them. The number of passes depends on the largest cluster and changes little. A stabilizer round takes about 200 ingress cycles against about 90, and the union-find sweep grows with the bank depth by 2.2 times.
 

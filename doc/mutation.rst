@@ -5,7 +5,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 ``dv/mutants/draw.sh`` drew 30 lines once with shuf on a fixed seed, 15 in control logic and 15 in datapath, spread over the units, and picked each fault from a fixed list of operators (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&`` and ``|``, a dropped ``~`` or ``!``, a flipped one-bit constant, an index plus one, a dropped last OR term). A later draw only adds rows.
 
-Results of the last ``make mutants`` on the final RTL (532 s, run on its own after the two-patch units were built), which passes and is part of CI:
+Results of the last ``make mutants`` on the final RTL (511 s in ``.ci/run``, after the two-patch units were built), which passes and is part of CI:
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
