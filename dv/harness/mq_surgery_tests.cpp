@@ -162,6 +162,45 @@ void for_each_surgery_weight(int d, int merge_xx, const std::function<void(int, 
   }
 }
 
+// Records of the first three experiments that the watchdog tests count
+struct SeenRecords {
+  int merged = 0;
+  int merged_round = -1;
+  int merged_raw = -1;
+  int merged_corr = -1;
+  int watchdogs = 0;
+};
+
+void watch_merged_and_watchdog(Testbench &tb, SeenRecords (&seen)[3]) {
+  tb.watch_records([&seen](const Record &record) {
+    uint64_t header = record[0];
+    int seq = record_seq(header);
+    if (seq > 2) return;
+    SeenRecords &entry = seen[seq];
+    if (record_kind(header) == kRecordMerged) {
+      entry.merged++;
+      entry.merged_round = int((header >> 8) & 0xFFFF);
+      entry.merged_raw = int((header >> 49) & 1);
+      entry.merged_corr = int((header >> 50) & 1);
+    }
+    if (record_kind(header) == kRecordError && record_code(header) == kErrorWatchdog) entry.watchdogs++;
+  });
+}
+
+void write_all_surgery_weights(Testbench &tb, int d, int merge_xx, int weight) {
+  for_each_surgery_weight(d, merge_xx, [&](int type, int cls, int kind, int a, int b) {
+    tb.write_weight(type, cls, kind, a, b, weight);
+  });
+}
+
+// RAW: the seam M outcomes of the merge round
+int seam_parity(const std::vector<SurgeryPlaquette> &lattice, const SurgeryShot &shot, int merge) {
+  int raw = 0;
+  for (size_t n = 0; n < lattice.size(); n++)
+    if (lattice[n].patch == 2) raw ^= shot.outcome[merge][n];
+  return raw;
+}
+
 void start_two_patches(Testbench &tb, int d, int rounds, int basis, int merge_xx) {
   start(tb, d, rounds, basis);
   write_merge_cfg(tb, merge_xx, true);
@@ -653,32 +692,12 @@ int test_surgery_watchdog(Testbench &tb) {
   start_two_patches(tb, d, rounds, opt.basis, opt.merge_xx);
   tb.write_ok(kRegWatchdog, 1024, "WATCHDOG at its minimum");
   tb.config().watchdog = 1024;
-  for_each_surgery_weight(d, opt.merge_xx, [&](int type, int cls, int kind, int a, int b) {
-    tb.write_weight(type, cls, kind, a, b, 15);
-  });
+  write_all_surgery_weights(tb, d, opt.merge_xx, 15);
   tb.update_model_config();
   tb.model().trace_jobs(true);
 
-  struct Seen {
-    int merged = 0;
-    int merged_round = -1;
-    int merged_corr = -1;
-    int merged_raw = -1;
-    int watchdogs = 0;
-  } seen[3];
-  tb.watch_records([&](const Record &record) {
-    uint64_t header = record[0];
-    int seq = record_seq(header);
-    if (seq > 2) return;
-    Seen &entry = seen[seq];
-    if (record_kind(header) == kRecordMerged) {
-      entry.merged++;
-      entry.merged_round = int((header >> 8) & 0xFFFF);
-      entry.merged_raw = int((header >> 49) & 1);
-      entry.merged_corr = int((header >> 50) & 1);
-    }
-    if (record_kind(header) == kRecordError && record_code(header) == kErrorWatchdog) entry.watchdogs++;
-  });
+  SeenRecords seen[3];
+  watch_merged_and_watchdog(tb, seen);
 
   struct Dense {
     int merge;
@@ -702,9 +721,7 @@ int test_surgery_watchdog(Testbench &tb) {
     SurgeryShot shot = sampler.sample_faults(rounds, c.merge, c.split, faults);
     for (int round = c.dense_from; round < c.dense_from + d - 1; round++)
       for (size_t n = 0; n < lattice.size(); n++) shot.outcome[round][n] = uint8_t(tb.rng()() & 1);
-    int raw = 0;
-    for (size_t n = 0; n < lattice.size(); n++)
-      if (lattice[n].patch == 2) raw ^= shot.outcome[c.merge][n];
+    int raw = seam_parity(lattice, shot, c.merge);
 
     // Every job that holds a random layer runs past 1024 cycles at weight 15
     for (int type = 0; type < 2; type++) {
@@ -773,32 +790,12 @@ int test_surgery_watchdog_seam(Testbench &tb) {
   const uint32_t limit = 1024;
   if (opt.basis != measured) tb.fail("the watchdog seam test needs the measured type as basis");
   start_two_patches(tb, d, rounds, opt.basis, opt.merge_xx);
-  for_each_surgery_weight(d, opt.merge_xx, [&](int type, int cls, int kind, int a, int b) {
-    tb.write_weight(type, cls, kind, a, b, 15);
-  });
+  write_all_surgery_weights(tb, d, opt.merge_xx, 15);
   tb.update_model_config();
   tb.model().trace_jobs(true);
 
-  struct Seen {
-    int merged = 0;
-    int merged_round = -1;
-    int merged_raw = -1;
-    int merged_corr = -1;
-    int watchdogs = 0;
-  } seen[3];
-  tb.watch_records([&](const Record &record) {
-    uint64_t header = record[0];
-    int seq = record_seq(header);
-    if (seq > 2) return;
-    Seen &entry = seen[seq];
-    if (record_kind(header) == kRecordMerged) {
-      entry.merged++;
-      entry.merged_round = int((header >> 8) & 0xFFFF);
-      entry.merged_raw = int((header >> 49) & 1);
-      entry.merged_corr = int((header >> 50) & 1);
-    }
-    if (record_kind(header) == kRecordError && record_code(header) == kErrorWatchdog) entry.watchdogs++;
-  });
+  SeenRecords seen[3];
+  watch_merged_and_watchdog(tb, seen);
 
   // Seam flip in round 2, random M outcomes in rounds 2d to 3d - 1
   SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), opt.p, opt.seed);
@@ -808,13 +805,10 @@ int test_surgery_watchdog_seam(Testbench &tb) {
   for (int round = 2 * d; round < 3 * d; round++)
     for (size_t n = 0; n < lattice.size(); n++)
       if (lattice[n].measured && lattice[n].patch != 2) shot.outcome[round][n] = uint8_t(tb.rng()() & 1);
-  int raw = 0;
-  for (size_t n = 0; n < lattice.size(); n++)
-    if (lattice[n].patch == 2) raw ^= shot.outcome[merge][n];
+  int raw = seam_parity(lattice, shot, merge);
 
-  // Only the measured type's windows from d and 2d hold random layers. The other type's jobs stay
-  // clean on purpose: the basis type's last job runs ahead of them, and their ERROR records would then
-  // follow its LOGICAL records, which the scoreboard's order of ERROR and LOGICAL does not allow.
+  // Only the measured type's windows from d and 2d hold random layers, so only its jobs end by the
+  // watchdog.
   const std::pair<int, int> marked[] = {{measured, d}, {measured, 2 * d}};
   auto is_marked = [&](const std::pair<int, int> &job) {
     return job == marked[0] || job == marked[1];
