@@ -142,12 +142,26 @@ synth-%:
 		{ cat $(FLOW_DIR_$*)/units.log; echo "synth $*: the unit table failed, log in $(FLOW_DIR_$*)/units.log"; exit 1; }
 	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
 
-# Floorplan with timing before placement, mem build
+# Floorplan with timing before placement, mem build at full size
 floorplan:
 	$(call run_flow,mem,floorplan)
 
-pnr:
-	$(call run_flow,mem,finish)
+# Layout of both builds at reduced size (syn/config_pnr*.mk), each in its own folder, then
+# syn/pnr_report.py reads the flow's reports and fails on a missing figure or a violation.
+FLOW_DIR_pnr_mem = $(BUILD)/pnr_mem
+FLOW_DIR_pnr_lsx = $(BUILD)/pnr_lsx
+FLOW_CONFIG_pnr_mem := syn/config_pnr.mk
+FLOW_CONFIG_pnr_lsx := syn/config_pnr_lsx.mk
+TOP_pnr_mem := $(TOP_mem)
+TOP_pnr_lsx := $(TOP_lsx)
+LIST_pnr_mem := $(LIST_mem)
+LIST_pnr_lsx := $(LIST_lsx)
+
+pnr: pnr-mem pnr-lsx
+
+pnr-%:
+	$(call run_flow,pnr_$*,finish)
+	@python3 syn/pnr_report.py $(FLOW_DIR_pnr_$*)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,7 @@
 // Build top of the lsx build, distance up to 11.
-module mq_decoder_lsx (
+module mq_decoder_lsx #(
+    parameter D_MAX = 11
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [63:0] s_axis_tdata,
@@ -24,7 +26,7 @@ module mq_decoder_lsx (
 );
 
   mq_decoder #(
-      .D_MAX(11),
+      .D_MAX(D_MAX),
       .LSX  (1)
   ) decoder (
       .clk          (clk),

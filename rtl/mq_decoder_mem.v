@@ -1,5 +1,7 @@
-// Build top of the mem build, distance up to 17.
-module mq_decoder_mem (
+// Build top of the mem build, distance up to 17. The layout runs it at a smaller D_MAX.
+module mq_decoder_mem #(
+    parameter D_MAX = 17
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [63:0] s_axis_tdata,
@@ -24,7 +26,7 @@ module mq_decoder_mem (
 );
 
   mq_decoder #(
-      .D_MAX(17),
+      .D_MAX(D_MAX),
       .LSX  (0)
   ) decoder (
       .clk          (clk),
