@@ -160,6 +160,9 @@ address     name               access  reset         fields
 0x040       WEIGHT_ADDR        RW      0             4:0 b or s, 9:5 a or u, 11:10 kind,
                                                      13:12 class, 14 type
 0x044       WEIGHT_DATA        RW      1             3:0 weight at WEIGHT_ADDR
+0x048       FRAME_SELECT       RW      0             4:0 GROUP, data qubits 16 GROUP to 16 GROUP + 15
+0x04C       FRAME_DATA         RO      0             15:0 X-graph flips, 31:16 Z-graph flips of the
+                                                     16 data qubits of FRAME_SELECT.GROUP
 0x080       CNT_ROUNDS         RO      0             rounds accepted (stabilizer and readout packets)
 0x084       CNT_DEFECTS        RO      0             detection events written by the ingress
 0x088       CNT_WINDOWS        RO      0             jobs completed, one per window and type
@@ -175,6 +178,10 @@ STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last re
 Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
 
 Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. In two-patch mode the ranges are those of the type's role in :doc:`decoder` (weights of the lattice-surgery build): for the measured type a below d, b up to 2d, u up to d and s below d, and for the other type a up to 2d, b below d, u up to 2d + 1 and s up to (d - 3) / 2. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. Every WEIGHT_DATA access checks WEIGHT_ADDR again against the current DISTANCE and MERGE_CFG with the same ranges, because either register may have changed since WEIGHT_ADDR was written. An access that is out of range answers PSLVERR, stores nothing and reads 0. For example, an entry with b = 20 written at d = 11 for the measured type of an XX merge is out of range once MERGE_CFG turns to a ZZ merge or clears TWO_PATCHES, and an entry with a = 8 is out of range once DISTANCE drops to 5. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d and MERGE_CFG, so weights must be written after DISTANCE and MERGE_CFG.
+
+Pauli frame. The block keeps the Pauli frame of the experiment: for each type and data qubit, the parity of the flips that the type's FRAME records have carried for that qubit since the FIRST header. FRAME_DATA returns the frame of the 16 data qubits 16 GROUP + k, bit k for the X graph and bit 16 + k for the Z graph, k from 0 to 15. A qubit number follows the bit order of the FRAME record payload, so in one-patch mode there are d^2 qubits and in two-patch mode 2d^2 + d, strip qubits included. Bits of qubit numbers at or above that count read 0. FRAME_SELECT may be written at any time, also while STATUS.BUSY is 1. A GROUP at or above ceil(Q / 16), where Q is the qubit count of D_MAX in the build's widest mode (19 in the mem build and 16 in the lsx build), is refused.
+
+A record's flips enter the frame as its payload beats are sent. A FRAME_DATA read returns the frame as it stands after every payload beat whose handshake came in an earlier cycle than the read's access phase, so a read either holds all of a beat's 64 qubits or none of them, and the 32 bits of one read always come from one state of the frame. The corrections of a window therefore reach the frame only with its FRAME records. While a job peels and its records wait, a read returns the frame of the records sent before them. The frame is cleared by rst_n, by soft reset and by the handshake of an accepted FIRST header. An abort leaves it as the records sent before the abort made it, until the next FIRST.
 
 Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
 
@@ -232,5 +239,6 @@ ABORT header while a record is being sent                      that record ends 
                                                                any) and ABORT follow
 final readout while the other type's job grows                 that job is abandoned and run again later, and only
                                                                the FRAME interleaving of the two types changes
+FRAME_DATA read in the cycle a FRAME payload beat is sent       the read returns the frame without that beat
 two lanes growing into one free detector                       internal, no effect on any record
 =============================================================  =========================================================
