@@ -351,3 +351,22 @@ After the two-patch units were built, the section of :doc:`microarchitecture` on
      - None in the RTL. Layer 0 of a window has no downward edges, so no edge takes the mode of layer -1. The text now says so.
      - top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5 (windows after the split), top_lsx_merge_consecutive, bit-exact against the model, which takes the modes from absolute rounds.
 
+Review of the second revision
+-----------------------------
+
+The second revision of the architecture (pipelined peel, cheaper passes, area) was read by a reviewer who had the requirements and the plan, with this specification for the facts of the built design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 51
+     - A frame read of 32 data qubits needs their X-graph and Z-graph flips, 64 bits, which takes two APB accesses. A FRAME record sent between the two would give one read from two states of the frame.
+     - minor
+     - FRAME_DATA returns 16 qubits, the X-graph flips in bits 15:0 and the Z-graph flips in bits 31:16 (:doc:`interface`, registers). The frame unit keeps both halves of a group in one RAM word, so a read is one RAM read (:doc:`microarchitecture`, frame unit).
+     - top_frame_reader (frame reads while a window's FRAME records are sent, at the top level) and the frame unit test, which reads the frame at random cycles during FRAME runs with a stalling stream and checks every read against the records taken before it.

@@ -181,7 +181,7 @@ Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRS
 
 Pauli frame. The block keeps the Pauli frame of the experiment: for each type and data qubit, the parity of the flips that the type's FRAME records have carried for that qubit since the FIRST header. FRAME_DATA returns the frame of the 16 data qubits 16 GROUP + k, bit k for the X graph and bit 16 + k for the Z graph, k from 0 to 15. A qubit number follows the bit order of the FRAME record payload, so in one-patch mode there are d^2 qubits and in two-patch mode 2d^2 + d, strip qubits included. Bits of qubit numbers at or above that count read 0. FRAME_SELECT may be written at any time, also while STATUS.BUSY is 1. A GROUP at or above ceil(Q / 16), where Q is the qubit count of D_MAX in the build's widest mode (19 in the mem build and 16 in the lsx build), is refused.
 
-A record's flips enter the frame as its payload beats are sent. A FRAME_DATA read returns the frame as it stands after every payload beat whose handshake came in an earlier cycle than the read's access phase, so a read either holds all of a beat's 64 qubits or none of them, and the 32 bits of one read always come from one state of the frame. The corrections of a window therefore reach the frame only with its FRAME records. While a job peels and its records wait, a read returns the frame of the records sent before them. The frame is cleared by rst_n, by soft reset and by the handshake of an accepted FIRST header. An abort leaves it as the records sent before the abort made it, until the next FIRST.
+A record's flips enter the frame as its payload beats are sent. A FRAME_DATA read returns the frame as it stands after every payload beat whose handshake came in an earlier cycle than the read's access phase, so a read either holds all of a beat's 64 qubits or none of them, and the 32 bits of one read always come from one state of the frame. The corrections of a window therefore reach the frame only with its FRAME records. While a job peels and its records wait, a read returns the frame of the records sent before them. The frame is cleared by rst_n, by soft reset and by the handshake of an accepted FIRST header. While a soft reset runs, FRAME_DATA reads 0, and the record that finishes during it does not enter the frame. An abort leaves it as the records sent before the abort made it, until the next FIRST.
 
 Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
 

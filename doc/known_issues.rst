@@ -14,8 +14,6 @@ Features not built
      - state
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
-   * - Pauli frame reader
-     - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights

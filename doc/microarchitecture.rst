@@ -49,7 +49,7 @@ ingress rounds         mq_ingress       X round RAM of MQ_PATCH_ROWS x MQ_PATCH_
                                         erasures and previous outcomes); in the lsx build
                                         12 x 33 and 24 x 15 (`Two-patch mode`_)
 commit buffer          mq_frame         2d rounds x MQ_DATA_BEATS words of 64 bits         10.9 k        5.6 k
-Pauli frame            mq_frame         2 x MQ_DATA_BEATS words of 64 bits                 0.6 k         0.5 k
+Pauli frame            mq_frame         ceil(MQ_QUBITS / 16) words of 32 bits              0.6 k         0.5 k
 total                                                                                      198.7 k       132.2 k
 =====================  ===============  =================================================  ============  ============
 
@@ -279,11 +279,17 @@ After rst_n the table writes weight 1 to every field of all twelve banks in para
 Frame unit
 ~~~~~~~~~~
 
-Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing in the block reads the frame yet.
+The Pauli frame is kept in a RAM of ceil(MQ_QUBITS / 16) words of 32 bits (19 words at d = 17, 16 in the lsx build), one word per FRAME_SELECT group. Word g holds the X-graph flips of qubits 16g to 16g + 15 in bits 15:0 and their Z-graph flips in bits 31:16, so a FRAME_DATA read is one RAM read and can never mix two states of the frame. Before the reader was built the frame sat in a RAM of 64-bit words, one type per word, which nothing read, so synthesis removed it.
+
+The frame follows the beats on m_axis, not the commit-buffer reads, because :doc:`interface` defines it by the records sent. Beside the output register the unit tracks the record being sent: whether the next beat is a header, whether the record is a FRAME record, its type and the payload word of the beat in the register. The handshake of a FRAME payload beat starts an update. For every 16-bit quarter of the beat that holds a flip, the update reads the word of that quarter's group and writes it back with the quarter XORed into the half of the record's type a cycle later. A quarter without flips is skipped, so a beat costs one cycle per flipped quarter and a beat with no flip costs nothing. The beat stays in the output register until its last quarter is written, and the next beat is held back from the register meanwhile. At d = 17 a FRAME record with a flip in every quarter therefore holds the stream for about 30 cycles instead of 6. A round has 533 cycles and two FRAME records, so the stream keeps up even then.
+
+One valid bit per word makes a word read as zero until it is first written after a clear. rst_n, ``fr_start`` (the handshake of an accepted FIRST header) and ``soft_reset_req`` (CTRL.SOFT_RESET, for the whole soft reset) clear the valid bits and cancel an update in progress, which clears the frame in one cycle. The record that finishes during a soft reset is therefore not folded in. An abort does not clear the frame, and the record that finishes after an abort is folded in like any other.
+
+mq_csr raises ``frame_read`` in the setup phase of a FRAME_DATA read, with ``frame_group`` from FRAME_SELECT. The read takes the RAM read port ahead of the update, which waits a cycle, and the word arrives in the access phase. It lacks the quarters not yet written, of the beat being taken in the setup cycle and of the beat being folded in. In the setup cycle we therefore register the matching quarter of the output register when it is one of those, and XOR it into the word in the access phase. A read so returns the frame after every beat taken before its access phase, as :doc:`interface` requires, and mq_csr ORs ``frame_data`` into PRDATA, because the frame unit drives it to zero outside that cycle.
 
 The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
 
-On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moved by a cycle with that change. Only the frame update above holds beats back.
 
 History and load
 ~~~~~~~~~~~~~~~~
@@ -815,7 +821,7 @@ union-find words       21.1 k       2,904 x 16                          46.5 k
 frontier and dormant   11.3 k       512 x 24                            12.3 k
 touched list           8.4 k        768 x 12                            9.2 k
 commit buffer          2.8 k        22 x 4 x 64                         5.6 k
-Pauli frame            0.3 k        2 x 4 x 64                          0.5 k
+Pauli frame            0.3 k        16 x 32                             0.5 k
 ingress round RAMs     0.2 k        12 x 33 and 24 x 15                 0.8 k
 total                  70.2 k                                           132.2 k
 =====================  ===========  ==================================  ==========

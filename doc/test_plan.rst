@@ -486,6 +486,12 @@ peeler_lsx_sl512               the peeler of the lsx build (D_MAX = 11): one-pat
                                replace a detector, and at every evaluated detector the far erased bits the
                                weights take are compared per direction with the model's edges. Results as
                                for peeler_sl512
+frame                          mq_frame of the lsx build (D_MAX = 11): 300 experiments at d = 3 to 11 in one-
+                               patch and two-patch mode with random flips, FRAME runs, LOGICAL and MERGED
+                               requests and a stalling TREADY, every beat against the record formats. Some
+                               experiments begin with a soft reset. The Pauli frame is read at random
+                               cycles, and each read must equal the XOR of the FRAME payloads taken up to
+                               the read's cycle since the last FIRST or soft reset
 weight_table                   mq_weight_table of the lsx build for one patch and for XX and ZZ at d = 3 to
                                11: every entry of both roles written with a random weight and read back,
                                out-of-range accesses answering 0 and storing nothing, and lane reads of

@@ -17,6 +17,8 @@
 #define MQ_REG_WATCHDOG          0x034u
 #define MQ_REG_WEIGHT_ADDR       0x040u
 #define MQ_REG_WEIGHT_DATA       0x044u
+#define MQ_REG_FRAME_SELECT      0x048u
+#define MQ_REG_FRAME_DATA        0x04Cu
 #define MQ_REG_CNT_ROUNDS        0x080u
 #define MQ_REG_CNT_DEFECTS       0x084u
 #define MQ_REG_CNT_WINDOWS       0x088u
@@ -102,6 +104,16 @@
 #define MQ_WEIGHT_ADDR_TYPE_MASK   0x00004000u
 #define MQ_WEIGHT_DATA_SHIFT       0
 #define MQ_WEIGHT_DATA_MASK        0x0000000Fu
+
+/* FRAME_SELECT and FRAME_DATA, 16 data qubits per group */
+#define MQ_FRAME_SELECT_GROUP_SHIFT 0
+#define MQ_FRAME_SELECT_GROUP_MASK  0x0000001Fu
+#define MQ_FRAME_DATA_X_SHIFT       0 /* bit k: qubit 16 GROUP + k, X graph */
+#define MQ_FRAME_DATA_X_MASK        0x0000FFFFu
+#define MQ_FRAME_DATA_Z_SHIFT       16
+#define MQ_FRAME_DATA_Z_MASK        0xFFFF0000u
+#define MQ_FRAME_GROUP_QUBITS       16u
+#define MQ_FRAME_GROUPS(qubits)     (((qubits) + 15u) / 16u)
 
 #define MQ_WEIGHT_KIND_SPACE 0u
 #define MQ_WEIGHT_KIND_TIME  1u

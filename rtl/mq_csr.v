@@ -54,6 +54,9 @@ module mq_csr #(
     ev_backlog,
     ev_logical_sent,
     ev_error_sent,
+    frame_read,
+    frame_group,
+    frame_data,
     irq
 );
 
@@ -61,6 +64,8 @@ module mq_csr #(
 
   localparam WT_ADDR_W = 15;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
+  localparam FRAME_GROUPS = (MQ_QUBITS + 15) / 16;
+  localparam GROUP_W = 5;
 
   input wire clk;
   input wire rst_n;
@@ -109,6 +114,9 @@ module mq_csr #(
   input wire ev_backlog;
   input wire ev_logical_sent;
   input wire ev_error_sent;
+  output wire frame_read;
+  output wire [4:0] frame_group;
+  input wire [31:0] frame_data;
   output wire irq;
 
   // register word indices (byte address bits 11:2)
@@ -126,6 +134,8 @@ module mq_csr #(
   localparam [9:0] REG_WATCHDOG = 10'h00D;
   localparam [9:0] REG_WEIGHT_ADDR = 10'h010;
   localparam [9:0] REG_WEIGHT_DATA = 10'h011;
+  localparam [9:0] REG_FRAME_SELECT = 10'h012;
+  localparam [9:0] REG_FRAME_DATA = 10'h013;
   localparam [9:0] REG_CNT_ROUNDS = 10'h020;
   localparam [9:0] REG_CNT_DEFECTS = 10'h021;
   localparam [9:0] REG_CNT_WINDOWS = 10'h022;
@@ -145,6 +155,7 @@ module mq_csr #(
   localparam [7:0] BUILD_D_MAX = D_MAX[7:0];
   localparam BUILD_LSX = (LSX != 0) ? 1'b1 : 1'b0;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam [GROUP_W-1:0] GROUP_LIMIT = FRAME_GROUPS[GROUP_W-1:0];
 
   // WEIGHT_ADDR fields
   localparam [1:0] WEIGHT_KIND_SPACE = 2'd0;
@@ -172,6 +183,7 @@ module mq_csr #(
   reg                   merge_xx_reg;
   reg  [MQ_CYCLE_W-1:0] watchdog_reg;
   reg  [ WT_ADDR_W-1:0] weight_addr_reg;
+  reg  [   GROUP_W-1:0] frame_select_reg;
   reg                   soft_reset_reg;
   reg  [     IRQ_W-1:0] irq_enable_reg;
   reg  [     IRQ_W-1:0] irq_status_reg;
@@ -284,7 +296,7 @@ module mq_csr #(
     setup_config      = 1'b0;
     setup_range_error = 1'b0;
     case (setup_index)
-      REG_ID, REG_BUILD, REG_STATUS, REG_CNT_ROUNDS, REG_CNT_DEFECTS, REG_CNT_WINDOWS,
+      REG_ID, REG_BUILD, REG_STATUS, REG_FRAME_DATA, REG_CNT_ROUNDS, REG_CNT_DEFECTS, REG_CNT_WINDOWS,
       REG_MAX_WINDOW_CYCLES, REG_CNT_ERRORS, REG_CNT_FALLBACK, REG_CNT_ABORTS:
       setup_read_only = 1'b1;
       REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS: ;
@@ -315,6 +327,7 @@ module mq_csr #(
         setup_range_error = write_weight_addr_bad;
       end
       REG_WEIGHT_DATA: setup_config = 1'b1;
+      REG_FRAME_SELECT: setup_range_error = (s_apb_pwdata[GROUP_W-1:0] >= GROUP_LIMIT);
       default: setup_known = 1'b0;
     endcase
   end
@@ -339,6 +352,7 @@ module mq_csr #(
       REG_MERGE_CFG: read_data[0] = merge_xx_reg;
       REG_WATCHDOG: read_data[MQ_CYCLE_W-1:0] = watchdog_reg;
       REG_WEIGHT_ADDR: read_data[WT_ADDR_W-1:0] = weight_addr_reg;
+      REG_FRAME_SELECT: read_data[GROUP_W-1:0] = frame_select_reg;
       REG_CNT_ROUNDS: read_data = cnt_rounds_reg;
       REG_CNT_DEFECTS: read_data = cnt_defects_reg;
       REG_CNT_WINDOWS: read_data = cnt_windows_reg;
@@ -414,6 +428,7 @@ module mq_csr #(
       merge_xx_reg      <= 1'b0;
       watchdog_reg      <= WATCHDOG_RESET;
       weight_addr_reg   <= {WT_ADDR_W{1'b0}};
+      frame_select_reg  <= {GROUP_W{1'b0}};
       irq_enable_reg    <= {IRQ_W{1'b0}};
       soft_reset_reg    <= 1'b0;
     end else begin
@@ -426,6 +441,7 @@ module mq_csr #(
           REG_MERGE_CFG: merge_xx_reg <= s_apb_pwdata[0];
           REG_WATCHDOG: watchdog_reg <= write_watchdog;
           REG_WEIGHT_ADDR: weight_addr_reg <= s_apb_pwdata[WT_ADDR_W-1:0];
+          REG_FRAME_SELECT: frame_select_reg <= s_apb_pwdata[GROUP_W-1:0];
           REG_IRQ_ENABLE: irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
           default: ;
         endcase
@@ -532,7 +548,7 @@ module mq_csr #(
   // APB response
   assign s_apb_pready      = rst_n && (!weight_access || (weight_state_reg == WEIGHT_DONE));
   assign s_apb_pslverr     = access_phase && access_refused;
-  assign s_apb_prdata      = prdata_reg;
+  assign s_apb_prdata      = prdata_reg | frame_data;
   assign apb_write_active  = s_apb_psel && s_apb_pwrite;
 
   // configuration outputs
@@ -544,6 +560,11 @@ module mq_csr #(
   assign cfg_merge_xx      = merge_xx_reg;
   assign cfg_two_patches   = two_patches;
   assign soft_reset_req    = soft_reset_reg;
+
+  // FRAME_DATA is read from the frame RAM in the setup phase and arrives
+  // in the access phase, so it is not captured here.
+  assign frame_read        = setup_phase && !s_apb_pwrite && (setup_index == REG_FRAME_DATA);
+  assign frame_group       = frame_select_reg;
 
   wire unused_inputs = ^{s_apb_pprot, s_apb_paddr[1:0], s_apb_pwdata[31:24]};
 

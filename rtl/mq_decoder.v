@@ -288,6 +288,9 @@ module mq_decoder #(
   wire [MQ_SEQ_W-1:0] rq_seq;
   wire fr_start;
   wire fr_drop;
+  wire frame_read;
+  wire [4:0] frame_group;
+  wire [31:0] frame_data;
   wire fr_idle;
 
   // status and counter events
@@ -382,6 +385,9 @@ module mq_decoder #(
       .ev_backlog            (ev_backlog),
       .ev_logical_sent       (ev_logical_sent),
       .ev_error_sent         (ev_error_sent),
+      .frame_read            (frame_read),
+      .frame_group           (frame_group),
+      .frame_data            (frame_data),
       .irq                   (irq)
   );
 
@@ -835,7 +841,11 @@ module mq_decoder #(
       .m_axis_tready  (m_axis_tready),
       .m_axis_tlast   (m_axis_tlast),
       .ev_logical_sent(ev_logical_sent),
-      .ev_error_sent  (ev_error_sent)
+      .ev_error_sent  (ev_error_sent),
+      .soft_reset_req (soft_reset_req),
+      .frame_read     (frame_read),
+      .frame_group    (frame_group),
+      .frame_data     (frame_data)
   );
 
   // Two-patch merge control, lsx build only. The mem build holds every

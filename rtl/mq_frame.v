@@ -39,7 +39,11 @@ module mq_frame #(
     m_axis_tready,
     m_axis_tlast,
     ev_logical_sent,
-    ev_error_sent
+    ev_error_sent,
+    soft_reset_req,
+    frame_read,
+    frame_group,
+    frame_data
 );
 
   `include "mq_defs.vh"
@@ -75,6 +79,10 @@ module mq_frame #(
   output wire m_axis_tlast;
   output wire ev_logical_sent;
   output wire ev_error_sent;
+  input wire soft_reset_req;
+  input wire frame_read;
+  input wire [4:0] frame_group;
+  output wire [31:0] frame_data;
 
   // commit buffer geometry, rounds at a fixed stride of MQ_DATA_BEATS words
   localparam BUFFER_DEPTH = MQ_LAYERS * MQ_DATA_BEATS;
@@ -195,7 +203,7 @@ module mq_frame #(
   // entry it is held back for one more cycle, so it leaves when it did behind
   // the second beat stage that the FIFO replaced.
   wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == ONE_BEAT));
-  wire                     fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready);
+  wire                     fifo_pop;
   wire                     is_frame = (kind_reg == MQ_REC_FRAME);
   wire                     dropping = drop_pending_reg || fr_drop;
   wire                     header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
@@ -289,48 +297,6 @@ module mq_frame #(
     else if (fr_start || fr_drop) logical_reg <= 1'b0;
     else if (flip2_valid_reg && flip2_cut_reg[0]) logical_reg <= !logical_reg;
   end
-
-  // The frame RAM holds the Z frame (corrections of the X graph) in its first
-  // MQ_DATA_BEATS words and the X frame after them. A word whose valid bit is
-  // clear reads as zero, so a new experiment or an abort clears the frame at once.
-  localparam FRAME_DEPTH = 2 * MQ_DATA_BEATS;
-  localparam FRAME_ADDR_W = $clog2(FRAME_DEPTH);
-  localparam [FRAME_ADDR_W-1:0] FRAME_X_BASE = MQ_DATA_BEATS[FRAME_ADDR_W-1:0];
-
-  reg [FRAME_DEPTH-1:0] frame_valid_reg;
-  reg frame_update_reg;
-  reg [FRAME_ADDR_W-1:0] frame_addr_reg;
-  wire [63:0] frame_rd_data;
-  wire [FRAME_ADDR_W-1:0] frame_addr = {{(FRAME_ADDR_W - WORD_W) {1'b0}}, word_reg} +
-      ((type_reg == MQ_TYPE_X) ? {FRAME_ADDR_W{1'b0}} : FRAME_X_BASE);
-  wire [63:0] frame_old_word = frame_rd_data & {64{frame_valid_reg[frame_addr_reg]}};
-
-  always @(posedge clk) begin
-    if (!rst_n) frame_update_reg <= 1'b0;
-    else frame_update_reg <= payload_issue && !dropping;
-  end
-
-  always @(posedge clk) begin
-    frame_addr_reg <= frame_addr;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || fr_start || fr_drop) frame_valid_reg <= {FRAME_DEPTH{1'b0}};
-    else if (frame_update_reg) frame_valid_reg[frame_addr_reg] <= 1'b1;
-  end
-
-  mq_ram_1r1w #(
-      .DEPTH(FRAME_DEPTH),
-      .WIDTH(64)
-  ) frame_ram (
-      .clk    (clk),
-      .wr_en  (frame_update_reg),
-      .wr_addr(frame_addr_reg),
-      .wr_data(frame_old_word ^ ram_rd_data),
-      .rd_en  (payload_issue),
-      .rd_addr(frame_addr),
-      .rd_data(frame_rd_data)
-  );
 
   // Record engine
   always @(posedge clk) begin
@@ -532,13 +498,17 @@ module mq_frame #(
       .count  (fifo_count)
   );
 
-  // Output register
+  // Output register. A beat whose flips still go into the Pauli frame stays
+  // in the register after its handshake, so the next beat waits behind it.
+  wire frame_hold;
+  wire out_take = out_valid_reg && m_axis_tready;
+
+  assign fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready) && !frame_hold;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-    end else if (!out_valid_reg || m_axis_tready) begin
-      out_valid_reg <= fifo_head_ready;
-    end
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else if (fifo_pop) out_valid_reg <= 1'b1;
+    else if (out_take) out_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -555,17 +525,156 @@ module mq_frame #(
     end
   end
 
-  wire out_take = out_valid_reg && m_axis_tready;
-
   assign m_axis_tvalid = out_valid_reg && rst_n;
   assign m_axis_tdata = out_data_reg;
   assign m_axis_tlast = out_last_reg;
   assign ev_logical_sent = out_take && out_logical_reg;
   assign ev_error_sent = out_take && out_error_reg;
 
+  // Sent record tracking
+  reg out_header_next_reg;
+  reg out_frame_reg;
+  reg out_type_reg;
+  reg [WORD_W-1:0] out_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_header_next_reg <= 1'b1;
+      out_frame_reg       <= 1'b0;
+      out_type_reg        <= MQ_TYPE_X;
+      out_word_reg        <= {WORD_W{1'b0}};
+    end else if (out_take) begin
+      out_header_next_reg <= out_last_reg;
+      if (out_header_next_reg) begin
+        out_frame_reg <= (out_data_reg[MQ_HDR_KIND_LSB+:4] == MQ_REC_FRAME);
+        out_type_reg  <= out_data_reg[MQ_HDR_TYPE_BIT];
+        out_word_reg  <= {WORD_W{1'b0}};
+      end else begin
+        out_word_reg <= out_word_reg + 1'b1;
+      end
+    end
+  end
+
+  // Pauli frame. Word g of the frame RAM holds the X-graph flips of qubits
+  // 16g to 16g + 15 in its low half and the Z-graph flips in its high half,
+  // so a register read is one RAM word. A sent payload beat is folded in
+  // by read-modify-write of the words whose quarter of the beat has a flip.
+  // A word whose valid bit is clear reads as zero, which clears the frame
+  // in one cycle.
+  localparam FRAME_GROUPS = (MQ_QUBITS + 15) / 16;
+  localparam FRAME_ADDR_W = WORD_W + 2;
+  localparam [FRAME_ADDR_W:0] GROUP_COUNT = FRAME_GROUPS[FRAME_ADDR_W:0];
+
+  wire payload_take = out_take && !out_header_next_reg && out_frame_reg;
+  wire frame_clear = fr_start || soft_reset_req;
+
+  reg [FRAME_GROUPS-1:0] frame_valid_reg;
+  reg [3:0] update_left_reg;
+  reg [WORD_W-1:0] update_word_reg;
+  reg update_write_reg;
+  reg [1:0] update_part_reg;
+  wire [31:0] frame_rd_data;
+
+  // quarters of the beat in the output register with a flip
+  reg [15:0] beat_quarter[0:3];
+  reg [3:0] beat_flipped;
+  integer part;
+
+  always @(*) begin
+    for (part = 0; part < 4; part = part + 1) begin
+      beat_quarter[part] = out_data_reg[16*part+:16];
+      beat_flipped[part] = (|beat_quarter[part]) && ({1'b0, out_word_reg, part[1:0]} < GROUP_COUNT);
+    end
+  end
+
+  assign frame_hold = update_write_reg || (update_left_reg != 4'd0) || (payload_take && (beat_flipped != 4'd0));
+
+  // Register reads take the RAM read port first, and the update waits a cycle.
+  reg [1:0] update_pick;
+
+  always @(*) begin
+    casez (update_left_reg)
+      4'b???1: update_pick = 2'd0;
+      4'b??10: update_pick = 2'd1;
+      4'b?100: update_pick = 2'd2;
+      default: update_pick = 2'd3;
+    endcase
+  end
+
+  wire update_read = (update_left_reg != 4'd0) && !frame_read;
+  wire [FRAME_ADDR_W-1:0] update_read_addr = {update_word_reg, update_pick};
+  wire [FRAME_ADDR_W-1:0] update_write_addr = {update_word_reg, update_part_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear) begin
+      update_left_reg  <= 4'd0;
+      update_write_reg <= 1'b0;
+    end else begin
+      update_write_reg <= update_read;
+      if (payload_take) update_left_reg <= beat_flipped;
+      else if (update_read) update_left_reg[update_pick] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (payload_take) update_word_reg <= out_word_reg;
+    if (update_read) update_part_reg <= update_pick;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear) frame_valid_reg <= {FRAME_GROUPS{1'b0}};
+    else if (update_write_reg) frame_valid_reg[update_write_addr] <= 1'b1;
+  end
+
+  wire [31:0] update_old_word = frame_rd_data & {32{frame_valid_reg[update_write_addr]}};
+  wire [15:0] update_quarter = beat_quarter[update_part_reg];
+  wire [31:0] update_new_word = update_old_word ^
+      ((out_type_reg == MQ_TYPE_X) ? {16'd0, update_quarter} : {update_quarter, 16'd0});
+
+  mq_ram_1r1w #(
+      .DEPTH(FRAME_GROUPS),
+      .WIDTH(32)
+  ) frame_ram (
+      .clk    (clk),
+      .wr_en  (update_write_reg),
+      .wr_addr(update_write_addr),
+      .wr_data(update_new_word),
+      .rd_en  (frame_read || update_read),
+      .rd_addr(frame_read ? frame_group[FRAME_ADDR_W-1:0] : update_read_addr),
+      .rd_data(frame_rd_data)
+  );
+
+  // A read sees every beat taken before its access phase. The RAM word
+  // lacks the quarters of the beat being taken now and of the beat being
+  // folded in that are not written yet, so we add them from the output
+  // register.
+  wire [WORD_W-1:0] pending_word = payload_take ? out_word_reg : update_word_reg;
+  wire [1:0] read_part = frame_group[1:0];
+  wire [3:0] pending_parts = payload_take ? 4'b1111 : (update_left_reg | ({3'd0, update_write_reg} << update_part_reg));
+  wire read_pending = (frame_group[FRAME_ADDR_W-1:2] == pending_word) && pending_parts[read_part];
+
+  reg read_valid_reg;
+  reg read_type_reg;
+  reg [15:0] read_quarter_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg   <= 1'b0;
+      read_type_reg    <= MQ_TYPE_X;
+      read_quarter_reg <= 16'd0;
+    end else begin
+      read_valid_reg   <= frame_read && !frame_clear && frame_valid_reg[frame_group[FRAME_ADDR_W-1:0]];
+      read_type_reg    <= out_type_reg;
+      read_quarter_reg <= (frame_read && !frame_clear && read_pending) ? beat_quarter[read_part] : 16'd0;
+    end
+  end
+
+  assign frame_data = (frame_rd_data & {32{read_valid_reg}}) ^
+      ((read_type_reg == MQ_TYPE_X) ? {16'd0, read_quarter_reg} : {read_quarter_reg, 16'd0});
+
   assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty &&
       (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
 
-  wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped};
+  wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped, frame_group};
 
 endmodule

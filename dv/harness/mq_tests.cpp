@@ -633,7 +633,7 @@ int test_registers(Testbench &tb) {
   tb.wait_init_done();
 
   // unmapped addresses and partial strobes
-  uint32_t holes[] = {0x018, 0x01C, 0x038, 0x048, 0x07C, 0x09C, 0x100, 0xFFC};
+  uint32_t holes[] = {0x018, 0x01C, 0x038, 0x050, 0x07C, 0x09C, 0x100, 0xFFC};
   for (uint32_t hole : holes) {
     tb.check(tb.apb_read(hole).slverr, "read of an unmapped address without PSLVERR");
     tb.write_refused(hole, 0xFFFFFFFF, "unmapped address");

@@ -20,5 +20,13 @@ bind mq_frame mq_frame_checker #(
     .m_axis_tdata   (m_axis_tdata),
     .m_axis_tvalid  (m_axis_tvalid),
     .m_axis_tready  (m_axis_tready),
-    .m_axis_tlast   (m_axis_tlast)
+    .m_axis_tlast   (m_axis_tlast),
+    .frame_read       (frame_read),
+    .frame_group      (frame_group),
+    .frame_data       (frame_data),
+    .frame_clear      (frame_clear),
+    .frame_hold       (frame_hold),
+    .out_load         (fifo_pop),
+    .update_write     (update_write_reg),
+    .update_write_addr(5'(update_write_addr))
 );

@@ -20,7 +20,15 @@ module mq_frame_checker #(
     m_axis_tdata,
     m_axis_tvalid,
     m_axis_tready,
-    m_axis_tlast
+    m_axis_tlast,
+    frame_read,
+    frame_group,
+    frame_data,
+    frame_clear,
+    frame_hold,
+    out_load,
+    update_write,
+    update_write_addr
 );
 
   `include "mq_defs.vh"
@@ -43,6 +51,16 @@ module mq_frame_checker #(
   input logic m_axis_tvalid;
   input logic m_axis_tready;
   input logic m_axis_tlast;
+  input logic frame_read;
+  input logic [4:0] frame_group;
+  input logic [31:0] frame_data;
+  input logic frame_clear;
+  input logic frame_hold;
+  input logic out_load;
+  input logic update_write;
+  input logic [4:0] update_write_addr;
+
+  localparam int FRAME_GROUPS = (MQ_QUBITS + 15) / 16;
 
   logic started;
   logic stall_last;
@@ -138,6 +156,32 @@ module mq_frame_checker #(
   // to stay off the buffer meanwhile.
   a_flip_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(flip_write && payload_read));
+
+  // Pauli frame reader. The register block ORs frame_data into PRDATA, so it
+  // must be zero except in the cycle after a read.
+  logic read_last;
+  logic clear_last;
+
+  always_ff @(posedge clk) begin
+    read_last  <= frame_read;
+    clear_last <= frame_clear;
+  end
+
+  a_frame_group_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_read || (int'(frame_group) < FRAME_GROUPS));
+
+  a_frame_write_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) !update_write || (int'(update_write_addr) < FRAME_GROUPS));
+
+  a_frame_data_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) read_last || (frame_data == 32'd0));
+
+  a_frame_read_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) !(read_last && clear_last) || (frame_data == 32'd0));
+
+  // The beat being folded into the frame stays in the output register.
+  a_frame_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_hold && out_load));
 
   wire unused_ports = ^{rq_valid, rq_ready, record_kind};
 

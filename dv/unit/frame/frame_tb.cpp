@@ -1,5 +1,7 @@
 // Frame of the lsx build: flips, per-patch LOGICAL records, the MERGED record
-// and FRAME runs against the record formats of the interface
+// and FRAME runs against the record formats of the interface. The Pauli frame
+// is read at random cycles and checked against the FRAME records taken so far.
+#include <array>
 #include <cstdio>
 #include <deque>
 #include <random>
@@ -13,6 +15,9 @@
 namespace {
 
 constexpr int kExperiments = 300;
+constexpr int kQubits = 2 * 11 * 11 + 11;
+constexpr int kGroups = (kQubits + 15) / 16;
+constexpr int kFrameWords = (kQubits + 63) / 64;
 
 struct Flip {
   int type, round, qubit, cut;
@@ -35,6 +40,8 @@ class FrameBench : public Bench<Vframe_tb> {
     dut().fl_valid = 0;
     dut().rq_valid = 0;
     dut().fr_drop = 0;
+    dut().soft_reset_req = 0;
+    dut().frame_read = 0;
     dut().m_axis_tready = 1;
     step();
     step();
@@ -42,12 +49,58 @@ class FrameBench : public Bench<Vframe_tb> {
     wait_idle();
   }
 
-  // One cycle with a random TREADY, collecting the beat taken
+  // One cycle with a random TREADY and a random frame read, collecting the
+  // beat taken. A read sees every beat taken up to its own cycle.
   void cycle_out() {
     dut().m_axis_tready = random_() % 3 != 0;
+    const bool read = random_() % 4 == 0;
+    const int group = static_cast<int>(random_() % kGroups);
+    dut().frame_read = read;
+    dut().frame_group = group;
     dut().eval();
-    if (dut().m_axis_tvalid && dut().m_axis_tready) beats.push_back(Beat{dut().m_axis_tdata, dut().m_axis_tlast != 0});
+    if (dut().m_axis_tvalid && dut().m_axis_tready) {
+      beats.push_back(Beat{dut().m_axis_tdata, dut().m_axis_tlast != 0});
+      fold(dut().m_axis_tdata, dut().m_axis_tlast != 0);
+    }
+    if (dut().fr_start || dut().soft_reset_req) clear_frame();
     step();
+    dut().frame_read = 0;
+    dut().eval();
+    if (read) check_read(group);
+  }
+
+  void clear_frame() {
+    for (auto &type : frame_) type.fill(0);
+  }
+
+  // Sent records, followed from their headers
+  void fold(uint64_t data, bool last) {
+    if (header_next_) {
+      frame_record_ = (data & 0xF) == static_cast<uint64_t>(mq::kRecordFrame);
+      record_type_ = static_cast<int>((data >> 4) & 1);
+      word_ = 0;
+    } else if (frame_record_) {
+      if (word_ < kFrameWords) frame_[record_type_][word_] ^= data;
+      ++word_;
+    }
+    header_next_ = last;
+  }
+
+  void check_read(int group) {
+    uint32_t want = 0;
+    for (int bit = 0; bit < 16; ++bit) {
+      const int qubit = 16 * group + bit;
+      want |= static_cast<uint32_t>((frame_[0][qubit / 64] >> (qubit % 64)) & 1) << bit;
+      want |= static_cast<uint32_t>((frame_[1][qubit / 64] >> (qubit % 64)) & 1) << (16 + bit);
+    }
+    ++frame_reads;
+    if (want != 0) ++frame_reads_set;
+    if (dut().frame_data != want) {
+      char text[120];
+      std::snprintf(text, sizeof text, "frame group %d reads %08x, want %08x", group,
+                    static_cast<unsigned>(dut().frame_data), want);
+      fail(text);
+    }
   }
 
   void wait_idle() {
@@ -96,9 +149,15 @@ class FrameBench : public Bench<Vframe_tb> {
     bool last;
   };
   std::vector<Beat> beats;
+  long frame_reads = 0, frame_reads_set = 0;
 
  private:
   std::mt19937_64 random_;
+  std::array<std::array<uint64_t, kFrameWords>, 2> frame_{};
+  bool header_next_ = true;
+  bool frame_record_ = false;
+  int record_type_ = 0;
+  int word_ = 0;
 };
 
 int pick(std::mt19937_64 &random, int low, int high) {
@@ -137,6 +196,13 @@ int main(int argc, char **argv) {
     bench.dut().cfg_distance = d;
     bench.dut().cfg_two_patches = two_patches;
     bench.dut().cfg_merge_xx = merge_xx;
+    // Some experiments begin with a soft reset, which clears the frame as well
+    if (random() % 4 == 0) {
+      bench.dut().soft_reset_req = 1;
+      bench.cycle_out();
+      bench.cycle_out();
+      bench.dut().soft_reset_req = 0;
+    }
     bench.dut().fr_start = 1;
     bench.cycle_out();
     bench.dut().fr_start = 0;
@@ -207,7 +273,7 @@ int main(int argc, char **argv) {
     }
   }
 
-  std::printf("INFO frame: %ld records, %ld MERGED, %ld LOGICAL of B, %zu beats\n", records, merged, logical_b,
-              beats.size());
+  std::printf("INFO frame: %ld records, %ld MERGED, %ld LOGICAL of B, %zu beats, %ld frame reads (%ld not zero)\n",
+              records, merged, logical_b, beats.size(), bench.frame_reads, bench.frame_reads_set);
   return bench.finish();
 }

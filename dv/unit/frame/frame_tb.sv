@@ -30,7 +30,11 @@ module frame_tb (
     input  logic        m_axis_tready,
     output logic        m_axis_tlast,
     output logic        ev_logical_sent,
-    output logic        ev_error_sent
+    output logic        ev_error_sent,
+    input  logic        soft_reset_req,
+    input  logic        frame_read,
+    input  logic [ 4:0] frame_group,
+    output logic [31:0] frame_data
 );
 
   mq_frame #(
@@ -67,7 +71,11 @@ module frame_tb (
       .m_axis_tready  (m_axis_tready),
       .m_axis_tlast   (m_axis_tlast),
       .ev_logical_sent(ev_logical_sent),
-      .ev_error_sent  (ev_error_sent)
+      .ev_error_sent  (ev_error_sent),
+      .soft_reset_req (soft_reset_req),
+      .frame_read     (frame_read),
+      .frame_group    (frame_group),
+      .frame_data     (frame_data)
   );
 
 endmodule
