@@ -287,9 +287,14 @@ One valid bit per word makes a word read as zero until it is first written after
 
 mq_csr raises ``frame_read`` in the setup phase of a FRAME_DATA read, with ``frame_group`` from FRAME_SELECT. The read takes the RAM read port ahead of the update, which waits a cycle, and the word arrives in the access phase. It lacks the quarters not yet written, of the beat being taken in the setup cycle and of the beat being folded in. In the setup cycle we therefore register the matching quarter of the output register when it is one of those, and XOR it into the word in the access phase. A read so returns the frame after every beat taken before its access phase, as :doc:`interface` requires, and mq_csr ORs ``frame_data`` into PRDATA, because the frame unit drives it to zero outside that cycle.
 
-The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
+The flip read-modify-write writes back in the cycle the commit buffer returns the word. A flip is taken only when the flip before it is not in that cycle (``fl_ready`` is low for a cycle after every flip), so every read sees the write before it and no forwarding register is needed. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before. Flips come from the peel's corrections, a few per window, so taking one every other cycle costs nothing that the syndrome cycle can see.
 
-On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moved by a cycle with that change. Only the frame update above holds beats back.
+The record side has two beat registers and no FIFO. A beat is issued into the beat stage only when the stage will be free in the next cycle, that is, when it is empty or its beat moves on into the output register. A payload beat waits in the stage as the commit-buffer output, which moves only with a read, and nothing else reads the buffer meanwhile, because flips and requests are taken only while the stage is empty. A header beat is built from the record fields again while it waits, because no request or round step can reach those fields then. Only the logical accumulator can be cleared meanwhile (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. The output register takes the beat when it is empty or its beat is taken, so a record still streams at one beat per cycle. The stage's move depends on TREADY in the same cycle, which is a path from the m_axis input through the issue decision to the commit-buffer address. We replaced the four-entry beat FIFO and its credits with this stage to save area, and beats now leave two cycles earlier than before.
+
+Register block
+~~~~~~~~~~~~~~
+
+Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
 
 History and load
 ~~~~~~~~~~~~~~~~

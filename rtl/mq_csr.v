@@ -285,8 +285,11 @@ module mq_csr #(
     end
   endfunction
 
-  wire write_weight_addr_bad;
-  wire stored_weight_addr_bad;
+  // One range check serves both accesses of the setup phase: the written
+  // value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access.
+  wire [WT_ADDR_W-1:0] checked_weight_addr = (setup_index == REG_WEIGHT_ADDR) ?
+      s_apb_pwdata[WT_ADDR_W-1:0] : weight_addr_reg;
+  wire checked_weight_addr_bad;
   wire [31:0] setup_read_data;
 
   always @(*) begin
@@ -324,7 +327,7 @@ module mq_csr #(
       end
       REG_WEIGHT_ADDR: begin
         setup_config = 1'b1;
-        setup_range_error = write_weight_addr_bad;
+        setup_range_error = checked_weight_addr_bad;
       end
       REG_WEIGHT_DATA: setup_config = 1'b1;
       REG_FRAME_SELECT: setup_range_error = (s_apb_pwdata[GROUP_W-1:0] >= GROUP_LIMIT);
@@ -379,7 +382,7 @@ module mq_csr #(
         access_write_reg <= s_apb_pwrite;
         access_error_reg <= !setup_known ||
             (s_apb_pwrite && (setup_read_only || setup_range_error || (s_apb_pstrb != 4'b1111))) ||
-            ((setup_index == REG_WEIGHT_DATA) && stored_weight_addr_bad);
+            ((setup_index == REG_WEIGHT_DATA) && checked_weight_addr_bad);
         access_config_reg <= s_apb_pwrite && setup_config;
         access_weight_reg <= setup_known && (setup_index == REG_WEIGHT_DATA) &&
             !(s_apb_pwrite && (s_apb_pstrb != 4'b1111));
@@ -455,9 +458,7 @@ module mq_csr #(
   // one-patch ranges and read data as they were.
   generate
     if (LSX != 0) begin : g_two_patches
-      reg  two_patches_reg;
-      wire write_role_bad = role_addr_bad(s_apb_pwdata[WT_ADDR_W-1:0]);
-      wire stored_role_bad = role_addr_bad(weight_addr_reg);
+      reg two_patches_reg;
 
       always @(posedge clk) begin
         if (!rst_n) two_patches_reg <= 1'b0;
@@ -465,13 +466,16 @@ module mq_csr #(
       end
 
       assign two_patches = two_patches_reg;
-      assign write_weight_addr_bad = two_patches_reg ? write_role_bad : weight_addr_bad(s_apb_pwdata[13:0]);
-      assign stored_weight_addr_bad = two_patches_reg ? stored_role_bad : weight_addr_bad(weight_addr_reg[13:0]);
+      assign checked_weight_addr_bad = two_patches_reg ? role_addr_bad(
+          checked_weight_addr
+      ) : weight_addr_bad(
+          checked_weight_addr[13:0]
+      );
       assign setup_read_data = (setup_index == REG_MERGE_CFG) ? {30'd0, two_patches_reg, merge_xx_reg} : read_data;
     end else begin : g_one_patch
       assign two_patches = 1'b0;
-      assign write_weight_addr_bad = weight_addr_bad(s_apb_pwdata[13:0]);
-      assign stored_weight_addr_bad = weight_addr_bad(weight_addr_reg[13:0]);
+      assign checked_weight_addr_bad = weight_addr_bad(checked_weight_addr[13:0]);
+      wire unused_weight_type = checked_weight_addr[14];
       assign setup_read_data = read_data;
     end
   endgenerate
@@ -504,6 +508,36 @@ module mq_csr #(
   // Counters
   wire clear_counters = write_ctrl && s_apb_pwdata[1];
 
+  // The counters add and compare through ripple chains. The flow maps every
+  // adder and comparator to a parallel-prefix tree, which a counter with the
+  // whole cycle to settle does not need.
+  function [32:0] ripple_sum;
+    input [31:0] f_count;
+    input [31:0] f_step;
+    reg f_carry;
+    integer f_bit;
+    begin
+      f_carry = 1'b0;
+      for (f_bit = 0; f_bit < 32; f_bit = f_bit + 1) begin
+        ripple_sum[f_bit] = f_count[f_bit] ^ f_step[f_bit] ^ f_carry;
+        f_carry = (f_count[f_bit] & f_step[f_bit]) | (f_carry & (f_count[f_bit] ^ f_step[f_bit]));
+      end
+      ripple_sum[32] = f_carry;
+    end
+  endfunction
+
+  function ripple_greater;
+    input [31:0] f_left;
+    input [31:0] f_right;
+    integer f_bit;
+    begin
+      ripple_greater = 1'b0;
+      for (f_bit = 0; f_bit < 32; f_bit = f_bit + 1) begin
+        ripple_greater = (f_left[f_bit] & !f_right[f_bit]) | (ripple_greater & !(f_left[f_bit] ^ f_right[f_bit]));
+      end
+    end
+  endfunction
+
   function [31:0] saturating_add;
     input [31:0] f_count;
     input [31:0] f_step;
@@ -513,9 +547,24 @@ module mq_csr #(
       if (f_clear) begin
         saturating_add = f_step;
       end else begin
-        f_sum = {1'b0, f_count} + {1'b0, f_step};
+        f_sum = ripple_sum(f_count, f_step);
         saturating_add = f_sum[32] ? COUNT_MAX : f_sum[31:0];
       end
+    end
+  endfunction
+
+  // A one-event counter stops at all ones by not counting.
+  function [31:0] count_event;
+    input [31:0] f_count;
+    input f_event;
+    input f_clear;
+    // the carry out is always 0 here
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [32:0] f_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      f_sum = ripple_sum(f_count, {31'd0, f_event && !(&f_count)});
+      count_event = f_clear ? {31'd0, f_event} : f_sum[31:0];
     end
   endfunction
 
@@ -531,15 +580,15 @@ module mq_csr #(
       cnt_fallback_reg      <= 32'd0;
       cnt_aborts_reg        <= 32'd0;
     end else begin
-      cnt_rounds_reg   <= saturating_add(cnt_rounds_reg, {31'd0, ev_round}, clear_counters);
+      cnt_rounds_reg   <= count_event(cnt_rounds_reg, ev_round, clear_counters);
       cnt_defects_reg  <= saturating_add(cnt_defects_reg, defects_step, clear_counters);
-      cnt_windows_reg  <= saturating_add(cnt_windows_reg, {31'd0, ev_window}, clear_counters);
-      cnt_errors_reg   <= saturating_add(cnt_errors_reg, {31'd0, ev_error}, clear_counters);
-      cnt_fallback_reg <= saturating_add(cnt_fallback_reg, {31'd0, ev_fallback}, clear_counters);
-      cnt_aborts_reg   <= saturating_add(cnt_aborts_reg, {31'd0, ev_abort}, clear_counters);
+      cnt_windows_reg  <= count_event(cnt_windows_reg, ev_window, clear_counters);
+      cnt_errors_reg   <= count_event(cnt_errors_reg, ev_error, clear_counters);
+      cnt_fallback_reg <= count_event(cnt_fallback_reg, ev_fallback, clear_counters);
+      cnt_aborts_reg   <= count_event(cnt_aborts_reg, ev_abort, clear_counters);
       if (clear_counters) begin
         max_window_cycles_reg <= ev_window_cycles ? ev_window_cycles_value : 32'd0;
-      end else if (ev_window_cycles && (ev_window_cycles_value > max_window_cycles_reg)) begin
+      end else if (ev_window_cycles && ripple_greater(ev_window_cycles_value, max_window_cycles_reg)) begin
         max_window_cycles_reg <= ev_window_cycles_value;
       end
     end

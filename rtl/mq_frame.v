@@ -1,8 +1,9 @@
 // Commit buffer, Pauli frame and record master. Flips of the running job are
 // merged into the commit buffer by read-modify-write, and record requests from
 // the window manager are turned into records on m_axis. A FRAME run reads its
-// rounds out of the buffer, writes them back to zero and folds each word into
-// the Pauli frame as it goes. In the lsx build's two-patch mode each patch
+// rounds out of the buffer and writes them back to zero. Each FRAME payload
+// beat is folded into the Pauli frame once it has been sent, and the register
+// block reads the frame 16 qubits at a time. In the lsx build's two-patch mode each patch
 // has its own logical accumulator, and a MERGED record carries the merged
 // parity.
 module mq_frame #(
@@ -94,16 +95,10 @@ module mq_frame #(
   localparam QUBIT_WORD_W = MQ_QADDR_W - 6;
   localparam HDR_PATCH_BIT = 5;
 
-  // The beat FIFO covers the four-cycle round trip from issue to pop, so a
-  // record streams at one beat per cycle. mq_fifo needs a power-of-two depth.
-  localparam BEAT_FIFO_DEPTH = 4;
-  localparam BEAT_COUNT_W = 3;
-  localparam [BEAT_COUNT_W-1:0] BEAT_CREDITS = BEAT_FIFO_DEPTH[BEAT_COUNT_W-1:0];
-  localparam [BEAT_COUNT_W-1:0] ONE_BEAT = 1;
-  localparam BEAT_W = 64 + 3;
-  localparam BEAT_LAST_BIT = 64;
-  localparam BEAT_LOGICAL_BIT = 65;
-  localparam BEAT_ERROR_BIT = 66;
+  // beat flags beside the data
+  localparam BEAT_LAST_BIT = 0;
+  localparam BEAT_LOGICAL_BIT = 1;
+  localparam BEAT_ERROR_BIT = 2;
 
   // record engine states
   localparam [2:0] STATE_SWEEP = 3'd0;
@@ -162,7 +157,6 @@ module mq_frame #(
   reg                      corr_reg;
   reg  [     MQ_SEQ_W-1:0] seq_reg;
   reg                      logical_reg;
-  reg  [ BEAT_COUNT_W-1:0] credits_used_reg;
 
   // flip pipeline
   reg                      flip1_valid_reg;
@@ -171,15 +165,12 @@ module mq_frame #(
   reg  [              1:0] flip1_cut_reg;
   reg                      flip2_valid_reg;
   reg  [              1:0] flip2_cut_reg;
-  reg  [BUFFER_ADDR_W-1:0] write_addr_reg;
-  reg  [             63:0] write_data_reg;
 
   // beat pipeline
   reg                      beat1_valid_reg;
   reg                      beat1_from_ram_reg;
   reg                      beat1_outcome_reg;
   reg                      beat1_correction_reg;
-  reg                      fifo_pushed_reg;
 
   // output register
   reg                      out_valid_reg;
@@ -189,31 +180,26 @@ module mq_frame #(
   reg                      out_error_reg;
 
   wire [             63:0] ram_rd_data;
-  wire                     fifo_s_ready;
-  wire                     fifo_m_valid;
-  wire [       BEAT_W-1:0] fifo_m_data;
-  wire [ BEAT_COUNT_W-1:0] fifo_count;
 
   wire                     flips_empty = !flip1_valid_reg && !flip2_valid_reg;
   wire                     flip_take = fl_valid && fl_ready;
   wire                     request_take = rq_valid && rq_ready;
-  wire                     credit_free = (credits_used_reg != BEAT_CREDITS);
-
-  // A beat enters the FIFO in the cycle after its issue. While it is the only
-  // entry it is held back for one more cycle, so it leaves when it did behind
-  // the second beat stage that the FIFO replaced.
-  wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == ONE_BEAT));
-  wire                     fifo_pop;
+  // A beat is issued only when the beat stage will be free, because the
+  // commit buffer output and the record fields hold the stage's beat.
+  wire                     out_load;
+  wire                     stage_free = !beat1_valid_reg || out_load;
   wire                     is_frame = (kind_reg == MQ_REC_FRAME);
   wire                     dropping = drop_pending_reg || fr_drop;
-  wire                     header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
-  wire                     payload_issue = (state_reg == STATE_PAYLOAD) && credit_free;
+  wire                     header_issue = (state_reg == STATE_HEADER) && stage_free && !dropping;
+  wire                     payload_issue = (state_reg == STATE_PAYLOAD) && stage_free;
   wire                     payload_last = (word_reg == last_word_reg);
   wire                     record_end = (header_issue && !is_frame) || (payload_issue && payload_last);
   wire                     more_records = is_frame && (records_left_reg != 1);
 
-  assign fl_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
-  assign rq_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
+  // A flip waits while the word of the flip before it is written back, and
+  // both wait while a beat sits in the stage.
+  assign fl_ready = (state_reg == STATE_IDLE) && !drop_pending_reg && !beat1_valid_reg && !flip1_valid_reg;
+  assign rq_ready = (state_reg == STATE_IDLE) && !drop_pending_reg && !beat1_valid_reg;
 
   // Flip read-modify-write
   wire [BUFFER_ADDR_W-1:0] flip_round_base = fl_round * ROUND_STRIDE;
@@ -237,11 +223,8 @@ module mq_frame #(
     flip2_cut_reg  <= flip1_cut_reg;
   end
 
-  // We write a flip back in the cycle its word is read out, so only the
-  // write of the flip just before it can be missing from that word.
-  wire [63:0] flip_old_word = (flip2_valid_reg && (write_addr_reg == flip1_addr_reg)) ? write_data_reg : ram_rd_data;
   wire [63:0] flip_mask = 64'd1 << flip1_bit_reg;
-  wire [63:0] flip_new_word = flip_old_word ^ flip_mask;
+  wire [63:0] flip_new_word = ram_rd_data ^ flip_mask;
 
   // Commit buffer ports
   reg ram_wr_en;
@@ -271,11 +254,6 @@ module mq_frame #(
       ram_rd_en   = 1'b1;
       ram_rd_addr = payload_addr;
     end
-  end
-
-  always @(posedge clk) begin
-    write_addr_reg <= flip1_addr_reg;
-    write_data_reg <= flip_new_word;
   end
 
   mq_ram_1r1w #(
@@ -443,10 +421,10 @@ module mq_frame #(
     endcase
   end
 
-  // The header is built again a cycle after its issue, because no request,
-  // flip or round step can reach its fields before then. Only the logical
-  // accumulator can be cleared in that cycle, so its two bits are kept.
-  reg [BEAT_W-1:BEAT_LAST_BIT] beat1_flags_reg;
+  // The header is built again in the beat stage, because no request, flip or
+  // round step can reach its fields while it waits there. Only the logical
+  // accumulator can be cleared meanwhile, so its two bits are kept.
+  reg [BEAT_ERROR_BIT:BEAT_LAST_BIT] beat1_flags_reg;
   reg [63:0] late_header;
 
   always @(*) begin
@@ -455,74 +433,55 @@ module mq_frame #(
     late_header[MQ_HDR_CORR_BIT] = beat1_correction_reg;
   end
 
-  // Beat pipeline, matched to the commit buffer read latency
+  // Beat stage. A payload beat waits in the commit buffer output, which
+  // moves only with a read.
+  wire beat_issue = header_issue || payload_issue;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      beat1_valid_reg  <= 1'b0;
-      fifo_pushed_reg  <= 1'b0;
-      credits_used_reg <= {BEAT_COUNT_W{1'b0}};
-    end else begin
-      beat1_valid_reg <= header_issue || payload_issue;
-      fifo_pushed_reg <= beat1_valid_reg;
-      case ({
-        header_issue || payload_issue, fifo_pop
-      })
-        2'b10:   credits_used_reg <= credits_used_reg + 1'b1;
-        2'b01:   credits_used_reg <= credits_used_reg - 1'b1;
-        default: ;
-      endcase
+    if (!rst_n) beat1_valid_reg <= 1'b0;
+    else if (beat_issue) beat1_valid_reg <= 1'b1;
+    else if (out_load) beat1_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (beat_issue) begin
+      beat1_from_ram_reg                <= payload_issue;
+      beat1_flags_reg[BEAT_LAST_BIT]    <= record_end;
+      beat1_flags_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
+      beat1_flags_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
+      beat1_outcome_reg                 <= header[MQ_HDR_OUTCOME_BIT];
+      beat1_correction_reg              <= header[MQ_HDR_CORR_BIT];
     end
   end
-
-  always @(posedge clk) begin
-    beat1_from_ram_reg                <= payload_issue;
-    beat1_flags_reg[BEAT_LAST_BIT]    <= record_end;
-    beat1_flags_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
-    beat1_flags_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
-    beat1_outcome_reg                 <= header[MQ_HDR_OUTCOME_BIT];
-    beat1_correction_reg              <= header[MQ_HDR_CORR_BIT];
-  end
-
-  mq_fifo #(
-      .DEPTH(BEAT_FIFO_DEPTH),
-      .WIDTH(BEAT_W)
-  ) beat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(beat1_valid_reg),
-      .s_ready(fifo_s_ready),
-      .s_data ({beat1_flags_reg, beat1_from_ram_reg ? ram_rd_data : late_header}),
-      .m_valid(fifo_m_valid),
-      .m_ready(fifo_pop),
-      .m_data (fifo_m_data),
-      .count  (fifo_count)
-  );
 
   // Output register. A beat whose flips still go into the Pauli frame stays
   // in the register after its handshake, so the next beat waits behind it.
   wire frame_hold;
   wire out_take = out_valid_reg && m_axis_tready;
 
-  assign fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready) && !frame_hold;
+  assign out_load = beat1_valid_reg && (!out_valid_reg || m_axis_tready) && !frame_hold;
 
   always @(posedge clk) begin
     if (!rst_n) out_valid_reg <= 1'b0;
-    else if (fifo_pop) out_valid_reg <= 1'b1;
+    else if (out_load) out_valid_reg <= 1'b1;
     else if (out_take) out_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_data_reg    <= 64'd0;
       out_last_reg    <= 1'b0;
       out_logical_reg <= 1'b0;
       out_error_reg   <= 1'b0;
-    end else if (fifo_pop) begin
-      out_data_reg    <= fifo_m_data[63:0];
-      out_last_reg    <= fifo_m_data[BEAT_LAST_BIT];
-      out_logical_reg <= fifo_m_data[BEAT_LOGICAL_BIT];
-      out_error_reg   <= fifo_m_data[BEAT_ERROR_BIT];
+    end else if (out_load) begin
+      out_last_reg    <= beat1_flags_reg[BEAT_LAST_BIT];
+      out_logical_reg <= beat1_flags_reg[BEAT_LOGICAL_BIT];
+      out_error_reg   <= beat1_flags_reg[BEAT_ERROR_BIT];
     end
+  end
+
+  // no reset, the data is used only with out_valid_reg
+  always @(posedge clk) begin
+    if (out_load) out_data_reg <= beat1_from_ram_reg ? ram_rd_data : late_header;
   end
 
   assign m_axis_tvalid = out_valid_reg && rst_n;
@@ -672,9 +631,8 @@ module mq_frame #(
   assign frame_data = (frame_rd_data & {32{read_valid_reg}}) ^
       ((read_type_reg == MQ_TYPE_X) ? {16'd0, read_quarter_reg} : {read_quarter_reg, 16'd0});
 
-  assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty &&
-      (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
+  assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty && !beat1_valid_reg && !out_valid_reg;
 
-  wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped, frame_group};
+  wire unused_signals = ^{fl_type, last_word_clipped, frame_group};
 
 endmodule

@@ -26,7 +26,7 @@ bind mq_frame mq_frame_checker #(
     .frame_data       (frame_data),
     .frame_clear      (frame_clear),
     .frame_hold       (frame_hold),
-    .out_load         (fifo_pop),
+    .out_load         (out_load),
     .update_write     (update_write_reg),
     .update_write_addr(5'(update_write_addr))
 );

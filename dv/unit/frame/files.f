@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/mq_ram_1r1w.v
-rtl/mq_fifo.v
 rtl/mq_frame.v
 dv/sva/mq_frame_checker.sv
 dv/sva/mq_frame_bind.sv
