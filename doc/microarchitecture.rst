@@ -303,7 +303,7 @@ Both types share one history RAM of one word per layer. The low half of a word c
 
 The history RAM is a ``mq_ram_1r1w_mask`` instance, which adds a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
-A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. The write-back carries the inverted read word with a one-hot mask on the event bit, so only that bit changes. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
+A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. In the mem build the write-back carries the toggle's row of the read word with the event bit flipped, repeated at every row position like an ingress row, and the mask selects the whole row, so no slot decode sits in the mask. The lsx build, whose rows have two strides, writes the inverted read word with a one-hot mask on the event bit. Either way only that bit changes, which the history checker asserts. The ring pointers add through ripple chains, because the flow would map each of their few-bit adders to a parallel-prefix tree. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
 
 The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out straight from the RAM output, so the 2 x MQ_VPL type multiplexer of the earlier two-RAM design is gone. The RAM output moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
 

@@ -375,7 +375,6 @@ module mq_csr #(
       access_error_reg  <= 1'b0;
       access_config_reg <= 1'b0;
       access_weight_reg <= 1'b0;
-      prdata_reg        <= 32'd0;
     end else begin
       if (setup_phase) begin
         access_index_reg <= setup_index;
@@ -386,11 +385,14 @@ module mq_csr #(
         access_config_reg <= s_apb_pwrite && setup_config;
         access_weight_reg <= setup_known && (setup_index == REG_WEIGHT_DATA) &&
             !(s_apb_pwrite && (s_apb_pstrb != 4'b1111));
-        prdata_reg <= setup_read_data;
-      end else if (weight_state_reg == WEIGHT_WAIT && wt_rsp_valid) begin
-        prdata_reg <= {{(32 - MQ_WEIGHT_W) {1'b0}}, wt_rsp_data};
       end
     end
+  end
+
+  // no reset, PRDATA is sampled only in an access phase
+  always @(posedge clk) begin
+    if (setup_phase) prdata_reg <= setup_read_data;
+    else if (weight_state_reg == WEIGHT_WAIT && wt_rsp_valid) prdata_reg <= {{(32 - MQ_WEIGHT_W) {1'b0}}, wt_rsp_data};
   end
 
   // A configuration write is refused by the BUSY level of its access phase,
@@ -568,29 +570,23 @@ module mq_csr #(
     end
   endfunction
 
-  wire [31:0] defects_step = ev_defects ? {{(32 - DEFECT_COUNT_W) {1'b0}}, ev_defects_count} : 32'd0;
+  // rst_n and CLEAR_COUNTERS share one clear, in which the cycle's own event
+  // still counts.
+  wire counters_clear = !rst_n || clear_counters;
+  wire [31:0] defects_step = (ev_defects && rst_n) ? {{(32 - DEFECT_COUNT_W) {1'b0}}, ev_defects_count} : 32'd0;
+  wire window_cycles_seen = ev_window_cycles && rst_n;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cnt_rounds_reg        <= 32'd0;
-      cnt_defects_reg       <= 32'd0;
-      cnt_windows_reg       <= 32'd0;
-      max_window_cycles_reg <= 32'd0;
-      cnt_errors_reg        <= 32'd0;
-      cnt_fallback_reg      <= 32'd0;
-      cnt_aborts_reg        <= 32'd0;
-    end else begin
-      cnt_rounds_reg   <= count_event(cnt_rounds_reg, ev_round, clear_counters);
-      cnt_defects_reg  <= saturating_add(cnt_defects_reg, defects_step, clear_counters);
-      cnt_windows_reg  <= count_event(cnt_windows_reg, ev_window, clear_counters);
-      cnt_errors_reg   <= count_event(cnt_errors_reg, ev_error, clear_counters);
-      cnt_fallback_reg <= count_event(cnt_fallback_reg, ev_fallback, clear_counters);
-      cnt_aborts_reg   <= count_event(cnt_aborts_reg, ev_abort, clear_counters);
-      if (clear_counters) begin
-        max_window_cycles_reg <= ev_window_cycles ? ev_window_cycles_value : 32'd0;
-      end else if (ev_window_cycles && ripple_greater(ev_window_cycles_value, max_window_cycles_reg)) begin
-        max_window_cycles_reg <= ev_window_cycles_value;
-      end
+    cnt_rounds_reg   <= count_event(cnt_rounds_reg, ev_round && rst_n, counters_clear);
+    cnt_defects_reg  <= saturating_add(cnt_defects_reg, defects_step, counters_clear);
+    cnt_windows_reg  <= count_event(cnt_windows_reg, ev_window && rst_n, counters_clear);
+    cnt_errors_reg   <= count_event(cnt_errors_reg, ev_error && rst_n, counters_clear);
+    cnt_fallback_reg <= count_event(cnt_fallback_reg, ev_fallback && rst_n, counters_clear);
+    cnt_aborts_reg   <= count_event(cnt_aborts_reg, ev_abort && rst_n, counters_clear);
+    if (counters_clear) begin
+      max_window_cycles_reg <= window_cycles_seen ? ev_window_cycles_value : 32'd0;
+    end else if (window_cycles_seen && ripple_greater(ev_window_cycles_value, max_window_cycles_reg)) begin
+      max_window_cycles_reg <= ev_window_cycles_value;
     end
   end
 

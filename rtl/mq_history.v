@@ -105,6 +105,24 @@ module mq_history #(
     end
   endfunction
 
+  // The ring arithmetic adds through ripple chains. The flow maps every adder
+  // to a parallel-prefix tree, which these few bits do not need.
+  function [SPAN_W-1:0] ripple_add;
+    input [SPAN_W-1:0] f_left;
+    input [SPAN_W-1:0] f_right;
+    input f_carry_in;
+    reg f_carry;
+    integer f_bit;
+    begin
+      ripple_add = {SPAN_W{1'b0}};
+      f_carry = f_carry_in;
+      for (f_bit = 0; f_bit < SPAN_W; f_bit = f_bit + 1) begin
+        ripple_add[f_bit] = f_left[f_bit] ^ f_right[f_bit] ^ f_carry;
+        f_carry = (f_left[f_bit] & f_right[f_bit]) | (f_carry & (f_left[f_bit] ^ f_right[f_bit]));
+      end
+    end
+  endfunction
+
   // Ring length from the live distance
   reg [MQ_D_W-1:0] distance_reg;
   reg [PTR_W-1:0] ring_layers_reg;
@@ -156,38 +174,34 @@ module mq_history #(
   wire [ADDR_W-1:0] commit_base_next[0:1];
   wire [PTR_W-1:0] count_next[0:1];
   wire [ADDR_W-1:0] write_base_next[0:1];
-  wire [PTR_W-1:0] commit_layers;
 
-  generate
-    if (PTR_W > MQ_LAYER_W) begin : g_count_wide
-      assign commit_layers = {{(PTR_W - MQ_LAYER_W) {1'b0}}, hcm_layers};
-    end else begin : g_count_narrow
-      assign commit_layers = hcm_layers[PTR_W-1:0];
-    end
-  endgenerate
 
   genvar gr;
   generate
     for (gr = 0; gr < 2; gr = gr + 1) begin : g_ring
       wire committing = hcm_valid && (hcm_type == gr);
       wire filled = row_fire && row_last && (row_type == gr);
-      wire [SPAN_W-1:0] commit_sum = span_of_addr(commit_base_reg[gr]) + span_of_layers(hcm_layers);
-      wire [SPAN_W-1:0] commit_wrap = commit_sum - ring_span;
+      wire [SPAN_W-1:0] commit_sum = ripple_add(span_of_addr(commit_base_reg[gr]), span_of_layers(hcm_layers), 1'b0);
+      wire [SPAN_W-1:0] commit_wrap = ripple_add(commit_sum, ~ring_span, 1'b1);
       wire [ADDR_W-1:0] commit_moved = commit_wrap[SPAN_W-1] ? commit_sum[ADDR_W-1:0] : commit_wrap[ADDR_W-1:0];
-      wire [SPAN_W-1:0] base_step = span_of_addr(write_base_reg[gr]) + 1'b1;
+      wire [SPAN_W-1:0] base_step = ripple_add(span_of_addr(write_base_reg[gr]), {SPAN_W{1'b0}}, 1'b1);
       wire [ADDR_W-1:0] base_moved = (base_step == ring_span) ? {ADDR_W{1'b0}} : base_step[ADDR_W-1:0];
-      wire [PTR_W-1:0] count_add = filled ? {{(PTR_W - 1) {1'b0}}, 1'b1} : {PTR_W{1'b0}};
-      wire [PTR_W-1:0] count_sub = committing ? commit_layers : {PTR_W{1'b0}};
+      wire [SPAN_W-1:0] count_sub = committing ? span_of_layers(hcm_layers) : {SPAN_W{1'b0}};
+      wire [SPAN_W-1:0] count_less = ripple_add({{(SPAN_W - PTR_W) {1'b0}}, count_reg[gr]}, ~count_sub, 1'b1);
+      wire [SPAN_W-1:0] count_step = ripple_add(count_less, {SPAN_W{1'b0}}, filled);
+      wire unused_count_step = ^count_step[SPAN_W-1:PTR_W];
 
       assign commit_base_next[gr] = ring_restart ? {ADDR_W{1'b0}} : committing ? commit_moved : commit_base_reg[gr];
-      assign count_next[gr] = ring_restart ? {PTR_W{1'b0}} : count_reg[gr] + count_add - count_sub;
+      assign count_next[gr] = ring_restart ? {PTR_W{1'b0}} : count_step[PTR_W-1:0];
       assign write_base_next[gr] = ring_restart ? {ADDR_W{1'b0}} : filled ? base_moved : write_base_reg[gr];
     end
   endgenerate
 
   // Read and toggle address
-  wire [SPAN_W-1:0] access_sum = span_of_addr(commit_base_reg[access_type]) + span_of_layers(access_layer);
-  wire [SPAN_W-1:0] access_wrap = access_sum - ring_span;
+  wire [SPAN_W-1:0] access_sum = ripple_add(
+      span_of_addr(commit_base_reg[access_type]), span_of_layers(access_layer), 1'b0
+  );
+  wire [SPAN_W-1:0] access_wrap = ripple_add(access_sum, ~ring_span, 1'b1);
   wire [ADDR_W-1:0] access_addr = access_wrap[SPAN_W-1] ? access_sum[ADDR_W-1:0] : access_wrap[ADDR_W-1:0];
 
   // Request and data stages
@@ -255,7 +269,7 @@ module mq_history #(
       reg [MQ_PATCH_ROWS-1:0] row_select;
       reg [MQ_PATCH_ROWS-1:0] toggle_row_select;
       reg [MQ_PATCH_ROWS-1:0] row_enable;
-      reg [MQ_PATCH_SLOTS-1:0] slot_enable;
+      reg [MQ_PATCH_SLOTS-1:0] slot_flip;
       reg [WORD_W-1:0] row_mask;
       integer row;
       integer slot;
@@ -267,12 +281,12 @@ module mq_history #(
           row_enable[row] = toggle_write_reg ? toggle_row_select[row] : row_select[row];
         end
         for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
-          slot_enable[slot] = !toggle_write_reg || (data_slot_reg == slot[MQ_SLOT_W-1:0]);
+          slot_flip[slot] = (data_slot_reg == slot[MQ_SLOT_W-1:0]);
         end
         row_mask = {WORD_W{1'b0}};
         for (row = 0; row < MQ_PATCH_ROWS; row = row + 1) begin
           for (slot = 0; slot < MQ_PATCH_SLOTS; slot = slot + 1) begin
-            row_mask[row*MQ_PATCH_SLOTS+slot] = row_enable[row] && slot_enable[slot];
+            row_mask[row*MQ_PATCH_SLOTS+slot] = row_enable[row];
             row_mask[MQ_VPL+row*MQ_PATCH_SLOTS+slot] = !toggle_write_reg && row_select[row];
           end
         end
@@ -280,9 +294,9 @@ module mq_history #(
 
       assign write_mask = row_mask;
 
-      // A toggle writes its row of the read word inverted, and the mask keeps all
-      // but the flipped bit. Every row position gets the same slots, so neither a
-      // row nor a toggle needs a shifter.
+      // A toggle writes its whole row of the read word back with one bit
+      // flipped, so the mask needs no slot decode. Every row position gets the
+      // same slots, so neither a row nor a toggle needs a shifter.
       wire [MQ_PATCH_SLOTS-1:0] read_rows[0:MQ_PATCH_ROWS-1];
 
       for (gw = 0; gw < MQ_PATCH_ROWS; gw = gw + 1) begin : g_read_row
@@ -292,7 +306,7 @@ module mq_history #(
       wire [MQ_PATCH_SLOTS-1:0] toggle_row_word = read_rows[data_row_reg[MQ_PATCH_ROW_W-1:0]];
       wire [MQ_PATCH_SLOTS-1:0] patch_row_events = row_events[MQ_PATCH_SLOTS-1:0];
       wire [MQ_PATCH_SLOTS-1:0] patch_row_erasures = row_erasures[MQ_PATCH_SLOTS-1:0];
-      wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? ~toggle_row_word : patch_row_events;
+      wire [MQ_PATCH_SLOTS-1:0] write_row_events = toggle_write_reg ? (toggle_row_word ^ slot_flip) : patch_row_events;
       localparam PAD_W = MQ_VPL - MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
 
       if (PAD_W > 0) begin : g_padded

@@ -33,6 +33,8 @@ module mq_history_checker #(
     input logic                toggle_busy,
     input logic                toggle_write,
     input logic [   2*VPL-1:0] write_mask,
+    input logic [   2*VPL-1:0] write_data,
+    input logic [   2*VPL-1:0] read_word,
     input logic                hcm_valid,
     input logic                hcm_type,
     input logic [ LAYER_W-1:0] hcm_layers,
@@ -157,7 +159,7 @@ module mq_history_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready |=> htg_valid);
 
   a_toggle_one_bit :
-  assert property (@(posedge clk) disable iff (!rst_n) toggle_write |-> $onehot(write_mask));
+  assert property (@(posedge clk) disable iff (!rst_n) toggle_write |-> $onehot((write_data ^ read_word) & write_mask));
 
   a_toggle_stable :
   assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready |=> $stable(htg_fields));
@@ -198,6 +200,8 @@ bind mq_history mq_history_checker #(
     .toggle_busy  (toggle_read_reg || toggle_write_reg),
     .toggle_write (toggle_write_reg),
     .write_mask   (write_mask),
+    .write_data   (write_data),
+    .read_word    (read_word),
     .hcm_valid    (hcm_valid),
     .hcm_type     (hcm_type),
     .hcm_layers   (hcm_layers),
