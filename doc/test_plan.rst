@@ -152,9 +152,10 @@ top_preempt                d = 5, R = 2d + 1: the FINAL packet follows window 0 
                            one LOGICAL record came ahead of the other type's window-0 FRAME records.
 top_reset                  rst_n for 6 cycles in mid-traffic (a packet in progress, records being sent, random
                            weights). In the first cycle after rst_n rises an APB read of ID starts and a FIRST header
-                           is presented. The read must complete in the next cycle, every register must read its
-                           reset value, TREADY must stay low while STATUS.INIT_BUSY is 1, WEIGHT_DATA must read 1,
-                           and the experiment must match a model with the reset configuration.
+                           is presented, with a FRAME_DATA read right behind it. The reads must complete without a
+                           wait state, FRAME_DATA must read 0, every register must read its reset value, TREADY
+                           must stay low while STATUS.INIT_BUSY is 1, WEIGHT_DATA must read 1, and the experiment
+                           must match a model with the reset configuration.
 top_soft_reset_ingress     A soft reset written while the ingress is inside a BULK packet (the source holds after
                            the header). The rest of the packet is discarded, the next experiment's FIRST header
                            waits while CTRL.SOFT_RESET reads 1, SOFT_RESET_BUSY mirrors it, IRQ_STATUS
@@ -221,12 +222,14 @@ top_backlog_burst_d17         the sampler's noise, R = 5d, no gaps. STATUS.BACKL
                               layers. The d = 17 line uses circuit noise and noise weights.
 top_first_cycle_access        d = 5, no backpressure. rst_n in mid-traffic, then in the first cycle after it
                               an APB write of ROUNDS = 4 with a read back behind it, m_axis_tready high and a
-                              FIRST header presented in the first cycle AXI4-Stream allows. The write must
-                              complete in the next cycle and the experiment must follow R = 4. Then a soft
+                              FIRST header presented in the first cycle AXI4-Stream allows, then reads of
+                              FRAME_DATA and FRAME_SELECT. The write must complete in the next cycle, both
+                              frame registers must read 0 and the experiment must follow R = 4. Then a soft
                               reset inside a BULK packet while records go out, with the next FIRST header
                               already waiting. In the first cycle of irq (IRQ_ENABLE.SOFT_RESET_DONE) a write
-                              to IRQ_STATUS and a read of CTRL start, with m_axis_tready high. CTRL must read
-                              0, irq must fall, and the next experiment must match.
+                              to IRQ_STATUS and reads of CTRL and FRAME_DATA start, with m_axis_tready high.
+                              CTRL and FRAME_DATA must read 0, irq must fall, and the next experiment must
+                              match.
 top_lone_boundary_d5          Lone defects (one type each, no partner in the window). Space boundary: at
                               d = 5 the chain (3, 1), (2, 0), (1, 0) has NW space edges of weight 1 among
 top_lone_boundary_d17         weights of 10, and at d = 17 the defect sits at (8, 1), four detectors from
@@ -243,6 +246,46 @@ top_touched_overflow_d17      Random outcomes on rows 0 to 9 for rounds 1 to 10 
                               type.
 top_random_d17                Two shots of circuit noise at p = 0.1 % with noise weights, random R, Z basis,
                               so that ``make test`` runs the largest distance.
+============================  =============================================================================
+
+Frame reader, peel and phase tests
+----------------------------------
+
+The frame-reader tests keep the Pauli frame twice in the testbench: from the FRAME payload beats at the cycle of their handshake, and from the model's FRAME records in the order the block sent them. A FRAME_DATA read is compared with the frame after every beat whose handshake came before the read's access phase. The phase tests take the job phases from the phase monitor and classify the cycle of the FINAL or ABORT header handshake, and they print the count per phase and type.
+
+============================  =============================================================================
+test                          stimulus and checks
+============================  =============================================================================
+top_frame_reader              d = 5, R = 3d, 40 % backpressure. FRAME_SELECT takes GROUP 18 and refuses 19,
+                              31 and a partial strobe, and a write with every reserved bit set keeps GROUP
+top_lsx_frame_reader          only. The sink is held after every FRAME and LOGICAL record while every group
+                              is read (bits of qubits at or above d^2 must read 0). Then FRAME_SELECT is
+                              written while STATUS.BUSY is 1, and FRAME_DATA is read every one to four
+                              cycles while records stream. A read in the cycle of a FRAME beat that
+                              changes its word must occur. FRAME_DATA must read 0 within two cycles of an
+                              accepted FIRST header, right after a soft reset that met a non-zero frame,
+                              and in the first access after rst_n. The lsx line runs two-patch mode with a
+                              ZZ merge at random rounds, where GROUP 15 is the largest and 2d^2 + d qubits
+                              count.
+top_peel_pending_parent       d = 5, one shot per basis with the cluster in the other type at layer 2 of
+                              window 0. Every weight is 15 except the space edges r-a, r-b and a-c, with r
+                              = (2, 0), a = (3, 0), b = (3, 1) and c = (4, 0), and r and c are the defects.
+                              The model's search must visit r, a, b, c with parents -, r, r, a, and its
+                              correction must be (c, a) and (a, r) with no boundary path.
+top_peel_large_cluster        d = 17, R = 2d. Random outcomes on every detector of one type for rounds 1
+                              to 12, held afterwards, first on the other type and then on the basis type.
+                              The test prints the largest window-0 cluster of the model, which must exceed
+                              1,100 detectors against a search list of 1,022.
+top_abort_peel_sweep          d = 7, R = 3d, 30 % backpressure, rounds paced so that they still arrive
+                              during both peels of window 0. Each of 24 samples runs whole and then again
+                              with an ABORT at an offset swept across that sample's peel of the basis type
+                              or the other type. After each ABORT record the frame must hold exactly the
+                              FRAME records sent, and the next experiment must match. At least one ABORT
+                              must land in the peel of each type with rounds in flight.
+top_final_every_phase_d5      d = 5, R = 2d + 1. The FINAL packet follows window 0 after a delay swept over
+                              both of its jobs and beyond, then aimed at any phase still missed, and R = 2d
+top_final_every_phase_d7      reaches the load of the basis type's job. The FINAL must land in the load,
+                              grow, peel and clear of an X and a Z job and with no job running.
 ============================  =============================================================================
 
 Performance run

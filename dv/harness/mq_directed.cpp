@@ -272,6 +272,8 @@ int test_first_cycle_access(Testbench &tb) {
   tb.source_mark();
   tb.apb_post(kRegRounds, true, 4);
   tb.apb_post(kRegRounds, false, 0);
+  tb.apb_post(kRegFrameData, false, 0);
+  tb.apb_post(kRegFrameSelect, false, 0);
   tb.config().rounds = 4;
   tb.update_model_config();
   Sampler small(3, 0, noise_of(opt.noise), opt.p, opt.seed + 1);
@@ -284,6 +286,9 @@ int test_first_cycle_access(Testbench &tb) {
   tb.check(tb.apb_completed(0).cycle == released + 1, "ROUNDS write after rst_n took a wait state");
   tb.check(!tb.apb_completed(0).slverr, "ROUNDS write in the first cycle after rst_n refused");
   tb.check(!tb.apb_completed(1).slverr && tb.apb_completed(1).rdata == 4, "ROUNDS did not read back 4 after rst_n");
+  tb.check(tb.apb_completed(2).cycle == released + 5, "FRAME_DATA read after rst_n took a wait state");
+  tb.check(!tb.apb_completed(2).slverr && tb.apb_completed(2).rdata == 0, "FRAME_DATA after rst_n not 0 or refused");
+  tb.check(!tb.apb_completed(3).slverr && tb.apb_completed(3).rdata == 0, "FRAME_SELECT after rst_n not 0 or refused");
   tb.check(tb.source_first_valid() == released + 1, "s_axis_tvalid was not presented in the first permitted cycle");
   tb.drain("experiment after rst_n");
   tb.wait_idle();
@@ -317,12 +322,14 @@ int test_first_cycle_access(Testbench &tb) {
   tb.apb_mark();
   tb.apb_post(kRegIrqStatus, true, 8);
   tb.apb_post(kRegCtrl, false, 0);
+  tb.apb_post(kRegFrameData, false, 0);
   tb.tick();
   tb.check(tb.dut().m_axis_tready, "m_axis_tready low in the first cycle after the soft reset");
   tb.run_until([&] { return !tb.apb_busy(); }, "APB accesses after the soft reset");
   tb.check(tb.apb_completed(0).cycle == done + 1 && !tb.apb_completed(0).slverr,
            "IRQ_STATUS write after the soft reset refused or delayed");
   tb.check(!tb.apb_completed(1).slverr && tb.apb_completed(1).rdata == 0, "CTRL.SOFT_RESET reads 1 after irq rose");
+  tb.check(!tb.apb_completed(2).slverr && tb.apb_completed(2).rdata == 0, "FRAME_DATA after the soft reset not 0 or refused");
   tb.check(tb.source_first_valid() > 0 && tb.source_first_valid() <= done,
            "FIRST header not presented when the soft reset ended");
   tb.run(2);

@@ -19,7 +19,8 @@ void usage() {
           "       weight_table watchdog perf carry_chain time_space_corner backlog_burst\n"
           "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n"
           "       surgery_random surgery_phases surgery_seam_error surgery_strip surgery_abort\n"
-          "       surgery_soft_reset surgery_headers surgery_bad_kind\n");
+          "       surgery_soft_reset surgery_headers surgery_bad_kind\n"
+          "       frame_reader peel_pending_parent peel_large_cluster abort_peel_sweep final_every_phase\n");
 }
 
 }  // namespace

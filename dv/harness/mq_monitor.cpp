@@ -49,6 +49,7 @@ void Monitor::event(uint64_t cycle, int code, int type, int value) {
       break;
     case kEventAbandon:
       job.abandoned = true;
+      job.abandon_cycle = cycle;
       break;
     case kEventCommit:
       job.committed = true;

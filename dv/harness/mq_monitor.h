@@ -29,6 +29,7 @@ struct JobPhases {
   bool seen[kPhases] = {};
   bool abandoned = false;
   bool committed = false;
+  uint64_t abandon_cycle = 0;
 };
 
 struct WindowTimes {

@@ -214,6 +214,7 @@ void Testbench::sample() {
     progress = true;
     sink_held_ = false;
     sink_record_.push_back(data);
+    if (beat_watcher_ && !opt_.loopback) beat_watcher_(cycle_, sink_record_.size() - 1, data, sink_record_[0]);
     if (sink_record_.size() == 1 && sink_stall_armed_ && !last) {
       sink_stall_ = true;
       sink_stall_armed_ = false;
@@ -247,6 +248,7 @@ void Testbench::sample() {
       fail("s_axis_tready high at a FIRST header during an APB write access phase");
     if (dut_->s_axis_tready) {
       progress = true;
+      if (header && header_watcher_) header_watcher_(cycle_, packet.beats[0].data, packet.starts_experiment);
       if (header && kind == kPacketFirst && packet.starts_experiment) {
         if (board_.mandatory_outstanding() > 0)
           fail("FIRST header accepted while a record of the previous experiment is outstanding: " +
@@ -303,6 +305,7 @@ void Testbench::packet_sent(const TxPacket &packet) {
 
   model_->push(packet.beats);
   std::vector<Record> records = model_->take_records();
+  if (expected_watcher_) expected_watcher_(records);
   if (packet.shot >= 0 && kind == kPacketFinal) {
     shots_[packet.shot].final_cycle = cycle_;
     if (shot_of_seq_.size() < 0x10000) shot_of_seq_.assign(0x10000, -1);

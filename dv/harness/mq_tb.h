@@ -33,6 +33,8 @@ enum : uint32_t {
   kRegWatchdog = 0x034,
   kRegWeightAddr = 0x040,
   kRegWeightData = 0x044,
+  kRegFrameSelect = 0x048,
+  kRegFrameData = 0x04C,
   kRegCntRounds = 0x080,
   kRegCntDefects = 0x084,
   kRegCntWindows = 0x088,
@@ -175,6 +177,12 @@ class Testbench {
   // Called with every record after the scoreboard has accepted it
   void watch_records(const std::function<void(const Record &)> &watcher) { record_watcher_ = watcher; }
   uint64_t last_record_cycle() const { return last_record_cycle_; }
+  // Called at every record beat handshake with its index in the record and the record's header
+  void watch_beats(const std::function<void(uint64_t, size_t, uint64_t, uint64_t)> &watcher) { beat_watcher_ = watcher; }
+  // Called at every ingress header handshake, with whether the packet starts an experiment
+  void watch_headers(const std::function<void(uint64_t, uint64_t, bool)> &watcher) { header_watcher_ = watcher; }
+  // Called with the model's records of every packet sent
+  void watch_expected(const std::function<void(const std::vector<Record> &)> &watcher) { expected_watcher_ = watcher; }
 
   // scoreboard control
   Scoreboard &scoreboard() { return board_; }
@@ -253,6 +261,9 @@ class Testbench {
   long records_received_ = 0;
   uint64_t last_record_cycle_ = 0;
   std::function<void(const Record &)> record_watcher_;
+  std::function<void(uint64_t, size_t, uint64_t, uint64_t)> beat_watcher_;
+  std::function<void(uint64_t, uint64_t, bool)> header_watcher_;
+  std::function<void(const std::vector<Record> &)> expected_watcher_;
 
   // model
   Config cfg_;

@@ -247,6 +247,9 @@ int test_reset(Testbench &tb) {
   ApbResult id = tb.apb_read(kRegId);
   tb.check(id.cycle == released + 1, "ID read after reset did not complete in the first access phase");
   tb.check(!id.slverr && id.rdata == 0x4D510100, "ID read after reset returned a wrong value");
+  ApbResult frame = tb.apb_read(kRegFrameData);
+  tb.check(frame.cycle == released + 3, "FRAME_DATA read right after reset took a wait state");
+  tb.check(!frame.slverr && frame.rdata == 0, "FRAME_DATA right after reset not 0 or refused");
 
   // reset values, read while the sweep runs
   struct Reset {
@@ -256,7 +259,7 @@ int test_reset(Testbench &tb) {
                 {kRegCntErrors, 0}, {kRegCntFallback, 0},    {kRegCntAborts, 0},     {kRegCtrl, 0},
                 {kRegIrqEnable, 0}, {kRegIrqStatus, 0},      {kRegDistance, 3},      {kRegRounds, 6},
                 {kRegBasis, 0},     {kRegBacklogLimit, 3},   {kRegMergeCfg, 0},      {kRegWatchdog, 0x40000},
-                {kRegWeightAddr, 0}};
+                {kRegWeightAddr, 0}, {kRegFrameSelect, 0}};
   for (const Reset &value : values) tb.expect_read(value.addr, value.value, "reset value after rst_n");
   for (int poll = 0;; poll++) {
     uint32_t status = read(tb, kRegStatus);
@@ -633,7 +636,7 @@ int test_registers(Testbench &tb) {
   tb.wait_init_done();
 
   // unmapped addresses and partial strobes
-  uint32_t holes[] = {0x018, 0x01C, 0x038, 0x048, 0x07C, 0x09C, 0x100, 0xFFC};
+  uint32_t holes[] = {0x018, 0x01C, 0x038, 0x050, 0x07C, 0x09C, 0x100, 0xFFC};
   for (uint32_t hole : holes) {
     tb.check(tb.apb_read(hole).slverr, "read of an unmapped address without PSLVERR");
     tb.write_refused(hole, 0xFFFFFFFF, "unmapped address");
@@ -1065,6 +1068,7 @@ int run_test(Testbench &tb) {
   int result = 0;
   if (run_directed(tb, test, result)) return result;
   if (run_surgery(tb, test, result)) return result;
+  if (run_release(tb, test, result)) return result;
   throw TestFailure("unknown test " + test);
 }
 

@@ -27,5 +27,6 @@ void report_window_cycles(Testbench &tb);
 int test_perf(Testbench &tb);
 bool run_directed(Testbench &tb, const std::string &test, int &result);
 bool run_surgery(Testbench &tb, const std::string &test, int &result);
+bool run_release(Testbench &tb, const std::string &test, int &result);
 
 }  // namespace mq
