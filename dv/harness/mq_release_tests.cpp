@@ -723,28 +723,27 @@ int test_abort_peel_sweep(Testbench &tb) {
   }
 
   int in_peel[2] = {0, 0}, elsewhere = 0;
-  int steps = std::max(2, opt.shots / 2);
-  for (int pair = 0; pair < opt.shots; pair++) {
+  int pairs = 0;
+  auto abort_pair = [&](int type, int step, int steps) {
     // whole experiment, which also times the peel of this sample
     Shot shot = sampler.sample(rounds);
     size_t first = tb.monitor().jobs().size();
     send_paced(tb, shot, period, true);
-    tb.drain("experiment " + std::to_string(pair));
+    tb.drain("experiment " + std::to_string(pairs));
     tb.wait_idle();
-    frame.check_all("after experiment " + std::to_string(pair));
-    int type = pair % 2 == 0 ? opt.basis : 1 - opt.basis;
+    frame.check_all("after experiment " + std::to_string(pairs));
     int64_t begin, end;
     if (!phase_span(tb.monitor().jobs(), first, type, kPhasePeel, ready, begin, end))
       tb.fail("no window-0 peel of the swept type in the whole experiment");
 
-    // the same sample, aborted at a point swept across that peel
-    int64_t offset = begin - 8 + (end - begin + 16) * (pair / 2) / (steps - 1);
+    // the same sample, aborted at a point of that peel
+    int64_t aim = -8 + (end - begin + 16) * step / steps;
     first = tb.monitor().jobs().size();
     ready = 0;
     abort_cycle = 0;
     send_paced(tb, shot, period, true);
     tb.run_until([&] { return ready > 0; }, "window 0 to become ready");
-    tb.run_until([&] { return int64_t(tb.cycle()) >= int64_t(ready) + offset; }, "the abort offset");
+    tb.run_until([&] { return int64_t(tb.cycle()) >= int64_t(ready) + begin + aim; }, "the abort offset");
     bool in_flight = !tb.source_idle();
     tb.source_flush_queued();
     TxPacket abort_packet;
@@ -758,10 +757,19 @@ int test_abort_peel_sweep(Testbench &tb) {
     int phase = phase_at(tb.monitor().jobs(), first, type, abort_cycle);
     if (phase == kPhasePeel && in_flight) in_peel[type]++;
     else elsewhere++;
-    printf("INFO %s: ABORT %lld cycles into the peel of type %s (%lld long), in %s%s\n", name.c_str(),
-           (long long)(int64_t(abort_cycle) - int64_t(ready) - begin), kTypeNames[type], (long long)(end - begin),
-           phase < 0 ? "no job" : kPhaseNames[phase], in_flight ? ", rounds in flight" : "");
-  }
+    printf("INFO %s: ABORT aimed %lld cycles into the peel of type %s (%lld long), taken at %lld, in %s%s\n",
+           name.c_str(), (long long)aim, kTypeNames[type], (long long)(end - begin),
+           (long long)(int64_t(abort_cycle) - int64_t(ready) - begin), phase < 0 ? "no job" : kPhaseNames[phase],
+           in_flight ? ", rounds in flight" : "");
+    pairs++;
+  };
+
+  // sweep over both types' peels, then aim again at a type that no ABORT met in its peel
+  int steps = std::max(1, opt.shots / 2 - 1);
+  for (int pair = 0; pair < opt.shots; pair++) abort_pair(pair % 2 == 0 ? opt.basis : 1 - opt.basis, pair / 2, steps);
+  for (int type = 0; type < 2; type++)
+    for (int attempt = 1; attempt <= 6 && in_peel[type] == 0; attempt++) abort_pair(type, attempt, 7);
+
   Shot shot = sampler.sample(rounds);
   send_paced(tb, shot, period, true);
   drain_checking_frame(tb, frame, "last experiment");
