@@ -429,9 +429,16 @@ int test_frame_reader(Testbench &tb) {
   group = frame.first_nonzero_group();
   cover(tb, group >= 0 && !all_out(tb), "frame not all zero while records go out before a soft reset");
   frame.select(group);
+
+  // A header still waiting when the soft reset ends would meet an idle ingress, so the source
+  // holds inside a packet, or has nothing left.
+  tb.source_pause_after_header(true);
+  tb.run_until([&] { return tb.source_paused() || tb.source_idle(); }, "a packet in progress");
+  tb.source_pause_after_header(false);
   tb.soft_reset_started();
   tb.source_flush_queued();
   tb.write_ok(kRegCtrl, 1, "CTRL.SOFT_RESET");
+  tb.source_resume();
   wait_soft_reset(tb);
   frame.clear();
   tb.expect_read(kRegFrameData, 0, "FRAME_DATA right after the soft reset");
