@@ -743,12 +743,13 @@ int test_abort_peel_sweep(Testbench &tb) {
     if (!phase_span(tb.monitor().jobs(), first, type, kPhasePeel, ready, begin, end))
       tb.fail("no window-0 peel of the swept type in the whole experiment");
 
-    // the same sample, aborted at a point of that peel
+    // The same sample without its FINAL packet, aborted at a point of that peel. The model ends an
+    // experiment at its FINAL, so a later ABORT would find none there.
     int64_t aim = -8 + (end - begin + 16) * step / steps;
     first = tb.monitor().jobs().size();
     ready = 0;
     abort_cycle = 0;
-    send_paced(tb, shot, period, true);
+    send_paced(tb, shot, period, false);
     tb.run_until([&] { return ready > 0; }, "window 0 to become ready");
     tb.run_until([&] { return int64_t(tb.cycle()) >= int64_t(ready) + begin + aim; }, "the abort offset");
     bool in_flight = !tb.source_idle();
