@@ -74,7 +74,7 @@ class FrameTracker {
     clear_cycle_ = 0;
   }
 
-  // Another test's view of the ingress headers
+  // ingress headers for the test body too
   void also_watch_headers(const std::function<void(uint64_t, uint64_t)> &watcher) { header_watcher_ = watcher; }
 
   // Stall the sink after every FRAME and LOGICAL record, for check_all
@@ -98,7 +98,7 @@ class FrameTracker {
     tb_.write_ok(kRegFrameSelect, uint32_t(selected_), "FRAME_SELECT back");
   }
 
-  // One read of the selected group against the beats handshaken before its access phase
+  // One read of the selected group against the beats taken before its access phase
   void check_read(const ApbResult &result, const std::string &when) {
     uint32_t before = 0, after = 0;
     expected_at(selected_, result.cycle, before, after);
@@ -315,7 +315,10 @@ class Experiments {
       if (round == rounds) {
         packet.beats = make_surgery_final_packet(d, rounds, shot.readout);
       } else {
-        int kind = round == 0 ? kPacketFirst : round == merge ? kPacketMerge : round == split ? kPacketSplit : kPacketBulk;
+        int kind = round == 0       ? kPacketFirst
+                   : round == merge ? kPacketMerge
+                   : round == split ? kPacketSplit
+                                    : kPacketBulk;
         packet.beats = make_surgery_stab_packet(d, kind, round, shot.outcome[round], shot.erasure[round], shot.strip);
         packet.starts_experiment = round == 0;
       }
@@ -414,7 +417,8 @@ int test_frame_reader(Testbench &tb) {
   while (frame.first_cycle() == old_first || tb.cycle() < frame.first_cycle() + 4) {
     ApbResult result = tb.apb_read(kRegFrameData);
     frame.check_read(result, "around a FIRST header");
-    if (frame.first_cycle() != old_first && result.cycle > frame.first_cycle() && result.cycle <= frame.first_cycle() + 2)
+    uint64_t first = frame.first_cycle();
+    if (first != old_first && result.cycle > first && result.cycle <= first + 2)
       read_right_after = read_right_after || (result.rdata == 0 && !result.slverr);
     if (tb.cycle() - old_first > 4 * opt.stall_limit) tb.fail("timeout waiting for the FIRST header");
   }
@@ -591,7 +595,10 @@ int largest_cluster(const Window &window, const WindowResult &result) {
   Geometry geometry = window_geometry(window);
   std::vector<int> parent(window.events.size());
   std::iota(parent.begin(), parent.end(), 0);
-  std::function<int(int)> root = [&](int x) { return parent[size_t(x)] == x ? x : parent[size_t(x)] = root(parent[size_t(x)]); };
+  std::function<int(int)> root = [&](int x) {
+    if (parent[size_t(x)] != x) parent[size_t(x)] = root(parent[size_t(x)]);
+    return parent[size_t(x)];
+  };
   std::vector<uint8_t> member(window.events.size(), 0);
   for (size_t k = 0; k < window.events.size(); k++) member[k] = window.events[k];
   for (const auto &pair : grown_pairs(window, result)) {

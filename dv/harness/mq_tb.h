@@ -178,7 +178,9 @@ class Testbench {
   void watch_records(const std::function<void(const Record &)> &watcher) { record_watcher_ = watcher; }
   uint64_t last_record_cycle() const { return last_record_cycle_; }
   // Called at every record beat handshake with its index in the record and the record's header
-  void watch_beats(const std::function<void(uint64_t, size_t, uint64_t, uint64_t)> &watcher) { beat_watcher_ = watcher; }
+  void watch_beats(const std::function<void(uint64_t, size_t, uint64_t, uint64_t)> &watcher) {
+    beat_watcher_ = watcher;
+  }
   // Called at every ingress header handshake, with whether the packet starts an experiment
   void watch_headers(const std::function<void(uint64_t, uint64_t, bool)> &watcher) { header_watcher_ = watcher; }
   // Called with the model's records of every packet sent
