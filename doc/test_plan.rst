@@ -267,11 +267,12 @@ top_lsx_frame_reader          only. The sink is held after every FRAME and LOGIC
                               and in the first access after rst_n. The lsx line runs two-patch mode with a
                               ZZ merge at random rounds, where GROUP 15 is the largest and 2d^2 + d qubits
                               count.
-top_peel_pending_parent       d = 5, one shot per basis with the cluster in the other type at layer 2 of
-                              window 0. Every weight is 15 except the space edges r-a, r-b and a-c, with r
-                              = (2, 0), a = (3, 0), b = (3, 1) and c = (4, 0), and r and c are the defects.
-                              The model's search must visit r, a, b, c with parents -, r, r, a, and its
-                              correction must be (c, a) and (a, r) with no boundary path.
+top_peel_pending_parent       d = 5, the cluster in the other type's window 0, once per basis. The defects
+                              are r = (2, 0) at layer 2 and c = (4, 0), and r has a = (3, 0) and b = (3, 1)
+                              as its SW and SE neighbours. c is a's SE neighbour at layer 2 in one shot and
+                              its USE neighbour at layer 3 in another. Every weight is 15 except r-a, r-b
+                              and a-c. The model's search must visit r, a, b, c with parents -, r, r, a,
+                              and its correction must be (c, a) and (a, r) with no boundary path.
 top_peel_large_cluster        d = 17, R = 2d. Random outcomes on every detector of one type for rounds 1
                               to 12, held afterwards, first on the other type and then on the basis type.
                               The test prints the largest window-0 cluster of the model, which must exceed

@@ -550,43 +550,57 @@ int test_peel_pending_parent(Testbench &tb) {
   Geometry geometry(d);
   Lattice lattice(d);
 
-  // r = (2, 0), a = its SW (3, 0), b = its SE (3, 1), c = the SE of a (4, 0). Only r-a, r-b and a-c
-  // weigh 1, so one step joins the four and the even cluster stops.
-  int root = geometry.address(layer, 2, 0), a = geometry.address(layer, 3, 0), b = geometry.address(layer, 3, 1),
-      c = geometry.address(layer, 4, 0);
-  std::vector<std::pair<int, int>> wanted{{root, -1}, {a, root}, {b, root}, {c, a}};
-  std::vector<Edge> correction{Edge{layer, 2, 0, kDirSW, false}, Edge{layer, 3, 0, kDirSE, false}};
-  std::sort(correction.begin(), correction.end());
+  // r = (2, 0), a = its SW (3, 0) and b = its SE (3, 1) in one layer, and c reached from a by its
+  // SE space edge or by its USE diagonal. Only r-a, r-b and a-c weigh 1, so one step joins the four
+  // and the even cluster stops.
+  struct Placement {
+    const char *name;
+    int c_layer;
+    int a_to_c;
+  } placements[] = {{"space", layer, kDirSE}, {"diagonal", layer + 1, kDirUSE}};
+  int root = geometry.address(layer, 2, 0), a = geometry.address(layer, 3, 0), b = geometry.address(layer, 3, 1);
 
-  for (int basis : {opt.basis, 1 - opt.basis}) {
-    set_basis(tb, basis);
-    int type = 1 - basis;
-    tb.wait_idle();
-    fill_type(tb, type, 15);
-    set_space_weight(tb, type, 2, 0, kDirSW, 1);
-    set_space_weight(tb, type, 2, 0, kDirSE, 1);
-    set_space_weight(tb, type, 3, 0, kDirSE, 1);
-    tb.update_model_config();
+  for (const Placement &placement : placements)
+    for (int basis : {opt.basis, 1 - opt.basis}) {
+      set_basis(tb, basis);
+      int type = 1 - basis;
+      tb.wait_idle();
+      fill_type(tb, type, 15);
+      set_space_weight(tb, type, 2, 0, kDirSW, 1);
+      set_space_weight(tb, type, 2, 0, kDirSE, 1);
+      if (placement.a_to_c == kDirSE) {
+        set_space_weight(tb, type, 3, 0, kDirSE, 1);
+      } else {
+        int qubit_a, qubit_b;
+        geometry.data_qubit(3, 0, kDirUSE, qubit_a, qubit_b);
+        for (int cls = 0; cls < 3; cls++) tb.write_weight(type, cls, kKindDiag, qubit_a, qubit_b, 1);
+      }
+      tb.update_model_config();
 
-    Layers outcome = zeros(rounds, lattice.ancillas());
-    step(tb, outcome, type, layer, 2, 0);
-    step(tb, outcome, type, layer, 4, 0);
-    tb.send_shot(outcome, zeros(rounds, lattice.ancillas()), std::vector<uint8_t>(d * d, 0), -1);
-    tb.drain("records of the peel-order shot");
+      int c = geometry.address(placement.c_layer, 4, 0);
+      std::vector<std::pair<int, int>> wanted{{root, -1}, {a, root}, {b, root}, {c, a}};
+      std::vector<Edge> correction{Edge{layer, 2, 0, kDirSW, false}, Edge{layer, 3, 0, placement.a_to_c, false}};
+      std::sort(correction.begin(), correction.end());
 
-    std::vector<JobTrace> jobs = tb.model().take_jobs();
-    const JobTrace *job = nullptr;
-    for (const JobTrace &item : jobs)
-      if (item.type == type && item.first_round == 0) job = &item;
-    if (job == nullptr) tb.fail("the model ran no window-0 job of the other type");
-    WindowResult result = decode_window(job->window, tb.config().weights);
-    std::vector<std::pair<int, int>> order = search_order(job->window, grown_pairs(job->window, result), root);
-    std::string prefix = std::string("type ") + kTypeNames[type] + " ";
-    cover(tb, order == wanted, prefix + "search order r, a, b, c with parents -, r, r, a");
-    std::vector<Edge> model = job->correction;
-    std::sort(model.begin(), model.end());
-    cover(tb, model == correction, prefix + "correction (c, a) and (a, r) with no boundary path");
-  }
+      Layers outcome = zeros(rounds, lattice.ancillas());
+      step(tb, outcome, type, layer, 2, 0);
+      step(tb, outcome, type, placement.c_layer, 4, 0);
+      tb.send_shot(outcome, zeros(rounds, lattice.ancillas()), std::vector<uint8_t>(d * d, 0), -1);
+      tb.drain("records of the peel-order shot");
+
+      std::vector<JobTrace> jobs = tb.model().take_jobs();
+      const JobTrace *job = nullptr;
+      for (const JobTrace &item : jobs)
+        if (item.type == type && item.first_round == 0) job = &item;
+      if (job == nullptr) tb.fail("the model ran no window-0 job of the other type");
+      WindowResult result = decode_window(job->window, tb.config().weights);
+      std::vector<std::pair<int, int>> order = search_order(job->window, grown_pairs(job->window, result), root);
+      std::string prefix = std::string("type ") + kTypeNames[type] + ", c by " + placement.name + ": ";
+      cover(tb, order == wanted, prefix + "search order r, a, b, c with parents -, r, r, a");
+      std::vector<Edge> model = job->correction;
+      std::sort(model.begin(), model.end());
+      cover(tb, model == correction, prefix + "correction (c, a) and (a, r) with no boundary path");
+    }
   return 0;
 }
 
