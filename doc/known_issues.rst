@@ -35,7 +35,7 @@ These tests are listed in dv/known_failures.txt and run in every ``make test``.
    * - top_lsx_merged_soft_reset
      - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
    * - top_frame_reader, top_lsx_frame_reader, top_abort_peel_sweep, top_first_cycle_access, top_reset
-     - Each reads FRAME_SELECT or FRAME_DATA, and both addresses answer PSLVERR until the Pauli frame reader is built. top_first_cycle_access and top_reset passed before their first-cycle accesses gained a FRAME_DATA read. The other parts of top_abort_peel_sweep (records against the model, aborts in both peels) and the testbench's own frame bookkeeping in the two frame-reader tests were run with the APB frame reads replaced by the testbench's expected values, and passed.
+     - Each reads FRAME_SELECT or FRAME_DATA, and both addresses answer PSLVERR until the Pauli frame reader is built. top_first_cycle_access and top_reset passed before their first-cycle accesses gained a FRAME_DATA read. The other parts of top_abort_peel_sweep (records against the model, aborts in both peels) and the testbench's own frame bookkeeping in the two frame-reader tests were run with the APB frame reads replaced by the testbench's expected values, and passed. The five lines come off dv/known_failures.txt once the frame reader is built.
 
 Targets not yet met or measured
 -------------------------------
