@@ -22,7 +22,7 @@ Features not built
 Tests that fail
 ---------------
 
-These tests are listed in dv/known_failures.txt and run in every ``make test``.
+This test is listed in dv/known_failures.txt and runs in every ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +32,6 @@ These tests are listed in dv/known_failures.txt and run in every ``make test``.
      - state
    * - top_lsx_merged_soft_reset
      - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
-   * - top_frame_reader, top_lsx_frame_reader, top_abort_peel_sweep, top_first_cycle_access, top_reset
-     - Each reads FRAME_SELECT or FRAME_DATA, and both addresses answer PSLVERR until the Pauli frame reader is built. top_first_cycle_access and top_reset passed before their first-cycle accesses gained a FRAME_DATA read. The other parts of top_abort_peel_sweep (records against the model, aborts in both peels) and the testbench's own frame bookkeeping in the two frame-reader tests were run with the APB frame reads replaced by the testbench's expected values, and passed. The five lines come off dv/known_failures.txt once the frame reader is built.
 
 Targets not yet met or measured
 -------------------------------
@@ -53,7 +51,7 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
    * - area (45,000 cells)
-     - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), the frame (3,017 against 2,500) and the window manager, history and registers (7,002 against 5,000 together). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
+     - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), and the window manager, history and registers (7,005 against 6,500 together in the ``make synth-mem`` run after the Pauli frame reader was built, with the history at 1,131 and the registers at 2,290). In that run the frame met its budget with the reader included (2,141 against 2,500). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -66,6 +64,10 @@ Weaknesses
 
    * - item
      - effect
+   * - frame update holds the stream
+     - A FRAME payload beat with flips stays in the output register until its quarters are folded into the Pauli frame, one cycle per quarter with a flip and one more, so a dense record at d = 17 holds m_axis for about 30 cycles instead of 6. A FRAME_DATA read delays the update by a cycle. No test measures the stream rate.
+   * - untimed paths of the frame and the registers
+     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep. None of these paths has been timed, because no layout ran after the change.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union lock fairness

@@ -53,7 +53,7 @@ Pauli frame            mq_frame         ceil(MQ_QUBITS / 16) words of 32 bits   
 total                                                                                      198.7 k       132.2 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 44 of them (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 45 of them (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity), the Pauli frame's one 32 x 46 macro included. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -934,6 +934,19 @@ total           42,000   73,778  55,423
 ==============  =======  ======  ======  ======
 
 The flow's flat synthesis of the same design gives 54,116 cells, of which 44 are regfile macros (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity for 198.7 kbit of logical RAM), so 54,072 standard cells with 7,138 flip-flops. Before the revision it gave 72,265 standard cells and 83 macros (589.8 kbit). The window manager, the history and the registers share a budget of 5,000 cells and use 7,002. Only the ingress meets its budget. The growth engine came down most, from its radius memory (one masked entry per write and eleven entries per read instead of nine row words) and its load. The union-find unit hardly moved, because the folded banks removed its macro multiplexers but the decide stage added 61 flip-flops per lane, and its walkers, about 1,400 gates per slot, are most of it. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes.
+
+After the Pauli frame reader and the area work on the frame, the history and the registers, ``make synth-mem`` gave the following for those units (the other units were unchanged, and their figures moved within the flow's run-to-run spread). The budget of the window manager, the history and the registers together is 6,500 cells.
+
+==============  =======  ======  ======  ======
+unit            budget   before  cells   flops
+==============  =======  ======  ======  ======
+frame           2,500    3,017   2,141   229
+history                  1,274   1,131   81
+registers                2,235   2,290   357
+window manager           3,493   3,584   483
+==============  =======  ======  ======  ======
+
+The frame includes the reader and its 19-word RAM, and it meets its budget. The three units that share 6,500 cells come to 7,005, so that budget is missed by 505 cells. The registers grew by the reader's decode and the FRAME_DATA path, and the ripple chains and the shared clear did not win back in the flow what they won in a synthesis of the unit alone (2,153 cells there). The flat synthesis gave 53,371 standard cells, 6,843 flip-flops and 45 macros (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity).
 
 Departures from the customer's plan
 -----------------------------------
