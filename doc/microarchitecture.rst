@@ -148,7 +148,7 @@ Peeler to window manager
 Window manager to frame
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Flips (valid/ready): ``fl_type``, ``fl_round`` (offset in the job's commit region, 0 to 2d - 1), ``fl_qubit``. Record requests (valid/ready): ``rq_kind`` (FRAME run, LOGICAL, ERROR, ABORT), ``rq_type``, ``rq_round`` (first round), ``rq_count`` (rounds in the run), ``rq_code``, ``rq_raw_parity``, ``rq_seq``. A FRAME run request emits ``rq_count`` FRAME records from the commit buffer and clears it. The frame keeps the logical accumulator of the basis type's flips on the cut and answers ``fr_idle`` when no record is queued or being sent. ``fr_drop`` (pulse, abort) finishes the record in progress, drops every queued record and empties the commit buffer. Counter pulses go to mq_csr.
+Flips (valid/ready): ``fl_type``, ``fl_round`` (offset in the job's commit region, 0 to 2d - 1), ``fl_qubit``. Record requests (valid/ready): ``rq_kind`` (FRAME run, LOGICAL, ERROR, ABORT), ``rq_type``, ``rq_round`` (first round), ``rq_count`` (rounds in the run), ``rq_code``, ``rq_raw_parity``, ``rq_seq``. A FRAME run request emits ``rq_count`` FRAME records from the commit buffer and clears it. The frame keeps the logical accumulator of the basis type's flips on the cut and answers ``fr_idle`` when no record is queued or being sent. ``fr_drop`` (pulse, abort) finishes the record in progress, drops every queued record and empties the commit buffer. Counter pulses go to mq_csr. From mq_csr the frame takes ``soft_reset_req`` (clears the Pauli frame), ``frame_read`` and ``frame_group`` (a FRAME_DATA read in its setup phase), and it answers ``frame_data`` in the next cycle.
 
 Job order and preemption
 ------------------------

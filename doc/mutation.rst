@@ -88,3 +88,16 @@ m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of
 ======  ============================  =======  ==========================================================
 
 All four were killed, none was waived and none survived. The rest of the table was not run again with them.
+
+The Pauli frame reader and the area work on the frame, the register block and the history moved the lines of m04, m06, m08 and m09. Their text still stands, so each row follows it to its new line, and no row was redrawn. The history has no row. The four rows were run again on their own with a filtered copy of the table (``TABLE=<copy> dv/mutants/run.sh``), with the clean runs of both tests:
+
+======  ============================  =======  =====================  ==========================================================
+row     line                          class    test                   result
+======  ============================  =======  =====================  ==========================================================
+m04     rtl/mq_frame.v:254            control  top_back_to_back_d5    killed, a FRAME payload read as zero
+m06     rtl/mq_csr.v:419              control  top_registers          killed, a_wait_bounded in the APB checker
+m08     rtl/mq_frame.v:361            data     top_back_to_back_d5    killed, a FRAME header with round 65535
+m09     rtl/mq_csr.v:489              data     top_registers          survived, waived as the equivalent it is
+======  ============================  =======  =====================  ==========================================================
+
+The rest of the table was not run again with them. The new reader logic has no row of its own.
