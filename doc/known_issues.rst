@@ -30,8 +30,8 @@ This test is listed in dv/known_failures.txt and runs in every ``make test``.
 
    * - test
      - state
-   * - top_lsx_merged_soft_reset
-     - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
+   * - top_lsx_merged_abort
+     - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % two of the eight results of its four experiments decode wrong, both in LOGICAL records, and its limit of 10 % allows none. The testbench draws its TREADY backpressure and its merge rounds from one random stream, so when the frame unit's output timing changed with the Pauli frame reader, the test drew other shots. top_lsx_merged_soft_reset failed the same check in the same way before that change, and it now passes.
 
 Targets not yet met or measured
 -------------------------------
