@@ -188,6 +188,7 @@ class Testbench {
   long first_waits() const { return first_waits_; }
   long packets_sent() const { return packets_sent_; }
   std::vector<uint64_t> reaction_cycles() const;
+  const std::vector<ShotInfo> &shots() const { return shots_; }
   Monitor &monitor() { return monitor_; }
   void phase_event(int code, int type, int value) { monitor_.event(cycle_, code, type, value); }
   const Counters &model_counters() const { return model_->counters(); }

@@ -21,6 +21,7 @@ dv/sva/mq_frame_checker.sv
 dv/sva/mq_csr_checker.sv
 dv/sva/mq_merge_ctrl_checker.sv
 dv/sva/mq_phase_monitor.sv
+dv/sva/mq_growth_monitor.sv
 dv/sva/mq_ram_bind.sv
 dv/sva/mq_fifo_bind.sv
 dv/sva/mq_weight_table_bind.sv
@@ -39,4 +40,5 @@ dv/sva/mq_csr_bind.sv
 dv/sva/mq_merge_ctrl_bind.sv
 dv/sva/mq_decoder_bind.sv
 dv/sva/mq_phase_monitor_bind.sv
+dv/sva/mq_growth_monitor_bind.sv
 dv/sva/mq_commit_boundary_bind.sv
