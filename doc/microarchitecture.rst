@@ -406,6 +406,21 @@ Grow phase at d = 17. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one 
 
 Starting the settle runs of the drain as soon as the issue has taken every listed mark visit saved about 0.1 % of the grow cycles. Two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
 
+Skipped status parts. We skip the status part of a pass when it could change nothing, instead of walking the frontier at two entries per cycle. Its finds read only union-find words and could use both banks, but every entry first goes through the probe, which reads the radius memory, and that memory serves one visit per cycle. Two probes per cycle would need a second read path through the nine banks.
+
+The status part changes the frontier in two ways only. It drops an entry whose active flag is clear, and it moves an entry whose cluster no longer grows to the dormant list. Both have a single cause that the engine can watch:
+
+* A flag is cleared only by a lane that finds its detector complete (the lanes' ``retire``), in a grow, recheck or settle visit. A mark visit sets the flag and never clears it.
+* A cluster stops growing only through a union that leaves it even or gives it the boundary. Such a union always lowers the growing-cluster count, so the union-find unit reports it with ``cd_delta`` of -1 or -2. A union that wakes a dormant cluster reports 0 and leaves the merged cluster growing, and the rewake part of the same pass has already put the woken entries on the frontier.
+
+Rule. The status part of pass k + 1 is skipped, and the pass starts with its grow part, when no lane retired a detector and no cluster delta was negative from the start of pass k to its verdict. The verdict is taken only after the drain, with the union-find unit idle and the lanes empty, so every event of pass k has arrived by then. Without either event a status part would keep every entry, in the same order, and move none, so the grow part streams exactly the entries it would have streamed. What the skipped part would still have changed is the root stored with each entry. That root is only where the next status find starts, and an old root is still an ancestor of the entry, so the find reaches the same root over a longer path. The first pass has no status part as before, and scan mode is not affected. The tracker starts a new minimum at the grow part of a skipping pass, as it does at the status part of any other pass, because probes offer no shares.
+
+For example, a pass in which three clusters only grow into free detectors, each join reporting 0 and every visited detector keeping an ungrown edge, is followed by a pass without a status part. A pass in which two odd clusters meet (-2), or in which one settle visit finds a joined detector complete, is followed by a full status part.
+
+``make perf PERF_ARGS="--total-rounds 600"`` ran 415 passes in 71 jobs before this change. A count added to the growth monitor for that run found that of the 344 passes after a first pass, 137 followed a pass with neither event, and a status part took 67.5 cycles on average, so skipping those 137 should save about 22 cycles per pass, or about 130 cycles per job.
+
+Sequencing. The same run splits a pass of 152.5 cycles into status 55.9 (for 38.0 probes), grow 72.4 (for 50.2 visits), drain 14.0, rewake 8.3 and settle 1.8 cycles. About 60 cycles of each pass therefore go to latency and stalls rather than entries. Besides the skip, the grow part hands over to the drain as soon as its stream is empty, because every grow entry has then been admitted to the issue, and the drain already waits for the issue, the lanes and the union-find unit to be idle. The settle runs of the drain can then start while the last grow visits are still in the lanes. A settle visit issued right behind a grow visit sees that visit's step through the far-end adjustment of the issue and the write merge of the radius memory, exactly as a grow visit does. Neither change touches the drain itself (the union-find unit's own latency) or the rewake part, so we do not expect them to bring a pass down to 20 cycles of sequencing. ``make perf`` reports the split per pass after every change.
+
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
 ==================  =========  ======================================================================
