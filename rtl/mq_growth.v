@@ -252,6 +252,8 @@ module mq_growth (
   reg wake_seen_reg;
   reg abandon_reg;
   reg drain_seen_reg;
+  reg stop_seen_reg;
+  reg retire_seen_reg;
   reg [MQ_RADIUS_W-1:0] step_reg;
   reg entering;
   reg pass_begin;
@@ -311,6 +313,7 @@ module mq_growth (
   wire [LANES*MQ_RADIUS_W-1:0] lane_share_value;
   wire issue_busy;
   wire issue_idle;
+  wire issue_retire;
   wire marks_issued;
   wire join_touch_valid;
   wire [MQ_VADDR_W-1:0] join_touch_addr;
@@ -516,7 +519,8 @@ module mq_growth (
       .busy(issue_busy),
       .idle(issue_idle),
       .marks_issued(marks_issued),
-      .probes_idle(probes_idle)
+      .probes_idle(probes_idle),
+      .retire(issue_retire)
   );
 
   // Init and load
@@ -675,12 +679,19 @@ module mq_growth (
   wire verdict_take = tracker_verdict_valid && (settle_finished || (state_reg == S_VERDICT));
   reg [STATE_W-1:0] verdict_target;
 
+  // A status part only drops detectors whose flag a lane cleared and moves
+  // clusters that stopped growing, and every stop lowers the growing count.
+  // After a pass with neither, the next pass starts with its grow part.
+  wire stop_now = cd_valid && cd_delta[1];
+  wire status_needed = stop_seen_reg || retire_seen_reg || stop_now || issue_retire;
+
   always @(*) begin
     pass_finish = settle_finished;
     verdict_target = S_VERDICT;
     if (verdict_take) begin
       if (tracker_verdict_stop || abandon_reg) verdict_target = S_IDLE;
-      else verdict_target = scan_mode_reg ? S_SCAN_GROW : S_STATUS;
+      else if (scan_mode_reg) verdict_target = S_SCAN_GROW;
+      else verdict_target = status_needed ? S_STATUS : S_GROW;
     end
   end
 
@@ -706,7 +717,7 @@ module mq_growth (
           state_next = S_GROW;
         end
       end
-      S_GROW: if (stream_idle && issue_idle) state_next = S_DRAIN;
+      S_GROW: if (stream_idle) state_next = S_DRAIN;
       S_DRAIN:
       if (drained && drain_seen_reg)
         state_next = (overflow || scan_mode_reg) ? S_SCAN_SETTLE : (wake_seen_reg ? S_REWAKE : S_SETTLE);
@@ -729,12 +740,14 @@ module mq_growth (
     endcase
   end
 
-  // A pass starts with its first status or scan grow part. The first pass of a
-  // job has only singleton defects on the frontier, which all grow, so it
-  // starts with the grow part.
+  // A pass starts with its first status or scan grow part, or with its grow
+  // part after the status part was skipped. The first pass of a job has only
+  // singleton defects on the frontier, which all grow, so it starts with the
+  // grow part.
   always @(*) begin
     entering = (state_next != state_reg);
-    pass_begin = entering && ((state_next == S_STATUS) || (state_next == S_SCAN_GROW) || ((state_reg == S_IDLE) && (state_next == S_GROW)));
+    pass_begin = entering && ((state_next == S_STATUS) || (state_next == S_SCAN_GROW) ||
+                              ((state_next == S_GROW) && (state_reg != S_STATUS)));
   end
 
   always @(posedge clk) begin
@@ -748,6 +761,8 @@ module mq_growth (
       step_reg <= {MQ_RADIUS_W{1'b0}};
       flush_target_reg <= S_SCAN_GROW;
       drain_seen_reg <= 1'b0;
+      stop_seen_reg <= 1'b0;
+      retire_seen_reg <= 1'b0;
       init_done <= 1'b0;
       load_done <= 1'b0;
       grow_done <= 1'b0;
@@ -763,6 +778,15 @@ module mq_growth (
       grow_error <= 1'b0;
       fallback <= 1'b0;
       drain_seen_reg <= drained;
+
+      // events of the pass in flight
+      if (pass_begin) begin
+        stop_seen_reg   <= 1'b0;
+        retire_seen_reg <= 1'b0;
+      end else begin
+        if (stop_now) stop_seen_reg <= 1'b1;
+        if (issue_retire) retire_seen_reg <= 1'b1;
+      end
 
       if (peel_start) peel_active_reg <= 1'b1;
       if (peel_done) peel_active_reg <= 1'b0;

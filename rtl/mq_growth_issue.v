@@ -88,7 +88,8 @@ module mq_growth_issue (
     busy,
     idle,
     marks_issued,
-    probes_idle
+    probes_idle,
+    retire
 );
 
   parameter D_MAX = 17;
@@ -210,6 +211,7 @@ module mq_growth_issue (
   output wire idle;
   output wire marks_issued;
   output wire probes_idle;
+  output wire retire;
 
   integer direction;
   integer recheck_lane;
@@ -599,6 +601,9 @@ module mq_growth_issue (
 
   // Lanes
   genvar lane_index;
+  wire [LANES-1:0] lane_retired;
+
+  assign retire = |lane_retired;
 
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
@@ -646,7 +651,8 @@ module mq_growth_issue (
           .un_boundary(un_boundary[lane_index]),
           .recheck_valid(recheck_valid[lane_index]),
           .recheck_ready(recheck_pop[lane_index]),
-          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W])
+          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
+          .retired(lane_retired[lane_index])
       );
     end
   endgenerate

@@ -45,7 +45,8 @@ module mq_growth_lane (
     un_boundary,
     recheck_valid,
     recheck_ready,
-    recheck_addr
+    recheck_addr,
+    retired
 );
 
   parameter D_MAX = 17;
@@ -120,6 +121,7 @@ module mq_growth_lane (
   output wire recheck_valid;
   input wire recheck_ready;
   output wire [MQ_VADDR_W-1:0] recheck_addr;
+  output wire retired;
 
   integer direction;
   integer slot;
@@ -237,6 +239,7 @@ module mq_growth_lane (
   wire check_kind = (a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT) || (a_kind_reg == KIND_SETTLE) ||
                     (a_kind_reg == KIND_RECHECK);
   wire retire = check_kind && a_active_reg && complete;
+  assign retired = a_valid_reg && retire;
 
   // a folded O row keeps its entries in the upper half of the word
   localparam [MQ_ROW_W-1:0] FOLD_QUOTIENT = MQ_PATCH_ROWS / 3;

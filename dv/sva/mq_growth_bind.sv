@@ -49,7 +49,10 @@ bind mq_growth mq_growth_checker #(
     .engine_state          (state_reg),
     .credit_stall          (issue.source_valid && !issue.source_admit),
     .cd_valid              (cd_valid),
-    .cd_wake               (cd_wake)
+    .cd_wake               (cd_wake),
+    .cd_delta              (cd_delta),
+    .retire                (issue_retire),
+    .pass_begin            (pass_begin)
 );
 
 // Checker binding for mq_growth_lane

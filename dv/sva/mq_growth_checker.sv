@@ -46,7 +46,10 @@ module mq_growth_checker (
     engine_state,
     credit_stall,
     cd_valid,
-    cd_wake
+    cd_wake,
+    cd_delta,
+    retire,
+    pass_begin
 );
 
   parameter D_MAX = 17;
@@ -119,6 +122,9 @@ module mq_growth_checker (
   input logic credit_stall;
   input logic cd_valid;
   input logic cd_wake;
+  input logic [1:0] cd_delta;
+  input logic retire;
+  input logic pass_begin;
 
   // Phase order
   logic [PHASE_W-1:0] phase;
@@ -251,6 +257,7 @@ module mq_growth_checker (
   // woken cluster, because any other rewake walks the dormant list for nothing.
   // Wakes count from the end of the status part, as in the engine.
   localparam [4:0] STATE_STATUS = 5'd3;
+  localparam [4:0] STATE_GROW = 5'd4;
   localparam [4:0] STATE_DRAIN = 5'd5;
   localparam [4:0] STATE_REWAKE = 5'd6;
   localparam [4:0] STATE_SCAN_GROW = 5'd10;
@@ -258,7 +265,8 @@ module mq_growth_checker (
   logic [4:0] engine_state_last;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || phase != PHASE_GROW || engine_state == STATE_STATUS || engine_state == STATE_SCAN_GROW) begin
+    if (!rst_n || phase != PHASE_GROW || engine_state == STATE_STATUS || engine_state == STATE_SCAN_GROW ||
+        (engine_state == STATE_GROW && engine_state_last != STATE_GROW)) begin
       wake_seen <= 1'b0;
     end else if (cd_valid && cd_wake) begin
       wake_seen <= 1'b1;
@@ -269,6 +277,34 @@ module mq_growth_checker (
   a_rewake_after_wake :
   assert property (@(posedge clk) disable iff (!rst_n)
     engine_state == STATE_REWAKE && engine_state_last == STATE_DRAIN |-> wake_seen);
+
+  // Skipped status parts
+  // A pass may go from its verdict straight to the grow part only when the
+  // pass before it cleared no flag and stopped no cluster.
+  localparam [4:0] STATE_SETTLE = 5'd7;
+  localparam [4:0] STATE_VERDICT = 5'd8;
+  logic status_event;
+  logic status_owed;
+  logic status_owed_last;
+
+  // only the sign of a delta matters here
+  wire unused_delta = cd_delta[0];
+
+  always_comb status_event = retire || (cd_valid && cd_delta[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || grow_start || pass_begin) begin
+      status_owed <= 1'b0;
+    end else if (status_event) begin
+      status_owed <= 1'b1;
+    end
+    status_owed_last <= status_owed || status_event;
+  end
+
+  a_status_skip_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_state == STATE_GROW && (engine_state_last == STATE_SETTLE || engine_state_last == STATE_VERDICT) |->
+      !status_owed_last);
 
   // Handshakes
   logic [1:0] un_wait;

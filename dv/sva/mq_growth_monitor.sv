@@ -66,15 +66,17 @@ module mq_growth_monitor (
     end else if (active) begin
       cycles <= cycles + 1;
       if (pass_begin) passes <= passes + 1;
-      if (engine_state == STATE_STATUS && state_last != STATE_STATUS) status_parts <= status_parts + 1;
+      if (engine_state == STATE_STATUS && state_last != STATE_STATUS)
+        status_parts <= status_parts + 1;
       if (part == 1 && visit_read) grow_visits <= grow_visits + 1;
       if (int'(frontier_size) > frontier_peak) frontier_peak <= int'(frontier_size);
-      if (engine_state >= STATE_STATUS && engine_state <= STATE_SETTLE) part_cycles[part] <= part_cycles[part] + 1;
+      if (engine_state >= STATE_STATUS && engine_state <= STATE_SETTLE)
+        part_cycles[part] <= part_cycles[part] + 1;
       else other_cycles <= other_cycles + 1;
       if (grow_done) begin
         active <= 1'b0;
-        mq_growth_job(cycles + 1, passes, status_parts, grow_visits, frontier_peak, part_cycles[0], part_cycles[1],
-                      part_cycles[2], part_cycles[3], part_cycles[4], other_cycles);
+        mq_growth_job(cycles + 1, passes, status_parts, grow_visits, frontier_peak, part_cycles[0],
+                      part_cycles[1], part_cycles[2], part_cycles[3], part_cycles[4], other_cycles);
       end
     end
   end
