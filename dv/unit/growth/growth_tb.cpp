@@ -1333,6 +1333,12 @@ Job random_one_patch_lsx(std::mt19937_64& random) {
   return random_job(random, scenario);
 }
 
+// The random windows again, with the radii after every pass compared with radii_by_pass
+bool run_pass_rule(Driver& driver, Growth& bench, uint64_t seed, const Scenario& scenario, const std::string& name) {
+  driver.check_passes(true);
+  return run_random(driver, bench, seed, scenario, name);
+}
+
 bool run_one_patch_lsx(Driver& driver, Growth& bench) {
   std::mt19937_64 random(1301);
   for (int index = 0; index < 150; ++index) {
@@ -1375,6 +1381,9 @@ int main(int argc, char** argv) {
         bench.fail("dense windows: expected at least 100 cycles with unions on both lanes, observed " +
                    std::to_string(driver.union_pairs()));
     }
+    if (ok && name == "growth_pass_rule_d3") ok = run_pass_rule(driver, bench, 301, {3, 400, 0.15, 0.1, 7, false}, name);
+    if (ok && name == "growth_pass_rule_d5") ok = run_pass_rule(driver, bench, 501, {5, 300, 0.08, 0.08, 9, false}, name);
+    if (ok && name == "growth_pass_rule_d7") ok = run_pass_rule(driver, bench, 701, {7, 200, 0.05, 0.05, 15, false}, name);
     if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
     if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
     if (ok && (all || name == "growth_frontier_full")) ok = run_frontier_full(driver, bench);
@@ -1387,15 +1396,20 @@ int main(int argc, char** argv) {
 
     known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
                                             "growth_example", "growth_dense",     "growth_clear",
-                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full"};
+                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full",
+             "growth_pass_rule_d3", "growth_pass_rule_d5", "growth_pass_rule_d7"};
   } else {
     if (ok && name == "growth_lsx_one_patch") ok = run_one_patch_lsx(driver, bench);
+    if (ok && name == "growth_lsx_pass_rule") {
+      driver.check_passes(true);
+      ok = run_one_patch_lsx(driver, bench);
+    }
     if (ok && name == "growth_lsx_random") ok = run_two_patch_random(driver, bench, 1401, 400, name);
     if (ok && name == "growth_lsx_modes") ok = run_two_patch_modes(driver, bench);
     if (ok && name == "growth_lsx_merge_boundary") ok = run_merge_boundary(driver, bench);
     if (ok && name == "growth_lsx_fold") ok = run_fold(driver, bench);
     if (ok && name == "growth_lsx_scan") ok = run_two_patch_scan(driver, bench);
-    known = {"growth_lsx_one_patch", "growth_lsx_random", "growth_lsx_modes",
+    known = {"growth_lsx_one_patch", "growth_lsx_pass_rule", "growth_lsx_random", "growth_lsx_modes",
              "growth_lsx_merge_boundary", "growth_lsx_fold", "growth_lsx_scan"};
   }
   if (std::find(known.begin(), known.end(), name) == known.end()) bench.fail("unknown test " + name);
