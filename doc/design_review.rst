@@ -351,3 +351,68 @@ After the two-patch units were built, the section of :doc:`microarchitecture` on
      - None in the RTL. Layer 0 of a window has no downward edges, so no edge takes the mode of layer -1. The text now says so.
      - top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5 (windows after the split), top_lsx_merge_consecutive, bit-exact against the model, which takes the modes from absolute rounds.
 
+
+Review of the second revision
+-----------------------------
+
+One reviewer read the requirements and the whole plan of the second revision, with the project's specification for facts about the second build, and worked cases through it. The rows below are the findings on the growth engine. The others are in the rows of their units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 48
+     - The slowest job measured before the revision ran 47 passes and 7,634 grow visits. At one visit per cycle that is 7,634 cycles plus sequencing and a peel of at least one cycle per detector, which leaves almost nothing of the 9,061-cycle window for the other job.
+     - serious
+     - ``make perf`` prints the ten slowest grow phases with their passes, status parts, grow visits, frontier peak and cycles by part, so the worst window can be explained by figures. A pass skips its status part after a pass that stopped no cluster and cleared no flag, and the grow part hands over to the drain as soon as its stream is empty. Visiting fewer detectors per pass or two neighbouring entries per read was not built.
+     - ``make perf`` (worst window and the slowest grow phases, :doc:`microarchitecture`, cycle budgets and area)
+
+Review of the skipped status parts
+----------------------------------
+
+The text on skipped status parts and on the grow-to-drain hand-over (:doc:`microarchitecture`, growth engine) was read by one reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built, and each changed the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 52
+     - A free detector y joins an odd cluster with a delta of 0 and is complete as soon as it joins, and its join is listed last, so only the settle part after the drain retires it. The text took the verdict after the drain, so that retirement would fall outside the counted events, the next status part would be skipped and y would grow with its flag clear.
+     - serious as reported, a gap in the text
+     - None in the RTL. The verdict is taken at the end of the settle part, once the settle stream is done and the lanes are empty, and a retirement in the verdict cycle counts too. The text now says so.
+     - ``a_status_skip_safe`` in the growth checker, in every growth and top-level test, and every radius compared with the model. No directed test builds this join.
+   * - 53
+     - The status part writes its answers back in the order they arrive from the two banks, so a find from an older root can swap two entries. A skipped status part keeps the old order, which the text claimed was the same, and the reviewer took the grow order to change which root survives a tie and so the peeler's corrections.
+     - serious as reported, not a fault
+     - None in the RTL. The step is never larger than the pass rule's, so every step reaches the radii of unit steps whatever the order, and the peeler searches from each cluster's lowest-address defect, never from a union-find root. The text now says that the order can differ and why it does not matter.
+     - Every growth test and every top-level test, whose radii, grown edges and records are compared bit-exactly with the model.
+   * - 54
+     - The lane's need, the weight less the far radius, is negative when the far end has grown past this edge's weight. Built at the radius width, it would wrap and leave an edge that is grown looking ungrown.
+     - serious as reported, a gap in the text
+     - None in the RTL, where the need is signed and two bits wider than a radius. The text now says so.
+     - growth_random_d5, growth_random_d7 and growth_dense (random weights up to 15, every radius compared with the model).
+   * - 55
+     - The figures of the grow phase in the text came from three designs and two ways of counting, for example a worst grow phase of 8,059 cycles and one of 1,676 cycles for the same command.
+     - minor
+     - The older figures are now labelled with the design they belong to, and the figures of the design as built come from one ``make perf`` run.
+     - ``make perf``
+   * - 56
+     - ``growth_block`` was said to give every first-pass visit five edges to active far ends, and the recheck queue was said never to fill because one emitter and one issue each move one entry per cycle. In fact only the visits of one row and layer grow five such edges, and two emitters feed one issue.
+     - minor
+     - The text now describes the test as it is and no longer claims that the queue never fills. The hold is covered by its own test.
+     - growth_recheck_hold (a queue of two entries, at least one hold required) and the lane checker.
+   * - 57
+     - The radius-clear paragraph named ``rc_full``, which the port table does not list, and did not give the exact cycles in which a read sees a clear.
+     - minor
+     - The text now says the port has no full signal and gives the cycles in which a neighbourhood read sees a clear.
+     - peeler and growth unit tests (radius clears), the radius memory checker

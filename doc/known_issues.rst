@@ -24,7 +24,7 @@ Features not built
 Tests that fail
 ---------------
 
-This test is listed in dv/known_failures.txt and runs in every ``make test``.
+These tests are listed in dv/known_failures.txt and run in every ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -32,6 +32,8 @@ This test is listed in dv/known_failures.txt and runs in every ``make test``.
 
    * - test
      - state
+   * - growth_pass_rule_d3, growth_pass_rule_d5, growth_pass_rule_d7, growth_lsx_pass_rule
+     - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
    * - top_lsx_merged_soft_reset
      - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
 
@@ -80,8 +82,8 @@ Weaknesses
      - make formal took 12 minutes in the last .ci/run and 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The one-lane forest proof (269 s) and, on a busy machine, the history proof's cover task come closest to the limit.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
-   * - growth radii between passes (lsx bench)
-     - The lsx growth testbench compares every radius after each pass with its own copy of the pass rule only in its fold and merge-boundary tests. In some other windows, one-patch ones included, a radius after an intermediate pass differs from that copy while every final radius and grown edge matches the model (for example a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2). Whether the engine or the copy departs from the pass rule was not found. Only final results are visible at the top level.
+   * - growth radii between passes
+     - Only the fold and merge-boundary tests and the four pass-rule tests compare the radii after every pass. The other growth tests compare the final radii and grown edges, because the engine's steps depart from the pass rule as listed under the tests that fail.
    * - timing of the two-patch paths
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
    * - coverage exclusions by line

@@ -390,7 +390,7 @@ The first build kept every detector of a growing cluster on the frontier. We now
 
 A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
 
-The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. In practice the queue never fills, because the emitter adds at most one entry per cycle and the issue takes one per cycle. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types), where each first-pass visit grows five edges to active far ends. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that a queue of eight never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
 The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
 
@@ -402,9 +402,9 @@ A pass runs the status, grow, drain, optional rewake and settle parts in order, 
 
 The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
 
-Grow phase at d = 17. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one line per job with the cycles of each part, the visits, the unions and the cycles in which a union port waited. Over the 1,080 jobs of the run a job takes 6.8 passes on average. Its grow phase of 1,105 cycles splits into status parts of 416 cycles, grow parts of 524 cycles for 380 grow visits, drains of 99, rewake parts of 53 and settle parts of 12. The slowest job (18,145 cycles) runs 47 passes over a frontier of up to 349 detectors, with status parts of 6,847 cycles, grow parts of 9,192 cycles for 7,634 grow visits and a union port waiting in 6,880 of them. Both the mean and the tail are therefore set by the two streams of each pass, status and grow, which each walk the frontier at one entry per cycle, plus about 60 cycles of pipeline latency per pass. The grow budget of 800 cycles per job needs the frontier walked at two entries per cycle, or a pass without a status stream when no cluster stopped growing in the pass before.
+Grow phase at d = 17, in an earlier build of the revised units. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one line per job with the cycles of each part, the visits, the unions and the cycles in which a union port waited. Over the 1,080 jobs of the run a job takes 6.8 passes on average. Its grow phase of 1,105 cycles splits into status parts of 416 cycles, grow parts of 524 cycles for 380 grow visits, drains of 99, rewake parts of 53 and settle parts of 12. The slowest job (18,145 cycles) runs 47 passes over a frontier of up to 349 detectors, with status parts of 6,847 cycles, grow parts of 9,192 cycles for 7,634 grow visits and a union port waiting in 6,880 of them. Both the mean and the tail are therefore set by the two streams of each pass, status and grow, which each walk the frontier at one entry per cycle, plus about 60 cycles of pipeline latency per pass. The grow budget of 800 cycles per job needs the frontier walked at two entries per cycle, or a pass without a status stream when no cluster stopped growing in the pass before.
 
-Starting the settle runs of the drain as soon as the issue has taken every listed mark visit saved about 0.1 % of the grow cycles. Two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
+Starting the settle runs of the drain as soon as the issue has taken every listed mark visit saved about 0.1 % of the grow cycles. In that same earlier build two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
 
 Skipped status parts. We skip the status part of a pass when it could change nothing, instead of walking the frontier at two entries per cycle. Its finds read only union-find words and could use both banks, but every entry first goes through the probe, which reads the radius memory, and that memory serves one visit per cycle. Two probes per cycle would need a second read path through the nine banks.
 
@@ -413,13 +413,19 @@ The status part changes the frontier in two ways only. It drops an entry whose a
 * A flag is cleared only by a lane that finds its detector complete (the lanes' ``retire``), in a grow, recheck or settle visit. A mark visit sets the flag and never clears it.
 * A cluster stops growing only through a union that leaves it even or gives it the boundary. Such a union always lowers the growing-cluster count, so the union-find unit reports it with ``cd_delta`` of -1 or -2. A union that wakes a dormant cluster reports 0 and leaves the merged cluster growing, and the rewake part of the same pass has already put the woken entries on the frontier.
 
-Rule. The status part of pass k + 1 is skipped, and the pass starts with its grow part, when no lane retired a detector and no cluster delta was negative from the start of pass k to its verdict. The verdict is taken only after the drain, with the union-find unit idle and the lanes empty, so every event of pass k has arrived by then. Without either event a status part would keep every entry, in the same order, and move none, so the grow part streams exactly the entries it would have streamed. What the skipped part would still have changed is the root stored with each entry. That root is only where the next status find starts, and an old root is still an ancestor of the entry, so the find reaches the same root over a longer path. The first pass has no status part as before, and scan mode is not affected. The tracker starts a new minimum at the grow part of a skipping pass, as it does at the status part of any other pass, because probes offer no shares.
+Rule. The status part of pass k + 1 is skipped, and the pass starts with its grow part, when no lane retired a detector and no cluster delta was negative from the start of pass k to its verdict. The verdict is taken at the end of the settle part, after the drain and the rewake part, once the settle stream is done and the lanes are empty (a lane retires a detector in its first stage, so a settle visit's retirement is seen before its lane is empty). The union-find unit has been idle since the drain, so every event of pass k has arrived by then. A retirement in the verdict cycle itself is counted as well. Without either event a status part would keep every entry and move none, so the grow part streams the same set of entries. The order can differ, because the status part writes its answers back in the order they arrive from the two banks, and a find from an older root takes longer. Neither order changes a result: the step s is never larger than the pass rule's step (see below), every such step reaches the same radii as unit steps, and the peeler starts its searches from the lowest-address defect of each cluster, not from a union-find root. What the skipped part would also have changed is the root stored with each entry. That root is only where the next status find starts, and an old root is still an ancestor of the entry, so the find reaches the same root over a longer path. The growth checker asserts that a pass goes from its verdict straight to the grow part only after a pass with neither event (``a_status_skip_safe``). The first pass has no status part as before, and scan mode is not affected. The tracker starts a new minimum at the grow part of a skipping pass, as it does at the status part of any other pass, because probes offer no shares.
 
 For example, a pass in which three clusters only grow into free detectors, each join reporting 0 and every visited detector keeping an ungrown edge, is followed by a pass without a status part. A pass in which two odd clusters meet (-2), or in which one settle visit finds a joined detector complete, is followed by a full status part.
 
 ``make perf PERF_ARGS="--total-rounds 600"`` ran 415 passes in 71 jobs before this change. A count added to the growth monitor for that run found that of the 344 passes after a first pass, 137 followed a pass with neither event, and a status part took 67.5 cycles on average, so skipping those 137 should save about 22 cycles per pass, or about 130 cycles per job.
 
 Sequencing. The same run splits a pass of 152.5 cycles into status 55.9 (for 38.0 probes), grow 72.4 (for 50.2 visits), drain 14.0, rewake 8.3 and settle 1.8 cycles. About 60 cycles of each pass therefore go to latency and stalls rather than entries. Besides the skip, the grow part hands over to the drain as soon as its stream is empty, because every grow entry has then been admitted to the issue, and the drain already waits for the issue, the lanes and the union-find unit to be idle. The settle runs of the drain can then start while the last grow visits are still in the lanes. A settle visit issued right behind a grow visit sees that visit's step through the far-end adjustment of the issue and the write merge of the radius memory, exactly as a grow visit does. Neither change touches the drain itself (the union-find unit's own latency) or the rewake part, so we do not expect them to bring a pass down to 20 cycles of sequencing. ``make perf`` reports the split per pass after every change.
+
+Pass rule as built. The engine departs from the pass rule above in how it finds the next step, and the growth testbench's own copy of the rule (``radii_by_pass``) follows the text. A grow visit offers its shares right after its own step, with the radii it reads. A far end of the same growing cluster, or of another growing cluster, that is visited later in the pass still has its old radius then, so the visit offers a smaller share toward it than the rule's radii after the pass would give, or a share for an edge that the later visit grows. A visit also offers shares for its cluster even when a later union of the pass stops that cluster. Both only make the step smaller, never larger, so every pass still stops at or before the next event of the unit steps, and the final radii and grown edges equal those of unit steps (every growth test and top-level test compares them with the model). The engine takes more passes with smaller steps than the rule would.
+
+Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). The rule grows all four by 2 in its first pass. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule's second pass takes them to 4. The engine visits (2, 0, 0) before (2, 1, 0). Its visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so the engine's second pass takes the lone defects to 3 only. The listed case of the two-patch testbench (a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2) is the same departure, and ``growth_lsx_pass_rule`` reproduces it as job 11.
+
+Offering exact shares would need the shares taken after the unions of a pass, for example by a visit of every growing frontier entry in the next status part, which the skipped status parts above rule out. We have not changed the engine. The tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows with the radii compared after every pass and fail on this departure, so they are listed in :doc:`known_issues`. The other growth tests compare the radii after every pass only in the fold and merge-boundary tests, as before.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -492,9 +498,9 @@ Forwarding. A bank returns the old word for a write in the cycle of the read, an
 
 What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read, so the issue never sends a recheck right behind a grow visit of the same detector. Such a recheck would read the entry before the grow visit's step lands and, finding the detector complete, write the old radius back. It waits one cycle instead, and then the memory merges the step. The bound checker of mq_radius_mem keeps a copy of every written entry and compares each answer with it three cycles after the read, which covers the own entry, every far end inside the memory and the zero of every direction without a detector.
 
-Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
+Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read, and the port has no full signal. ``rc_idle`` is low only in the cycle of the write. With ``rc_valid`` in cycle c the write lands in cycle c + 1, so a neighbourhood read issued in cycle c - 1 or later always sees the zero, and one issued in cycle c - 2 or earlier never does.
 
-Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck. For each direction the lane forms the radius it needs, the weight less the far radius (the weight alone for a boundary edge), and compares the old and the new radius with it, so the two sums of the radii are not built.
+Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck. For each direction the lane forms the radius it needs, the weight less the far radius (the weight alone for a boundary edge), and compares the old and the new radius with it, so the two sums of the radii are not built. The need is signed and two bits wider than a radius, because a far end often has a radius above the weight of this edge (it kept growing for its heavier edges), and a negative need then reads as an edge already grown.
 
 Area. The table gives generic gates of the mem build with the hierarchy kept, from Yosys (``synth -noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, RAM macros as black boxes), before and after this change. There is no make target for this count, and ``make synth`` has not been run on the change.
 

@@ -442,6 +442,10 @@ uf_d17, uf_d11                 random colliding unions on both lanes (same free 
                                boundary flags against a software union-find, delta sums, init sweeps
 growth_random_d3, _d5, _d7     random windows with erasures, uniform and random weights, open and closed
                                tops; every radius and the grown-edge set against the model's unit steps
+growth_pass_rule_d3, _d5, _d7  the random windows of growth_random_d3, _d5 and _d7 with every radius after
+                               every pass compared with the testbench's copy of the pass rule; known to fail
+                               (:doc:`known_issues`). growth_lsx_pass_rule does the same on the one-patch
+                               jobs of growth_lsx_one_patch
 growth_example                 the growth example of :doc:`decoder` in the lattice
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
                                the slow path
@@ -459,8 +463,8 @@ merge_ctrl                     mq_merge_ctrl at D_MAX = 11: BAD_MERGE for every 
                                from each state. Expected values come from the header table and the rules of
                                the merge controller in :doc:`microarchitecture`
 growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at d = 17, weights all 1 and
-                               then all 2, both types, where every first-pass visit grows five edges to
-                               active far ends; radii and grown edges against the model
+                               then all 2, both types, where the visits of one row and layer grow five edges
+                               each to active far ends; radii and grown edges against the model
 growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them after a touched-list
