@@ -370,7 +370,7 @@ One reviewer read the requirements and the whole plan of the second revision, wi
      - The slowest job measured before the revision ran 47 passes and 7,634 grow visits. At one visit per cycle that is 7,634 cycles plus sequencing and a peel of at least one cycle per detector, which leaves almost nothing of the 9,061-cycle window for the other job.
      - serious
      - ``make perf`` prints the ten slowest grow phases with their passes, status parts, grow visits, frontier peak and cycles by part, so the worst window can be explained by figures. A pass skips its status part after a pass that stopped no cluster and cleared no flag, and the grow part hands over to the drain as soon as its stream is empty. Visiting fewer detectors per pass or two neighbouring entries per read was not built.
-     - ``make perf`` (worst window and the slowest grow phases, :doc:`microarchitecture`, cycle budgets and area)
+     - ``make perf``, worst window and the slowest grow phases. It measured a worst window of 11,484 cycles, set by the peel, and a slowest grow phase of 1,995 cycles with 9 passes and 509 grow visits (:doc:`microarchitecture`, cycle budgets and area). The window target is still missed (:doc:`known_issues`).
 
 Review of the skipped status parts
 ----------------------------------

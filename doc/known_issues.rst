@@ -47,9 +47,9 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed after two attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 13,829 cycles against 9,061, with a mean of 6,406. The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 929 of grow (99th percentile 1,683), 1,744 of peel (99th percentile 2,798) and 84 of clear. Each pass streams the frontier twice at one entry per cycle (status, then grow), and the peeler waits on chains of dependent reads of two to three cycles for every detector. The grow phase needs a frontier walked at two entries per cycle or passes without a status stream, and the peel needs several detectors in flight with claims forwarded between them.
+     - Missed after three attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 11,484 cycles against 9,061, with a mean of 6,005 (13,829 before the skipped status parts). The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 773 of grow (99th percentile 1,460, against budgets of 700 and 1,200), 1,744 of peel (99th percentile 2,798) and 84 of clear. The peel sets the worst window: the slowest grow phase took 1,995 cycles and its peel 2,807. In the grow phase 40 % of the status parts are now skipped, but the drain, rewake and settle parts still take 42.4 cycles per pass against about 20 cycles of sequencing in the budget, and the status part still walks the frontier at one entry per cycle. The peel needs several detectors in flight with claims forwarded between them.
    * - reaction time at d = 17
-     - Missed. The same run measured 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The peel phase is the largest part.
+     - Missed. The same run measured 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (5,106 at the 99th before the skipped status parts). At the 99th percentile the wait for the jobs ahead takes 2,787 cycles, the last job's grow 1,462 and its peel 2,500. The wait is mostly the peel of the job in flight, which is not preempted because it has already sent corrections to the commit filter. The order of work at a final readout was not changed, and no top-level test lands a final readout in every phase of both types' jobs beyond top_final_phase and top_preempt.
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7

@@ -421,6 +421,8 @@ For example, a pass in which three clusters only grow into free detectors, each 
 
 Sequencing. The same run splits a pass of 152.5 cycles into status 55.9 (for 38.0 probes), grow 72.4 (for 50.2 visits), drain 14.0, rewake 8.3 and settle 1.8 cycles. About 60 cycles of each pass therefore go to latency and stalls rather than entries. Besides the skip, the grow part hands over to the drain as soon as its stream is empty, because every grow entry has then been admitted to the issue, and the drain already waits for the issue, the lanes and the union-find unit to be idle. The settle runs of the drain can then start while the last grow visits are still in the lanes. A settle visit issued right behind a grow visit sees that visit's step through the far-end adjustment of the issue and the write merge of the radius memory, exactly as a grow visit does. Neither change touches the drain itself (the union-find unit's own latency) or the rewake part, so we do not expect them to bring a pass down to 20 cycles of sequencing. ``make perf`` reports the split per pass after every change.
 
+With both changes ``make perf`` (10,011 rounds) measured 5.9 passes per job and a pass of 129.9 cycles: status 38.2, grow 49.2, drain 33.0, rewake 7.6 and settle 1.8 cycles, for 44.2 grow visits. Status parts ran in 3,230 of the 5,365 passes after a first pass, so 40 % were skipped. The grow phase came down from 929 to 773 cycles on average and from 1,683 to 1,460 at the 99th percentile, against budgets of 700 and 1,200. The drain now also holds the tail of the grow visits that used to end the grow part, and the drain, rewake and settle parts alone still take 42.4 cycles per pass, twice the 20 cycles of sequencing that the budget assumes.
+
 Pass rule as built. The engine departs from the pass rule above in how it finds the next step, and the growth testbench's own copy of the rule (``radii_by_pass``) follows the text. A grow visit offers its shares right after its own step, with the radii it reads. A far end of the same growing cluster, or of another growing cluster, that is visited later in the pass still has its old radius then, so the visit offers a smaller share toward it than the rule's radii after the pass would give, or a share for an edge that the later visit grows. A visit also offers shares for its cluster even when a later union of the pass stops that cluster. Both only make the step smaller, never larger, so every pass still stops at or before the next event of the unit steps, and the final radii and grown edges equal those of unit steps (every growth test and top-level test compares them with the model). The engine takes more passes with smaller steps than the rule would.
 
 Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). The rule grows all four by 2 in its first pass. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule's second pass takes them to 4. The engine visits (2, 0, 0) before (2, 1, 0). Its visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so the engine's second pass takes the lone defects to 3 only. The listed case of the two-patch testbench (a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2) is the same departure, and ``growth_lsx_pass_rule`` reproduces it as job 11.
@@ -910,20 +912,39 @@ Cycle budgets and area
 
 The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-=======  ======  =====  ==================  =====================================================
-phase    budget  mean   99th percentile     what sets it
-=======  ======  =====  ==================  =====================================================
-load     150     104    133                 one layer word per read, one flagged detector per
-                                            cycle
-grow     800     929    1,683               6.8 passes per job, each streaming the frontier twice
-                                            (status, then grow) at one entry per cycle, plus about
-                                            60 cycles of pipeline latency per pass
-peel     500     1,744  2,798               dependent reads of two to three cycles per detector in
-                                            the search and the walk
-clear    50      84     118                 the defect list after a peel
-=======  ======  =====  ==================  =====================================================
+The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures.
 
-The same run measured a worst window of 13,829 cycles (mean 6,406), a largest backlog of 8 layers, and reaction times of 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them. Before the area revision the same run gave a grow phase of 913 cycles and a peel phase of 1,816 cycles on average. The union lanes' decide stage costs about 2 % of the grow phase, and the peeler's shorter address paths saved about 4 % of the peel phase.
+=======  ============  =====  ===============  =====================================================
+phase    budget        mean   99th percentile  what sets it
+=======  ============  =====  ===============  =====================================================
+load     150 / 150     104    133              one layer word per read, one flagged detector per
+                                               cycle
+grow     700 / 1,200   773    1,460            5.9 passes per job at 129.9 cycles each, of which
+                                               44.2 are grow visits, and a status part in 3,230 of
+                                               the 5,365 passes after a first pass
+peel     400 / 750     1,744  2,798            dependent reads of two to three cycles per detector in
+                                               the search and the walk
+clear    100 / 150     84     118              the defect list after a peel
+=======  ============  =====  ===============  =====================================================
+
+The same run measured a worst window of 11,484 cycles (mean 6,005), a largest backlog of 8 layers, and reaction times of 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them. Before the skipped status parts the same run gave 13,829 cycles for the worst window, 5,106 cycles for the reaction at the 99th percentile and a grow phase of 929 cycles (1,683 at the 99th percentile). Before the area revision it gave a grow phase of 913 cycles and a peel phase of 1,816 cycles on average. The union lanes' decide stage costs about 2 % of the grow phase, and the peeler's shorter address paths saved about 4 % of the peel phase.
+
+The slowest grow phase of the run took 1,995 cycles in 9 passes, with 6 status parts, 509 grow visits and a frontier of up to 94 detectors, and its peel took 2,807 cycles. The ten slowest took 1,461 to 1,995 cycles with 375 to 509 grow visits each, so no job of this run comes near the 47 passes and 7,634 grow visits of the slowest job of an earlier build, and a pass that visits fewer detectors would not help the worst window much. A window's two jobs take about 2 x (104 + 773 + 1,744 + 84) = 5,410 cycles on average, and the worst window is set by the peel, which takes 2.3 times the grow phase on average.
+
+Reaction time. ``make perf`` splits every reaction time at the phases of the basis type's last job: the wait for the jobs ahead of it, its load, its grow phase (from load done), its peel (from grow done), and the time from its peel to the LOGICAL record.
+
+==========================  =====  ===============  ============================
+part                        mean   99th percentile  in the 99th-percentile shot
+==========================  =====  ===============  ============================
+wait for the jobs ahead     735    2,787            2,858
+load                        83     120              60
+grow                        637    1,462            810
+peel                        1,355  2,500            1,301
+to the LOGICAL record       9      9                9
+reaction                                            5,038
+==========================  =====  ===============  ============================
+
+The wait dominates at the 99th percentile. It is the rest of the job in flight when the final readout arrives, mostly its peel, which the window manager does not preempt because a peel has already sent part of its corrections to the commit filter. Preempting a job in its peel would need those corrections held back until its peel is done. We have not changed the order of work at a final readout, so the reaction target rests on the pipelined peeler, which shortens both the wait and the last job's own peel.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 

@@ -465,6 +465,10 @@ merge_ctrl                     mq_merge_ctrl at D_MAX = 11: BAD_MERGE for every 
 growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at d = 17, weights all 1 and
                                then all 2, both types, where the visits of one row and layer grow five edges
                                each to active far ends; radii and grown edges against the model
+growth_retire                  a lone defect inside a closed d = 7 window, uniform weights 1 and 3, both
+                               types: it grows all ten edges in one pass and retires while its neighbours
+                               join with a delta of 0, so the next status part must run; radii and grown
+                               edges against the model
 growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them after a touched-list

@@ -990,6 +990,26 @@ bool run_block(Driver& driver, Growth& bench) {
   return !bench.failed();
 }
 
+// A lone defect inside a closed d = 7 window with uniform weights grows all ten of its edges in one pass. Its
+// neighbours join with a delta of 0 and it retires, so the next pass must run its status part to drop it.
+Job retire_job(int type, int weight) {
+  Job job = empty_job(7, type, 5);
+  const mq::Geometry geometry(7);
+  job.window.events[geometry.address(2, 3, 1)] = 1;
+  std::memset(job.weights.w, weight, sizeof job.weights.w);
+  job.weights_label = "uniform " + std::to_string(weight);
+  return job;
+}
+
+bool run_retire(Driver& driver, Growth& bench) {
+  for (int type = 0; type < 2; ++type)
+    for (int weight : {1, 3})
+      if (!driver.run(retire_job(type, weight),
+                      "lone retiring defect type " + std::to_string(type) + " weight " + std::to_string(weight)))
+        return false;
+  return !bench.failed();
+}
+
 // An isolated defect at (0, 0, 0) and a block of 512 defects from layer 20 at d = 17. The load offers one
 // defect more than the 512 entries of the frontier list, so the job must fall back to scan mode.
 Job frontier_full_job(int type) {
@@ -1386,6 +1406,7 @@ int main(int argc, char** argv) {
     if (ok && name == "growth_pass_rule_d7") ok = run_pass_rule(driver, bench, 701, {7, 200, 0.05, 0.05, 15, false}, name);
     if (ok && (all || name == "growth_clear")) ok = run_clear(driver, bench);
     if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
+    if (ok && (all || name == "growth_retire")) ok = run_retire(driver, bench);
     if (ok && (all || name == "growth_frontier_full")) ok = run_frontier_full(driver, bench);
     // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
     if (ok && name == "growth_recheck_hold") {
@@ -1396,7 +1417,7 @@ int main(int argc, char** argv) {
 
     known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
                                             "growth_example", "growth_dense",     "growth_clear",
-                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full",
+                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full", "growth_retire",
              "growth_pass_rule_d3", "growth_pass_rule_d5", "growth_pass_rule_d7"};
   } else {
     if (ok && name == "growth_lsx_one_patch") ok = run_one_patch_lsx(driver, bench);

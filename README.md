@@ -54,10 +54,10 @@ make lint elab formal coverage mutants test
 | logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
 | logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops), two-patch mode included; 60,983 with the hierarchy kept | | `make synth` |
 | clock, mem build in ASAP7 | setup met after clock-tree synthesis (1,874 ps, 533.6 MHz); worst slack -24.9 ps after global routing (526 MHz); detailed routing not finished | 533 MHz | `make pnr` |
-| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 13,829 cycles from a window becoming ready to its second job's end (mean 6,406) | 9,061 cycles | `make perf` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 11,484 cycles from a window becoming ready to its second job's end (mean 6,005) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
-| reaction time at d = 17, same run | 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
-| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 929 / 1,683, peel 1,744 / 2,798, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
+| reaction time at d = 17, same run | 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile; at the 99th percentile 2,787 cycles of wait for the jobs ahead, 120 of load, 1,462 of grow and 2,500 of peel | 2,665 cycles at the 99th percentile | `make perf` |
+| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 773 / 1,460, peel 1,744 / 2,798, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 99.3 % lines, 99.2 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 118 tests pass, and 1 two-patch test fails as a known issue (its check against the sampler's truth at d = 3 and p = 1 %) | bit-exact | `make test` |
