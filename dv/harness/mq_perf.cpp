@@ -43,13 +43,17 @@ struct ReactionSplit {
   uint64_t logical = 0;
 };
 
+// Phase budgets per job (mean, 99th percentile), estimates and not targets
 void print_phases(const std::string &name, const Monitor &monitor) {
   static const char *const phases[] = {"load", "grow", "peel", "clear"};
-  printf("PERF %s: %-8s %8s %10s %10s %10s\n", name.c_str(), "phase", "jobs", "mean", "p99", "max");
+  static const int budgets[kPhases][2] = {{150, 150}, {700, 1200}, {400, 750}, {100, 150}};
+  printf("PERF %s: %-8s %8s %10s %10s %10s %14s\n", name.c_str(), "phase", "jobs", "mean", "p99", "max",
+         "budget");
   for (int phase = 0; phase < kPhases; phase++) {
     Percentiles cycles = percentiles(monitor.phase_cycles(phase));
-    printf("PERF %s: %-8s %8ld %10.1f %10llu %10llu\n", name.c_str(), phases[phase], cycles.count, cycles.mean,
-           (unsigned long long)cycles.p99, (unsigned long long)cycles.p100);
+    printf("PERF %s: %-8s %8ld %10.1f %10llu %10llu %7d / %5d\n", name.c_str(), phases[phase], cycles.count,
+           cycles.mean, (unsigned long long)cycles.p99, (unsigned long long)cycles.p100, budgets[phase][0],
+           budgets[phase][1]);
   }
 }
 
@@ -227,13 +231,16 @@ int test_perf(Testbench &tb) {
   printf("PERF %s: %-40s %10u\n", name.c_str(), "CNT_FALLBACK", fallback);
   print_phases(name, monitor);
   print_slowest(name, monitor);
-  print_reaction_split(name, reaction_splits(tb, basis_of_shot), reaction.count);
+  std::vector<ReactionSplit> splits = reaction_splits(tb, basis_of_shot);
+  print_reaction_split(name, splits, reaction.count);
   growth_target = nullptr;
 
   // targets
   std::string missed;
   char text[96];
   if (windows.count == 0 || reaction.count == 0) missed += " no window or reaction time was measured;";
+  if (growth_jobs.empty()) missed += " no grow phase was reported by the growth monitor;";
+  if (long(splits.size()) != reaction.count) missed += " a reaction time could not be split;";
   if (windows.p100 > kWindowTarget) {
     snprintf(text, sizeof text, " window %llu > %llu cycles;", (unsigned long long)windows.p100,
              (unsigned long long)kWindowTarget);
