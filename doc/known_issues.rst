@@ -36,6 +36,8 @@ These tests are listed in dv/known_failures.txt and run in every ``make test``.
      - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
    * - top_lsx_merged_soft_reset
      - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
+   * - top_frame_reader, top_lsx_frame_reader, top_abort_peel_sweep, top_first_cycle_access, top_reset
+     - Each reads FRAME_SELECT or FRAME_DATA, and both addresses answer PSLVERR until the Pauli frame reader is built. top_first_cycle_access and top_reset passed before their first-cycle accesses gained a FRAME_DATA read. The other parts of top_abort_peel_sweep (records against the model, aborts in both peels) and the testbench's own frame bookkeeping in the two frame-reader tests were run with the APB frame reads replaced by the testbench's expected values, and passed. The five lines come off dv/known_failures.txt once the frame reader is built.
 
 Targets not yet met or measured
 -------------------------------
