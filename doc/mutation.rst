@@ -89,4 +89,4 @@ m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of
 
 All four were killed, none was waived and none survived. The rest of the table was not run again with them.
 
-The skipped status parts changed mq_growth, mq_growth_issue and mq_growth_lane. Rows m03, m16, m17 and m43 kept their text and followed it to new lines, and each was run again on its own with growth_random_d3: m16, m17 and m43 were killed, and m03 survived as the waived equivalent it is. Row m44 was written by hand on the new rule, because no drawn row touched it. It keeps a retirement from being remembered until the verdict, so a pass may skip its status part after a pass that retired a detector without stopping a cluster. growth_random_d3 let it survive, because in its small windows a detector retires only in a pass that also stops a cluster, and so did growth_dense. growth_random_d7 kills it (``a_status_skip_safe`` in job 1), so the row names that test.
+The skipped status parts changed mq_growth, mq_growth_issue and mq_growth_lane. Rows m03, m16, m17 and m43 kept their text and followed it to new lines, and each was run again on its own with growth_random_d3: m16, m17 and m43 were killed, and m03 survived as the waived equivalent it is. Row m44 was written by hand on the new rule, because no drawn row touched it. It keeps a retirement from being remembered until the verdict, so a pass may skip its status part after a pass that retired a detector without stopping a cluster. growth_random_d3 let it survive, because in its small windows a detector retires only in a pass that also stops a cluster, and so did growth_dense. growth_random_d7 kills it (``a_status_skip_safe`` in job 1), so the row names that test. The new directed test growth_retire kills it too, with the same assertion in its first job.
