@@ -307,6 +307,14 @@ reaction               from the last beat of the FINAL packet to the LOGICAL hea
                        99th and 100th percentile                                              (99th)
 phase cycles           load_start to load_done and likewise for grow, peel and clear, mean
                        and 99th percentile over the jobs that committed
+slowest grow phases    the ten longest grow phases with their passes, status parts, grow
+                       visits, frontier peak and cycles by part, from a monitor bound into
+                       mq_growth (``mq_growth_monitor``, DPI-C call ``mq_growth_job``)
+reaction split         each reaction time split at the phases of the basis type's last job:   a shot that
+                       wait for the jobs ahead (final readout to its load_start), load,       cannot be
+                       grow (from load_done), peel (from grow_done) and the rest to the       split
+                       LOGICAL header, mean and 99th percentile, and the split of the
+                       99th-percentile shot
 =====================  =====================================================================  ==============
 
 ``PERF_ARGS="--total-rounds 500"`` or ``PERF_ARGS="--shots 5"`` gives a short run. The run prints a progress line every ten shots and writes its log to ``build/perf/perf_d17.log``. On the present RTL ``make perf`` ran 12.4 million cycles in 195 s on one core (about 64,000 cycles a second) and missed every target:
