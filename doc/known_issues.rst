@@ -32,6 +32,8 @@ This test is listed in dv/known_failures.txt and runs in every ``make test``.
      - state
    * - top_lsx_merged_abort
      - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % two of the eight results of its four experiments decode wrong, both in LOGICAL records, and its limit of 10 % allows none. The testbench draws its TREADY backpressure and its merge rounds from one random stream, so when the frame unit's output timing changed with the Pauli frame reader, the test drew other shots. top_lsx_merged_soft_reset failed the same check in the same way before that change, and it now passes.
+   * - growth_pass_rule_d3, growth_pass_rule_d5, growth_pass_rule_d7, growth_lsx_pass_rule
+     - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
 
 Targets not yet met or measured
 -------------------------------
@@ -43,9 +45,9 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed after two attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 13,829 cycles against 9,061, with a mean of 6,406. The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 929 of grow (99th percentile 1,683), 1,744 of peel (99th percentile 2,798) and 84 of clear. Each pass streams the frontier twice at one entry per cycle (status, then grow), and the peeler waits on chains of dependent reads of two to three cycles for every detector. The grow phase needs a frontier walked at two entries per cycle or passes without a status stream, and the peel needs several detectors in flight with claims forwarded between them.
+     - Missed after three attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 11,484 cycles against 9,061, with a mean of 6,005 (13,829 before the skipped status parts). The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 773 of grow (99th percentile 1,460, against budgets of 700 and 1,200), 1,744 of peel (99th percentile 2,798) and 84 of clear. The peel sets the worst window: the slowest grow phase took 1,995 cycles and its peel 2,807. In the grow phase 40 % of the status parts are now skipped, but the drain, rewake and settle parts still take 42.4 cycles per pass against about 20 cycles of sequencing in the budget, and the status part still walks the frontier at one entry per cycle. The peel needs several detectors in flight with claims forwarded between them.
    * - reaction time at d = 17
-     - Missed. The same run measured 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The peel phase is the largest part.
+     - Missed. The same run measured 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (5,106 at the 99th before the skipped status parts). At the 99th percentile the wait for the jobs ahead takes 2,787 cycles, the last job's grow 1,462 and its peel 2,500. The wait is mostly the peel of the job in flight, which is not preempted because it has already sent corrections to the commit filter. The order of work at a final readout was not changed. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy at d = 9
      - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
@@ -82,8 +84,8 @@ Weaknesses
      - make formal took 12 minutes in the last .ci/run and 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The one-lane forest proof (269 s) and, on a busy machine, the history proof's cover task come closest to the limit.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
-   * - growth radii between passes (lsx bench)
-     - The lsx growth testbench compares every radius after each pass with its own copy of the pass rule only in its fold and merge-boundary tests. In some other windows, one-patch ones included, a radius after an intermediate pass differs from that copy while every final radius and grown edge matches the model (for example a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2). Whether the engine or the copy departs from the pass rule was not found. Only final results are visible at the top level.
+   * - growth radii between passes
+     - Only the fold and merge-boundary tests and the four pass-rule tests compare the radii after every pass. The other growth tests compare the final radii and grown edges, because the engine's steps depart from the pass rule as listed under the tests that fail.
    * - timing of the two-patch paths
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
    * - coverage exclusions by line

@@ -91,7 +91,7 @@ All four were killed, none was waived and none survived. The rest of the table w
 
 The Pauli frame reader and the area work on the frame, the register block and the history moved the lines of m04, m06, m08 and m09. Their text still stands, so each row follows it to its new line, and no row was redrawn. The history has no row. The four rows were run again on their own with a filtered copy of the table (``TABLE=<copy> dv/mutants/run.sh``), with the clean runs of both tests:
 
-======  ============================  =======  =====================  ==========================================================
+======  ============================  =======  =====================  ===================================================
 row     line                          class    test                   result
 ======  ============================  =======  =====================  ==========================================================
 m04     rtl/mq_frame.v:254            control  top_back_to_back_d5    killed, a FRAME payload read as zero
@@ -101,3 +101,5 @@ m09     rtl/mq_csr.v:489              data     top_registers          survived, 
 ======  ============================  =======  =====================  ==========================================================
 
 The rest of the table was not run again with them. The new reader logic has no row of its own.
+=======
+The skipped status parts changed mq_growth, mq_growth_issue and mq_growth_lane. Rows m03, m16, m17 and m43 kept their text and followed it to new lines, and each was run again on its own with growth_random_d3: m16, m17 and m43 were killed, and m03 survived as the waived equivalent it is. No drawn row touches the skip rule itself. It is checked by the assertion ``a_status_skip_safe`` in every growth test, and growth_retire is the directed case whose pass would wrongly skip its status part if a retirement were forgotten.

@@ -307,6 +307,14 @@ reaction               from the last beat of the FINAL packet to the LOGICAL hea
                        99th and 100th percentile                                              (99th)
 phase cycles           load_start to load_done and likewise for grow, peel and clear, mean
                        and 99th percentile over the jobs that committed
+slowest grow phases    the ten longest grow phases with their passes, status parts, grow
+                       visits, frontier peak and cycles by part, from a monitor bound into
+                       mq_growth (``mq_growth_monitor``, DPI-C call ``mq_growth_job``)
+reaction split         each reaction time split at the phases of the basis type's last job:   a shot that
+                       wait for the jobs ahead (final readout to its load_start), load,       cannot be
+                       grow (from load_done), peel (from grow_done) and the rest to the       split
+                       LOGICAL header, mean and 99th percentile, and the split of the
+                       99th-percentile shot
 =====================  =====================================================================  ==============
 
 ``PERF_ARGS="--total-rounds 500"`` or ``PERF_ARGS="--shots 5"`` gives a short run. The run prints a progress line every ten shots and writes its log to ``build/perf/perf_d17.log``. On the present RTL ``make perf`` ran 12.4 million cycles in 195 s on one core (about 64,000 cycles a second) and missed every target:
@@ -486,6 +494,10 @@ uf_d17, uf_d11                 random colliding unions on both lanes (same free 
                                boundary flags against a software union-find, delta sums, init sweeps
 growth_random_d3, _d5, _d7     random windows with erasures, uniform and random weights, open and closed
                                tops; every radius and the grown-edge set against the model's unit steps
+growth_pass_rule_d3, _d5, _d7  the random windows of growth_random_d3, _d5 and _d7 with every radius after
+                               every pass compared with the testbench's copy of the pass rule; known to fail
+                               (:doc:`known_issues`). growth_lsx_pass_rule does the same on the one-patch
+                               jobs of growth_lsx_one_patch
 growth_example                 the growth example of :doc:`decoder` in the lattice
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
                                the slow path
@@ -503,8 +515,12 @@ merge_ctrl                     mq_merge_ctrl at D_MAX = 11: BAD_MERGE for every 
                                from each state. Expected values come from the header table and the rules of
                                the merge controller in :doc:`microarchitecture`
 growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at d = 17, weights all 1 and
-                               then all 2, both types, where every first-pass visit grows five edges to
-                               active far ends; radii and grown edges against the model
+                               then all 2, both types, where the visits of one row and layer grow five edges
+                               each to active far ends; radii and grown edges against the model
+growth_retire                  a lone defect inside a closed d = 7 window, uniform weights 1 and 3, both
+                               types: it grows all ten edges in one pass and retires while its neighbours
+                               join with a delta of 0, so the next status part must run; radii and grown
+                               edges against the model
 growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them after a touched-list
