@@ -22,7 +22,7 @@ Features not built
 Tests that fail
 ---------------
 
-This test is listed in dv/known_failures.txt and runs in every ``make test``.
+These tests are listed in dv/known_failures.txt and run in every ``make test``.
 
 .. list-table::
    :header-rows: 1
