@@ -34,6 +34,9 @@ def read_info(path, root):
     return lines, branches
 
 
+EXCLUSION = re.compile(r"(\S+)\s+(\d+)(?:-(\d+))?\s+`([^`]+)`(?:\s+`([^`]+)`)?\s+(\S.*)")
+
+
 def read_exclusions(path):
     exclusions = []
     errors = []
@@ -42,15 +45,43 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            fields = text.split(None, 2)
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) > 1 else None
-            if len(fields) < 3 or not match:
-                errors.append(f"{path}:{number}: expected FILE LINE[-LAST] REASON")
+            match = EXCLUSION.fullmatch(text)
+            if not match:
+                errors.append(f"{path}:{number}: expected FILE FIRST[-LAST] `TEXT` [`TEXT`] REASON")
                 continue
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-            exclusions.append((fields[0], first, last, fields[2], number))
+            file, first, last, first_text, last_text, reason = match.groups()
+            first = int(first)
+            last = int(last or first)
+            if last < first or (last > first) != (last_text is not None):
+                errors.append(f"{path}:{number}: a range names the text of its first and last line, one line only its own")
+                continue
+            marks = [(first, first_text)] + ([(last, last_text)] if last_text else [])
+            exclusions.append((file, first, last, marks, reason, number))
     return exclusions, errors
+
+
+def check_marks(path, exclusions, root):
+    """Each exclusion's text must still be on its line, or the RTL has moved under it."""
+    errors = []
+    moved = set()
+    for file, _, _, marks, _, number in exclusions:
+        try:
+            with open(os.path.join(root, file), errors="replace") as source:
+                lines = source.read().splitlines()
+        except OSError:
+            errors.append(f"{path}:{number}: {file} cannot be read")
+            moved.add(number)
+            continue
+        for line, text in marks:
+            now = lines[line - 1].strip() if line <= len(lines) else ""
+            if text in now:
+                continue
+            held = f"`{now}`" if now else "nothing"
+            found = [str(index) for index, held in enumerate(lines, 1) if text in held][:4]
+            where = f", and `{text}` is now on line {', '.join(found)}" if found else f", and `{text}` is nowhere in {file}"
+            errors.append(f"{path}:{number}: {file}:{line} should hold `{text}` but holds {held}{where}")
+            moved.add(number)
+    return errors, moved
 
 
 def percent(hit, total):
@@ -87,10 +118,14 @@ def main():
     root = os.path.abspath(arguments.root)
     lines, branches = read_info(arguments.info, root)
     exclusions, errors = read_exclusions(arguments.exclusions)
+    # An exclusion whose line moved is not applied.
+    mark_errors, moved = check_marks(arguments.exclusions, exclusions, root)
+    errors += mark_errors
+    exclusions = [exclusion for exclusion in exclusions if exclusion[-1] not in moved]
 
     # Exclusions
     used = set()
-    for file, first, last, _, number in exclusions:
+    for file, first, last, _, _, number in exclusions:
         if file not in lines:
             errors.append(f"{arguments.exclusions}:{number}: {file} has no coverage data")
             continue
@@ -102,7 +137,7 @@ def main():
             if first <= key[0] <= last:
                 del branches[file][key]
                 used.add(number)
-    for _, first, last, _, number in exclusions:
+    for _, first, last, _, _, number in exclusions:
         if number not in used:
             errors.append(f"{arguments.exclusions}:{number}: lines {first}-{last} hold no coverage point")
 
