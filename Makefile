@@ -23,7 +23,7 @@ FLOW_CONFIG_mem := syn/config.mk
 FLOW_CONFIG_lsx := syn/config_lsx.mk
 FLOW_ARGS ?=
 
-.PHONY: lint test coverage mutants formal elab sram synth floorplan pnr perf accuracy clean
+.PHONY: lint test coverage mutants formal elab sram synth timing floorplan pnr gate perf accuracy clean
 
 # A build whose top module is not in its file list cannot be checked, so it fails.
 define require_top
@@ -142,6 +142,26 @@ synth-%:
 		{ cat $(FLOW_DIR_$*)/units.log; echo "synth $*: the unit table failed, log in $(FLOW_DIR_$*)/units.log"; exit 1; }
 	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
 
+# Setup timing of each build's full-size synthesis result before placement, at the WC corner
+# with rst_n left out (syn/timing.tcl). It needs make synth first and fails on negative slack.
+SYNTH_RESULT = $(FLOW_DIR_$(1))/results/asap7/$(TOP_$(1))/base
+
+timing:
+	@$(call each_build,timing)
+
+timing-%:
+	@test -f $(call SYNTH_RESULT,$*)/1_synth.odb || \
+		{ echo "timing $*: no synthesis result in $(call SYNTH_RESULT,$*), run make synth-$* first"; exit 1; }
+	@$(call run_flow,$*,run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_timing) > $(FLOW_DIR_$*)/timing.log 2>&1 || \
+		{ tail -n 20 $(FLOW_DIR_$*)/timing.log; echo "timing $*: FAILED, log in $(FLOW_DIR_$*)/timing.log"; exit 1; }
+	@report=$(FLOW_DIR_$*)/reports/asap7/$(TOP_$*)/base/1_timing.rpt; \
+	summary=$$(grep -E '^corner WC setup worst slack' $$report) || \
+		{ echo "timing $*: FAILED, no summary line in $$report"; exit 1; }; \
+	echo "timing $*: $$summary"; \
+	slack=$$(echo "$$summary" | awk '{ print $$6 }'); \
+	echo "$$slack" | grep -Eq '^[0-9]+(\.[0-9]+)?$$' || \
+		{ sed -n '/^Startpoint/,/slack/p' $$report; echo "timing $*: FAILED, worst path above, report in $$report"; exit 1; }
+
 # Floorplan with timing before placement, mem build at full size
 floorplan:
 	$(call run_flow,mem,floorplan)
@@ -161,7 +181,52 @@ pnr: pnr-mem pnr-lsx
 
 pnr-%:
 	$(call run_flow,pnr_$*,finish)
+	$(call run_flow,pnr_$*,run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners)
 	@python3 syn/pnr_report.py $(FLOW_DIR_pnr_$*)
+
+# Gate-level check of the full-size mem netlist (not in CI, needs make synth-mem). Icarus Verilog
+# takes it out of reset from X with the platform's cell models, then one top-level test runs in
+# the Verilator harness. Verilator ignores specify blocks, which drive the clock and data of the
+# platform's flip-flop models, so that build takes the flip-flops of dv/gate/mq_flop_models.v.
+GATE_NETLIST ?= $(call SYNTH_RESULT,mem)/1_2_yosys.v
+GATE_TEST ?= top_random_d3_x_cc
+CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)
+GATE_BUILD_JOBS ?= 0
+GATE_VERILATOR_FLAGS ?= --output-split-cfuncs 1000
+GATE_MODELS := dv/gate/mq_fakeram_model.v dv/gate/mq_fakeregfile_model.v dv/gate/mq_macro_shells.v
+GATE_VERILATOR_MODELS := dv/gate/mq_flop_models.v dv/gate/mq_gate_dpi.sv
+
+gate: gate-reset gate-test
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth-mem first"; exit 1; }
+	@test -n "$(CELL_MODELS)" || { echo "gate: no cell models in $(CELL_MODEL_DIR) (set FLOW_HOME)"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	iverilog -o $(BUILD)/gate/reset.vvp -s mq_gate_reset_tb $(CELL_MODELS) $(GATE_MODELS) $(GATE_NETLIST) \
+		dv/gate/mq_gate_reset_tb.v > $(BUILD)/gate/reset_build.log 2>&1 || \
+		{ grep -v '^.*: sorry: ifnone' $(BUILD)/gate/reset_build.log | tail -n 20; echo "FAIL gate_reset: build failed"; exit 1; }
+	@vvp -n $(BUILD)/gate/reset.vvp > $(BUILD)/gate/reset.log 2>&1; tail -n 3 $(BUILD)/gate/reset.log
+	@grep -q '^PASS gate_reset$$' $(BUILD)/gate/reset.log
+
+gate-test:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth-mem first"; exit 1; }
+	@test -n "$(CELL_MODELS)" || { echo "gate: no cell models in $(CELL_MODEL_DIR) (set FLOW_HOME)"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' $(filter-out $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_SEQ_*.v),$(CELL_MODELS)) \
+		$(addprefix $(CURDIR)/,$(GATE_MODELS) $(GATE_VERILATOR_MODELS)) $(abspath $(GATE_NETLIST)) > $(BUILD)/gate/netlist.new
+	@cmp -s $(BUILD)/gate/netlist.new $(BUILD)/gate/netlist.f || mv $(BUILD)/gate/netlist.new $(BUILD)/gate/netlist.f
+	@stale=0; for source in $(GATE_NETLIST) $(GATE_MODELS) $(GATE_VERILATOR_MODELS) $(BUILD)/gate/netlist.f; do \
+		[ $$source -nt $(BUILD)/gate/obj_mem/mq_tb ] && stale=1; done; \
+	[ $$stale -eq 0 ] || dv/harness/build.sh $(TOP_mem) $(BUILD)/gate/obj_mem $(BUILD)/gate/netlist.f \
+		-j $(GATE_BUILD_JOBS) $(GATE_VERILATOR_FLAGS) > $(BUILD)/gate/obj_mem.log 2>&1 || \
+		{ tail -n 20 $(BUILD)/gate/obj_mem.log; echo "FAIL $(GATE_TEST): gate-level build failed"; exit 1; }
+	@command=$$(awk '$$1 == "$(GATE_TEST)" { $$1 = ""; $$2 = ""; print }' dv/tests.list); \
+	test -n "$$command" || { echo "gate: $(GATE_TEST) is not in dv/tests.list"; exit 1; }; \
+	case $$command in *run_top.sh\ mem\ *) ;; *) echo "gate: $(GATE_TEST) is no test of the mem build"; exit 1 ;; esac; \
+	FILE_LIST=$(BUILD)/gate/netlist.f MQ_HARNESS_DIR=$(BUILD)/gate \
+		bash -c "$$command" 2>&1 | tee $(BUILD)/gate/$(GATE_TEST).log; \
+	grep -q '^PASS $(GATE_TEST)$$' $(BUILD)/gate/$(GATE_TEST).log
 
 clean:
 	rm -rf $(BUILD)
