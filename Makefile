@@ -219,7 +219,7 @@ gate-test:
 	@stale=0; for source in $(GATE_NETLIST) $(GATE_MODELS) $(GATE_VERILATOR_MODELS) $(BUILD)/gate/netlist.f; do \
 		[ $$source -nt $(BUILD)/gate/obj_mem/mq_tb ] && stale=1; done; \
 	[ $$stale -eq 0 ] || dv/harness/build.sh $(TOP_mem) $(BUILD)/gate/obj_mem $(BUILD)/gate/netlist.f \
-		-j $(GATE_BUILD_JOBS) $(GATE_VERILATOR_FLAGS) > $(BUILD)/gate/obj_mem.log 2>&1 || \
+		--build-jobs $(GATE_BUILD_JOBS) $(GATE_VERILATOR_FLAGS) > $(BUILD)/gate/obj_mem.log 2>&1 || \
 		{ tail -n 20 $(BUILD)/gate/obj_mem.log; echo "FAIL $(GATE_TEST): gate-level build failed"; exit 1; }
 	@command=$$(awk '$$1 == "$(GATE_TEST)" { $$1 = ""; $$2 = ""; print }' dv/tests.list); \
 	test -n "$$command" || { echo "gate: $(GATE_TEST) is not in dv/tests.list"; exit 1; }; \
