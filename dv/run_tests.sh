@@ -8,6 +8,8 @@ build=${BUILD:-build}
 limit=${TEST_TIMEOUT:-600}
 jobs=${TEST_JOBS:-$(nproc)}
 logs=$build/tests
+# BUILD_JOBS caps the compile jobs of every Verilator build (0 takes every core).
+[[ -n ${BUILD_JOBS:-} ]] && export MQ_VERILATOR_FLAGS="${MQ_VERILATOR_FLAGS:-} --build-jobs $BUILD_JOBS"
 state=$logs/state
 rm -rf "$state"
 mkdir -p "$logs" "$state"

@@ -16,7 +16,7 @@ export MQ_HARNESS_DIR=$out/harness
 
 # The coverage set-up of the mem build is one function of some 17,000 calls,
 # which takes gcc over ten minutes. Split functions build in about one.
-export MQ_VERILATOR_FLAGS="--coverage-line --coverage-user --output-split-cfuncs 1000"
+export MQ_VERILATOR_FLAGS="--coverage-line --coverage-user --output-split-cfuncs 1000${BUILD_JOBS:+ --build-jobs $BUILD_JOBS}"
 
 rm -rf "$out/data" "$out/tests" "$out/annotated" "$out/merged.dat" "$out/merged.info"
 mkdir -p "$out/data" "$out/tests" "$MQ_HARNESS_DIR"
