@@ -125,10 +125,9 @@ export logs state limit
 # timeout puts every test in a process group of its own, which an interrupt
 # of this script would miss, so the groups are stopped here.
 pool=""
-builders=()
 stop_all() {
   [[ -n $pool ]] && kill -TERM "$pool" 2> /dev/null
-  for pid in "${builders[@]}" $(cat "$state"/*.pid 2> /dev/null); do
+  for pid in $(cat "$state"/*.pid 2> /dev/null); do
     kill -TERM -- "-$pid" 2> /dev/null
   done
   echo "ERROR interrupted"
@@ -138,29 +137,37 @@ trap stop_all INT TERM
 
 run_all() {
   [[ $# -eq 0 ]] && return
-  printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}' &
+  printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_item {}' &
   pool=$!
   wait "$pool"
   pool=""
 }
 
-# Top-level builds, outside the test time limit
+# Top-level builds, outside the test time limit. They share the pool with the
+# first tests, so TEST_JOBS also bounds the builds running at once.
 harness_dir=${MQ_HARNESS_DIR:-build/harness}
 mkdir -p "$harness_dir"
-declare -A builder_of
-for variant in "${variants[@]}"; do
+build_top() {
+  local variant=$1 status=0
   timeout -k 10 "${BUILD_TIMEOUT:-1800}" flock "$harness_dir/.lock_$variant" dv/harness/build.sh \
     "mq_decoder_$variant" "$harness_dir/obj_$variant" "${FILE_LIST:-rtl/mq_$variant.f}" \
     > "$harness_dir/obj_$variant.log" 2>&1 &
-  builder_of[$variant]=$!
-  builders+=($!)
-done
+  echo $! > "$state/@$variant.pid"
+  { wait $! || status=$?; } 2> /dev/null
+  rm -f "$state/@$variant.pid"
+  echo "$status" > "$state/@$variant.status"
+}
+run_item() {
+  if [[ $1 == @* ]]; then build_top "${1#@}"; else run_one "$1"; fi
+}
+export -f build_top run_item
+export harness_dir
 
 # First test of every other group
-run_all "${firsts[@]}"
+run_all "${variants[@]/#/@}" "${firsts[@]}"
 
 for variant in "${variants[@]}"; do
-  if ! wait "${builder_of[$variant]}"; then
+  if [[ $(cat "$state/@$variant.status" 2> /dev/null) != 0 ]]; then
     echo "ERROR testbench build of mq_decoder_$variant failed, log in $harness_dir/obj_$variant.log"
     for name in "${rest[@]}"; do
       [[ ${group_of[$name]} == top_$variant ]] &&
@@ -168,7 +175,6 @@ for variant in "${variants[@]}"; do
     done
   fi
 done
-builders=()
 
 # Remaining tests
 run_all "${rest[@]}"
