@@ -23,7 +23,7 @@ FLOW_CONFIG_mem := syn/config.mk
 FLOW_CONFIG_lsx := syn/config_lsx.mk
 FLOW_ARGS ?=
 
-.PHONY: lint test coverage mutants formal elab sram synth timing floorplan pnr gate perf accuracy clean
+.PHONY: lint test coverage mutants formal elab sram synth timing floorplan pnr gate gate-reset gate-test perf accuracy clean
 
 # A build whose top module is not in its file list cannot be checked, so it fails.
 define require_top

@@ -89,10 +89,9 @@ export -f run_one
 export out limit
 
 pool=""
-builders=()
 stop_all() {
   [[ -n $pool ]] && kill -TERM "$pool" 2> /dev/null
-  for pid in "${builders[@]}" $(cat "$out"/tests/*.pid 2> /dev/null); do
+  for pid in $(cat "$out"/tests/*.pid 2> /dev/null); do
     kill -TERM -- "-$pid" 2> /dev/null
   done
   echo "ERROR interrupted"
@@ -102,7 +101,7 @@ trap stop_all INT TERM
 
 run_all() {
   [[ $# -eq 0 ]] && return
-  printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}' &
+  printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_item {}' &
   pool=$!
   wait "$pool"
   pool=""
@@ -112,26 +111,33 @@ start=$SECONDS
 
 # Top-level builds
 # They are built here, outside the test time limit, with the file list that
-# run_top.sh would take, so the tests find their binary up to date.
-declare -A builder_of build_failed
-for variant in "${variants[@]}"; do
-  list=${FILE_LIST:-rtl/mq_$variant.f}
+# run_top.sh would take, so the tests find their binary up to date. They share
+# the pool with the first unit tests, so COVERAGE_JOBS bounds the builds too.
+build_top() {
+  local variant=$1 status=0
   timeout -k 10 "${BUILD_TIMEOUT:-1800}" flock "$MQ_HARNESS_DIR/.lock_$variant" dv/harness/build.sh \
-    "mq_decoder_$variant" "$MQ_HARNESS_DIR/obj_$variant" "$list" > "$MQ_HARNESS_DIR/obj_$variant.log" 2>&1 &
-  builder_of[$variant]=$!
-  builders+=($!)
-done
+    "mq_decoder_$variant" "$MQ_HARNESS_DIR/obj_$variant" "${FILE_LIST:-rtl/mq_$variant.f}" \
+    > "$MQ_HARNESS_DIR/obj_$variant.log" 2>&1 &
+  echo $! > "$out/tests/@$variant.pid"
+  { wait $! || status=$?; } 2> /dev/null
+  rm -f "$out/tests/@$variant.pid"
+  echo "$status" > "$out/tests/@$variant.status"
+}
+run_item() {
+  if [[ $1 == @* ]]; then build_top "${1#@}"; else run_one "$1"; fi
+}
+export -f build_top run_item
 
-# Unit builds, each with the first test of its binary
-run_all "${firsts[@]}"
+# Top-level builds, and the unit builds each with the first test of its binary
+run_all "${variants[@]/#/@}" "${firsts[@]}"
 
+declare -A build_failed
 for variant in "${variants[@]}"; do
-  if ! wait "${builder_of[$variant]}"; then
+  if [[ $(cat "$out/tests/@$variant.status" 2> /dev/null) != 0 ]]; then
     echo "ERROR testbench build of mq_decoder_$variant failed, log in $MQ_HARNESS_DIR/obj_$variant.log"
     build_failed[$variant]=1
   fi
 done
-builders=()
 echo "builds done after $((SECONDS - start)) s"
 
 # Remaining tests
