@@ -14,8 +14,6 @@ Features not built
      - state
    * - proofs of the three invariants
      - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
-   * - Pauli frame reader
-     - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
@@ -32,8 +30,8 @@ This test is listed in dv/known_failures.txt and runs in every ``make test``.
 
    * - test
      - state
-   * - top_lsx_merged_soft_reset
-     - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % one of the two experiments it checks decodes wrong, in both the MERGED record and a LOGICAL record, and its limit of 10 % on four results allows none. The model decodes the same way, and in loopback over eight other seeds one of the eight runs also missed its truth.
+   * - top_lsx_merged_abort
+     - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % two of the eight results of its four experiments decode wrong, both in LOGICAL records, and its limit of 10 % allows none. The testbench draws its TREADY backpressure and its merge rounds from one random stream, so when the frame unit's output timing changed with the Pauli frame reader, the test drew other shots. top_lsx_merged_soft_reset failed the same check in the same way before that change, and it now passes.
 
 Targets not yet met or measured
 -------------------------------
@@ -53,7 +51,7 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
    * - area (45,000 cells)
-     - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), the frame (3,017 against 2,500) and the window manager, history and registers (7,002 against 5,000 together). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
+     - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), and the window manager, history and registers (7,005 against 6,500 together in the ``make synth-mem`` run after the Pauli frame reader was built, with the history at 1,131 and the registers at 2,290). In that run the frame met its budget with the reader included (2,141 against 2,500). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -66,6 +64,10 @@ Weaknesses
 
    * - item
      - effect
+   * - frame update holds the stream
+     - A FRAME payload beat with flips stays in the output register until its quarters are folded into the Pauli frame, one cycle per quarter with a flip and one more, so a dense record at d = 17 holds m_axis for about 30 cycles instead of 6. A FRAME_DATA read delays the update by a cycle. No test measures the stream rate.
+   * - untimed paths of the frame and the registers
+     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep. None of these paths has been timed, because no layout ran after the change.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union lock fairness

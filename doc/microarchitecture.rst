@@ -49,11 +49,11 @@ ingress rounds         mq_ingress       X round RAM of MQ_PATCH_ROWS x MQ_PATCH_
                                         erasures and previous outcomes); in the lsx build
                                         12 x 33 and 24 x 15 (`Two-patch mode`_)
 commit buffer          mq_frame         2d rounds x MQ_DATA_BEATS words of 64 bits         10.9 k        5.6 k
-Pauli frame            mq_frame         2 x MQ_DATA_BEATS words of 64 bits                 0.6 k         0.5 k
+Pauli frame            mq_frame         ceil(MQ_QUBITS / 16) words of 32 bits              0.6 k         0.5 k
 total                                                                                      198.7 k       132.2 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 44 of them (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 45 of them (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity), the Pauli frame's one 32 x 46 macro included. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -148,7 +148,7 @@ Peeler to window manager
 Window manager to frame
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Flips (valid/ready): ``fl_type``, ``fl_round`` (offset in the job's commit region, 0 to 2d - 1), ``fl_qubit``. Record requests (valid/ready): ``rq_kind`` (FRAME run, LOGICAL, ERROR, ABORT), ``rq_type``, ``rq_round`` (first round), ``rq_count`` (rounds in the run), ``rq_code``, ``rq_raw_parity``, ``rq_seq``. A FRAME run request emits ``rq_count`` FRAME records from the commit buffer and clears it. The frame keeps the logical accumulator of the basis type's flips on the cut and answers ``fr_idle`` when no record is queued or being sent. ``fr_drop`` (pulse, abort) finishes the record in progress, drops every queued record and empties the commit buffer. Counter pulses go to mq_csr.
+Flips (valid/ready): ``fl_type``, ``fl_round`` (offset in the job's commit region, 0 to 2d - 1), ``fl_qubit``. Record requests (valid/ready): ``rq_kind`` (FRAME run, LOGICAL, ERROR, ABORT), ``rq_type``, ``rq_round`` (first round), ``rq_count`` (rounds in the run), ``rq_code``, ``rq_raw_parity``, ``rq_seq``. A FRAME run request emits ``rq_count`` FRAME records from the commit buffer and clears it. The frame keeps the logical accumulator of the basis type's flips on the cut and answers ``fr_idle`` when no record is queued or being sent. ``fr_drop`` (pulse, abort) finishes the record in progress, drops every queued record and empties the commit buffer. Counter pulses go to mq_csr. From mq_csr the frame takes ``soft_reset_req`` (clears the Pauli frame), ``frame_read`` and ``frame_group`` (a FRAME_DATA read in its setup phase), and it answers ``frame_data`` in the next cycle.
 
 Job order and preemption
 ------------------------
@@ -279,11 +279,22 @@ After rst_n the table writes weight 1 to every field of all twelve banks in para
 Frame unit
 ~~~~~~~~~~
 
-Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing in the block reads the frame yet.
+The Pauli frame is kept in a RAM of ceil(MQ_QUBITS / 16) words of 32 bits (19 words at d = 17, 16 in the lsx build), one word per FRAME_SELECT group. Word g holds the X-graph flips of qubits 16g to 16g + 15 in bits 15:0 and their Z-graph flips in bits 31:16, so a FRAME_DATA read is one RAM read and can never mix two states of the frame. Before the reader was built the frame sat in a RAM of 64-bit words, one type per word, which nothing read, so synthesis removed it.
 
-The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
+The frame follows the beats on m_axis, not the commit-buffer reads, because :doc:`interface` defines it by the records sent. Beside the output register the unit tracks the record being sent: whether the next beat is a header, whether the record is a FRAME record, its type and the payload word of the beat in the register. The handshake of a FRAME payload beat starts an update. For every 16-bit quarter of the beat that holds a flip, the update reads the word of that quarter's group and writes it back with the quarter XORed into the half of the record's type a cycle later. A quarter without flips is skipped, so a beat costs one cycle per flipped quarter and a beat with no flip costs nothing. The beat stays in the output register until its last quarter is written, and the next beat is held back from the register meanwhile. At d = 17 a FRAME record with a flip in every quarter therefore holds the stream for about 30 cycles instead of 6. A round has 533 cycles and two FRAME records, so the stream keeps up even then.
 
-On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+One valid bit per word makes a word read as zero until it is first written after a clear. rst_n, ``fr_start`` (the handshake of an accepted FIRST header) and ``soft_reset_req`` (CTRL.SOFT_RESET, for the whole soft reset) clear the valid bits and cancel an update in progress, which clears the frame in one cycle. The record that finishes during a soft reset is therefore not folded in. An abort does not clear the frame, and the record that finishes after an abort is folded in like any other.
+
+mq_csr raises ``frame_read`` in the setup phase of a FRAME_DATA read, with ``frame_group`` from FRAME_SELECT. The read takes the RAM read port ahead of the update, which waits a cycle, and the word arrives in the access phase. It lacks the quarters not yet written, of the beat being taken in the setup cycle and of the beat being folded in. In the setup cycle we therefore register the matching quarter of the output register when it is one of those, and XOR it into the word in the access phase. A read so returns the frame after every beat taken before its access phase, as :doc:`interface` requires, and mq_csr ORs ``frame_data`` into PRDATA, because the frame unit drives it to zero outside that cycle.
+
+The flip read-modify-write writes back in the cycle the commit buffer returns the word. A flip is taken only when the flip before it is not in that cycle (``fl_ready`` is low for a cycle after every flip), so every read sees the write before it and no forwarding register is needed. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before. Flips come from the peel's corrections, a few per window, so taking one every other cycle costs nothing that the syndrome cycle can see.
+
+The record side has two beat registers and no FIFO. A beat is issued into the beat stage only when the stage will be free in the next cycle, that is, when it is empty or its beat moves on into the output register. A payload beat waits in the stage as the commit-buffer output, which moves only with a read, and nothing else reads the buffer meanwhile, because flips and requests are taken only while the stage is empty. A header beat is built from the record fields again while it waits, because no request or round step can reach those fields then. Only the logical accumulator can be cleared meanwhile (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. The output register takes the beat when it is empty or its beat is taken, so a record still streams at one beat per cycle. The stage's move depends on TREADY in the same cycle, which is a path from the m_axis input through the issue decision to the commit-buffer address. We replaced the four-entry beat FIFO and its credits with this stage to save area, and beats now leave two cycles earlier than before.
+
+Register block
+~~~~~~~~~~~~~~
+
+Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
 
 History and load
 ~~~~~~~~~~~~~~~~
@@ -292,7 +303,7 @@ Both types share one history RAM of one word per layer. The low half of a word c
 
 The history RAM is a ``mq_ram_1r1w_mask`` instance, which adds a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
-A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. The write-back carries the inverted read word with a one-hot mask on the event bit, so only that bit changes. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
+A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. In the mem build the write-back carries the toggle's row of the read word with the event bit flipped, repeated at every row position like an ingress row, and the mask selects the whole row, so no slot decode sits in the mask. The lsx build, whose rows have two strides, writes the inverted read word with a one-hot mask on the event bit. Either way only that bit changes, which the history checker asserts. The ring pointers add through ripple chains, because the flow would map each of their few-bit adders to a parallel-prefix tree. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
 
 The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out straight from the RAM output, so the 2 x MQ_VPL type multiplexer of the earlier two-RAM design is gone. The RAM output moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
 
@@ -815,7 +826,7 @@ union-find words       21.1 k       2,904 x 16                          46.5 k
 frontier and dormant   11.3 k       512 x 24                            12.3 k
 touched list           8.4 k        768 x 12                            9.2 k
 commit buffer          2.8 k        22 x 4 x 64                         5.6 k
-Pauli frame            0.3 k        2 x 4 x 64                          0.5 k
+Pauli frame            0.3 k        16 x 32                             0.5 k
 ingress round RAMs     0.2 k        12 x 33 and 24 x 15                 0.8 k
 total                  70.2 k                                           132.2 k
 =====================  ===========  ==================================  ==========
@@ -923,6 +934,19 @@ total           42,000   73,778  55,423
 ==============  =======  ======  ======  ======
 
 The flow's flat synthesis of the same design gives 54,116 cells, of which 44 are regfile macros (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity for 198.7 kbit of logical RAM), so 54,072 standard cells with 7,138 flip-flops. Before the revision it gave 72,265 standard cells and 83 macros (589.8 kbit). The window manager, the history and the registers share a budget of 5,000 cells and use 7,002. Only the ingress meets its budget. The growth engine came down most, from its radius memory (one masked entry per write and eleven entries per read instead of nine row words) and its load. The union-find unit hardly moved, because the folded banks removed its macro multiplexers but the decide stage added 61 flip-flops per lane, and its walkers, about 1,400 gates per slot, are most of it. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes.
+
+After the Pauli frame reader and the area work on the frame, the history and the registers, ``make synth-mem`` gave the following for those units (the other units were unchanged, and their figures moved within the flow's run-to-run spread). The budget of the window manager, the history and the registers together is 6,500 cells.
+
+==============  =======  ======  ======  ======
+unit            budget   before  cells   flops
+==============  =======  ======  ======  ======
+frame           2,500    3,017   2,141   229
+history                  1,274   1,131   81
+registers                2,235   2,290   357
+window manager           3,493   3,584   483
+==============  =======  ======  ======  ======
+
+The frame includes the reader and its 19-word RAM, and it meets its budget. The three units that share 6,500 cells come to 7,005, so that budget is missed by 505 cells. The registers grew by the reader's decode and the FRAME_DATA path, and the ripple chains and the shared clear did not win back in the flow what they won in a synthesis of the unit alone (2,153 cells there). The flat synthesis gave 53,371 standard cells, 6,843 flip-flops and 45 macros (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity).
 
 Departures from the customer's plan
 -----------------------------------
