@@ -1,11 +1,11 @@
 Code coverage
 =============
 
-We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests eight at a time, merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.3 %, branches 99.1 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
+We measure line and branch coverage of the RTL with Verilator over the unit and top-level tests of ``dv/tests.list``. ``make coverage`` builds every testbench again with ``--coverage-line --coverage-user`` in ``build/coverage``, so the normal test builds are left alone. It runs the tests ``COVERAGE_JOBS`` at a time (eight by default, ``BUILD_JOBS`` caps the compile jobs of each build), merges the data files with ``verilator_coverage`` and prints one line per ``rtl/*.v`` file, then the totals and a last line such as ``coverage: lines 99.3 %, branches 99.1 %``. Testbenches, checkers and ``rtl/mq_defs.vh`` are not counted.
 
 A line is a source line inside a procedural block that Verilator instruments, and it counts as covered when any test executes it. A branch is one arm of an ``if``, ``else`` or ``case`` item that shares its line with another arm, or one side of a ``?:`` operator, as ``verilator_coverage --write-info`` exports them in lcov form. Continuous assignments carry no line point, only the branches of their ``?:`` operators.
 
-The target fails when either total is below 90 %, which is the figure the customer asks for, or when any step fails. A step fails when a build fails, when a test fails and is not listed in ``dv/known_failures.txt``, when a test writes no data file, or when an exclusion no longer matches a coverage point. The model self-tests are left out because they run no RTL.
+The target fails when either total is below 90 %, which is the figure the customer asks for, or when any step fails. A step fails when a build fails, when a test fails and is not listed in ``dv/known_failures.txt``, when a test writes no data file, or when an exclusion no longer matches a coverage point or its named text. The model self-tests are left out because they run no RTL.
 
 Running it
 ----------
@@ -65,7 +65,11 @@ Among the window manager's uncovered lines are an abort or soft reset that arriv
 Exclusions
 ----------
 
-``dv/coverage_exclusions.txt`` holds one range of lines per entry, each with its reason. Only code that no build can reach by design may be listed, never code that the tests miss. Two kinds are listed today:
+``dv/coverage_exclusions.txt`` holds one range of lines per entry, with the text of its first line in backquotes (and of its last line for a range) and its reason, for example::
+
+    rtl/mq_ingress.v  127-132  `function integer stab_beats;` `endfunction`  stab_beats only sets ...
+
+The report fails when a named line no longer holds its text, because the RTL has moved under the exclusion. The message names the entry, the file and line, what the line holds now and where the text is found now, for example ``rtl/mq_frame.v:396 should hold `default: state_reg <= STATE_SWEEP;` but holds `endcase`, and `default: state_reg <= STATE_SWEEP;` is now on line 395``. Such an entry is not applied, so its lines count again until it is moved. Only code that no build can reach by design may be listed, never code that the tests miss. Two kinds are listed today:
 
 * constant functions that only set parameters and localparams (``address_width`` in the FIFO and RAM wrappers, four functions of the ingress, one of mq_ingress_merge and two of the peeler's address conversion), which run at elaboration and never in simulation,
 * the ``default`` arm of the state machines of the frame unit and the window manager, whose state registers are reset and only loaded with named states.

@@ -52,6 +52,10 @@ Targets not yet met or measured
      - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
    * - area (45,000 cells)
      - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), and the window manager, history and registers (7,005 against 6,500 together in the ``make synth-mem`` run after the Pauli frame reader was built, with the history at 1,131 and the registers at 2,290). In that run the frame met its budget with the reader included (2,141 against 2,500). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
+   * - setup before placement, full-size netlist
+     - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
+   * - CI time of about half an hour
+     - Not shown. The tests now run side by side, but the only timing was on the shared build machine with four tests at a time and one compile job per build, while other builds kept the load average between 15 and 38 on eight cores. There make test took 1,640 s and make coverage 1,766 s, 1,433 s of it in builds, and with lint, elab and the last .ci/run's formal (about 12 min) and mutants (511 s) the steps add up to about 78 minutes. A .ci/run on a machine of its own, with every core, has not been timed.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -86,7 +90,11 @@ Weaknesses
      - The lsx growth testbench compares every radius after each pass with its own copy of the pass rule only in its fold and merge-boundary tests. In some other windows, one-patch ones included, a radius after an intermediate pass differs from that copy while every final radius and grown edge matches the model (for example a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2). Whether the engine or the copy departs from the pass rule was not found. Only final results are visible at the top level.
    * - timing of the two-patch paths
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
-   * - coverage exclusions by line
-     - dv/coverage_exclusions.txt names lines by number. The two-patch work moved four of its entries onto other lines, and they were set again by hand. Nothing checks that an excluded line still holds the code its reason describes.
+   * - coverage exclusions by text
+     - Each entry of dv/coverage_exclusions.txt names the text of its first line, and of its last line for a range, and the report fails when a named line no longer holds it. The lines between are not checked, so a body that grows inside its function keeps the old range until the last line moves too.
+   * - gate-level check
+     - make gate runs one top-level test (top_random_d3_x_cc, d = 3) on the synthesized mem netlist. The Verilator build is two-state, takes our own flip-flop models and has no bound checkers, so only the scoreboard checks it. The Icarus reset check holds every input idle and makes no APB access. The netlist is the synthesis result, before the layout's buffering and resizing, and the lsx netlist is not checked.
+   * - layout report
+     - syn/pnr_report.py and syn/pnr_corners.tcl were checked on report files written in the formats of the flow scripts and on the synthesis database, because no layout has reached ``finish`` since they were written. The first make pnr to finish will show whether the final reports read as expected. The routing DRC count is taken from the ``violation type`` entries of ``5_route_drc.rpt`` and compared with the router's metric.
    * - duplicated constant function
      - ``pair_stab_beats`` is written in both mq_ingress and mq_ingress_merge. mq_defs.vh still holds the one-patch geometry functions (mq_vaddr, mq_far_offset, mq_neighbour, mq_data_qubit) beside their two-patch versions, which give the same results in one-patch mode. The units call the one-patch versions in the mem build and the two-patch versions in the lsx build, behind generate blocks, so each caller carries both forms.

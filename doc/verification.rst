@@ -153,3 +153,70 @@ Soft reset and SEQ
 ------------------
 
 When a soft reset lands inside a packet, the testbench drops the rest of that packet from the model. If the header was a FIRST header, the block has already taken its SEQ, so the testbench first gives the model the beats sent so far and then a closing beat, which leaves the model one SEQ further on, as the block is.
+
+Running the tests
+-----------------
+
+``make test`` runs every line of ``dv/tests.list`` through ``dv/run_tests.sh``, several tests at a time. Tests that share a binary form a group: the two top-level testbenches (one per build), the growth testbench in each of its three builds, each peeler build and the model library. The top-level testbenches and the first test of every other group are built first, and the rest of each group starts once its binary exists, because the build scripts rebuild in place and ``run_top.sh`` would otherwise rebuild under a lock inside the first test's time limit. Each test ends with one line, printed as it finishes, and the run closes with ``N passed, N failed`` (and ``N known`` when a listed known failure ran to its FAIL line).
+
+================  ==============  ===================================================================
+variable          default         effect
+================  ==============  ===================================================================
+``TEST_JOBS``     every core      tests and testbench builds that run at once
+``BUILD_JOBS``    every core      compile jobs of each Verilator build (``--build-jobs``)
+``TEST_TIMEOUT``  600             seconds a test may run, its build included
+================  ==============  ===================================================================
+
+A test passes only when it exits cleanly with its own ``PASS NAME`` line. A time-out, a crash, a build failure or a log with no PASS line is a failure, also for a test listed in ``dv/known_failures.txt``. The logs are kept in ``build/tests/NAME.log``. On a shared machine ``make test TEST_JOBS=4 BUILD_JOBS=1`` keeps the run to four compile jobs, and ``make coverage COVERAGE_JOBS=4 BUILD_JOBS=1`` does the same for the coverage run.
+
+``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The steps were last timed one by one on the shared eight-core build machine, while other builds and a layout kept its load average between 15 and 38, with at most four compile jobs:
+
+==================  ==============  ==================================================================
+step                time            how it was run
+==================  ==============  ==================================================================
+``make lint``       18 s            in full
+``make elab``       29 s            in full
+``make formal``     about 12 min    not run, the time of the last ``.ci/run``
+``make coverage``   1,766 s         in full with ``COVERAGE_JOBS=4 BUILD_JOBS=1``, 1,433 s in builds
+``make mutants``    511 s           not run, the time of the last ``.ci/run``
+``make test``       1,640 s         in full with ``TEST_JOBS=4 BUILD_JOBS=1``
+==================  ==============  ==================================================================
+
+The tests of that ``make test`` run took 4,401 s added up, so four at a time gave a factor of 2.7, and 118 passed with one known failure. Most of the rest is in the builds, which ran on one core each (the top-level testbench of the mem build took 538 s). On a machine of its own, with every core, the test step should take less, but that was not measured. In the coverage run, peeler_sl512 was stopped by a SIGTERM from outside the run after 184 s, while its build went on to finish, so that run failed for want of the test's data. Its totals without that test were 99.3 % of lines and 99.2 % of branches, and no exclusion had moved.
+
+Gate-level check
+----------------
+
+``make gate`` checks the synthesized netlist of the mem build at full size (``make synth-mem`` first, not in CI). The macros are simulated with our own behavioural models in ``dv/gate``, with the port names of the fakeram7 and fakeregfile macros that ``syn/mq_ram_*_macro.v`` instantiates, because the platform's models OR each write into the old word. A read that meets a write returns the old word, a macro that is not read keeps its output, and an unknown enable or address makes the whole array unknown.
+
+``make gate-reset`` simulates the netlist in Icarus Verilog with the platform's cell models, every register and macro word starting at X. The inputs are held idle, rst_n is low for 16 cycles, and TREADY, TVALID, TLAST, PREADY, PSLVERR and irq must be known in every one of the 200 cycles after reset. They already are after a single reset cycle. With no reset at all, TREADY, TVALID, TLAST and irq start at X and a control output is unknown in all 200 cycles, so the check does see X.
+
+``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of this revision the test passed with the same records, reaction times and 47,309 cycles as on the RTL.
+
+Timing before placement
+-----------------------
+
+``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Paths from rst_n are left out, because the reset is one unbuffered net to every register until placement buffers it. The target prints the worst slack, the total negative slack and the number of failing endpoints, writes the worst path to ``reports/.../1_timing.rpt`` in the build's flow folder and fails on negative slack. It fails on the mem build today, with -3,615 ps on a macro write mask that one inverter drives to 52 pins, and :doc:`known_issues` gives the figures. The lsx build was not timed.
+
+Layout report
+-------------
+
+``make pnr`` runs each build at reduced size to the flow's ``finish``. ``syn/pnr_corners.tcl`` then loads the final database with its extracted parasitics and writes ``6_corners.rpt`` (setup and hold worst slack and total negative slack at every corner of CORNERS, and the signal nets with more than one pin and no wire), and ``syn/pnr_report.py`` prints one table from the flow's reports:
+
+==================================  ============================================  =========================
+figure                              read from                                     fails when
+==================================  ============================================  =========================
+router DRC violations               ``5_route_drc.rpt``, checked against          above 0, or the two
+                                    ``detailedroute__route__drc_errors`` of       disagree
+                                    ``5_2_route.json``
+unrouted nets                       ``6_corners.rpt``                             above 0
+setup and hold, WC and BC           ``6_corners.rpt``                             any slack below 0
+clock period                        ``create_clock`` of ``6_final.sdc``           above 1,876 ps
+ports without min and max delay     ``6_final.sdc`` against the ports of          any port
+                                    ``6_final.v``
+minimum period                      report_clock_min_period of ``6_finish.rpt``
+standard cells and macros           cell type report of ``6_report.log``          no macro
+design area and utilization         ``Design area`` line of ``6_report.log``
+==================================  ============================================  =========================
+
+A missing report, section or figure, or a line that cannot be read, fails the report too.

@@ -2,7 +2,7 @@
 // models clock their state from signals that only the specify block drives, and Verilator
 // ignores specify blocks.
 module DFFHQx4_ASAP7_75t_R (
-    output reg Q,
+    output reg  Q,
     input  wire D,
     input  wire CLK
 );
@@ -12,7 +12,7 @@ module DFFHQx4_ASAP7_75t_R (
 endmodule
 
 module DFFHQNx1_ASAP7_75t_R (
-    output reg QN,
+    output reg  QN,
     input  wire D,
     input  wire CLK
 );
@@ -22,7 +22,7 @@ module DFFHQNx1_ASAP7_75t_R (
 endmodule
 
 module DFFHQNx2_ASAP7_75t_R (
-    output reg QN,
+    output reg  QN,
     input  wire D,
     input  wire CLK
 );
@@ -32,7 +32,7 @@ module DFFHQNx2_ASAP7_75t_R (
 endmodule
 
 module DFFHQNx3_ASAP7_75t_R (
-    output reg QN,
+    output reg  QN,
     input  wire D,
     input  wire CLK
 );

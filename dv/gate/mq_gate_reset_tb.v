@@ -51,7 +51,9 @@ module mq_gate_reset_tb;
       .irq          (irq)
   );
 
-  wire [5:0] controls = {s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr, irq};
+  wire [5:0] controls = {
+    s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr, irq
+  };
 
   always #1 clk = ~clk;
 
@@ -86,19 +88,22 @@ module mq_gate_reset_tb;
       if (^controls === 1'bx) begin
         if (first_unknown < 0) begin
           first_unknown = cycle;
-          $display("cycle %0d after reset: TREADY %b TVALID %b TLAST %b PREADY %b PSLVERR %b IRQ %b",
-                   cycle, s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr,
-                   irq);
+          $display(
+              "cycle %0d after reset: TREADY %b TVALID %b TLAST %b PREADY %b PSLVERR %b IRQ %b",
+              cycle, s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr, irq);
         end
         unknown_cycles = unknown_cycles + 1;
       end
     end
 
-    if (unknown_cycles == 0)
-      $display("PASS gate_reset");
+    if (unknown_cycles == 0) $display("PASS gate_reset");
     else
-      $display("FAIL gate_reset: a control output is unknown in %0d of %0d cycles after reset, first in cycle %0d",
-               unknown_cycles, IDLE_CYCLES, first_unknown);
+      $display(
+          "FAIL gate_reset: a control output is unknown in %0d of %0d cycles after reset, first in cycle %0d",
+          unknown_cycles,
+          IDLE_CYCLES,
+          first_unknown
+      );
     $finish;
   end
 

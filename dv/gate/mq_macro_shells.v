@@ -170,10 +170,10 @@ module fakeram7_2048x39 (
 endmodule
 
 module fakeram7_64x256 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [ 5:0] addr_in,
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  5:0] addr_in,
     input  wire [255:0] wd_in,
     output wire [255:0] rd_out
 );
@@ -194,10 +194,10 @@ module fakeram7_64x256 (
 endmodule
 
 module fakeram7_256x256 (
-    input  wire        clk,
-    input  wire        ce_in,
-    input  wire        we_in,
-    input  wire [ 7:0] addr_in,
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
     input  wire [255:0] wd_in,
     output wire [255:0] rd_out
 );

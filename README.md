@@ -42,7 +42,7 @@ See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
 make lint elab formal coverage mutants test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` runs both builds and prints the standard cells of every unit with the hierarchy kept, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint elab formal coverage mutants test`.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on, `TEST_JOBS` at a time (every core by default, `BUILD_JOBS` caps the compile jobs of each build), and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs of `dv/formal`, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` runs both builds and prints the standard cells of every unit with the hierarchy kept, `make timing` then times each full-size netlist before placement at the WC corner and fails on negative setup slack, `make pnr` lays out each build at reduced size and fails unless `syn/pnr_report.py` finds every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, and `make gate` takes the synthesized mem netlist out of reset from X in Icarus Verilog and runs one top-level test on it in the Verilator harness, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint`, `elab`, `formal`, `coverage`, `mutants` and `test` in turn, printing the time of each. [doc/verification.rst](doc/verification.rst) describes the test runner, the gate-level check and the layout report.
 
 ## Measured results
 
@@ -53,6 +53,7 @@ make lint elab formal coverage mutants test
 | SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
 | logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
 | logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops), two-patch mode included; 60,983 with the hierarchy kept | | `make synth` |
+| setup before placement, mem build at d = 17 | worst slack -3,615 ps at WC with rst_n left out, 1,890 failing endpoints (1,761 at macro pins), on nets not yet buffered | no negative slack | `make timing` |
 | clock, mem build in ASAP7 | setup met after clock-tree synthesis (1,874 ps, 533.6 MHz); worst slack -24.9 ps after global routing (526 MHz); detailed routing not finished | 533 MHz | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 13,829 cycles from a window becoming ready to its second job's end (mean 6,406) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
@@ -62,6 +63,8 @@ make lint elab formal coverage mutants test
 | line and branch coverage of rtl/ | 99.3 % lines, 99.2 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 118 tests pass, and 1 two-patch test fails as a known issue (its check against the sampler's truth at d = 3 and p = 1 %) | bit-exact | `make test` |
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
+| CI steps, shared machine at load 15 to 38, at most four compile jobs | lint 18 s, elab 29 s, coverage 1,766 s, test 1,640 s (formal about 12 min and mutants 511 s taken from the last `.ci/run`), about 78 min in all | about half an hour | `.ci/run` steps, one by one |
+| gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes with the same records and the same 47,309 cycles as the RTL | | `make gate` |
 | proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
 The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
