@@ -498,65 +498,141 @@ The radius ports now have two locates, one for the neighbourhood reads of the pe
 Peeler
 ~~~~~~
 
-The peeler now starts its searches from the load's defect list instead of scanning the window, and it retires every detector of a cluster as its walk leaves it. A job's peel is a sequence of clusters. For each one we take a start point, search the cluster breadth-first, walk the search tree once in post-order to emit the correction, and clear each detector on the way out. The next start point is only checked after the last clear of the previous cluster has been issued.
+The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables, no parent cache and no tree walk.
 
-Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires. A candidate that starts no search takes the next candidate in the cycle its answer arrives, so a run of rejected candidates costs three cycles each.
+Search list
+^^^^^^^^^^^
 
-Search. The breadth-first search order is unchanged. The tree is kept in the vertex words, the search frontier in the search list, and a full list falls back to the level walks. The search now keeps the parity of the defects it has met, from the defect bit of each detector's neighbourhood read, and it remembers the first boundary detector and its lowest boundary direction as before.
+The search list is the growth engine's frontier RAM, which is idle during the peel: 256 rows of two entries, one read and one write port, two cycles of read latency and a write mask per entry. An entry is 26 bits wide in the mem build and 24 in the lsx build, and holds:
 
-The root is searched straight after its start-point check and never enters the queue. While a detector is issued, the next queue entry is read, and its neighbourhood, coordinate and weight reads start as soon as the current detector has evaluated its own answers. The probe reads the far end of each grown edge in direction order, and a far end that comes back unmarked is claimed in the cycle its word arrives. The claim write goes on the other bank's port, and a probe read for the same bank waits one cycle. A child claimed while the queue is empty and no queue entry is prefetched is the next detector in search order anyway, so it skips the queue, and its reads start at once with the coordinates from the neighbour table.
+================  ==========  ===============================================================
+field             bits        content
+================  ==========  ===============================================================
+slot              MQ_SLOT_W   the detector's coordinates, so the pass emits edges without an
+row               MQ_ROW_W    address conversion (the address follows from mq_vaddr_stride)
+layer             MQ_LAYER_W
+parent direction  4           direction from the detector to its search parent, 15 at the root
+defect            1           the detector's defect bit, its parity before the pass
+================  ==========  ===============================================================
 
-The neighbour table has two register sets. Once the prefetched detector's coordinates are known, we fill its table into the spare set while the current detector is still probing, and the two sets swap when the prefetched detector is issued. The search also no longer waits for a detector's own vertex word. Only the probes and the close write need its parent direction, and the word arrives at the latest in the first probe cycle, where the parent is masked out of the probes as the word comes in. A prefetched detector whose answers are all in therefore goes from issue to evaluation in the next cycle. Take a detector x whose parent lies in direction 2 and whose grown edges are 2 and 5. It is evaluated with both edges in its probe mask, its word arrives in the first probe cycle with direction 2, and that cycle already probes direction 5.
+That is 19 bits in both builds. The pass keeps its parity toggles in the vertex words (below), so an entry needs no parent index. With a parent index and a toggle bit the entry would take 28 bits in the mem build, and two would not fit a row.
 
-Geometry. A neighbour table set holds the detector's own layer, row, slot and window address, and for each direction the existence and boundary flags. Far ends are not stored. A far end's address is the detector's address plus a fixed step that depends only on the direction and the parity of the row (mq_far_offset), so the probe adds that step where it needs an address. The walk does not add it on the way out, because its addresses go in the same cycle to the union-find RAMs and to the address conversion in front of the radius memory. It keeps two registered addresses instead, the parent of the detector it stands on and that detector's next child. The parent is the detector the walk came down from, comes back from the parent cache on a cached return, and is formed in ST_NEXT from the parent direction after an uncached one. The next child is formed when the detector's own word arrives (the sum then ends in a register), or in ST_LEAVE from the cache when the walk returns to a cached parent. The search needs a far end's coordinates only for a claimed child that skips the queue, and the walk only for the detector it moves to, so a single step unit in mq_peeler_locate derives them from the selected set's coordinates and one direction. The selected set always belongs to the detector the walk stands on, which lets the walk keep addresses only and take the coordinates of an emitted edge from the table. A walk enters at the root with the coordinates the search registered when it closed the root.
+The list has 512 entries, the whole RAM. There is no second RAM for it, because the SRAM total is at 198.7 of 200 kbit. Entry i of a cluster sits at index (base + i) mod 512, where base is the index after the previous cluster's last entry.
 
-Probe address. The detector's own word comes straight from a union-find RAM and can arrive in the first probe cycle, where its parent direction removes one bit from the probe mask. To keep that answer out of the address arithmetic, we form the far addresses of the lowest and the second-lowest direction left in the mask from registers, and the arriving word only chooses between them (the second when the first is the parent). A claim takes the child's address from the tag of its probe read, and inner and boundary edges share one growth test per direction, with the far radius taken as zero on a boundary edge.
+Vertex words
+^^^^^^^^^^^^
 
-Address conversion. The layer is the address divided by MQ_VPL, and the row is the remainder divided by MQ_SLOTS. We shift out the power of two in each divisor and multiply by the smallest rounded-up reciprocal that is exact for every address in the window. At D_MAX = 17 the layer is the address shifted right by 4, times 57, shifted right by 9 (MQ_VPL is 144 = 16 x 9), and the row needs no product, because MQ_SLOTS is 8. The products are short enough for the conversion to take two cycles instead of three. The first registers the layer product, and the second forms the layer, the remainder, the row and the slot, which at D_MAX = 17 costs two 8-bit carry chains.
+During the peel the peeler owns the vertex words of the detectors it reaches, through the raw ports of the two union-find banks. After the grow phase every cluster detector holds a nonzero union-find word: a root has a size of at least one, and a child has bit 15 set and a parent address below bit 13. Bits 15:14 are therefore never 2'b11 in a union-find word. The peeler uses three kinds of word:
 
-A prefetched entry that comes back from the search list while the current detector evaluates or probes starts its reads in the same cycle, and its neighbour table starts in the cycle its coordinates are ready. The close write of a detector goes out together with its last probe answer, with the child that answer claims already in the child mask. The one exception is a claim in the same bank as the detector, because the claim write needs that bank's port, and then the close takes a cycle of its own.
+==============================  ====================================================================
+word                            meaning
+==============================  ====================================================================
+nonzero, bits 15:14 not 2'b11   union-find word from the grow phase, the detector is not claimed
+0                               claimed by the search, or retired
+{2'b11, T, E, 12'b0}            claimed with parity toggle T (bit 13) in search run E (bit 12), used
+                                by the pass and by the slow path
+==============================  ====================================================================
 
-Every answer is registered as it arrives, so a wait ends in the cycle of its last answer. The walk takes the defect bit straight from the arriving neighbourhood answer, and it leaves a detector without children in the cycle after entering it.
+A claim writes 0, so a claimed detector stays claimed until the growth engine's clear phase, whatever the pass does to it. This makes the check of a start point safe against the retire clears of the pass (see Start points).
 
-Parity fix-up and walk. If the cluster is odd, the walk counts the remembered boundary detector's defect bit as flipped. Every subtree then holds an even number of defects except those on the path from the boundary detector to the root, so the usual post-order rule (emit the edge to the parent of every subtree with odd parity) emits the tree edges and the boundary path together, and the root ends even. The boundary edge itself is emitted from registers after the root. This gives the same sum modulo two as :doc:`decoder`, and nothing is read after it has been cleared.
+Search pipeline
+^^^^^^^^^^^^^^^
 
-Take a lone defect a that grew into a, b, c with a grown boundary edge at c. The search from a meets b and then c, counts one defect and remembers c. The walk enters a, b and c, with c counted as a defect. Leaving c emits (c, b), and leaving b emits (b, a) because the subtree {b, c} is odd. The subtree of a is even, so nothing more is emitted from the tree, and the boundary edge of c follows.
+=========  =====  ===============================================================================
+stage      cycle  work
+=========  =====  ===============================================================================
+issue      0      pop the issue queue, form the address, request the neighbourhood read
+weights    1      request the weight word, and form the existence, boundary and far-erased flags of
+                  the ten directions with mq_neighbour_modes
+wait       2
+answers    3      register the neighbourhood and weight answers
+evaluate   4      find the grown edges and grown boundary edges, rewrite the entry's defect bit,
+                  note the first boundary detector and the cluster parity, and queue the detector
+                  for the stream if it has a grown edge other than the one to its parent
+stream     5 on   one far end per cycle, in direction order: address by mq_far_offset_stride,
+                  coordinates by mq_neighbour_modes, and a read of its vertex word
+claim      +2     one far end per cycle, in stream order: an unclaimed far end gets a claim write,
+                  an append and a place in the issue queue
+=========  =====  ===============================================================================
 
-Clearing. A detector is retired when the walk leaves it, which is its last use. The peeler writes its vertex word to zero on the raw port of its bank and sends its address on ``rc_addr``, which zeroes its radius word. The root is retired last. After peel_done the growth engine's clear only restores what no cluster contained.
+The issue queue holds four entries in flip-flops. A claim goes straight into it while it has room and no appended entry waits in the list. Otherwise the claim only appends, and the queue is refilled from the list in order, in cycles in which the pass does not read the list. The list RAM thus takes one append and one read per cycle, and the search never needs a list read to issue a detector that was claimed while the queue had room.
 
-Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. The walk reads the next detector's vertex word, and starts its neighbourhood read and its neighbour table, in the cycle that moves to it. When the walk leaves a detector it reads the parent's word at once. The clear of the detector goes out in the same cycle on the other bank, or one cycle later when both sit in the same bank, because the walk then only waits for its reads. The peeler never has more than one read in a cycle.
+A far end's defect bit is not known when it is claimed, because only its own neighbourhood read returns it. The append writes the bit as 0, and the evaluate stage rewrites the whole entry with the bit set for a defect. The rewrite goes out in the next cycle and has priority over appends on the write port, so a claim waits a cycle when the two meet.
 
-Parent cache. When the peel walk moves down, it fills the child's neighbour table into the spare set and swaps, so the parent's table stays in the other set, and it keeps the parent's parent direction, child mask and saved parity in registers. If the child is left without the walk having gone further down, which is the case for every leaf, the walk swaps the tables back and restores the parent from those registers. It then reads nothing, the clear goes out at once, and the next child can be entered in the following cycle. Take a root r with leaf children a and b. The walk enters a, leaves it and enters b without reading r again. A detector that had children of its own is left through the parent read as before, because its children replaced the cached parent. A cached parent with no child left is itself left in the next cycle. The level walks of the fallback search do not use the cache.
+The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-Going down. The peel walk enters the first child of a detector in the cycle its own answers are complete. The detector's parity write then goes on the other bank's port, so when the child sits in the same bank as a non-root detector, the walk goes down one cycle later from ST_NEXT instead.
+The evaluate stage keeps the cluster's parity (the sum of its defect bits) and the index, coordinates and lowest grown boundary direction of the first detector in search order that has a grown boundary edge.
 
-Peel cycles. The overlaps above were added one at a time. The table gives the mean peel cycles per window of ``dv/unit/peeler/run.sh 512`` (d = 17, 70 defects and 366 cluster detectors a window) after each of them.
+Pass pipeline
+^^^^^^^^^^^^^
 
-==========================================================  ===========
-peeler                                                      cycles
-==========================================================  ===========
-one detector at a time in the search and the walk           6,141.8
-second neighbour table set, own word not waited for         6,039.8
-prefetch in its arrival cycle, close with the last answer   5,861.7
-neighbour table started with the coordinates                5,601.0
-parent cache                                                5,191.2
-cached parent left at once                                  5,089.8
-next candidate taken at once                                5,051.8
-going down on entry                                         4,976.0
-two-cycle address conversion                                4,763.9
-==========================================================  ===========
+=============  =====  ==========================================================================
+stage          cycle  work
+=============  =====  ==========================================================================
+read           0      list read of the cluster's entries from the last down to the first
+entry          2      the entry arrives and its address is formed
+toggle read    3      read of the detector's vertex word on its bank
+answer         5      parity, edge to the parent, pending-parent register, retire
+=============  =====  ==========================================================================
 
-In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about seven cycles with the two-cycle conversion), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
+An entry's parity is its defect bit, XOR its toggle T, XOR 1 if it is the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
 
-The revision for area (the geometry, probe address, address conversion and overflow scan above) left the peel faster, mainly through the two-cycle conversion. ``make perf PERF_ARGS="--total-rounds 1000"`` measured 1,727.1 cycles of peel per job before it and 1,659.8 after it, and 2,828 and 2,704 at the 99th percentile.
+A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all; it is a compare of the entry's index in the answer stage.
 
-Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every address of the window's layers in order, in the cycles the search leaves free, and queues the defects. Below D_MAX these addresses include rows and slots that hold no detector. Their radius words are zero, so they start no search. A single address counter is cheaper than counting layers, rows and slots, and we accept the longer scan (2.4 times as many reads at d = 11 in the mem build, none more at d = 17). The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
+Take the list r, a, b, c with parents -, r, r, a and defects b and c. The pass reads c, b, a and r in consecutive cycles. c is odd, emits (c, a) and puts a into the register. b is odd and emits (b, r), so the register writes a's toggle and takes r. The read of a went out a cycle before that write and returns 0, but the write marks a's entry, so a is odd and emits (a, r). That toggles r in the register back to 0, and r ends even. With defects r and c instead, a takes its toggle from the register, emits (a, r), and r ends even with T = 1.
 
-The scan holds while the clears that the peeler has counted as waiting for a cycle without a neighbourhood read are not zero. The growth engine now writes every clear in the cycle after ``rc_valid`` (see `Radius memory and lanes`_), so this hold is only conservative.
+Each entry is retired in its answer stage: its address goes out on ``rc_addr``, and its vertex word is written to 0 if the answer was nonzero or the entry was marked. In the first search run a claimed word is 0 and only toggled detectors need the write. The root is the last entry of the cluster. If the cluster is odd, retiring it also emits the remembered boundary edge from the registers. The root's parity is then even, and the checker asserts it.
 
-End of the peel. The peeler raises peel_done only once ``rc_idle`` is high, which means the last radius clear has been written. This mattered while a clear read its row and wrote the whole row back three cycles later, because a row write of the clear phase in between would have been undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase had zeroed the row of e while rc(r) was in flight, the write-back of rc(r) would have restored the erased bit of e, and the next job would have seen weight 0 on the edges of e. A clear is now a masked write of one entry, so this cannot happen any more, and the wait is kept. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
+Edges go into a four-entry correction FIFO in front of ``ce_*``. The answer stage waits while the FIFO or the write buffer is full, and the read stage issues only while the pass window of four entries has room.
 
-The wait costs one or two cycles a job (``make perf``: 2,383.7 cycles of peel per job against 2,382.8 without it).
+Ports and priorities
+^^^^^^^^^^^^^^^^^^^^
+
+Each union-find bank takes one access per cycle. Requests for a bank are served in this order, and a request that loses waits in its stage:
+
+========  ==============================================================================
+priority  request
+========  ==============================================================================
+1         a pass write (toggle or retire clear) from the two-entry write buffer
+2         a claim write
+3         a toggle read of the pass
+4         a vertex-word read of the stream, for a far end or a start point
+========  ==============================================================================
+
+The neighbourhood port serves the issue stage, then the start-point check, then the overflow scan. The list's read port serves the pass before the issue queue's refill, and its write port serves the defect-bit rewrite before the append.
+
+Start points
+^^^^^^^^^^^^
+
+Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. For each candidate we read the neighbourhood (the defect bit) and convert the address to coordinates in two cycles, ahead of need. A defect is queued as a start point (two entries). When no search is running, the start point's vertex word is read through the stream and claim stages like a far end. A claimed word drops the candidate, and an unclaimed one makes it the root of a new cluster at index 0. The check of the next start point and the search of the next cluster thus overlap the pass of the cluster before.
+
+A candidate whose cluster has been retired fails the defect check, and one whose cluster is still being passed has a claimed vertex word, so it starts nothing either way. Because claimed words stay claimed, no order between the retire clears and the two reads of a start point can make a claimed detector look free.
+
+A new cluster's entries follow the previous cluster's. If its search reaches the index where the cluster still in its pass begins, the append waits until that pass has ended.
+
+Slow path
+^^^^^^^^^
+
+A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
+
+Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
+
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 16 entries of margin for the detectors between issue and the defect-bit rewrite. An append waits while the frontier is at that limit, and a frontier that stays there would stop the search. The unit testbench computes the largest frontier of the search of a fully grown window, and it stays below the limit at D_MAX in both builds.
+
+Abort
+^^^^^
+
+An abort does not cut the peel short. The commit filter drops every edge of the aborted job at once, and the window manager waits for ``peel_done`` before it starts the job's clear. Running the peel to its end keeps every retire clear, so no radius or vertex word of the aborted job survives into the next experiment.
+
+End of the peel
+^^^^^^^^^^^^^^^
+
+``peel_done`` rises once the candidates are exhausted, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high.
+
+Checks
+^^^^^^
+
+The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``.
 
 =============================  =========  ==============================================================
 port                           direction  meaning
@@ -567,6 +643,8 @@ port                           direction  meaning
 ``rc_valid``, ``rc_addr``      out        clear the whole radius word of this detector
 ``rc_idle``                    in         no radius clear is queued or waiting for its write-back
 ``ra_*[b]``                    out / in   raw access of union-find bank b, request address bit 0 = b
+``sl_*``                       out / in   search list, one read or one write per request, index of an
+                                          entry, two cycles of read latency
 =============================  =========  ==============================================================
 
 Two-patch mode

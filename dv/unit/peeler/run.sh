@@ -15,7 +15,7 @@ out=${BUILD:-build}/ut_peel/${build}_sl$depth
 mkdir -p "$out"
 
 # Same flags as the Makefile's unit builds
-verilator --cc --exe --build -j 0 --assert -Wall -O2 -CFLAGS -O2 \
+verilator --cc --exe --build -j 4 --assert -Wall -O2 -CFLAGS -O2 \
   -CFLAGS "-I$root/dv/unit" -CFLAGS "-DMQ_PEELER_LSX=$lsx" --x-assign unique --x-initial unique \
   --Mdir "$out" --top-module peeler_tb -GSL_DEPTH="$depth" -GLSX="$lsx" -o tb ${MQ_VERILATOR_FLAGS:-} \
   lint/waivers.vlt -f dv/unit/peeler/files.f > "$out/build.log" 2>&1 ||
