@@ -261,6 +261,8 @@ module mq_decoder #(
   wire sl_write;
   wire [SL_INDEX_W-1:0] sl_index;
   wire [SL_DATA_W-1:0] sl_wdata;
+  wire sl_rd_valid;
+  wire [SL_INDEX_W-1:0] sl_rd_index;
   wire sl_rvalid;
   wire [SL_DATA_W-1:0] sl_rdata;
   wire ce_valid;
@@ -579,6 +581,8 @@ module mq_decoder #(
       .sl_write    (sl_write),
       .sl_index    (sl_index),
       .sl_wdata    (sl_wdata),
+      .sl_rd_valid (sl_rd_valid),
+      .sl_rd_index (sl_rd_index),
       .sl_rvalid   (sl_rvalid),
       .sl_rdata    (sl_rdata),
       .dl_valid    (dl_valid),
@@ -660,6 +664,8 @@ module mq_decoder #(
       .sl_write     (sl_write),
       .sl_index     (sl_index),
       .sl_wdata     (sl_wdata),
+      .sl_rd_valid  (sl_rd_valid),
+      .sl_rd_index  (sl_rd_index),
       .sl_rvalid    (sl_rvalid),
       .sl_rdata     (sl_rdata),
       .dl_count     (dl_count),

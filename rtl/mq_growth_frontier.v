@@ -37,6 +37,8 @@ module mq_growth_frontier (
     sl_write,
     sl_index,
     sl_wdata,
+    sl_rd_valid,
+    sl_rd_index,
     sl_rvalid,
     sl_rdata,
     m_valid,
@@ -126,6 +128,8 @@ module mq_growth_frontier (
   input wire sl_write;
   input wire [LIST_INDEX_W-1:0] sl_index;
   input wire [LIST_W-1:0] sl_wdata;
+  input wire sl_rd_valid;
+  input wire [LIST_INDEX_W-1:0] sl_rd_index;
   output wire sl_rvalid;
   output wire [LIST_W-1:0] sl_rdata;
 
@@ -192,6 +196,8 @@ module mq_growth_frontier (
       .sl_write(sl_write),
       .sl_index(sl_index),
       .sl_wdata(sl_wdata),
+      .sl_rd_valid(sl_rd_valid),
+      .sl_rd_index(sl_rd_index),
       .sl_rvalid(sl_rvalid),
       .sl_rdata(sl_rdata),
       .touched_clear(touched_clear_reg),

@@ -18,6 +18,8 @@ module mq_growth_lists (
     sl_write,
     sl_index,
     sl_wdata,
+    sl_rd_valid,
+    sl_rd_index,
     sl_rvalid,
     sl_rdata,
     touched_clear,
@@ -66,6 +68,8 @@ module mq_growth_lists (
   input wire sl_write;
   input wire [LIST_INDEX_W-1:0] sl_index;
   input wire [LIST_W-1:0] sl_wdata;
+  input wire sl_rd_valid;
+  input wire [LIST_INDEX_W-1:0] sl_rd_index;
   output wire sl_rvalid;
   output wire [LIST_W-1:0] sl_rdata;
 
@@ -83,8 +87,8 @@ module mq_growth_lists (
   output reg dl_rvalid;
 
   // Frontier and dormant RAM, handed to the peeler in the peel phase
-  wire list_read = peel_active ? (sl_valid && !sl_write) : list_rd_valid;
-  wire [LIST_INDEX_W-1:0] list_read_index = peel_active ? sl_index : list_rd_index;
+  wire list_read = peel_active ? sl_rd_valid : list_rd_valid;
+  wire [LIST_INDEX_W-1:0] list_read_index = peel_active ? sl_rd_index : list_rd_index;
   wire list_write = peel_active ? (sl_valid && sl_write) : list_wr_valid;
   wire [LIST_INDEX_W-1:0] list_write_index = peel_active ? sl_index : list_wr_index;
   wire [LIST_W-1:0] list_write_data = peel_active ? sl_wdata : list_wr_data;

@@ -24,9 +24,10 @@ rtl/mq_uf_lane.v
 rtl/mq_uf_status.v
 rtl/mq_union_find.v
 rtl/mq_peeler_scan.v
-rtl/mq_peeler_locate.v
-rtl/mq_peeler_node.v
-rtl/mq_peeler_walk.v
+rtl/mq_peeler_convert.v
+rtl/mq_peeler_front.v
+rtl/mq_peeler_claim.v
+rtl/mq_peeler_pass.v
 rtl/mq_peeler.v
 rtl/mq_commit_filter.v
 rtl/mq_job_queue.v

@@ -43,7 +43,17 @@ module mq_peeler_checker #(
     sl_valid,
     sl_write,
     sl_index,
+    sl_rd_valid,
+    sl_rd_index,
     sl_rvalid,
+    run_start,
+    claim_made,
+    claim_addr,
+    pass_start,
+    pass_odd,
+    pass_bound_found,
+    root_retire,
+    root_parity,
     ce_valid,
     ce_ready,
     ce_layer,
@@ -95,7 +105,17 @@ module mq_peeler_checker #(
   input logic sl_valid;
   input logic sl_write;
   input logic [SL_INDEX_W-1:0] sl_index;
+  input logic sl_rd_valid;
+  input logic [SL_INDEX_W-1:0] sl_rd_index;
   input logic sl_rvalid;
+  input logic run_start;
+  input logic claim_made;
+  input logic [MQ_VADDR_W-1:0] claim_addr;
+  input logic pass_start;
+  input logic pass_odd;
+  input logic pass_bound_found;
+  input logic root_retire;
+  input logic root_parity;
   input logic ce_valid;
   input logic ce_ready;
   input logic [MQ_LAYER_W-1:0] ce_layer;
@@ -126,7 +146,8 @@ module mq_peeler_checker #(
 
   a_ports_quiet_outside_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !active |-> !(nb_valid || wrd_valid || (|ra_valid) || sl_valid || ce_valid || dl_valid || rc_valid));
+      !active |-> !(nb_valid || wrd_valid || (|ra_valid) || sl_valid || sl_rd_valid || ce_valid || dl_valid ||
+                    rc_valid));
 
   a_done_with_nothing_pending :
   assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> !ce_valid);
@@ -151,13 +172,14 @@ module mq_peeler_checker #(
   a_dl_answered :
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3) $past(dl_valid, 2) |-> dl_rvalid);
 
-  // The tag pipeline of the raw ports holds one read per cycle.
-  a_ra_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(ra_valid[0] && !ra_write[0] && ra_valid[1] && !ra_write[1]));
-
   a_sl_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) sl_valid |-> int'(sl_index) < SL_DEPTH);
+
+  a_sl_rd_index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_rd_valid |-> int'(sl_rd_index) < SL_DEPTH);
+
+  a_sl_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid |-> sl_write);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [MQ_VADDR_W-1:0] addr;
@@ -172,19 +194,10 @@ module mq_peeler_checker #(
     a_ra_bank :
     assert property (@(posedge clk) disable iff (!rst_n) ra_valid[bank] |-> addr[0] == 1'(bank));
 
-    // Tree words never look like union-find words, and a cleared vertex word
-    // goes with the clear of the same detector's radius word.
-    a_ra_marked_or_clear :
+    // Peel words are 0 or carry 2'b11, which no union-find word does.
+    a_ra_peel_word :
     assert property (@(posedge clk) disable iff (!rst_n)
         ra_valid[bank] && ra_write[bank] |-> wdata[15:14] == 2'b11 || wdata == '0);
-
-    a_ra_clear_with_rc :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ra_valid[bank] && ra_write[bank] && wdata == '0 |-> rc_valid && rc_addr == addr);
-
-    a_rc_with_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rc_valid && rc_addr[0] == 1'(bank) |-> ra_valid[bank] && ra_write[bank] && wdata == '0 && addr == rc_addr);
 
     a_ra_answered :
     assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3)
@@ -222,7 +235,57 @@ module mq_peeler_checker #(
 
   a_sl_answered :
   assert property (@(posedge clk) disable iff (!rst_n || since_reset < 3'd3)
-      $past(sl_valid && !sl_write, 2) |-> sl_rvalid);
+      $past(sl_rd_valid, 2) |-> sl_rvalid);
+
+  // Claims, retires and vertex words of one peel. A detector is claimed at
+  // most once in each search run, retired at most once, and at peel_done
+  // every claimed detector has been retired and every vertex word that the
+  // peel wrote is zero again.
+  logic [MQ_VERTS-1:0] claimed_in_run;
+  logic [MQ_VERTS-1:0] claimed_in_peel;
+  logic [MQ_VERTS-1:0] retired;
+  logic [MQ_VERTS-1:0] word_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || peel_start) begin
+      claimed_in_run <= '0;
+      claimed_in_peel <= '0;
+      retired <= '0;
+      word_set <= '0;
+    end else begin
+      if (run_start) claimed_in_run <= '0;
+      if (claim_made) begin
+        claimed_in_run[claim_addr] <= 1'b1;
+        claimed_in_peel[claim_addr] <= 1'b1;
+      end
+      if (rc_valid) retired[rc_addr] <= 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (ra_valid[bank] && ra_write[bank])
+          word_set[ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W]] <= ra_wdata[bank*MQ_UF_W+:MQ_UF_W] != '0;
+      end
+    end
+  end
+
+  a_claim_once_per_run :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_made && !run_start |-> !claimed_in_run[claim_addr]);
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> !retired[rc_addr]);
+
+  a_retire_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> claimed_in_peel[rc_addr]);
+
+  a_done_all_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> claimed_in_peel == retired);
+
+  a_done_words_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> word_set == '0);
+
+  a_root_even :
+  assert property (@(posedge clk) disable iff (!rst_n) root_retire |-> !root_parity);
+
+  a_odd_has_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start && pass_odd |-> pass_bound_found);
 
   // Correction edges, on the graph of the job's role and layer modes
   logic [MQ_NBR_MODES_W-1:0] ce_edge;

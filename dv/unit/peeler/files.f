@@ -1,9 +1,10 @@
 +incdir+rtl
 rtl/mq_fifo.v
 rtl/mq_peeler_scan.v
-rtl/mq_peeler_locate.v
-rtl/mq_peeler_node.v
-rtl/mq_peeler_walk.v
+rtl/mq_peeler_convert.v
+rtl/mq_peeler_front.v
+rtl/mq_peeler_claim.v
+rtl/mq_peeler_pass.v
 rtl/mq_peeler.v
 dv/unit/peeler/waivers.vlt
 dv/sva/mq_peeler_checker.sv

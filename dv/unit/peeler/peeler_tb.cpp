@@ -478,7 +478,6 @@ class Memories {
     // forced overflow cuts the list short, as a burst of joins would.
     radius_words_.assign(count, 0);
     retired_.assign(count, 0);
-    std::fill(vertex_cleared_.begin(), vertex_cleared_.end(), 0);
     defect_list_.clear();
     for (int x = 0; x < count; ++x) {
       radius_words_[x] = static_cast<uint8_t>(radius_word(x));
@@ -621,9 +620,11 @@ class Memories {
     return word;
   }
 
-  bool erased_now(int x) const { return radius_words_[x] >> 4 & 1; }
   std::vector<uint16_t>& vertex_words() { return vertex_words_; }
-  std::vector<uint8_t>& vertex_cleared() { return vertex_cleared_; }
+  bool retired(int address) const {
+    const int x = dense(address);
+    return x >= 0 && retired_[x];
+  }
   std::vector<uint32_t>& list() { return list_; }
   const std::vector<int>& defect_list() const { return defect_list_; }
   int list_count() const { return list_count_; }
@@ -634,7 +635,6 @@ class Memories {
   const Job* job_ = nullptr;
   std::vector<uint8_t> member_;
   std::vector<uint16_t> vertex_words_;
-  std::vector<uint8_t> vertex_cleared_ = std::vector<uint8_t>(kVertices, 0);
   std::vector<uint32_t> list_;
   std::vector<uint8_t> radius_words_;
   std::vector<uint8_t> retired_;
@@ -744,7 +744,8 @@ class Driver {
         fallback = top.peel_fallback;
       }
 
-      if (top.parent_cache_used) ++cache_moves_;
+      if (top.claim_marked) ++claim_marks_;
+      if (top.pass_marked) ++pass_marks_;
       bench_.step();
       top.peel_start = 0;
       if (!done && reset_after && bench_.cycle() - start == reset_after) {
@@ -774,7 +775,8 @@ class Driver {
   }
 
   uint64_t cycles() const { return cycles_; }
-  uint64_t cache_moves() const { return cache_moves_; }
+  uint64_t claim_marks() const { return claim_marks_; }
+  uint64_t pass_marks() const { return pass_marks_; }
   uint64_t seam_erased_checks() const { return seam_erased_checks_; }
   uint64_t last_cycles() const { return last_cycles_; }
   int last_members() const { return memories_.members(); }
@@ -803,8 +805,8 @@ class Driver {
       const bool counts = exists && (kind == mq::kNotBoundary || kind == mq::kBoundaryMerge ||
                                      kind == mq::kBoundaryBottom);
       // A detector of a cluster peeled earlier has lost its erased bit with
-      // its radius word.
-      const bool expected = counts && memories_.erased_now(geometry.address(fl, fu, fs));
+      // its radius word, so the bit is the one at the neighbourhood read.
+      const bool expected = counts && (read_erased_[top.eval_addr] >> dir & 1);
       const bool observed = top.eval_erased >> dir & 1;
       if (expected != observed) {
         bench_.fail(job.describe() + ": detector (" + std::to_string(l) + "," + std::to_string(u) + "," +
@@ -868,6 +870,7 @@ class Driver {
     Vpeeler_tb& top = top_;
     if (top.nb_valid) {
       const Memories::Neighbourhood answer = memories_.neighbourhood(top.nb_addr);
+      if (top.nb_addr < kVertices) read_erased_[top.nb_addr] = answer.erased;
       neighbour_answers_.push_back(
           {edge + kNeighbourLatency, answer.radius, static_cast<uint64_t>(answer.erased),
            answer.self});
@@ -881,11 +884,11 @@ class Driver {
                                                    top.wrd_class, top.wrd_class_up),
                                  0, 0});
     }
-    // The growth engine queues radius clears, reads the row of the oldest one
-    // in a cycle without a neighbourhood read and writes it back
-    // kClearFlight cycles later. We sometimes hold rc_idle low for a few more
-    // cycles, so that peel_done must follow the port and not a count of its own.
-    const bool clear_issue = clear_queue_ > 0 && !top.nb_valid;
+    // The growth engine writes a radius clear as one masked entry, which we
+    // let land kClearFlight cycles later. We sometimes hold rc_idle low for a
+    // few more cycles, so that peel_done must follow the port and not a count
+    // of its own.
+    const bool clear_issue = clear_queue_ > 0;
     if (clear_issue) --clear_queue_;
     const bool clear_lands = clear_flight_ >> (kClearFlight - 1) & 1;
     clear_flight_ = (clear_flight_ << 1 | clear_issue) & ((1 << kClearFlight) - 1);
@@ -896,7 +899,7 @@ class Driver {
       if (!error.empty()) bench_.fail(error);
       if (++clear_queue_ > kClearQueueDepth)
         bench_.fail("more than " + std::to_string(kClearQueueDepth) +
-                    " radius clears waiting for a cycle without a neighbourhood read");
+                    " radius clears waiting");
     }
     for (int bank = 0; bank < kBanks; ++bank) {
       if (!(top.ra_valid >> bank & 1)) continue;
@@ -909,12 +912,11 @@ class Driver {
       } else if ((address & 1) != bank) {
         bench_.fail("vertex word address " + std::to_string(address) + " on the port of bank " +
                     std::to_string(bank));
-      } else if (memories_.vertex_cleared()[address]) {
-        bench_.fail("vertex word " + std::string(write ? "write" : "read") + " at address " +
-                    std::to_string(address) + " after the detector was cleared");
+      } else if (write && data != 0 && memories_.retired(address)) {
+        bench_.fail("vertex word " + std::to_string(data) + " written at address " +
+                    std::to_string(address) + " after the detector was retired");
       } else if (write) {
         memories_.vertex_words()[address] = data;
-        memories_.vertex_cleared()[address] = data == 0;
       } else {
         raw_answers_[bank].push_back({edge + kRawLatency, memories_.vertex_words()[address], 0, 0});
       }
@@ -930,16 +932,22 @@ class Driver {
         defect_answers_.push_back({edge + kDefectListLatency, entry, 0, 0});
       }
     }
+    // A list read returns the entry as it was before a write in the same cycle.
+    if (top.sl_rd_valid) {
+      const int index = top.sl_rd_index;
+      if (index >= list_depth_)
+        bench_.fail("search list read at " + std::to_string(index) + " beyond its " +
+                    std::to_string(list_depth_) + " entries");
+      else
+        list_answers_.push_back({edge + kListLatency, memories_.list()[index], 0, 0});
+    }
     if (top.sl_valid) {
       const int index = top.sl_index;
-      if (index >= list_depth_) {
-        bench_.fail("search list index " + std::to_string(index) + " beyond its " +
-                    std::to_string(list_depth_) + " words");
-      } else if (top.sl_write) {
+      if (index >= list_depth_ || !top.sl_write)
+        bench_.fail("search list write at " + std::to_string(index) + " beyond its " +
+                    std::to_string(list_depth_) + " entries or without sl_write");
+      else
         memories_.list()[index] = top.sl_wdata;
-      } else {
-        list_answers_.push_back({edge + kListLatency, memories_.list()[index], 0, 0});
-      }
     }
   }
 
@@ -952,8 +960,10 @@ class Driver {
   std::deque<Answer> raw_answers_[kBanks];
   std::deque<Answer> list_answers_;
   std::deque<Answer> defect_answers_;
+  std::vector<int> read_erased_ = std::vector<int>(kVertices, 0);
   uint64_t cycles_ = 0;
-  uint64_t cache_moves_ = 0;
+  uint64_t claim_marks_ = 0;
+  uint64_t pass_marks_ = 0;
   uint64_t last_cycles_ = 0;
   uint64_t seam_erased_checks_ = 0;
   int clear_queue_ = 0;
@@ -1304,7 +1314,11 @@ int main(int argc, char** argv) {
                std::to_string(list_depth) + "-word search list");
 
   // The parent cache changes no result, only cycles, so its use is checked here.
-  if (!bench.failed() && driver.cache_moves() == 0) bench.fail("no move up was answered by the parent cache");
+  // Forwarding changes results only in rare cases, so its use is checked here.
+  if (!bench.failed() && driver.claim_marks() == 0)
+    bench.fail("no claim was forwarded into a far end whose read was in flight");
+  if (!bench.failed() && driver.pass_marks() == 0)
+    bench.fail("no toggle was forwarded into an entry whose read was in flight");
 
   // The erased seam ancillas must have reached the weights of their neighbours.
   if (!bench.failed() && kLsx && driver.seam_erased_checks() == 0)

@@ -20,7 +20,8 @@ module peeler_tb #(
     input  logic        peel_start,
     output logic        peel_done,
     output logic        peel_fallback,
-    output logic        parent_cache_used,
+    output logic        claim_marked,
+    output logic        pass_marked,
     input  logic [10:0] dl_count,
     input  logic        dl_overflow,
     output logic        dl_valid,
@@ -54,6 +55,8 @@ module peeler_tb #(
     output logic        sl_write,
     output logic [ 8:0] sl_index,
     output logic [25:0] sl_wdata,
+    output logic        sl_rd_valid,
+    output logic [ 8:0] sl_rd_index,
     input  logic        sl_rvalid,
     input  logic [25:0] sl_rdata,
     output logic        ce_valid,
@@ -74,9 +77,9 @@ module peeler_tb #(
   localparam int LayerWidth = LSX != 0 ? 5 : 6;
   localparam int SlotWidth = LSX != 0 ? 4 : 3;
   localparam int SlIndexWidth = $clog2(SL_DEPTH);
-  localparam int StateEval = 7;
 
   logic [SlIndexWidth-1:0] sl_index_short;
+  logic [SlIndexWidth-1:0] sl_rd_index_short;
   logic [AddrWidth-1:0] nb_addr_short;
   logic [AddrWidth-1:0] rc_addr_short;
   logic [2*AddrWidth-1:0] ra_addr_short;
@@ -91,6 +94,8 @@ module peeler_tb #(
   always_comb begin
     sl_index = '0;
     sl_index[SlIndexWidth-1:0] = sl_index_short;
+    sl_rd_index = '0;
+    sl_rd_index[SlIndexWidth-1:0] = sl_rd_index_short;
     nb_addr = 13'(nb_addr_short);
     rc_addr = 13'(rc_addr_short);
     ra_addr = {13'(ra_addr_short[AddrWidth+:AddrWidth]), 13'(ra_addr_short[0+:AddrWidth])};
@@ -100,13 +105,15 @@ module peeler_tb #(
     ce_layer = 6'(ce_layer_short);
   end
 
-  // The walk's moves up that the parent cache answered, counted by the driver
-  assign parent_cache_used = peeler.up_cached;
+  // Claims forwarded within the claim window and toggles forwarded within the
+  // pass window, counted by the driver
+  assign claim_marked = peeler.head_take && peeler.head_marked;
+  assign pass_marked = peeler.pass.retire && peeler.pass.marked_reg[peeler.pass.head_reg];
 
   // Far erased bits of the detector under evaluation, as the weights take them
-  assign eval_valid = peeler.state_reg == 5'(StateEval);
-  assign eval_addr = 13'(peeler.nt_addr);
-  assign eval_erased = peeler.node.far_erased & peeler.nt_exists;
+  assign eval_valid = peeler.front.eval_valid;
+  assign eval_addr = 13'(peeler.front.eval_addr);
+  assign eval_erased = peeler.front.far_erased & peeler.front.edge_exists;
 
   mq_peeler #(
       .D_MAX   (DMax),
@@ -162,6 +169,8 @@ module peeler_tb #(
       .sl_write       (sl_write),
       .sl_index       (sl_index_short),
       .sl_wdata       (sl_wdata_short),
+      .sl_rd_valid    (sl_rd_valid),
+      .sl_rd_index    (sl_rd_index_short),
       .sl_rvalid      (sl_rvalid),
       .sl_rdata       (sl_rdata[2*AddrWidth-1:0]),
       .ce_valid       (ce_valid),
