@@ -351,3 +351,28 @@ After the two-patch units were built, the section of :doc:`microarchitecture` on
      - None in the RTL. Layer 0 of a window has no downward edges, so no edge takes the mode of layer -1. The text now says so.
      - top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5 (windows after the split), top_lsx_merge_consecutive, bit-exact against the model, which takes the modes from absolute rounds.
 
+
+Review of the second revision
+-----------------------------
+
+The second revision (pipelined peel, cheaper passes, area) was read by a reviewer who had the requirements and the plan, with the specification for facts about the second build. The rows below are the findings on the peeler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 47
+     - Search list r, a (parent r), b (parent r), c (parent a), defects r and c. The pass emits (c, a), moves the pending-parent register to r at b and writes a's toggle, but a's read went out a cycle earlier and returns the old parity, so (a, r) is lost and r is left odd in an even cluster.
+     - serious
+     - Every pending-parent write marks the entries of the pass window with the same address, and an entry whose read goes out while such a write waits in the write buffer marks itself. The toggle has a bit of its own in the vertex word, and the boundary flip is a compare of the list index, so no write can overwrite it.
+     - peeler_sl512, peeler_sl128 and peeler_lsx_sl512 (the shape "search list r, a, b, c with parents -, r, r, a and defects r and c" at d = 5 and d = 17, the bench fails unless some toggle and some claim were forwarded to a read in flight, and the checker asserts that every root ends even), every correction against the model. No top-level test builds this cluster.
+   * - 49
+     - Searching one cluster while the previous one's pass runs needs an issue read, an append, a pass read and a parity write on a one-read one-write list RAM, and a 13-bit address with a parent index, a direction and a parity bit does not fit two to a 52-bit row. A second list RAM would take the SRAM over 200 kbit.
+     - serious
+     - The search issues from a four-entry issue queue in flip-flops that the claim stage fills, and the list takes only the append (or the defect-bit rewrite) and the pass read in a cycle, through a read port of its own during the peel. The entry holds the coordinates, the parent direction and the defect bit (19 bits), and the toggles live in the vertex words. The list keeps all 512 entries, and a larger cluster takes the slow path.
+     - make perf (peel cycles per job and the INFO peeler line with the cluster sizes and the clusters over the list), peeler_sl128 (slow path on the unit bench), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors on the slow path at the top level).

@@ -223,7 +223,7 @@ module mq_peeler (
 
   mq_peeler_scan #(
       .D_MAX(D_MAX),
-      .LSX  (LSX),
+      .LSX(LSX),
       .TOUCH_INDEX_W(TOUCH_INDEX_W)
   ) scan (
       .clk(clk),
@@ -270,7 +270,7 @@ module mq_peeler (
   wire [1:0] checks = {1'b0, check_reg[0]} + {1'b0, check_reg[1]} + {1'b0, check_reg[2]};
 
   assign cand_issue = cand_valid && !front_issue && (({1'b0, root_count} + {1'b0, checks}) < ROOT_DEPTH);
-  assign cand_pop = cand_issue;
+  assign cand_pop   = cand_issue;
 
   mq_peeler_convert #(
       .D_MAX(D_MAX),
@@ -298,8 +298,8 @@ module mq_peeler (
     check_addr_reg[2] <= check_addr_reg[1];
     if (conv_valid) begin
       check_layer_reg <= conv_layer;
-      check_row_reg <= conv_row;
-      check_slot_reg <= conv_slot;
+      check_row_reg   <= conv_row;
+      check_slot_reg  <= conv_slot;
     end
   end
 
@@ -486,8 +486,7 @@ module mq_peeler (
 
   // A new cluster starts from the start-point FIFO, and a later run of a
   // slow cluster from its own root once the pass of the run before is over.
-  wire new_root = running_reg && !search_reg && !root_sent_reg && !handoff_reg && !restart_reg &&
-      root_out_valid;
+  wire new_root = running_reg && !search_reg && !root_sent_reg && !handoff_reg && !restart_reg && root_out_valid;
   wire run_root = restart_reg && !root_sent_reg && !pass_busy;
   assign root_valid = new_root || run_root;
   assign root_addr = run_root ? root_addr_reg : root_out[ROOT_W-1-:MQ_VADDR_W];
@@ -521,8 +520,8 @@ module mq_peeler (
   wire [MQ_UF_W-1:0] claim_word = later_run_reg ?
       {2'b11, word_tagged && head_word[TOGGLE_BIT], epoch_reg, {(MQ_UF_W - 4) {1'b0}}} : {MQ_UF_W{1'b0}};
   assign claim_write = claim_wanted && claim_ready;
-  assign head_claim = claim_write && claim_grant;
-  assign head_take = head_valid && (claimed || suppress || head_claim);
+  assign head_claim  = claim_write && claim_grant;
+  assign head_take   = head_valid && (claimed || suppress || head_claim);
 
   // Straight into the issue queue while nothing waits in the list
   wire direct = (starting || (fill_reg == tail_reg)) && (refills == 2'd0) && (queue_count < QUEUE_DEPTH);
@@ -549,15 +548,17 @@ module mq_peeler (
   assign sl_valid = rewrite_reg || head_claim;
   assign sl_write = 1'b1;
   assign sl_index = rewrite_reg ? rewrite_slot_reg : append_slot;
-  assign sl_wdata = {{(SL_W - ENTRY_W) {1'b0}}, rewrite_reg ? rewrite_entry_reg :
-                     {1'b0, head_parent_dir, head_layer, head_row, head_slot}};
+  assign sl_wdata = {
+    {(SL_W - ENTRY_W) {1'b0}},
+    rewrite_reg ? rewrite_entry_reg : {1'b0, head_parent_dir, head_layer, head_row, head_slot}
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      refill_reg <= 2'b00;
+      refill_reg  <= 2'b00;
       rewrite_reg <= 1'b0;
     end else begin
-      refill_reg <= {refill_reg[0], refill_read};
+      refill_reg  <= {refill_reg[0], refill_read};
       rewrite_reg <= eval_valid && eval_defect;
     end
   end
@@ -591,7 +592,7 @@ module mq_peeler (
     end else begin
       done_reg <= 1'b0;
       if (!running_reg && peel_start) begin
-        running_reg <= 1'b1;
+        running_reg  <= 1'b1;
         fallback_reg <= 1'b0;
       end
 
@@ -600,7 +601,7 @@ module mq_peeler (
 
       // a root that is not claimed starts the cluster or its next run
       if (run_start) begin
-        search_reg <= 1'b1;
+        search_reg  <= 1'b1;
         restart_reg <= 1'b0;
         if (!later_run_reg) slow_reg <= 1'b0;
       end
@@ -613,9 +614,9 @@ module mq_peeler (
       if (run_end) handoff_reg <= 1'b1;
       if (pass_start) begin
         handoff_reg <= 1'b0;
-        search_reg <= 1'b0;
+        search_reg  <= 1'b0;
         if (chunk_low != {INDEX_W{1'b0}}) begin
-          restart_reg <= 1'b1;
+          restart_reg   <= 1'b1;
           later_run_reg <= 1'b1;
         end else begin
           later_run_reg <= 1'b0;
@@ -634,13 +635,13 @@ module mq_peeler (
   // Chunk of the run that just ended
   always @(*) begin
     if (!slow_reg) begin
-      chunk_low = {INDEX_W{1'b0}};
+      chunk_low  = {INDEX_W{1'b0}};
       chunk_high = tail_reg;
     end else if (!later_run_reg) begin
-      chunk_low = tail_reg - DEPTH;
+      chunk_low  = tail_reg - DEPTH;
       chunk_high = tail_reg;
     end else begin
-      chunk_low = slow_low;
+      chunk_low  = slow_low;
       chunk_high = stop_reg;
     end
   end
@@ -650,8 +651,8 @@ module mq_peeler (
 
     // a new cluster or a new run
     if (run_start) begin
-      tail_reg <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
-      fill_reg <= {{(INDEX_W - 1) {1'b0}}, direct};
+      tail_reg   <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
+      fill_reg   <= {{(INDEX_W - 1) {1'b0}}, direct};
       issued_reg <= {INDEX_W{1'b0}};
       if (!later_run_reg) begin
         base_reg <= next_base_reg;
@@ -676,9 +677,9 @@ module mq_peeler (
         bound_found_reg <= 1'b1;
         bound_index_reg <= eval_index;
         bound_layer_reg <= eval_layer;
-        bound_row_reg <= eval_row;
-        bound_slot_reg <= eval_slot;
-        bound_dir_reg <= eval_bound_dir;
+        bound_row_reg   <= eval_row;
+        bound_slot_reg  <= eval_slot;
+        bound_dir_reg   <= eval_bound_dir;
       end
     end
 

@@ -142,8 +142,9 @@ module mq_peeler_claim (
   wire last_edge = (left & ~mq_dir_bit(dir)) == {MQ_DIRS{1'b0}};
 
   // Far end of the current edge
-  wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(stream_layer, job_merge_layer, job_split_layer) :
-      {MQ_MODES_W{1'b0}};
+  wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
+      stream_layer, job_merge_layer, job_split_layer
+  ) : {MQ_MODES_W{1'b0}};
   // exists, boundary and merge are known from the evaluation
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MQ_NBR_MODES_W-1:0] far = mq_neighbour_modes(
@@ -187,9 +188,9 @@ module mq_peeler_claim (
   wire window_room = count_reg < WINDOW;
   wire stream_root = !fifo_valid && root_valid;
   assign read_valid = (fifo_valid || root_valid) && window_room;
-  assign read_addr = stream_root ? root_addr : far_addr;
+  assign read_addr  = stream_root ? root_addr : far_addr;
   wire issue = read_valid && read_grant;
-  assign fifo_pop = issue && !stream_root && last_edge;
+  assign fifo_pop   = issue && !stream_root && last_edge;
   assign root_ready = issue && stream_root;
 
   always @(posedge clk) begin
@@ -234,8 +235,7 @@ module mq_peeler_claim (
     flight_bank_reg <= {flight_bank_reg[0], read_addr[0]};
 
     for (entry = 0; entry < WINDOW; entry = entry + 1) begin
-      if (head_claim && slot_valid_reg[entry] && (addr_reg[entry] == head_addr) &&
-          (entry[WINDOW_W-1:0] != head_reg))
+      if (head_claim && slot_valid_reg[entry] && (addr_reg[entry] == head_addr) && (entry[WINDOW_W-1:0] != head_reg))
         marked_reg[entry] <= 1'b1;
     end
 

@@ -132,7 +132,7 @@ module mq_peeler_convert (
 
   assign out_valid = valid_reg[1];
   assign out_layer = layer_reg;
-  assign out_row = row_reg;
-  assign out_slot = slot_reg;
+  assign out_row   = row_reg;
+  assign out_slot  = slot_reg;
 
 endmodule

@@ -145,8 +145,9 @@ module mq_peeler_front (
   assign issue_addr = mq_vaddr_stride(measured, issue_layer, issue_row, issue_slot);
 
   // Direction flags of the cycle-1 detector
-  wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(layer_reg[1], job_merge_layer, job_split_layer) :
-      {MQ_MODES_W{1'b0}};
+  wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
+      layer_reg[1], job_merge_layer, job_split_layer
+  ) : {MQ_MODES_W{1'b0}};
   wire [MQ_DIRS-1:0] exists_next;
   wire [MQ_DIRS-1:0] boundary_next;
   wire [MQ_DIRS-1:0] erased_used_next;

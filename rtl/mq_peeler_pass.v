@@ -55,8 +55,8 @@ module mq_peeler_pass (
   localparam BANKS = 2;
   localparam SL_INDEX_W = $clog2(SL_DEPTH);
   localparam SL_W = 2 * MQ_VADDR_W;
-  localparam WINDOW = 4;
-  localparam WINDOW_W = 2;
+  localparam WINDOW = 8;
+  localparam WINDOW_W = 3;
   localparam WRITES = 4;
   localparam WRITES_W = 2;
   localparam EDGE_W = MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIR_W;
@@ -185,7 +185,7 @@ module mq_peeler_pass (
   // Toggle reads, in window order
   wire read_ready = slot_valid_reg[read_ptr_reg] && has_entry_reg[read_ptr_reg] && !read_sent_reg[read_ptr_reg];
   assign read_valid = read_ready;
-  assign read_addr = addr_reg[read_ptr_reg];
+  assign read_addr  = addr_reg[read_ptr_reg];
   wire read_issue = read_ready && read_grant;
   wire word_back = word_flight_reg[1];
   wire [MQ_UF_W-1:0] word = ra_rdata[word_flight_bank_reg[1]*MQ_UF_W+:MQ_UF_W];
@@ -271,7 +271,7 @@ module mq_peeler_pass (
       if (same_parent) begin
         pending_toggle_reg <= !pending_toggle_reg;
       end else begin
-        pending_addr_reg <= parent_addr;
+        pending_addr_reg   <= parent_addr;
         pending_toggle_reg <= 1'b1;
       end
     end
@@ -355,8 +355,8 @@ module mq_peeler_pass (
 
     if (word_back) begin
       answered_reg[word_flight_entry_reg[1]] <= 1'b1;
-      toggle_reg[word_flight_entry_reg[1]] <= (word[MQ_UF_W-1-:2] == 2'b11) && word[TOGGLE_BIT];
-      written_reg[word_flight_entry_reg[1]] <= word != {MQ_UF_W{1'b0}};
+      toggle_reg[word_flight_entry_reg[1]]   <= (word[MQ_UF_W-1-:2] == 2'b11) && word[TOGGLE_BIT];
+      written_reg[word_flight_entry_reg[1]]  <= word != {MQ_UF_W{1'b0}};
     end
   end
 
@@ -369,8 +369,8 @@ module mq_peeler_pass (
   always @(posedge clk) begin
     if (!rst_n) begin
       write_valid_reg <= {WRITES{1'b0}};
-      write_head_reg <= {WRITES_W{1'b0}};
-      write_tail_reg <= {WRITES_W{1'b0}};
+      write_head_reg  <= {WRITES_W{1'b0}};
+      write_tail_reg  <= {WRITES_W{1'b0}};
       write_count_reg <= {(WRITES_W + 1) {1'b0}};
     end else begin
       write_count_reg <= write_count_reg + {{(WRITES_W - 1) {1'b0}}, writes_in} - {{WRITES_W{1'b0}}, write_pop};
@@ -388,11 +388,11 @@ module mq_peeler_pass (
 
   always @(posedge clk) begin
     if (writes_in != 2'd0) begin
-      write_addr_reg[write_tail_reg] <= first_addr;
+      write_addr_reg[write_tail_reg]   <= first_addr;
       write_toggle_reg[write_tail_reg] <= first_is_evict;
     end
     if (writes_in == 2'd2) begin
-      write_addr_reg[second_slot] <= head_addr;
+      write_addr_reg[second_slot]   <= head_addr;
       write_toggle_reg[second_slot] <= 1'b0;
     end
   end

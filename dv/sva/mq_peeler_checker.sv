@@ -54,6 +54,10 @@ module mq_peeler_checker #(
     pass_bound_found,
     root_retire,
     root_parity,
+    search_end,
+    search_first_run,
+    search_entries,
+    frontier_wait,
     ce_valid,
     ce_ready,
     ce_layer,
@@ -116,6 +120,10 @@ module mq_peeler_checker #(
   input logic pass_bound_found;
   input logic root_retire;
   input logic root_parity;
+  input logic search_end;
+  input logic search_first_run;
+  input logic [MQ_VADDR_W-1:0] search_entries;
+  input logic frontier_wait;
   input logic ce_valid;
   input logic ce_ready;
   input logic [MQ_LAYER_W-1:0] ce_layer;
@@ -286,6 +294,39 @@ module mq_peeler_checker #(
 
   a_odd_has_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start && pass_odd |-> pass_bound_found);
+
+  // The circular list of the slow path holds the search frontier only up to
+  // its limit, and a search that waits there may never go on.
+  a_frontier_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !frontier_wait);
+
+  // Cluster sizes, printed at the end of the run
+  int unsigned clusters;
+  int unsigned clusters_slow;
+  int unsigned cluster_largest;
+  longint unsigned cluster_total;
+
+  initial begin
+    clusters = 0;
+    clusters_slow = 0;
+    cluster_largest = 0;
+    cluster_total = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && search_end && search_first_run) begin
+      clusters <= clusters + 1;
+      cluster_total <= cluster_total + longint'(search_entries);
+      if (int'(search_entries) > SL_DEPTH) clusters_slow <= clusters_slow + 1;
+      if (int'(search_entries) > cluster_largest) cluster_largest <= int'(search_entries);
+    end
+  end
+
+  final begin
+    if (clusters != 0)
+      $display("INFO peeler: %0d clusters of %0d entries on average, at most %0d, %0d of them over the %0d-entry search list",
+               clusters, cluster_total / longint'(clusters), cluster_largest, clusters_slow, SL_DEPTH);
+  end
 
   // Correction edges, on the graph of the job's role and layer modes
   logic [MQ_NBR_MODES_W-1:0] ce_edge;

@@ -211,7 +211,8 @@ enum class Shape {
   kOpenTopPath,
   kPairAfterClear,
   kClusterDuringScan,
-  kLastRootErasedRow
+  kLastRootErasedRow,
+  kToggleInFlight
 };
 
 const char* shape_name(Shape shape) {
@@ -220,7 +221,38 @@ const char* shape_name(Shape shape) {
     case Shape::kOpenTopPath: return "lone defect to the open top";
     case Shape::kPairAfterClear: return "pair met again after its clear";
     case Shape::kLastRootErasedRow: return "last root shares its radius row with a free erased detector";
+    case Shape::kToggleInFlight: return "search list r, a, b, c with parents -, r, r, a and defects r and c";
     default: return "cluster cleared while the overflow scan runs";
+  }
+}
+
+// Breadth-first search over the model's grown edges from one detector, in
+// direction order, as the specification gives it: the detectors in search
+// order and the search index of each one's parent (-1 at the root).
+void search_order(const Job& job, int root, std::vector<int>& order, std::vector<int>& parent) {
+  const mq::Window& window = job.window;
+  const mq::Geometry geometry = mq::window_geometry(window);
+  const std::set<mq::Edge> grown(job.expected.grown.begin(), job.expected.grown.end());
+  std::vector<int> index(job.detectors(), -1);
+  order.assign(1, root);
+  parent.assign(1, -1);
+  index[root] = 0;
+  for (size_t next = 0; next < order.size(); ++next) {
+    const int x = order[next];
+    const int l = x / geometry.per_layer;
+    const int u = x % geometry.per_layer / geometry.slots;
+    const int s = x % geometry.slots;
+    for (int dir = 0; dir < mq::kDirections; ++dir) {
+      int fl, fu, fs;
+      bool boundary;
+      if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) || boundary) continue;
+      if (!grown.count(mq::canonical(window, mq::Edge{l, u, s, dir, false}))) continue;
+      const int y = geometry.address(fl, fu, fs);
+      if (index[y] >= 0) continue;
+      index[y] = static_cast<int>(order.size());
+      order.push_back(y);
+      parent.push_back(static_cast<int>(next));
+    }
   }
 }
 
@@ -254,6 +286,19 @@ bool has_shape(const Job& job, Shape shape) {
           x / geometry.slots == last / geometry.slots)
         return true;
     return false;
+  }
+  // The pass reads c, b, a and r, and a's toggle from c must reach a, which
+  // makes a odd, so (c, a) and (a, r) are in the correction.
+  if (shape == Shape::kToggleInFlight) {
+    const auto& events = job.window.events;
+    const int root = static_cast<int>(std::find(events.begin(), events.end(), 1) - events.begin());
+    if (root >= job.detectors()) return false;
+    std::vector<int> order;
+    std::vector<int> parent;
+    search_order(job, root, order, parent);
+    if (order.size() != 4 || parent != std::vector<int>{-1, 0, 0, 1}) return false;
+    if (std::count(events.begin(), events.end(), 1) != 2 || !events[order[3]]) return false;
+    return inner == 2 && space_boundary == 0 && time_boundary == 0;
   }
   if (shape == Shape::kClusterDuringScan) {
     const std::vector<int> cluster = clusters_of(job);
@@ -315,7 +360,31 @@ Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape
       for (auto& cls : type)
         for (auto& kind : cls)
           for (auto& row : kind)
-            for (uint8_t& entry : row) entry = static_cast<uint8_t>(any_weight(random));
+            for (uint8_t& entry : row)
+              entry = static_cast<uint8_t>(shape == Shape::kToggleInFlight ? 15 : any_weight(random));
+
+    // Defects r and c with the erased a between them and an erased b next
+    // to r, so the first step grows exactly r-a, r-b and a-c.
+    if (shape == Shape::kToggleInFlight) {
+      const mq::Geometry geometry = mq::window_geometry(window);
+      std::fill(window.events.begin(), window.events.end(), 0);
+      const int r = static_cast<int>(random() % job.detectors());
+      const int l = r / geometry.per_layer;
+      const int u = r % geometry.per_layer / geometry.slots;
+      const int sl = r % geometry.slots;
+      const int first = static_cast<int>(random() % mq::kDirections);
+      const int second = static_cast<int>(random() % mq::kDirections);
+      const int onward = static_cast<int>(random() % mq::kDirections);
+      int al, au, as, bl, bu, bs, cl, cu, cs;
+      bool boundary_a, boundary_b, boundary_c;
+      if (!mq::neighbour(window, l, u, sl, first, al, au, as, boundary_a) || boundary_a) continue;
+      if (!mq::neighbour(window, l, u, sl, second, bl, bu, bs, boundary_b) || boundary_b) continue;
+      if (!mq::neighbour(window, al, au, as, onward, cl, cu, cs, boundary_c) || boundary_c) continue;
+      window.events[r] = 1;
+      window.events[geometry.address(cl, cu, cs)] = 1;
+      window.erasures[geometry.address(al, au, as)] = 1;
+      window.erasures[geometry.address(bl, bu, bs)] = 1;
+    }
     job.weight_mode = std::string("random, ") + shape_name(shape);
     job.ready_rate = 0.8;
     job.expected = mq::decode_window(job.window, job.weights);
@@ -644,6 +713,22 @@ class Memories {
   mutable std::mt19937_64 junk_{0x5eed3};
 };
 
+// Least-squares line through (cluster size, cycles): cycles per detector and
+// cycles per cluster
+struct Fit {
+  double n = 0, sx = 0, sy = 0, sxx = 0, sxy = 0;
+  void add(double x, double y) {
+    n += 1;
+    sx += x;
+    sy += y;
+    sxx += x * x;
+    sxy += x * y;
+  }
+  void clear() { *this = Fit{}; }
+  double slope() const { return (n * sxy - sx * sy) / (n * sxx - sx * sx); }
+  double intercept() const { return (sy - slope() * sx) / n; }
+};
+
 // A read answer due at a given clock edge
 struct Answer {
   uint64_t edge;
@@ -664,6 +749,8 @@ class Driver {
     for (auto& answers : raw_answers_) answers.clear();
     list_answers_.clear();
     defect_answers_.clear();
+    pass_sizes_.clear();
+    pass_size_ = 0;
     clear_queue_ = 0;
     clear_flight_ = 0;
     clear_hold_ = 0;
@@ -744,6 +831,23 @@ class Driver {
         fallback = top.peel_fallback;
       }
 
+      // Cycles of each cluster's search and pass against its size, for the
+      // clusters that fit the list
+      if (top.cluster_start) search_from_ = bench_.cycle();
+      if (top.search_end) {
+        if (!top.slow_cluster)
+          search_fit_.add(top.search_entries, static_cast<double>(bench_.cycle() - search_from_ + 1));
+        pass_sizes_.push_back(top.slow_cluster ? 0 : top.search_entries);
+      }
+      if (top.pass_begin && !pass_sizes_.empty()) {
+        pass_from_ = bench_.cycle();
+        pass_size_ = pass_sizes_.front();
+        pass_sizes_.pop_front();
+      }
+      if (top.pass_end && pass_size_ > 0) {
+        pass_fit_.add(pass_size_, static_cast<double>(bench_.cycle() - pass_from_ + 1));
+        pass_size_ = 0;
+      }
       if (top.claim_marked) ++claim_marks_;
       if (top.pass_marked) ++pass_marks_;
       bench_.step();
@@ -776,6 +880,8 @@ class Driver {
 
   uint64_t cycles() const { return cycles_; }
   uint64_t claim_marks() const { return claim_marks_; }
+  Fit& search_fit() { return search_fit_; }
+  Fit& pass_fit() { return pass_fit_; }
   uint64_t pass_marks() const { return pass_marks_; }
   uint64_t seam_erased_checks() const { return seam_erased_checks_; }
   uint64_t last_cycles() const { return last_cycles_; }
@@ -963,6 +1069,12 @@ class Driver {
   std::vector<int> read_erased_ = std::vector<int>(kVertices, 0);
   uint64_t cycles_ = 0;
   uint64_t claim_marks_ = 0;
+  Fit search_fit_;
+  Fit pass_fit_;
+  uint64_t search_from_ = 0;
+  uint64_t pass_from_ = 0;
+  int pass_size_ = 0;
+  std::deque<int> pass_sizes_;
   uint64_t pass_marks_ = 0;
   uint64_t last_cycles_ = 0;
   uint64_t seam_erased_checks_ = 0;
@@ -1257,7 +1369,7 @@ int main(int argc, char** argv) {
     for (const int distance : {5, 17}) {
       for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath,
                                 Shape::kPairAfterClear, Shape::kClusterDuringScan,
-                                Shape::kLastRootErasedRow}) {
+                                Shape::kLastRootErasedRow, Shape::kToggleInFlight}) {
         if (bench.failed()) break;
         if (shape == Shape::kClusterDuringScan && distance < 17) continue;
         const Job job = directed_job(bench, number++, distance, shape);
@@ -1282,6 +1394,8 @@ int main(int argc, char** argv) {
       int timed_members = 0;
       int timed_jobs = 0;
       const int jobs = overflow ? kOverflowTimingJobs : kTimingJobs;
+      driver.search_fit().clear();
+      driver.pass_fit().clear();
       for (int index = 0; index < jobs && !bench.failed(); ++index) {
         const Job job = timing_job(timing_stimulus, number++, overflow);
         std::vector<mq::Edge> observed;
@@ -1305,6 +1419,11 @@ int main(int argc, char** argv) {
                     static_cast<double>(timed_members) / timed_jobs,
                     static_cast<double>(timed_cycles) / timed_jobs,
                     static_cast<unsigned long long>(timed_max));
+      if (!bench.failed() && !overflow && driver.search_fit().n > 2)
+        std::printf("d=17 clusters: %.0f, search %.2f cycles per cluster detector and %.1f per cluster, "
+                    "pass %.2f cycles per cluster detector and %.1f per cluster\n",
+                    driver.search_fit().n, driver.search_fit().slope(), driver.search_fit().intercept(),
+                    driver.pass_fit().slope(), driver.pass_fit().intercept());
     }
   }
 

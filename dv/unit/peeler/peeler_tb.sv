@@ -22,6 +22,12 @@ module peeler_tb #(
     output logic        peel_fallback,
     output logic        claim_marked,
     output logic        pass_marked,
+    output logic        cluster_start,
+    output logic        search_end,
+    output logic [12:0] search_entries,
+    output logic        pass_begin,
+    output logic        pass_end,
+    output logic        slow_cluster,
     input  logic [10:0] dl_count,
     input  logic        dl_overflow,
     output logic        dl_valid,
@@ -109,6 +115,15 @@ module peeler_tb #(
   // pass window, counted by the driver
   assign claim_marked = peeler.head_take && peeler.head_marked;
   assign pass_marked = peeler.pass.retire && peeler.pass.marked_reg[peeler.pass.head_reg];
+
+  // Cluster timing: a new cluster's root claim, the end of its search with
+  // its entry count, and its pass
+  assign cluster_start = peeler.run_start && !peeler.later_run_reg;
+  assign search_end = peeler.run_end;
+  assign search_entries = 13'(peeler.tail_reg);
+  assign pass_begin = peeler.pass_start;
+  assign pass_end = peeler.pass.chunk_end;
+  assign slow_cluster = peeler.slow_reg;
 
   // Far erased bits of the detector under evaluation, as the weights take them
   assign eval_valid = peeler.front.eval_valid;
