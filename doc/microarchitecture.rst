@@ -138,7 +138,7 @@ Pass rule. A pass adds s to the radius of every detector of a growing cluster th
 Peeler access
 ~~~~~~~~~~~~~
 
-The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
+The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list: writes on ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata``, and reads on ``sl_rd_valid``, ``sl_rd_index``, answered two cycles later on ``sl_rvalid``, ``sl_rdata``, so a write and a read can share a cycle. The peeler claims detectors and keeps parity toggles in the vertex words through the raw access ports of mq_union_find, and the weights come from the weight table read port.
 
 Peeler to window manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -173,7 +173,8 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
                        (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
                        mq_growth_locate, mq_cluster_tracker
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
-peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
+peeler                 mq_peeler, mq_peeler_scan, mq_peeler_convert, mq_peeler_front, mq_peeler_claim,
+                       mq_peeler_pass
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
 ingress                mq_ingress, mq_ingress_merge (lsx build)
 =====================  ==========================================================================
@@ -184,7 +185,7 @@ A few choices made while building differ from the text above.
 * The frontier holds the active detectors of growing clusters, and the dormant list the active detectors of clusters that do not grow (see "Revised units").
 * The radius word is {active flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
-* The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order. An odd cluster counts its boundary detector as one more defect, so the same walk emits the boundary path, and the walk clears each detector as it leaves it (see "Revised units").
+* The peeler keeps the breadth-first tree of a cluster in the search list and peels it in reverse list order (see "Revised units").
 * Each union lane keeps two unions in flight and completes them in order (see "Revised units"), and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
@@ -575,7 +576,7 @@ toggle read    3      read of the detector's vertex word on its bank
 answer         5      parity, edge to the parent, pending-parent register, retire
 =============  =====  ==========================================================================
 
-An entry's parity is its defect bit, XOR its toggle T, XOR 1 if it is the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
+An entry's parity is its defect bit, XOR its toggle T, XOR 1 if it is the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. If that parent already sits in the pass window, the toggle goes to its entry as a mark and is not written at all. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
 
 A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all; it is a compare of the entry's index in the answer stage.
 
@@ -583,7 +584,7 @@ Take the list r, a, b, c with parents -, r, r, a and defects b and c. The pass r
 
 Each entry is retired in its answer stage: its address goes out on ``rc_addr``, and its vertex word is written to 0 if the answer was nonzero or the entry was marked. In the first search run a claimed word is 0 and only toggled detectors need the write. The root is the last entry of the cluster. If the cluster is odd, retiring it also emits the remembered boundary edge from the registers. The root's parity is then even, and the checker asserts it.
 
-Edges go into a four-entry correction FIFO in front of ``ce_*``. The answer stage waits while the FIFO or the write buffer is full, and the read stage issues only while the pass window of four entries has room.
+Edges go into a four-entry correction FIFO in front of ``ce_*``. The answer stage waits while the FIFO is full or the write buffer has fewer than two free entries, and the read stage issues only while the pass window of eight entries has room. An entry stays in the window for seven cycles from its list read to its retire, so eight entries keep the pass at one entry per cycle.
 
 Ports and priorities
 ^^^^^^^^^^^^^^^^^^^^
@@ -593,7 +594,7 @@ Each union-find bank takes one access per cycle. Requests for a bank are served 
 ========  ==============================================================================
 priority  request
 ========  ==============================================================================
-1         a pass write (toggle or retire clear) from the two-entry write buffer
+1         a pass write (toggle or retire clear) from the four-entry write buffer
 2         a claim write
 3         a toggle read of the pass
 4         a vertex-word read of the stream, for a far end or a start point
@@ -613,11 +614,11 @@ A new cluster's entries follow the previous cluster's. If its search reaches the
 Slow path
 ^^^^^^^^^
 
-A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
+A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
 
 Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 16 entries of margin for the detectors between issue and the defect-bit rewrite. An append waits while the frontier is at that limit, and a frontier that stays there would stop the search. The unit testbench computes the largest frontier of the search of a fully grown window, and it stays below the limit at D_MAX in both builds.
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs the fully grown window of d = 17 from a defect in its middle layer with the full list, and no search waited there (see below).
 
 Abort
 ^^^^^
@@ -628,6 +629,15 @@ End of the peel
 ^^^^^^^^^^^^^^^
 
 ``peel_done`` rises once the candidates are exhausted, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high.
+
+Cycles and area
+^^^^^^^^^^^^^^^
+
+On the peeler testbench (``dv/unit/peeler/run.sh 512``, sixteen d = 17 windows of 70 defects and 366.2 cluster detectors each) a window's peel takes 1,700.3 cycles, 4.6 per cluster detector, where the peeler of the second build took 4,763.9, or 13.0. A least-squares line through every cluster's cycles against its size gives 2.59 cycles per cluster detector and 14.0 per cluster for the search, from the root's claim to the end of its search, and 1.07 cycles per cluster detector and 7.0 per cluster for the pass. The search streams one far end per cycle, and a detector has 2.6 of them on average, because every grown edge other than the one to its parent is read. The cycles per cluster are the latency of a breadth-first level, about nine cycles from a claim through the issue queue, the issue stage, the evaluation and the stream to the next claim.
+
+``make perf`` measured 1,061.4 cycles of peel per job on average and 1,496 at the 99th percentile, against 1,744 and 2,798 before. Its jobs hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The same run gave a worst window of 8,663 cycles, within the 9,061 of the target, and a reaction time of 3,914 cycles at the 99th percentile against 2,665.
+
+Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 10,795 cells with 1,974 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly the entries in flight: the eight-entry pass window (about 470), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), and the issue queue, the start points and the search registers (about 400). ``make synth`` was not run on this design.
 
 Checks
 ^^^^^^

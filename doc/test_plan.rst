@@ -463,17 +463,22 @@ growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at
                                active far ends; radii and grown edges against the model
 growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
-peeler_sl512, peeler_sl4       random windows at d = 3, 5 and 7, a tenth of them after a touched-list
-                               overflow, and a fully grown window. Directed windows at d = 5 and 17: a lone
-                               defect that reaches a space boundary through two or more detectors, one that
-                               reaches the open top, a two-defect cluster with another cluster's defect
-                               between its two, and at d = 17 a cluster cleared while the overflow scan
-                               runs. Sixteen d = 17 windows of about 70 defects give the peel cycles. The
-                               XOR of the emitted edges must equal the model's correction, every cluster
-                               detector must be retired once with both words zero, no vertex word may be
-                               used after its clear, and at most eight radius clears may wait for a free
-                               cycle. The second test has a search list of four words, so every cluster
-                               overflows it
+peeler_sl512, peeler_sl128     random windows at d = 3, 5 and 7, a tenth of them after a touched-list
+                               overflow, and the fully grown windows of d = 7 and, with the full list, of
+                               d = 17. Directed windows at d = 5 and 17: a lone defect that reaches a space
+                               boundary through two or more detectors, one that reaches the open top, a
+                               two-defect cluster with another cluster's defect between its two, the
+                               search list r, a, b, c with parents -, r, r, a and defects r and c (taken
+                               from the model's grown edges), and at d = 17 a cluster cleared while the
+                               overflow scan runs. Sixteen d = 17 windows of about 70 defects give the
+                               peel cycles, and a least-squares line through each cluster's search and
+                               pass cycles against its size gives the cycles per cluster detector and per
+                               cluster. The XOR of the emitted edges must equal the model's correction,
+                               every cluster detector must be retired once with its vertex word zero at
+                               the end, no nonzero vertex word may be written after a retire, and some
+                               claim and some toggle must have been forwarded to a read in flight. The
+                               second test has a search list of 128 entries, so the larger clusters take
+                               the slow path, which the testbench requires at least twice
 peeler_lsx_sl512               the peeler of the lsx build (D_MAX = 11): one-patch windows at d = 3 to 11,
                                then for XX and ZZ at every d two-patch windows of a random role with t_m at
                                every layer of the window, on the commit line, below it and not yet seen,

@@ -37,7 +37,7 @@ constexpr int kClearFlight = 3;
 
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
-constexpr int kShortList = 16;
+constexpr int kShortList = 128;
 constexpr int kTimingJobs = 12;
 constexpr int kOverflowTimingJobs = 4;
 constexpr int kScanClusterSize = 40;
@@ -439,26 +439,25 @@ Job timing_job(std::mt19937_64& random, int number, bool overflow) {
 // Space-boundary edges at weight 15 and every other edge at 0, so one defect in
 // the middle layer spreads a hop per step and takes in the whole closed window
 // before any of its detectors reaches the boundary.
-Job fully_grown_job(int number) {
-  constexpr int kDistance = 7;
+Job fully_grown_job(int number, int distance) {
   Job job;
   job.number = number;
   mq::Window& window = job.window;
-  window.d = kDistance;
+  window.d = distance;
   window.type = 0;
-  window.layers = 2 * kDistance;
+  window.layers = 2 * distance;
   window.top_open = false;
   window.events.assign(job.detectors(), 0);
   window.erasures.assign(job.detectors(), 0);
-  const mq::Geometry geometry(kDistance);
-  window.events[geometry.address(kDistance, kDistance / 2, 1)] = 1;
+  const mq::Geometry geometry(distance);
+  window.events[geometry.address(distance, distance / 2, 1)] = 1;
 
   std::memset(job.weights.w, 0, sizeof job.weights.w);
   for (auto& type : job.weights.w)
     for (auto& cls : type)
-      for (int a = 0; a < kDistance; ++a) {
+      for (int a = 0; a < distance; ++a) {
         cls[mq::kKindSpace][a][0] = 15;
-        cls[mq::kKindSpace][a][kDistance - 1] = 15;
+        cls[mq::kKindSpace][a][distance - 1] = 15;
       }
   job.weight_mode = "space boundary 15, others 0";
   job.ready_rate = 0.5;
@@ -1344,8 +1343,12 @@ int main(int argc, char** argv) {
       }
     }
 
-    if (!bench.failed()) {
-      Job job = fully_grown_job(number++);
+    // The whole window at d = 7, and at d = 17 with the full list, where the
+    // search frontier from the middle of the window comes closest to the
+    // list size.
+    for (const int distance : {7, 17}) {
+      if (bench.failed() || (distance == 17 && list_depth < 512)) break;
+      Job job = fully_grown_job(number++, distance);
       job.expect_fallback = list_depth < job.detectors();
       const mq::Geometry geometry(job.window.d);
       int inner_grown = 0;
