@@ -97,8 +97,9 @@ module mq_peeler (
   // issue queue and start points
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_W = MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIR_W + INDEX_W;
-  localparam ROOT_DEPTH = 2;
-  localparam ROOT_W = MQ_VADDR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W;
+  localparam START_DEPTH = 2;
+  localparam CLAIM_HISTORY = 4;
+  localparam STAGES_START = 4;
 
   input wire clk;
   input wire rst_n;
@@ -219,7 +220,6 @@ module mq_peeler (
   wire [MQ_VADDR_W-1:0] cand_addr;
   wire unused_nb_back_engine;
   wire front_issue;
-  wire cand_issue;
 
   mq_peeler_scan #(
       .D_MAX(D_MAX),
@@ -234,7 +234,7 @@ module mq_peeler (
       .start(!running_reg && peel_start),
       .list_overflow(dl_overflow),
       .list_count(dl_count),
-      .engine_nb(front_issue || cand_issue),
+      .engine_nb(front_issue),
       .scan_hold(1'b0),
       .scan_issue(scan_issue),
       .scan_addr(scan_addr),
@@ -251,26 +251,40 @@ module mq_peeler (
       .cand_addr(cand_addr)
   );
 
-  // Start-point check: the defect bit from the neighbourhood read, and the
-  // coordinates, both three cycles later
-  reg [2:0] check_reg;
-  reg [MQ_VADDR_W-1:0] check_addr_reg[0:2];
-  reg [MQ_LAYER_W-1:0] check_layer_reg;
-  reg [MQ_ROW_W-1:0] check_row_reg;
-  reg [MQ_SLOT_W-1:0] check_slot_reg;
+  // Search front outputs
+  wire [MQ_VADDR_W-1:0] issue_addr;
+  wire [2:0] front_flight;
+  wire [2:0] eval_room;
+  wire eval_valid;
+  wire eval_start;
+  wire [MQ_VADDR_W-1:0] eval_addr;
+  wire [MQ_LAYER_W-1:0] eval_layer;
+  wire [MQ_ROW_W-1:0] eval_row;
+  wire [MQ_SLOT_W-1:0] eval_slot;
+  wire [MQ_DIR_W-1:0] eval_parent_dir;
+  wire [INDEX_W-1:0] eval_index;
+  wire [MQ_DIRS-1:0] eval_children;
+  wire eval_defect;
+  wire [MQ_DIR_W-1:0] eval_bound_dir;
+
+  // Start points. A candidate's address is converted to coordinates, and the
+  // candidate is then evaluated by the front in a cycle the search leaves
+  // free, with a read of its vertex word. A defect waits in the start FIFO
+  // with its grown edges, so a new cluster starts without a read of its own.
+  // Claims made after the vertex-word read mark the candidate as claimed.
+  reg [1:0] convert_reg;
+  reg [MQ_VADDR_W-1:0] convert_addr_reg[0:1];
+  reg staged_reg;
+  reg [MQ_VADDR_W-1:0] staged_addr_reg;
+  reg [MQ_LAYER_W-1:0] staged_layer_reg;
+  reg [MQ_ROW_W-1:0] staged_row_reg;
+  reg [MQ_SLOT_W-1:0] staged_slot_reg;
   wire conv_valid;
   wire [MQ_LAYER_W-1:0] conv_layer;
   wire [MQ_ROW_W-1:0] conv_row;
   wire [MQ_SLOT_W-1:0] conv_slot;
-  wire root_in_ready;
-  wire root_out_valid;
-  wire root_out_ready;
-  wire [ROOT_W-1:0] root_out;
-  wire [1:0] root_count;
-  wire [1:0] checks = {1'b0, check_reg[0]} + {1'b0, check_reg[1]} + {1'b0, check_reg[2]};
 
-  assign cand_issue = cand_valid && !front_issue && (({1'b0, root_count} + {1'b0, checks}) < ROOT_DEPTH);
-  assign cand_pop   = cand_issue;
+  assign cand_pop = cand_valid && (convert_reg == 2'b00) && !staged_reg;
 
   mq_peeler_convert #(
       .D_MAX(D_MAX),
@@ -279,7 +293,7 @@ module mq_peeler (
       .clk(clk),
       .rst_n(rst_n),
       .job_measured(job_measured),
-      .in_valid(cand_issue),
+      .in_valid(cand_pop),
       .in_addr(cand_addr),
       .out_valid(conv_valid),
       .out_layer(conv_layer),
@@ -287,38 +301,127 @@ module mq_peeler (
       .out_slot(conv_slot)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) check_reg <= 3'b000;
-    else check_reg <= {check_reg[1:0], cand_issue};
-  end
+  wire start_issue;
 
   always @(posedge clk) begin
-    check_addr_reg[0] <= cand_addr;
-    check_addr_reg[1] <= check_addr_reg[0];
-    check_addr_reg[2] <= check_addr_reg[1];
-    if (conv_valid) begin
-      check_layer_reg <= conv_layer;
-      check_row_reg   <= conv_row;
-      check_slot_reg  <= conv_slot;
+    if (!rst_n) begin
+      convert_reg <= 2'b00;
+      staged_reg  <= 1'b0;
+    end else begin
+      convert_reg <= {convert_reg[0], cand_pop};
+      if (conv_valid) staged_reg <= 1'b1;
+      else if (start_issue) staged_reg <= 1'b0;
     end
   end
 
-  wire unused_root_in_ready = root_in_ready;
+  always @(posedge clk) begin
+    convert_addr_reg[0] <= cand_addr;
+    convert_addr_reg[1] <= convert_addr_reg[0];
+    if (conv_valid) begin
+      staged_addr_reg  <= convert_addr_reg[1];
+      staged_layer_reg <= conv_layer;
+      staged_row_reg   <= conv_row;
+      staged_slot_reg  <= conv_slot;
+    end
+  end
 
-  mq_fifo #(
-      .DEPTH(ROOT_DEPTH),
-      .WIDTH(ROOT_W)
-  ) root_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(check_reg[2] && nb_self[SELF_DEFECT_BIT]),
-      .s_ready(root_in_ready),
-      .s_data({check_addr_reg[2], check_layer_reg, check_row_reg, check_slot_reg}),
-      .m_valid(root_out_valid),
-      .m_ready(root_out_ready),
-      .m_data(root_out),
-      .count(root_count)
-  );
+  // Claims of the last cycles, for a start point whose read was in flight
+  wire claim_now;
+  wire [MQ_VADDR_W-1:0] claim_now_addr;
+  reg [CLAIM_HISTORY-1:0] history_valid_reg;
+  reg [MQ_VADDR_W-1:0] history_addr_reg[0:CLAIM_HISTORY-1];
+  integer past;
+
+  always @(posedge clk) begin
+    if (!rst_n) history_valid_reg <= {CLAIM_HISTORY{1'b0}};
+    else history_valid_reg <= {history_valid_reg[CLAIM_HISTORY-2:0], claim_now};
+  end
+
+  always @(posedge clk) begin
+    history_addr_reg[0] <= claim_now_addr;
+    for (past = 1; past < CLAIM_HISTORY; past = past + 1) history_addr_reg[past] <= history_addr_reg[past-1];
+  end
+
+  // Vertex word of a start point, two cycles after its issue, kept as a
+  // claimed flag until the evaluation
+  reg [STAGES_START:1] start_flight_reg;
+  reg [1:0] start_bank_reg;
+  reg start_claimed_reg[3:4];
+  wire [MQ_UF_W-1:0] start_word = ra_rdata[start_bank_reg[1]*MQ_UF_W+:MQ_UF_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) start_flight_reg <= {STAGES_START{1'b0}};
+    else start_flight_reg <= {start_flight_reg[STAGES_START-1:1], start_issue};
+  end
+
+  always @(posedge clk) begin
+    start_bank_reg <= {start_bank_reg[0], staged_addr_reg[0]};
+    start_claimed_reg[3] <= (start_word == {MQ_UF_W{1'b0}}) || (start_word[MQ_UF_W-1-:2] == 2'b11);
+    start_claimed_reg[4] <= start_claimed_reg[3];
+  end
+
+  reg start_seen;
+
+  always @(*) begin
+    start_seen = start_claimed_reg[4] || (claim_now && (claim_now_addr == eval_addr));
+    for (past = 0; past < CLAIM_HISTORY; past = past + 1) begin
+      if (history_valid_reg[past] && (history_addr_reg[past] == eval_addr)) start_seen = 1'b1;
+    end
+  end
+
+  // Start FIFO
+  reg [START_DEPTH-1:0] start_valid_reg;
+  reg [START_DEPTH-1:0] start_claimed_mark_reg;
+  reg [MQ_VADDR_W-1:0] start_addr_reg[0:START_DEPTH-1];
+  reg [MQ_LAYER_W-1:0] start_layer_reg[0:START_DEPTH-1];
+  reg [MQ_ROW_W-1:0] start_row_reg[0:START_DEPTH-1];
+  reg [MQ_SLOT_W-1:0] start_slot_reg[0:START_DEPTH-1];
+  reg [MQ_DIRS-1:0] start_children_reg[0:START_DEPTH-1];
+  reg [MQ_DIR_W-1:0] start_bound_reg[0:START_DEPTH-1];
+  reg start_head_reg;
+  reg start_tail_reg;
+  wire start_push = eval_valid && eval_start && eval_defect;
+  wire start_pop;
+  wire [1:0] start_count = {1'b0, start_valid_reg[0]} + {1'b0, start_valid_reg[1]};
+  wire [2:0] starts_in_front = {2'b00, start_flight_reg[1]} + {2'b00, start_flight_reg[2]} +
+      {2'b00, start_flight_reg[3]} + {2'b00, start_flight_reg[4]};
+  wire start_head_valid = start_valid_reg[start_head_reg];
+  wire start_head_claimed = start_claimed_mark_reg[start_head_reg];
+  wire [MQ_VADDR_W-1:0] start_head_addr = start_addr_reg[start_head_reg];
+  integer place;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid_reg <= {START_DEPTH{1'b0}};
+      start_head_reg  <= 1'b0;
+      start_tail_reg  <= 1'b0;
+    end else begin
+      if (start_push) begin
+        start_valid_reg[start_tail_reg] <= 1'b1;
+        start_tail_reg <= !start_tail_reg;
+      end
+      if (start_pop) begin
+        start_valid_reg[start_head_reg] <= 1'b0;
+        start_head_reg <= !start_head_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (place = 0; place < START_DEPTH; place = place + 1) begin
+      if (claim_now && start_valid_reg[place] && (start_addr_reg[place] == claim_now_addr))
+        start_claimed_mark_reg[place] <= 1'b1;
+    end
+    if (start_push) begin
+      start_claimed_mark_reg[start_tail_reg] <= start_seen;
+      start_addr_reg[start_tail_reg] <= eval_addr;
+      start_layer_reg[start_tail_reg] <= eval_layer;
+      start_row_reg[start_tail_reg] <= eval_row;
+      start_slot_reg[start_tail_reg] <= eval_slot;
+      start_children_reg[start_tail_reg] <= eval_children;
+      start_bound_reg[start_tail_reg] <= eval_bound_dir;
+    end
+  end
 
   // Issue queue
   wire queue_in_valid;
@@ -354,21 +457,13 @@ module mq_peeler (
   assign {issue_layer, issue_row, issue_slot, issue_parent_dir, issue_index} = queue_out;
 
   // Search front
-  wire [MQ_VADDR_W-1:0] issue_addr;
-  wire [2:0] front_flight;
-  wire [2:0] eval_room;
-  wire eval_valid;
-  wire [MQ_VADDR_W-1:0] eval_addr;
-  wire [MQ_LAYER_W-1:0] eval_layer;
-  wire [MQ_ROW_W-1:0] eval_row;
-  wire [MQ_SLOT_W-1:0] eval_slot;
-  wire [MQ_DIR_W-1:0] eval_parent_dir;
-  wire [INDEX_W-1:0] eval_index;
-  wire [MQ_DIRS-1:0] eval_children;
-  wire eval_defect;
-  wire [MQ_DIR_W-1:0] eval_bound_dir;
 
-  assign front_issue = queue_out_valid && (front_flight < eval_room);
+  wire search_issue = queue_out_valid && (front_flight < eval_room);
+  wire start_read_valid = staged_reg && !queue_out_valid && (front_flight < eval_room) &&
+      (({1'b0, start_count} + starts_in_front) < START_DEPTH);
+  wire start_read_grant;
+  assign start_issue = start_read_valid && start_read_grant;
+  assign front_issue = search_issue || start_issue;
 
   mq_peeler_front #(
       .D_MAX  (D_MAX),
@@ -388,11 +483,12 @@ module mq_peeler (
       .job_merge_layer(job_merge_layer),
       .job_split_layer(job_split_layer),
       .issue_valid(front_issue),
-      .issue_layer(issue_layer),
-      .issue_row(issue_row),
-      .issue_slot(issue_slot),
-      .issue_parent_dir(issue_parent_dir),
-      .issue_index(issue_index),
+      .issue_start(!search_issue),
+      .issue_layer(search_issue ? issue_layer : staged_layer_reg),
+      .issue_row(search_issue ? issue_row : staged_row_reg),
+      .issue_slot(search_issue ? issue_slot : staged_slot_reg),
+      .issue_parent_dir(search_issue ? issue_parent_dir : MQ_DIR_NONE),
+      .issue_index(search_issue ? issue_index : {INDEX_W{1'b0}}),
       .issue_addr(issue_addr),
       .nb_self(nb_self),
       .nb_radius(nb_radius),
@@ -406,6 +502,7 @@ module mq_peeler (
       .wrd_weights(wrd_weights),
       .in_flight(front_flight),
       .eval_valid(eval_valid),
+      .eval_start(eval_start),
       .eval_addr(eval_addr),
       .eval_layer(eval_layer),
       .eval_row(eval_row),
@@ -453,12 +550,12 @@ module mq_peeler (
       .job_measured(job_measured),
       .job_merge_layer(job_merge_layer),
       .job_split_layer(job_split_layer),
-      .eval_valid(eval_valid),
-      .eval_addr(eval_addr),
-      .eval_layer(eval_layer),
-      .eval_row(eval_row),
-      .eval_slot(eval_slot),
-      .eval_children(eval_children),
+      .eval_valid(root_claim || (eval_valid && !eval_start)),
+      .eval_addr(root_claim ? start_head_addr : eval_addr),
+      .eval_layer(root_claim ? start_layer_reg[start_head_reg] : eval_layer),
+      .eval_row(root_claim ? start_row_reg[start_head_reg] : eval_row),
+      .eval_slot(root_claim ? start_slot_reg[start_head_reg] : eval_slot),
+      .eval_children(root_claim ? start_children_reg[start_head_reg] : eval_children),
       .eval_room(eval_room),
       .root_valid(root_valid),
       .root_ready(root_ready),
@@ -484,16 +581,25 @@ module mq_peeler (
       .idle(claim_idle)
   );
 
-  // A new cluster starts from the start-point FIFO, and a later run of a
-  // slow cluster from its own root once the pass of the run before is over.
-  wire new_root = running_reg && !search_reg && !root_sent_reg && !handoff_reg && !restart_reg && root_out_valid;
-  wire run_root = restart_reg && !root_sent_reg && !pass_busy;
-  assign root_valid = new_root || run_root;
-  assign root_addr = run_root ? root_addr_reg : root_out[ROOT_W-1-:MQ_VADDR_W];
-  assign root_layer = run_root ? root_layer_reg : root_out[MQ_ROW_W+MQ_SLOT_W+:MQ_LAYER_W];
-  assign root_row = run_root ? root_row_reg : root_out[MQ_SLOT_W+:MQ_ROW_W];
-  assign root_slot = run_root ? root_slot_reg : root_out[0+:MQ_SLOT_W];
-  assign root_out_ready = root_ready && !run_root;
+  reg rewrite_reg;
+  reg [SL_INDEX_W-1:0] rewrite_slot_reg;
+  reg [ENTRY_W-1:0] rewrite_entry_reg;
+
+  // A new cluster starts from the head of the start FIFO once no search
+  // runs, with a claim write and an append of its own. A later run of a slow
+  // cluster reads its root through the stream, once the pass of the run
+  // before is over.
+  wire start_idle = running_reg && !search_reg && !handoff_reg && !restart_reg;
+  wire root_space = !(pass_busy && (next_base_reg == pass_base_reg));
+  wire root_write = start_idle && start_head_valid && !start_head_claimed && root_space && !rewrite_reg;
+  wire root_claim;
+  assign start_pop  = root_claim || (start_head_valid && start_head_claimed);
+  assign root_valid = restart_reg && !root_sent_reg && !pass_busy;
+  assign root_addr  = root_addr_reg;
+  assign root_layer = root_layer_reg;
+  assign root_row   = root_row_reg;
+  assign root_slot  = root_slot_reg;
+  wire unused_root_ready = root_ready;
 
   // Claim decision. In the first run of a cluster every claimed word is 0 or
   // carries 2'b11, and in a later run only words of that run's epoch count.
@@ -509,9 +615,6 @@ module mq_peeler (
   wire suppress = later_run_reg && !starting && (tail_reg == stop_reg);
   wire space = !(pass_busy && (append_slot == pass_low_slot)) && (frontier < FRONTIER_LIMIT);
 
-  reg rewrite_reg;
-  reg [SL_INDEX_W-1:0] rewrite_slot_reg;
-  reg [ENTRY_W-1:0] rewrite_entry_reg;
 
   wire claim_wanted = head_valid && !claimed && !suppress;
   wire claim_ready = space && !rewrite_reg;
@@ -521,7 +624,12 @@ module mq_peeler (
       {2'b11, word_tagged && head_word[TOGGLE_BIT], epoch_reg, {(MQ_UF_W - 4) {1'b0}}} : {MQ_UF_W{1'b0}};
   assign claim_write = claim_wanted && claim_ready;
   assign head_claim  = claim_write && claim_grant;
-  assign head_take   = head_valid && (claimed || suppress || head_claim);
+  assign root_claim  = root_write && claim_grant;
+  wire [MQ_VADDR_W-1:0] claim_write_addr = root_write ? start_head_addr : head_addr;
+  wire [MQ_UF_W-1:0] claim_write_word = root_write ? {MQ_UF_W{1'b0}} : claim_word;
+  assign claim_now = head_claim || root_claim;
+  assign claim_now_addr = claim_write_addr;
+  assign head_take = head_valid && (claimed || suppress || head_claim);
 
   // Straight into the issue queue while nothing waits in the list
   wire direct = (starting || (fill_reg == tail_reg)) && (refills == 2'd0) && (queue_count < QUEUE_DEPTH);
@@ -545,12 +653,15 @@ module mq_peeler (
 
   assign sl_rd_valid = pass_list_valid || refill_read;
   assign sl_rd_index = pass_list_valid ? pass_list_index : refill_slot;
-  assign sl_valid = rewrite_reg || head_claim;
+  wire [ENTRY_W-1:0] root_entry = {
+    1'b1, MQ_DIR_NONE, start_layer_reg[start_head_reg], start_row_reg[start_head_reg], start_slot_reg[start_head_reg]
+  };
+  assign sl_valid = rewrite_reg || head_claim || root_claim;
   assign sl_write = 1'b1;
-  assign sl_index = rewrite_reg ? rewrite_slot_reg : append_slot;
+  assign sl_index = rewrite_reg ? rewrite_slot_reg : root_claim ? next_base_reg : append_slot;
   assign sl_wdata = {
     {(SL_W - ENTRY_W) {1'b0}},
-    rewrite_reg ? rewrite_entry_reg : {1'b0, head_parent_dir, head_layer, head_row, head_slot}
+    rewrite_reg ? rewrite_entry_reg : root_claim ? root_entry : {1'b0, head_parent_dir, head_layer, head_row, head_slot}
   };
 
   always @(posedge clk) begin
@@ -559,7 +670,7 @@ module mq_peeler (
       rewrite_reg <= 1'b0;
     end else begin
       refill_reg  <= {refill_reg[0], refill_read};
-      rewrite_reg <= eval_valid && eval_defect;
+      rewrite_reg <= eval_valid && !eval_start && eval_defect;
     end
   end
 
@@ -571,9 +682,10 @@ module mq_peeler (
   end
 
   // Search run state
-  wire run_start = head_take && head_root && !claimed;
+  wire restart_start = head_take && head_root && !claimed;
+  wire run_start = root_claim || restart_start;
   wire run_idle = search_reg && !root_sent_reg && !queue_out_valid && (fill_reg == tail_reg) && (refills == 2'd0) &&
-      (front_flight == 3'd0) && claim_idle && !rewrite_reg && !eval_valid;
+      (front_flight == starts_in_front) && claim_idle && !rewrite_reg;
   wire run_end = run_idle && !handoff_reg;
   wire pass_start = handoff_reg && !pass_busy;
   wire [INDEX_W-1:0] slow_low = (stop_reg > DEPTH) ? stop_reg - DEPTH : {INDEX_W{1'b0}};
@@ -623,9 +735,9 @@ module mq_peeler (
         end
       end
 
-      if (running_reg && !search_reg && !root_sent_reg && !handoff_reg && !restart_reg && !root_out_valid &&
-          (root_count == 2'd0) && (checks == 2'd0) && !cand_valid && scan_idle && !pass_busy && pass_ce_idle &&
-          rc_idle) begin
+      if (running_reg && !search_reg && !root_sent_reg && !handoff_reg && !restart_reg && !cand_valid && scan_idle &&
+          (convert_reg == 2'b00) && !staged_reg && (starts_in_front == 3'd0) && (start_count == 2'd0) && !pass_busy &&
+          pass_ce_idle && rc_idle) begin
         running_reg <= 1'b0;
         done_reg <= 1'b1;
       end
@@ -649,29 +761,39 @@ module mq_peeler (
   always @(posedge clk) begin
     if (!running_reg && peel_start) next_base_reg <= {SL_INDEX_W{1'b0}};
 
-    // a new cluster or a new run
-    if (run_start) begin
+    // A new cluster takes its root's evaluation from the start FIFO, so the
+    // root counts as issued. A later run issues its root again.
+    if (root_claim) begin
+      tail_reg <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
+      fill_reg <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
+      issued_reg <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
+      base_reg <= next_base_reg;
+      root_addr_reg <= start_head_addr;
+      root_layer_reg <= start_layer_reg[start_head_reg];
+      root_row_reg <= start_row_reg[start_head_reg];
+      root_slot_reg <= start_slot_reg[start_head_reg];
+      epoch_reg <= 1'b0;
+    end else if (restart_start) begin
       tail_reg   <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
       fill_reg   <= {{(INDEX_W - 1) {1'b0}}, direct};
       issued_reg <= {INDEX_W{1'b0}};
-      if (!later_run_reg) begin
-        base_reg <= next_base_reg;
-        root_addr_reg <= head_addr;
-        root_layer_reg <= head_layer;
-        root_row_reg <= head_row;
-        root_slot_reg <= head_slot;
-        odd_reg <= 1'b0;
-        bound_found_reg <= 1'b0;
-        epoch_reg <= 1'b0;
-      end
     end else begin
       if (head_claim) tail_reg <= tail_reg + 1'b1;
       if ((head_claim && direct) || refill_read) fill_reg <= fill_reg + 1'b1;
-      if (front_issue) issued_reg <= issued_reg + 1'b1;
+      if (search_issue) issued_reg <= issued_reg + 1'b1;
     end
 
-    // the first run finds the cluster's parity and boundary detector
-    if (eval_valid && !later_run_reg) begin
+    // The first run finds the cluster's parity and boundary detector, and
+    // the root is its first detector.
+    if (root_claim) begin
+      odd_reg <= 1'b1;
+      bound_found_reg <= start_bound_reg[start_head_reg] != MQ_DIR_NONE;
+      bound_index_reg <= {INDEX_W{1'b0}};
+      bound_layer_reg <= start_layer_reg[start_head_reg];
+      bound_row_reg <= start_row_reg[start_head_reg];
+      bound_slot_reg <= start_slot_reg[start_head_reg];
+      bound_dir_reg <= start_bound_reg[start_head_reg];
+    end else if (eval_valid && !eval_start && !later_run_reg) begin
       if (eval_defect) odd_reg <= !odd_reg;
       if (!bound_found_reg && (eval_bound_dir != MQ_DIR_NONE)) begin
         bound_found_reg <= 1'b1;
@@ -750,7 +872,7 @@ module mq_peeler (
 
   // Union-find banks: pass write, claim write, pass read, stream read
   wire [BANKS-1:0] pass_write_bank = {BANKS{pass_write_valid}} & {pass_write_addr[0], !pass_write_addr[0]};
-  wire [BANKS-1:0] claim_bank = {BANKS{claim_write}} & {head_addr[0], !head_addr[0]};
+  wire [BANKS-1:0] claim_bank = {BANKS{claim_write || root_write}} & {claim_write_addr[0], !claim_write_addr[0]};
   assign claim_grant = (claim_bank & pass_write_bank) == {BANKS{1'b0}};
   wire [BANKS-1:0] claim_used = claim_grant ? claim_bank : {BANKS{1'b0}};
   wire [BANKS-1:0] pass_read_bank = {BANKS{pass_read_valid}} & {pass_read_addr[0], !pass_read_addr[0]};
@@ -758,21 +880,27 @@ module mq_peeler (
   wire [BANKS-1:0] pass_read_used = pass_read_grant ? pass_read_bank : {BANKS{1'b0}};
   wire [BANKS-1:0] stream_bank = {BANKS{stream_valid}} & {stream_addr[0], !stream_addr[0]};
   assign stream_grant = (stream_bank & (pass_write_bank | claim_used | pass_read_used)) == {BANKS{1'b0}};
+  wire [BANKS-1:0] stream_used = stream_grant ? stream_bank : {BANKS{1'b0}};
+  wire [BANKS-1:0] start_bank = {BANKS{start_read_valid}} & {staged_addr_reg[0], !staged_addr_reg[0]};
+  assign start_read_grant = (start_bank & (pass_write_bank | claim_used | pass_read_used | stream_used)) ==
+      {BANKS{1'b0}};
+  wire [BANKS-1:0] start_used = start_read_grant ? start_bank : {BANKS{1'b0}};
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      assign ra_valid[bank] = pass_write_bank[bank] || claim_used[bank] || pass_read_used[bank] ||
-          (stream_grant && stream_bank[bank]);
+      assign ra_valid[bank] = pass_write_bank[bank] || claim_used[bank] || pass_read_used[bank] || stream_used[bank] ||
+          start_used[bank];
       assign ra_write[bank] = pass_write_bank[bank] || claim_used[bank];
       assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = pass_write_bank[bank] ? pass_write_addr :
-          claim_used[bank] ? head_addr : pass_read_used[bank] ? pass_read_addr : stream_addr;
-      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = pass_write_bank[bank] ? pass_write_data : claim_word;
+          claim_used[bank] ? claim_write_addr : pass_read_used[bank] ? pass_read_addr :
+          stream_used[bank] ? stream_addr : staged_addr_reg;
+      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = pass_write_bank[bank] ? pass_write_data : claim_write_word;
     end
   endgenerate
 
   // Neighbourhood port: issue stage, start-point check, overflow scan
-  assign nb_valid = front_issue || cand_issue || scan_issue;
-  assign nb_addr = front_issue ? issue_addr : cand_issue ? cand_addr : scan_addr;
+  assign nb_valid = front_issue || scan_issue;
+  assign nb_addr = front_issue ? issue_addr : scan_addr;
 
   assign peel_done = done_reg;
   assign peel_fallback = done_reg && fallback_reg;

@@ -2,7 +2,8 @@
 // neighbourhood read requested at once and its weight word in cycle 1, where
 // the existence, boundary and far-erased flags of its ten directions are also
 // formed. Both answers are registered in cycle 3, and cycle 4 finds the grown
-// edges, so a new detector can be issued every cycle.
+// edges, so a new detector can be issued every cycle. Start points take the
+// same way in the cycles the search leaves free, marked as such.
 module mq_peeler_front (
     clk,
     rst_n,
@@ -17,6 +18,7 @@ module mq_peeler_front (
     job_merge_layer,
     job_split_layer,
     issue_valid,
+    issue_start,
     issue_layer,
     issue_row,
     issue_slot,
@@ -35,6 +37,7 @@ module mq_peeler_front (
     wrd_weights,
     in_flight,
     eval_valid,
+    eval_start,
     eval_addr,
     eval_layer,
     eval_row,
@@ -75,6 +78,7 @@ module mq_peeler_front (
   input wire [MQ_MLAYER_W-1:0] job_split_layer;
 
   input wire issue_valid;
+  input wire issue_start;
   input wire [MQ_LAYER_W-1:0] issue_layer;
   input wire [MQ_ROW_W-1:0] issue_row;
   input wire [MQ_SLOT_W-1:0] issue_slot;
@@ -97,6 +101,7 @@ module mq_peeler_front (
   output wire [2:0] in_flight;
 
   output wire eval_valid;
+  output wire eval_start;
   output wire [MQ_VADDR_W-1:0] eval_addr;
   output wire [MQ_LAYER_W-1:0] eval_layer;
   output wire [MQ_ROW_W-1:0] eval_row;
@@ -124,6 +129,7 @@ module mq_peeler_front (
 
   // Detector of each stage
   reg [STAGES:1] valid_reg;
+  reg [STAGES:1] start_reg;
   reg [MQ_VADDR_W-1:0] addr_reg[1:STAGES];
   reg [MQ_LAYER_W-1:0] layer_reg[1:STAGES];
   reg [MQ_ROW_W-1:0] row_reg[1:STAGES];
@@ -184,6 +190,8 @@ module mq_peeler_front (
     if (!rst_n) valid_reg <= {STAGES{1'b0}};
     else valid_reg <= {valid_reg[STAGES-1:1], issue_valid};
   end
+
+  always @(posedge clk) start_reg <= {start_reg[STAGES-1:1], issue_start};
 
   integer stage;
 
@@ -260,6 +268,7 @@ module mq_peeler_front (
   end
 
   assign eval_valid = valid_reg[STAGES];
+  assign eval_start = start_reg[STAGES];
   assign eval_addr = addr_reg[STAGES];
   assign eval_layer = layer_reg[STAGES];
   assign eval_row = row_reg[STAGES];
