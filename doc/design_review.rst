@@ -124,7 +124,7 @@ A second reading of the plan found six more cases. Each held for the plan as it 
      - At d = 17 a burst joins 2,000 detectors into one cluster, and the peeler had no memory for its search order within the SRAM budget.
      - serious
      - The peeler borrows the frontier RAM as its search list (512 entries during the peel). A larger cluster is searched again for every chunk of 512 entries, from its last chunk down, with the pass toggles of the chunks already passed kept in the vertex words (:doc:`microarchitecture`, peeler, slow path).
-     - peeler_sl128 (a list of 128 entries, which the larger clusters overflow), peeler_sl512 (the fully grown window of d = 17, 4,896 detectors in one cluster), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors at d = 17)
+     - peeler_sl128 (a list of 128 entries, which the larger clusters overflow), peeler_sl512 (one cluster of 4,222 detectors at d = 17, searched in nine chunks), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors at d = 17)
    * - 20
      - A FIRST header 533 cycles after a final readout, while the last jobs still run. Clearing the one frame and accumulator at the header corrupts the old outcome, and clearing later mixes a short new experiment into the old accumulators.
      - serious

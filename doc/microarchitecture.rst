@@ -516,7 +516,7 @@ parent direction  4           direction from the detector to its search parent, 
 defect            1           the detector's defect bit, its parity before the pass
 ================  ==========  ===============================================================
 
-That is 19 bits in both builds. The pass keeps its parity toggles in the vertex words (below), so an entry needs no parent index. With a parent index and a toggle bit the entry would take 28 bits in the mem build, and two would not fit a row.
+That is 19 bits in both builds. The pass keeps its parity toggles in the vertex words (below), so an entry needs no parent index. With a 9-bit parent index and a toggle bit the entry would take 29 bits, which fits neither the 26 bits of the mem build nor the 24 of the lsx build.
 
 The list has 512 entries, the whole RAM. There is no second RAM for it, because the SRAM total is at 198.7 of 200 kbit. Entry i of a cluster sits at index (base + i) mod 512, where base is the index after the previous cluster's last entry.
 
@@ -562,7 +562,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage keeps the cluster's parity (the sum of its defect bits) and the index, coordinates and lowest grown boundary direction of the first detector in search order that has a grown boundary edge.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -576,7 +576,7 @@ toggle read    3      read of the detector's vertex word on its bank
 answer         5      parity, edge to the parent, pending-parent register, retire
 =============  =====  ==========================================================================
 
-An entry's parity is its defect bit, XOR its toggle T, XOR 1 if it is the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. If that parent already sits in the pass window, the toggle goes to its entry as a mark and is not written at all. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
+An entry's parity is its defect bit, XOR its toggle T, XOR 1 if its entry number within the cluster is that of the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. If that parent already sits in the pass window, the toggle goes to its entry as a mark and is not written at all. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
 
 A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all; it is a compare of the entry's index in the answer stage.
 
@@ -605,25 +605,27 @@ The neighbourhood port serves the issue stage, then the start-point check, then 
 Start points
 ^^^^^^^^^^^^
 
-Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. For each candidate we read the neighbourhood (the defect bit) and convert the address to coordinates in two cycles, ahead of need. A defect is queued as a start point (two entries). When no search is running, the start point's vertex word is read through the stream and claim stages like a far end. A claimed word drops the candidate, and an unclaimed one makes it the root of a new cluster at index 0. The check of the next start point and the search of the next cluster thus overlap the pass of the cluster before.
+Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. A candidate's address is converted to coordinates in two cycles, and the front then evaluates it like any detector, in a cycle in which the issue queue is empty, together with a read of its vertex word at the lowest priority. A defect goes into the two-entry start FIFO with its grown edges and its lowest grown boundary direction, and it is marked claimed if its word was claimed (0 or 2'b11 in bits 15:14) or if a claim of the same address came after the read. While it waits, every claim of its address marks it too. A marked head is dropped at once. When no search is running, an unmarked head becomes the root of a new cluster: it gets a claim write and the append of entry 0 with its defect bit set, and its grown edges go straight to the stream, so a cluster starts without a read or an issue of its own. The evaluation of the next start points thus overlaps the search of the current cluster and the pass of the cluster before.
 
-A candidate whose cluster has been retired fails the defect check, and one whose cluster is still being passed has a claimed vertex word, so it starts nothing either way. Because claimed words stay claimed, no order between the retire clears and the two reads of a start point can make a claimed detector look free.
+An early evaluation stays valid, because the only radius words that change during the peel are those of retired detectors, and an edge to a detector of another cluster is not grown before or after its retire. A candidate whose cluster has been retired fails the defect check, and one whose cluster is still being searched or passed has a claimed vertex word or gets marked. Because claimed words stay claimed, no order between the retire clears and the reads of a start point can make a claimed detector look free.
 
-A new cluster's entries follow the previous cluster's. If its search reaches the index where the cluster still in its pass begins, the append waits until that pass has ended.
+A cluster whose search has ended stays the current search until its pass starts, and the pass copies the cluster's base, size, parity and boundary registers when it starts. At most one searched cluster waits for the pass, and a new search starts only after it has handed over. A new cluster's entries follow the previous cluster's. If its search reaches the entry where the cluster in its pass begins, the append waits until that pass has ended.
 
 Slow path
 ^^^^^^^^^
 
 A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
 
+No new cluster starts until the pass of the chunk that holds the root has begun. Start points are still evaluated meanwhile, with the rule of a first run, so a retired detector (word 0) reads as claimed. The parity and the boundary registers come from run 0 only, and later runs leave them alone.
+
 Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs the fully grown window of d = 17 from a defect in its middle layer with the full list, and no search waited there (see below).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs a d = 17 window in which one defect of the middle layer grows into a cluster of 4,222 detectors, with the full list, and no append waited there. This does not hold for every cluster. A review of this text counted a frontier of up to about 620 entries for a fully grown window at d = 17 with its root in the middle layers next to a space boundary, and such a search stops, so the peel hangs (:doc:`known_issues`).
 
-Abort
-^^^^^
+Abort and reset
+^^^^^^^^^^^^^^^
 
-An abort does not cut the peel short. The commit filter drops every edge of the aborted job at once, and the window manager waits for ``peel_done`` before it starts the job's clear. Running the peel to its end keeps every retire clear, so no radius or vertex word of the aborted job survives into the next experiment.
+An abort does not cut the peel short. The commit filter drops every edge of the aborted job at once, and the window manager waits for ``peel_done`` before it starts the job's clear. Running the peel to its end keeps every retire clear, so no radius or vertex word of the aborted job survives into the next experiment. A reset ends the peel at once, and the sweep that follows every reset (see Initialization) clears the work memories before the first round is accepted.
 
 End of the peel
 ^^^^^^^^^^^^^^^

@@ -464,8 +464,8 @@ growth_block                   every slot of rows 4 and 5 in layers 10 and 11 at
 growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl128     random windows at d = 3, 5 and 7, a tenth of them after a touched-list
-                               overflow, and the fully grown windows of d = 7 and, with the full list, of
-                               d = 17. Directed windows at d = 5 and 17: a lone defect that reaches a space
+                               overflow, the fully grown window of d = 7 and, with the full list, a d = 17
+                               window whose middle defect grows into one cluster of 4,222 detectors. Directed windows at d = 5 and 17: a lone defect that reaches a space
                                boundary through two or more detectors, one that reaches the open top, a
                                two-defect cluster with another cluster's defect between its two, the
                                search list r, a, b, c with parents -, r, r, a and defects r and c (taken

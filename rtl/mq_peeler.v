@@ -382,6 +382,7 @@ module mq_peeler (
   reg start_tail_reg;
   wire start_push = eval_valid && eval_start && eval_defect;
   wire start_pop;
+  wire root_claim;
   wire [1:0] start_count = {1'b0, start_valid_reg[0]} + {1'b0, start_valid_reg[1]};
   wire [2:0] starts_in_front = {2'b00, start_flight_reg[1]} + {2'b00, start_flight_reg[2]} +
       {2'b00, start_flight_reg[3]} + {2'b00, start_flight_reg[4]};
@@ -592,7 +593,6 @@ module mq_peeler (
   wire start_idle = running_reg && !search_reg && !handoff_reg && !restart_reg;
   wire root_space = !(pass_busy && (next_base_reg == pass_base_reg));
   wire root_write = start_idle && start_head_valid && !start_head_claimed && root_space && !rewrite_reg;
-  wire root_claim;
   assign start_pop  = root_claim || (start_head_valid && start_head_claimed);
   assign root_valid = restart_reg && !root_sent_reg && !pass_busy;
   assign root_addr  = root_addr_reg;
