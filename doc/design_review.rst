@@ -376,3 +376,73 @@ The second revision (pipelined peel, cheaper passes, area) was read by a reviewe
      - serious
      - The search issues from a four-entry issue queue in flip-flops that the claim stage fills, and the list takes only the append (or the defect-bit rewrite) and the pass read in a cycle, through a read port of its own during the peel. The entry holds the coordinates, the parent direction and the defect bit (19 bits), and the toggles live in the vertex words. The list keeps all 512 entries, and a larger cluster takes the slow path.
      - make perf (peel cycles per job and the INFO peeler line with the cluster sizes and the clusters over the list), peeler_sl128 (slow path on the unit bench), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors on the slow path at the top level).
+
+Review of the pipelined peeler
+------------------------------
+
+The organization of the pipelined peeler (:doc:`microarchitecture`, revised units, peeler) was read by a reviewer who had only the requirements and that text, while the RTL was being built. Each finding was checked against the RTL as built. Findings 2, 3, 4, 5, 6, 7 and 10 describe choices that the text did not state and the RTL already made, and the text now states them. Finding 1 stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 52
+     - A fully grown window at d = 17 with its root in layer 19 next to a space boundary. The breadth-first frontier reaches about 620 entries, above the 496 that the slow path's circular list can hold, so the append waits forever and the peel hangs.
+     - serious
+     - None yet. The frontier of a search cannot be stored outside the list within the SRAM budget. The limit is 504 entries, the checker asserts that no append waits on it, and :doc:`known_issues` lists the hang.
+     - peeler_sl512 (a cluster of 4,222 detectors at d = 17 with its root in the middle layer stays below the limit). No test aims at the failing case.
+   * - 53
+     - A cluster of 400 entries followed by two of 2. The second's search ends while the first is still in its pass, a third search starts and overwrites the parity and boundary registers that the second's pass needs, and a fourth cluster can append into the second's entries.
+     - serious as reported, not a fault of the RTL
+     - A cluster whose search has ended stays the current search until its pass starts, and the pass copies the cluster's registers at its start, so no new search starts before the handover. The text now says so.
+     - peeler_sl512 and peeler_sl128 (random windows and d = 17 windows with clusters of every size, correct against the model), make perf.
+   * - 54
+     - A cluster of 600 entries on the slow path and a next cluster B. B's start point is checked after run 0's search, B starts between the runs, and the two searches share registers and the circular list.
+     - serious as reported, not a fault of the RTL
+     - No new cluster starts until the pass of the chunk that holds the root has begun. Start points are evaluated meanwhile with the rule of a first run, so a retired detector reads as claimed. The text now says so.
+     - peeler_sl128 (33 clusters over the list among others), peeler_lsx_sl512 (63 clusters over the list), top_touched_overflow_d17.
+   * - 55
+     - N = 600, entries 88 to 90 the children of entry 40, entry 88 a defect leaf. Run 0's pass ends with entry 40 in the pending-parent register, and the toggle is lost.
+     - serious as reported, not a fault of the RTL
+     - The register keeps its parent and toggle into the next chunk's pass, and no run touches it. A parent whose children straddle two chunks therefore gets one write at most, or none.
+     - peeler_sl128, peeler_lsx_sl512 and the cluster of 4,222 detectors in peeler_sl512, correct against the model.
+   * - 56
+     - N = 600, entry 40 with children 87 and 88, both defect leaves. A toggle written at the end of run 0's chunk and another from run 1's chunk are both taken as 1, so entry 40 is odd and a chain runs to the root.
+     - serious as reported, not a fault of the RTL
+     - With the register kept across chunks (row 55), a parent's toggles meet in the register, and a toggle is written to a vertex word only after the parent's last child, so a word never gets a second toggle.
+     - as row 55
+   * - 57
+     - N = 1,200, odd, defects at entries 200, 700 and 900, first boundary detector at entry 50. If later runs rebuild the parity and boundary registers, run 2 finds even parity and the boundary edge is lost.
+     - serious as reported, not a fault of the RTL
+     - The parity and the boundary registers come from run 0 only. The text now says so.
+     - as row 55
+   * - 58
+     - N = 1,200, first boundary detector at entry 100. Entries 612 and 1,124 share its list index, so a compare of list indices flips them too.
+     - serious as reported, not a fault of the RTL
+     - The compare uses the entry number within the cluster (13 bits). The text now says so.
+     - as row 55
+   * - 59
+     - A pass window of four entries against an entry that is in flight for six cycles runs the pass at two thirds of an entry per cycle.
+     - minor
+     - The window has eight entries, for the seven cycles from the list read to the retire. peeler_sl512 measures 1.07 cycles per cluster detector in the pass.
+     - peeler_sl512 (cycles per cluster detector of the pass)
+   * - 60
+     - The entry with a 9-bit parent index and a toggle bit is 29 bits, not 28.
+     - minor
+     - Text corrected.
+     - none needed
+   * - 61
+     - A claim that waits for its append behind the previous cluster's pass keeps requesting its bank at priority 2, and the pass's toggle read on that bank never wins, so the pass never ends.
+     - serious as reported, not a fault of the RTL
+     - A claim requests its bank only in a cycle in which its append can go too. The text now says so.
+     - peeler_sl512 and peeler_sl128 (appends that wait for the previous pass), make perf.
+   * - 62
+     - A reset during the peel leaves union-find words, claimed words and radius words behind for the next experiment.
+     - minor
+     - A reset ends the peel, and the sweep after every reset initializes the work memories before the first round. The text now says so.
+     - the peeler testbench's peels cut by a reset and run again (17 to 26 per run), and the top-level reset tests.

@@ -54,6 +54,10 @@ Targets not yet met or measured
      - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
    * - area (45,000 cells)
      - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), the frame (3,017 against 2,500) and the window manager, history and registers (7,002 against 5,000 together). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
+   * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
+     - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. The same run gave a worst window of 7,775 cycles and a reaction time of 2,937 cycles at the 99th percentile.
+   * - peeler area (4,500 cells)
+     - Missed. Yosys alone with the flow's mapping counts 11,585 cells and 2,054 flip-flops for the pipelined peeler, against 5,774 and 732 for the peeler of the second build under the same script. Most of the flip-flops hold entries in flight in the two pipelines. make synth was not run on this design.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -72,8 +76,16 @@ Weaknesses
      - A union lane that locks one root union after union keeps the lock, and a union of the other lane on that root waits until the run ends.
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
-   * - abort during the walk
-     - No test times an abort into the peeler's walk. The wait for ``rc_idle`` before peel_done is checked by the peeler testbench and by assertions only.
+   * - abort during the peel
+     - top_abort_phases sends its ABORT at delays swept over 2,000 cycles after window 0 became ready, at d = 3, but no test aims an abort into the peeler's search or into its pass, and none checks which phase it hit. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
+   * - search frontier of the peeler's slow path
+     - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
+   * - finding 47 at the top level
+     - The search list r, a, b, c of design review row 47 is tested on the peeler testbench only. No top-level test builds that cluster.
+   * - peeler slow path cost
+     - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
+   * - timing of the peeler
+     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address.
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time

@@ -635,11 +635,22 @@ End of the peel
 Cycles and area
 ^^^^^^^^^^^^^^^
 
-On the peeler testbench (``dv/unit/peeler/run.sh 512``, sixteen d = 17 windows of 70 defects and 366.2 cluster detectors each) a window's peel takes 1,700.3 cycles, 4.6 per cluster detector, where the peeler of the second build took 4,763.9, or 13.0. A least-squares line through every cluster's cycles against its size gives 2.59 cycles per cluster detector and 14.0 per cluster for the search, from the root's claim to the end of its search, and 1.07 cycles per cluster detector and 7.0 per cluster for the pass. The search streams one far end per cycle, and a detector has 2.6 of them on average, because every grown edge other than the one to its parent is read. The cycles per cluster are the latency of a breadth-first level, about nine cycles from a claim through the issue queue, the issue stage, the evaluation and the stream to the next claim.
+On the peeler testbench (``dv/unit/peeler/run.sh 512``, sixteen d = 17 windows of 70 defects and 366.2 cluster detectors each) a window's peel takes 1,397.6 cycles, 3.8 per cluster detector, where the peeler of the second build took 4,763.9, or 13.0. A least-squares line through every cluster's cycles against its size gives 2.64 cycles per cluster detector and 9.5 per cluster for the search, from the root's claim to the end of its search, and 1.07 cycles per cluster detector and 7.9 per cluster for the pass. The search streams one far end per cycle, and a detector has about 2.6 of them, because every grown edge other than the one to its parent is read. The cycles per cluster are mostly the latency of a breadth-first level, about nine cycles from a claim through the issue queue, the issue stage, the evaluation and the stream to the next claim.
 
-``make perf`` measured 1,061.4 cycles of peel per job on average and 1,496 at the 99th percentile, against 1,744 and 2,798 before. Its jobs hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The same run gave a worst window of 8,663 cycles, within the 9,061 of the target, and a reaction time of 3,914 cycles at the 99th percentile against 2,665.
+``make perf`` measured the peel per job as follows. The second attempt is the start points evaluated ahead in the front.
 
-Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 10,795 cells with 1,974 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly the entries in flight: the eight-entry pass window (about 470), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), and the issue queue, the start points and the search registers (about 400). ``make synth`` was not run on this design.
+=====================================================  ==========  ====================
+peeler                                                 mean        99th percentile
+=====================================================  ==========  ====================
+second build, one detector at a time                   1,744       2,798
+pipelines, start point read through the stream         1,061.4     1,496
+start points evaluated ahead, start FIFO               661.2       994
+budget                                                 400         750
+=====================================================  ==========  ====================
+
+The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
+
+Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,585 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly the entries in flight: the eight-entry pass window (about 470), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
 
 Checks
 ^^^^^^

@@ -88,3 +88,13 @@ m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of
 ======  ============================  =======  ==========================================================
 
 All four were killed, none was waived and none survived. The rest of the table was not run again with them.
+
+The pipelined peeler replaced mq_peeler_locate, mq_peeler_node and mq_peeler_walk and rewrote mq_peeler. Row m24's text still stands in mq_peeler and follows it to its new line. Its test is now peeler_sl128, because the peeler testbench with a four-word list no longer exists (the slow path needs the search frontier to fit the list) and the 128-entry list is the one that overflows. The lines of m29 and m35 are gone with their files, so both rows were removed and two data rows drawn over the peeler's new files with ``UNITS="rtl/mq_peeler.v rtl/mq_peeler_front.v rtl/mq_peeler_claim.v rtl/mq_peeler_pass.v rtl/mq_peeler_convert.v" FIRST_ID=44 dv/mutants/draw.sh 0 2``, which gave m44 and m45. The draw named peeler_sl512 for both. Row m45 changes the layer of the layer modes, which the mem build ties to constants, so it names peeler_lsx_sl512, the testbench of the build where the line has an effect. We ran the three rows on their own, one table of one row at a time as ``TABLE``, each with its test on the unchanged RTL in the same run:
+
+======  ==============================  ==================  ==========================================================
+row     line                            test                result
+======  ==============================  ==================  ==========================================================
+m24     rtl/mq_peeler.v:723             peeler_sl128        killed: a cluster over the list without peel_fallback
+m44     rtl/mq_peeler.v:778             peeler_sl512        killed: a_frontier_below_limit in the cluster of 4,222 detectors
+m45     rtl/mq_peeler_front.v:155       peeler_lsx_sl512    killed: a far erased bit differs from the model's edge
+======  ==============================  ==================  ==========================================================
