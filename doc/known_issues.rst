@@ -57,7 +57,7 @@ Targets not yet met or measured
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. The same run gave a worst window of 7,775 cycles and a reaction time of 2,937 cycles at the 99th percentile.
    * - peeler area (4,500 cells)
-     - Missed. Yosys alone with the flow's mapping counts 11,585 cells and 2,054 flip-flops for the pipelined peeler, against 5,774 and 732 for the peeler of the second build under the same script. Most of the flip-flops hold entries in flight in the two pipelines. make synth was not run on this design.
+     - Missed. Yosys alone with the flow's mapping counts 11,493 cells and 2,054 flip-flops for the pipelined peeler, against 5,774 and 732 for the peeler of the second build under the same script. Most of the flip-flops hold entries in flight in the two pipelines. make synth was not run on this design.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 

@@ -597,10 +597,11 @@ priority  request
 1         a pass write (toggle or retire clear) from the four-entry write buffer
 2         a claim write
 3         a toggle read of the pass
-4         a vertex-word read of the stream, for a far end or a start point
+4         a vertex-word read of the stream, for a far end or the root of a later run
+5         the vertex-word read of a start point, with its evaluation
 ========  ==============================================================================
 
-The neighbourhood port serves the issue stage, then the start-point check, then the overflow scan. The list's read port serves the pass before the issue queue's refill, and its write port serves the defect-bit rewrite before the append.
+The neighbourhood port serves the issue stage, where search entries go ahead of start points, and then the overflow scan. The list's read port serves the pass before the issue queue's refill, and its write port serves the defect-bit rewrite before the append.
 
 Start points
 ^^^^^^^^^^^^
@@ -650,7 +651,7 @@ budget                                                 400         750
 
 The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
 
-Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,585 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly the entries in flight: the eight-entry pass window (about 470), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
+Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
 
 Checks
 ^^^^^^

@@ -1,10 +1,10 @@
 // Stream and claim window of the peeler's search. Evaluated detectors with
 // grown edges wait in a small FIFO, and the stream turns the head's edges into
 // far ends, one per cycle in direction order, each with a read of its vertex
-// word. A start point takes the same way with no parent. The window keeps the
-// far ends in order from their read to their claim decision, and a claim marks
-// every later far end of the same address, so a read that went out before the
-// claim write still sees the detector as claimed.
+// word. The root of a later run takes the same way with no parent. The window
+// keeps the far ends in order from their read to their claim decision, and a
+// claim marks every later far end of the same address, so a read that went out
+// before the claim write still sees the detector as claimed.
 module mq_peeler_claim (
     clk,
     rst_n,

@@ -60,6 +60,7 @@ module mq_peeler_pass (
   localparam WRITES = 4;
   localparam WRITES_W = 2;
   localparam EDGE_W = MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIR_W;
+  localparam ENTRY_W = 1 + MQ_DIR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W;
 
   // list entry {defect, parent direction, layer, row, slot}
   localparam SLOT_LSB = 0;
@@ -144,7 +145,7 @@ module mq_peeler_pass (
   reg [WINDOW-1:0] written_reg;
   reg [INDEX_W-1:0] index_reg[0:WINDOW-1];
   reg [MQ_VADDR_W-1:0] addr_reg[0:WINDOW-1];
-  reg [SL_W-1:0] entry_reg[0:WINDOW-1];
+  reg [ENTRY_W-1:0] entry_reg[0:WINDOW-1];
   reg [WINDOW_W-1:0] alloc_reg;
   reg [WINDOW_W-1:0] read_ptr_reg;
   reg [WINDOW_W-1:0] head_reg;
@@ -181,6 +182,7 @@ module mq_peeler_pass (
   wire [MQ_ROW_W-1:0] fill_row = list_rdata[ROW_LSB+:MQ_ROW_W];
   wire [MQ_SLOT_W-1:0] fill_slot = list_rdata[SLOT_LSB+:MQ_SLOT_W];
   wire [MQ_VADDR_W-1:0] fill_addr = mq_vaddr_stride(measured, fill_layer, fill_row, fill_slot);
+  wire unused_list_rdata = ^list_rdata[SL_W-1:ENTRY_W];
 
   // Toggle reads, in window order
   wire read_ready = slot_valid_reg[read_ptr_reg] && has_entry_reg[read_ptr_reg] && !read_sent_reg[read_ptr_reg];
@@ -191,7 +193,7 @@ module mq_peeler_pass (
   wire [MQ_UF_W-1:0] word = ra_rdata[word_flight_bank_reg[1]*MQ_UF_W+:MQ_UF_W];
 
   // Entry at the head of the window
-  wire [SL_W-1:0] head_entry = entry_reg[head_reg];
+  wire [ENTRY_W-1:0] head_entry = entry_reg[head_reg];
   wire [MQ_VADDR_W-1:0] head_addr = addr_reg[head_reg];
   wire [INDEX_W-1:0] head_index = index_reg[head_reg];
   wire [MQ_DIR_W-1:0] head_parent_dir = head_entry[PARENT_LSB+:MQ_DIR_W];
@@ -344,7 +346,7 @@ module mq_peeler_pass (
     end
 
     if (list_back) begin
-      entry_reg[fill] <= list_rdata;
+      entry_reg[fill] <= list_rdata[ENTRY_W-1:0];
       addr_reg[fill] <= fill_addr;
       has_entry_reg[fill] <= 1'b1;
       marked_reg[fill] <= fill_waiting || (retire && evict && (evict_addr == fill_addr));
