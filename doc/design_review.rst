@@ -124,7 +124,7 @@ A second reading of the plan found six more cases. Each held for the plan as it 
      - At d = 17 a burst joins 2,000 detectors into one cluster, and the peeler had no memory for its search order within the SRAM budget.
      - serious
      - The peeler borrows the frontier RAM as its search list (512 entries during the peel). A larger cluster is searched again for every chunk of 512 entries, from its last chunk down, with the pass toggles of the chunks already passed kept in the vertex words (:doc:`microarchitecture`, peeler, slow path).
-     - peeler_sl128 (a list of 128 entries, which the larger clusters overflow), peeler_sl512 (one cluster of 4,222 detectors at d = 17, searched in nine chunks), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors at d = 17)
+     - peeler_sl128 (a list of 128 entries, which the larger clusters overflow), peeler_sl512 (one cluster of 4,222 detectors at d = 17, searched in nine chunks), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors at d = 17), top_peel_large_cluster
    * - 20
      - A FIRST header 533 cycles after a final readout, while the last jobs still run. Clearing the one frame and accumulator at the header corrupts the old outcome, and clearing later mixes a short new experiment into the old accumulators.
      - serious
@@ -370,12 +370,12 @@ The second revision (pipelined peel, cheaper passes, area) was read by a reviewe
      - Search list r, a (parent r), b (parent r), c (parent a), defects r and c. The pass emits (c, a), moves the pending-parent register to r at b and writes a's toggle, but a's read went out a cycle earlier and returns the old parity, so (a, r) is lost and r is left odd in an even cluster.
      - serious
      - Every pending-parent write marks the entries of the pass window with the same address, and an entry whose read goes out while such a write waits in the write buffer marks itself. The toggle has a bit of its own in the vertex word, and the boundary flip is a compare of the list index, so no write can overwrite it.
-     - peeler_sl512, peeler_sl128 and peeler_lsx_sl512 (the shape "search list r, a, b, c with parents -, r, r, a and defects r and c" at d = 5 and d = 17, the bench fails unless some toggle and some claim were forwarded to a read in flight, and the checker asserts that every root ends even), every correction against the model. No top-level test builds this cluster.
+     - peeler_sl512, peeler_sl128 and peeler_lsx_sl512 (the shape "search list r, a, b, c with parents -, r, r, a and defects r and c" at d = 5 and d = 17, the bench fails unless some toggle and some claim were forwarded to a read in flight, and the checker asserts that every root ends even), every correction against the model, and top_peel_pending_parent (the same cluster at the top level, both types, with c beside a by a space edge and by a diagonal, the correction (c, a) and (a, r) with no boundary path).
    * - 49
      - Searching one cluster while the previous one's pass runs needs an issue read, an append, a pass read and a parity write on a one-read one-write list RAM, and a 13-bit address with a parent index, a direction and a parity bit does not fit two to a 52-bit row. A second list RAM would take the SRAM over 200 kbit.
      - serious
      - The search issues from a four-entry issue queue in flip-flops that the claim stage fills, and the list takes only the append (or the defect-bit rewrite) and the pass read in a cycle, through a read port of its own during the peel. The entry holds the coordinates, the parent direction and the defect bit (19 bits), and the toggles live in the vertex words. The list keeps all 512 entries, and a larger cluster takes the slow path.
-     - make perf (peel cycles per job and the INFO peeler line with the cluster sizes and the clusters over the list), peeler_sl128 (slow path on the unit bench), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors on the slow path at the top level).
+     - make perf (peel cycles per job and the INFO peeler line with the cluster sizes and the clusters over the list), peeler_sl128 (slow path on the unit bench), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors on the slow path at the top level), top_peel_large_cluster (clusters of more than 1,100 detectors in both types, two of them over the list).
 
 Review of the pipelined peeler
 ------------------------------

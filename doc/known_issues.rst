@@ -79,11 +79,9 @@ Weaknesses
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the peel
-     - top_abort_phases sends its ABORT at delays swept over 2,000 cycles after window 0 became ready, at d = 3, but no test aims an abort into the peeler's search or into its pass, and none checks which phase it hit. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
+     - top_abort_peel_sweep aims aborts into both peels of window 0, but it is a known failure because of the frame reader and stops at its first FRAME_SELECT write, before any abort, so it did not exercise the pipelined peeler. top_abort_phases sends its ABORT at delays swept over 2,000 cycles after window 0 became ready, at d = 3, without aiming at the search or the pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
    * - search frontier of the peeler's slow path
      - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
-   * - finding 47 at the top level
-     - The search list r, a, b, c of design review row 47 is tested on the peeler testbench only. No top-level test builds that cluster.
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
