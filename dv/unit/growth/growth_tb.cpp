@@ -225,6 +225,8 @@ class Driver {
     top_.sl_write = 0;
     top_.sl_index = 0;
     top_.sl_wdata = 0;
+    top_.sl_rd_valid = 0;
+    top_.sl_rd_index = 0;
     top_.dl_valid = 0;
     top_.dl_index = 0;
     top_.rc_valid = 0;
@@ -761,14 +763,15 @@ class Driver {
       last_list_write_ = now_;
       tick();
     }
+    top_.sl_valid = 0;
     top_.sl_write = 0;
     for (size_t entry = 0; entry < index.size(); ++entry) {
-      top_.sl_valid = 1;
-      top_.sl_index = index[entry];
+      top_.sl_rd_valid = 1;
+      top_.sl_rd_index = index[entry];
       list_requests_.push_back({now_ + kListLatency, index[entry], data[entry], 0, 0});
       tick();
     }
-    top_.sl_valid = 0;
+    top_.sl_rd_valid = 0;
     for (int wait = 0; wait < kListLatency + 2; ++wait) tick();
     return !bench_.failed();
   }
