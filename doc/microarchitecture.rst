@@ -728,7 +728,7 @@ Window layer l is FIRST MERGED when l equals ``job_merge_layer``, FIRST SPLIT wh
 
 * the growth issue, from ``p1_layer_reg``,
 * the peel neighbour mask of mq_growth_radius, from ``peel_layer_reg``,
-* the neighbour table fill of mq_peeler_locate, from ``fill_layer``,
+* the direction flags of mq_peeler_front, from the issued detector's layer, and the far ends of mq_peeler_claim's stream, from the streamed detector's layer,
 * the commit filter, from ``edge_layer_reg``.
 
 No RAM is read for a mode. mq_neighbour also takes ``job_measured`` and applies the edge rules of :doc:`decoder`. The detector itself and its space edges need mode(l), DN, DNW and DNE need mode(l - 1), and UP, USW and USE need mode(l) and mode(l + 1). In the M graph the seam is slot (d - 1) / 2 and the last slot is d - 1, and the strip is column d of the M frame and data row d of the O frame. The result gets one more bit, ``merge``, and becomes {exists, boundary, merge, step, far row, far slot}. The added compares sit beside the open-bottom terms, and their timing has not been measured.
