@@ -211,7 +211,7 @@ module mq_peeler (
   wire pass_ce_idle;
   reg [SL_INDEX_W-1:0] pass_base_reg;
 
-  // Start points
+  // Candidates
   wire scan_issue;
   wire [MQ_VADDR_W-1:0] scan_addr;
   wire scan_idle;
@@ -870,7 +870,7 @@ module mq_peeler (
       .ce_idle(pass_ce_idle)
   );
 
-  // Union-find banks: pass write, claim write, pass read, stream read
+  // Union-find banks: pass write, claim write, pass read, stream read, start read
   wire [BANKS-1:0] pass_write_bank = {BANKS{pass_write_valid}} & {pass_write_addr[0], !pass_write_addr[0]};
   wire [BANKS-1:0] claim_bank = {BANKS{claim_write || root_write}} & {claim_write_addr[0], !claim_write_addr[0]};
   assign claim_grant = (claim_bank & pass_write_bank) == {BANKS{1'b0}};
@@ -898,7 +898,7 @@ module mq_peeler (
     end
   endgenerate
 
-  // Neighbourhood port: issue stage, start-point check, overflow scan
+  // Neighbourhood port: issue stage, then overflow scan
   assign nb_valid = front_issue || scan_issue;
   assign nb_addr = front_issue ? issue_addr : scan_addr;
 
