@@ -365,11 +365,21 @@ The second revision of the architecture (pipelined peel, cheaper passes, area) w
      - severity
      - fix
      - covered by
+   * - 47
+     - Search list r, a (parent r), b (parent r), c (parent a), defects r and c. The pass emits (c, a), moves the pending-parent register to r at b and writes a's toggle, but a's read went out a cycle earlier and returns the old parity, so (a, r) is lost and r is left odd in an even cluster.
+     - serious
+     - Every pending-parent write marks the entries of the pass window with the same address, and an entry whose read goes out while such a write waits in the write buffer marks itself. The toggle has a bit of its own in the vertex word, and the boundary flip is a compare of the list index, so no write can overwrite it.
+     - peeler_sl512, peeler_sl128 and peeler_lsx_sl512 (the shape "search list r, a, b, c with parents -, r, r, a and defects r and c" at d = 5 and d = 17, the bench fails unless some toggle and some claim were forwarded to a read in flight, and the checker asserts that every root ends even), every correction against the model, and top_peel_pending_parent (the same cluster at the top level, both types, with c beside a by a space edge and by a diagonal, the correction (c, a) and (a, r) with no boundary path).
    * - 48
      - The slowest job measured before the revision ran 47 passes and 7,634 grow visits. At one visit per cycle that is 7,634 cycles plus sequencing and a peel of at least one cycle per detector, which leaves almost nothing of the 9,061-cycle window for the other job.
      - serious
      - ``make perf`` prints the ten slowest grow phases with their passes, status parts, grow visits, frontier peak and cycles by part, so the worst window can be explained by figures. A pass skips its status part after a pass that stopped no cluster and cleared no flag, and the grow part hands over to the drain as soon as its stream is empty. Visiting fewer detectors per pass or two neighbouring entries per read was not built.
      - ``make perf``, worst window and the slowest grow phases. It measured a worst window of 11,484 cycles, set by the peel, and a slowest grow phase of 1,995 cycles with 9 passes and 509 grow visits (:doc:`microarchitecture`, cycle budgets and area). The window target is still missed (:doc:`known_issues`).
+   * - 49
+     - Searching one cluster while the previous one's pass runs needs an issue read, an append, a pass read and a parity write on a one-read one-write list RAM, and a 13-bit address with a parent index, a direction and a parity bit does not fit two to a 52-bit row. A second list RAM would take the SRAM over 200 kbit.
+     - serious
+     - The search issues from a four-entry issue queue in flip-flops that the claim stage fills, and the list takes only the append (or the defect-bit rewrite) and the pass read in a cycle, through a read port of its own during the peel. The entry holds the coordinates, the parent direction and the defect bit (19 bits), and the toggles live in the vertex words. The list keeps all 512 entries, and a larger cluster takes the slow path.
+     - make perf (peel cycles per job and the INFO peeler line with the cluster sizes and the clusters over the list), peeler_sl128 (slow path on the unit bench), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors on the slow path at the top level), top_peel_large_cluster (clusters of more than 1,100 detectors in both types, two of them over the list).
    * - 51
      - A frame read of 32 data qubits needs their X-graph and Z-graph flips, 64 bits, which takes two APB accesses. A FRAME record sent between the two would give one read from two states of the frame.
      - minor
@@ -420,3 +430,73 @@ The text on skipped status parts and on the grow-to-drain hand-over (:doc:`micro
      - minor
      - The text now says the port has no full signal and gives the cycles in which a neighbourhood read sees a clear.
      - peeler and growth unit tests (radius clears), the radius memory checker
+
+Review of the pipelined peeler
+------------------------------
+
+The organization of the pipelined peeler (:doc:`microarchitecture`, revised units, peeler) was read by a reviewer who had only the requirements and that text, while the RTL was being built. Each finding was checked against the RTL as built. Rows 59 to 64 and 67 describe choices that the text did not state and the RTL already made, and the text now states them. Row 58 stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 58
+     - A fully grown window at d = 17 with its root in layer 19 next to a space boundary. The breadth-first frontier reaches about 620 entries, above the 496 that the slow path's circular list can hold, so the append waits forever and the peel hangs.
+     - serious
+     - None yet. The frontier of a search cannot be stored outside the list within the SRAM budget. The limit is 504 entries, the checker asserts that no append waits on it, and :doc:`known_issues` lists the hang.
+     - peeler_sl512 (a cluster of 4,222 detectors at d = 17 with its root in the middle layer stays below the limit). No test aims at the failing case.
+   * - 59
+     - A cluster of 400 entries followed by two of 2. The second's search ends while the first is still in its pass, a third search starts and overwrites the parity and boundary registers that the second's pass needs, and a fourth cluster can append into the second's entries.
+     - serious as reported, not a fault of the RTL
+     - A cluster whose search has ended stays the current search until its pass starts, and the pass copies the cluster's registers at its start, so no new search starts before the handover. The text now says so.
+     - peeler_sl512 and peeler_sl128 (random windows and d = 17 windows with clusters of every size, correct against the model), make perf.
+   * - 60
+     - A cluster of 600 entries on the slow path and a next cluster B. B's start point is checked after run 0's search, B starts between the runs, and the two searches share registers and the circular list.
+     - serious as reported, not a fault of the RTL
+     - No new cluster starts until the pass of the chunk that holds the root has begun. Start points are evaluated meanwhile with the rule of a first run, so a retired detector reads as claimed. The text now says so.
+     - peeler_sl128 (33 clusters over the list among others), peeler_lsx_sl512 (63 clusters over the list), top_touched_overflow_d17.
+   * - 61
+     - N = 600, entries 88 to 90 the children of entry 40, entry 88 a defect leaf. Run 0's pass ends with entry 40 in the pending-parent register, and the toggle is lost.
+     - serious as reported, not a fault of the RTL
+     - The register keeps its parent and toggle into the next chunk's pass, and no run touches it. A parent whose children straddle two chunks therefore gets one write at most, or none.
+     - peeler_sl128, peeler_lsx_sl512 and the cluster of 4,222 detectors in peeler_sl512, correct against the model.
+   * - 62
+     - N = 600, entry 40 with children 87 and 88, both defect leaves. A toggle written at the end of run 0's chunk and another from run 1's chunk are both taken as 1, so entry 40 is odd and a chain runs to the root.
+     - serious as reported, not a fault of the RTL
+     - With the register kept across chunks (row 61), a parent's toggles meet in the register, and a toggle is written to a vertex word only after the parent's last child, so a word never gets a second toggle.
+     - as row 61
+   * - 63
+     - N = 1,200, odd, defects at entries 200, 700 and 900, first boundary detector at entry 50. If later runs rebuild the parity and boundary registers, run 2 finds even parity and the boundary edge is lost.
+     - serious as reported, not a fault of the RTL
+     - The parity and the boundary registers come from run 0 only. The text now says so.
+     - as row 61
+   * - 64
+     - N = 1,200, first boundary detector at entry 100. Entries 612 and 1,124 share its list index, so a compare of list indices flips them too.
+     - serious as reported, not a fault of the RTL
+     - The compare uses the entry number within the cluster (13 bits). The text now says so.
+     - as row 61
+   * - 65
+     - A pass window of four entries against an entry that is in flight for six cycles runs the pass at two thirds of an entry per cycle.
+     - minor
+     - The window has eight entries, for the seven cycles from the list read to the retire. peeler_sl512 measures 1.07 cycles per cluster detector in the pass.
+     - peeler_sl512 (cycles per cluster detector of the pass)
+   * - 66
+     - The entry with a 9-bit parent index and a toggle bit is 29 bits, not 28.
+     - minor
+     - Text corrected.
+     - none needed
+   * - 67
+     - A claim that waits for its append behind the previous cluster's pass keeps requesting its bank at priority 2, and the pass's toggle read on that bank never wins, so the pass never ends.
+     - serious as reported, not a fault of the RTL
+     - A claim requests its bank only in a cycle in which its append can go too. The text now says so.
+     - peeler_sl512 and peeler_sl128 (appends that wait for the previous pass), make perf.
+   * - 68
+     - A reset during the peel leaves union-find words, claimed words and radius words behind for the next experiment.
+     - minor
+     - A reset ends the peel, and the sweep after every reset initializes the work memories before the first round. The text now says so.
+     - the peeler testbench's peels cut by a reset and run again (17 to 26 per run), and the top-level reset tests.

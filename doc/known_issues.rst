@@ -58,6 +58,10 @@ Targets not yet met or measured
      - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
    * - CI time of about half an hour
      - Not shown. The tests now run side by side, but the only timing was on the shared build machine with four tests at a time and one compile job per build, while other builds kept the load average between 15 and 38 on eight cores. There make test took 1,640 s and make coverage 1,766 s, 1,433 s of it in builds, and with lint, elab and the last .ci/run's formal (about 12 min) and mutants (511 s) the steps add up to about 78 minutes. A .ci/run on a machine of its own, with every core, has not been timed.
+   * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
+     - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. The same run gave a worst window of 7,775 cycles and a reaction time of 2,937 cycles at the 99th percentile.
+   * - peeler area (4,500 cells)
+     - Missed. Yosys alone with the flow's mapping counts 11,493 cells and 2,054 flip-flops for the pipelined peeler, against 5,774 and 732 for the peeler of the second build under the same script. Most of the flip-flops hold entries in flight in the two pipelines. make synth was not run on this design.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -80,8 +84,14 @@ Weaknesses
      - A union lane that locks one root union after union keeps the lock, and a union of the other lane on that root waits until the run ends.
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
-   * - abort during the walk
-     - No test times an abort into the peeler's walk. The wait for ``rc_idle`` before peel_done is checked by the peeler testbench and by assertions only.
+   * - abort during the peel
+     - top_abort_peel_sweep aims aborts into both peels of window 0, but it is a known failure because of the frame reader and stops at its first FRAME_SELECT write, before any abort, so it did not exercise the pipelined peeler. top_abort_phases sends its ABORT at delays swept over 2,000 cycles after window 0 became ready, at d = 3, without aiming at the search or the pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
+   * - search frontier of the peeler's slow path
+     - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
+   * - peeler slow path cost
+     - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
+   * - timing of the peeler
+     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address.
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time

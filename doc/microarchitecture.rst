@@ -138,7 +138,7 @@ Pass rule. A pass adds s to the radius of every detector of a growing cluster th
 Peeler access
 ~~~~~~~~~~~~~
 
-The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list (fixed latency of two cycles): ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata`` then ``sl_rvalid``, ``sl_rdata``. The peeler keeps per detector its parent direction and parity in the vertex words through the raw access port of mq_union_find, and the weights come from the weight table read port.
+The growth engine gives the peeler two ports while the peel phase runs. Neighbourhood read (fixed latency of three cycles, one request per cycle): ``nb_valid``, ``nb_addr`` in, then ``nb_rvalid``, ``nb_self`` (radius, erased, defect, active flag) and ``nb_radius [10 * 4]`` with ``nb_erased [10]``, the far ends of directions 0 to 9 (zero where a direction has no detector). At the open bottom, ``nb_erased`` also carries the erased bit of the layer-0 detector behind each DN, DNW and DNE boundary edge of a layer-1 detector, because that bit sets the edge's weight. The growth lanes read the same far word for the same reason. ``nb_radius`` stays zero there. Search list: writes on ``sl_valid``, ``sl_write``, ``sl_index``, ``sl_wdata``, and reads on ``sl_rd_valid``, ``sl_rd_index``, answered two cycles later on ``sl_rvalid``, ``sl_rdata``, so a write and a read can share a cycle. The peeler claims detectors and keeps parity toggles in the vertex words through the raw access ports of mq_union_find, and the weights come from the weight table read port.
 
 Peeler to window manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -173,7 +173,8 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
                        (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
                        mq_growth_locate, mq_cluster_tracker
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
-peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
+peeler                 mq_peeler, mq_peeler_scan, mq_peeler_convert, mq_peeler_front, mq_peeler_claim,
+                       mq_peeler_pass
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
 ingress                mq_ingress, mq_ingress_merge (lsx build)
 =====================  ==========================================================================
@@ -184,7 +185,7 @@ A few choices made while building differ from the text above.
 * The frontier holds the active detectors of growing clusters, and the dormant list the active detectors of clusters that do not grow (see "Revised units").
 * The radius word is {active flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
-* The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order. An odd cluster counts its boundary detector as one more defect, so the same walk emits the boundary path, and the walk clears each detector as it leaves it (see "Revised units").
+* The peeler keeps the breadth-first tree of a cluster in the search list and peels it in reverse list order (see "Revised units").
 * Each union lane keeps two unions in flight and completes them in order (see "Revised units"), and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
@@ -532,65 +533,164 @@ The radius ports now have two locates, one for the neighbourhood reads of the pe
 Peeler
 ~~~~~~
 
-The peeler now starts its searches from the load's defect list instead of scanning the window, and it retires every detector of a cluster as its walk leaves it. A job's peel is a sequence of clusters. For each one we take a start point, search the cluster breadth-first, walk the search tree once in post-order to emit the correction, and clear each detector on the way out. The next start point is only checked after the last clear of the previous cluster has been issued.
+The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables, no parent cache and no tree walk.
 
-Start points. The peeler reads the defect list at indices 0 to ``dl_count - 1`` in order, ahead of the search, into a small candidate FIFO. When a candidate is taken, we read its neighbourhood and look at ``nb_self``. A search starts only if the defect bit is set. This skips erased detectors that are not defects, and it skips a defect whose radius word was cleared because an earlier cluster contained it. Because the list is in address order, the first defect of every cluster is the one with the lowest address, as :doc:`decoder` requires. A candidate that starts no search takes the next candidate in the cycle its answer arrives, so a run of rejected candidates costs three cycles each.
+Search list
+^^^^^^^^^^^
 
-Search. The breadth-first search order is unchanged. The tree is kept in the vertex words, the search frontier in the search list, and a full list falls back to the level walks. The search now keeps the parity of the defects it has met, from the defect bit of each detector's neighbourhood read, and it remembers the first boundary detector and its lowest boundary direction as before.
+The search list is the growth engine's frontier RAM, which is idle during the peel: 256 rows of two entries, one read and one write port, two cycles of read latency and a write mask per entry. An entry is 26 bits wide in the mem build and 24 in the lsx build, and holds:
 
-The root is searched straight after its start-point check and never enters the queue. While a detector is issued, the next queue entry is read, and its neighbourhood, coordinate and weight reads start as soon as the current detector has evaluated its own answers. The probe reads the far end of each grown edge in direction order, and a far end that comes back unmarked is claimed in the cycle its word arrives. The claim write goes on the other bank's port, and a probe read for the same bank waits one cycle. A child claimed while the queue is empty and no queue entry is prefetched is the next detector in search order anyway, so it skips the queue, and its reads start at once with the coordinates from the neighbour table.
+================  ==========  ===============================================================
+field             bits        content
+================  ==========  ===============================================================
+slot              MQ_SLOT_W   the detector's coordinates, so the pass emits edges without an
+row               MQ_ROW_W    address conversion (the address follows from mq_vaddr_stride)
+layer             MQ_LAYER_W
+parent direction  4           direction from the detector to its search parent, 15 at the root
+defect            1           the detector's defect bit, its parity before the pass
+================  ==========  ===============================================================
 
-The neighbour table has two register sets. Once the prefetched detector's coordinates are known, we fill its table into the spare set while the current detector is still probing, and the two sets swap when the prefetched detector is issued. The search also no longer waits for a detector's own vertex word. Only the probes and the close write need its parent direction, and the word arrives at the latest in the first probe cycle, where the parent is masked out of the probes as the word comes in. A prefetched detector whose answers are all in therefore goes from issue to evaluation in the next cycle. Take a detector x whose parent lies in direction 2 and whose grown edges are 2 and 5. It is evaluated with both edges in its probe mask, its word arrives in the first probe cycle with direction 2, and that cycle already probes direction 5.
+That is 19 bits in both builds. The pass keeps its parity toggles in the vertex words (below), so an entry needs no parent index. With a 9-bit parent index and a toggle bit the entry would take 29 bits, which fits neither the 26 bits of the mem build nor the 24 of the lsx build.
 
-Geometry. A neighbour table set holds the detector's own layer, row, slot and window address, and for each direction the existence and boundary flags. Far ends are not stored. A far end's address is the detector's address plus a fixed step that depends only on the direction and the parity of the row (mq_far_offset), so the probe adds that step where it needs an address. The walk does not add it on the way out, because its addresses go in the same cycle to the union-find RAMs and to the address conversion in front of the radius memory. It keeps two registered addresses instead, the parent of the detector it stands on and that detector's next child. The parent is the detector the walk came down from, comes back from the parent cache on a cached return, and is formed in ST_NEXT from the parent direction after an uncached one. The next child is formed when the detector's own word arrives (the sum then ends in a register), or in ST_LEAVE from the cache when the walk returns to a cached parent. The search needs a far end's coordinates only for a claimed child that skips the queue, and the walk only for the detector it moves to, so a single step unit in mq_peeler_locate derives them from the selected set's coordinates and one direction. The selected set always belongs to the detector the walk stands on, which lets the walk keep addresses only and take the coordinates of an emitted edge from the table. A walk enters at the root with the coordinates the search registered when it closed the root.
+The list has 512 entries, the whole RAM. There is no second RAM for it, because the SRAM total is at 198.7 of 200 kbit. Entry i of a cluster sits at index (base + i) mod 512, where base is the index after the previous cluster's last entry.
 
-Probe address. The detector's own word comes straight from a union-find RAM and can arrive in the first probe cycle, where its parent direction removes one bit from the probe mask. To keep that answer out of the address arithmetic, we form the far addresses of the lowest and the second-lowest direction left in the mask from registers, and the arriving word only chooses between them (the second when the first is the parent). A claim takes the child's address from the tag of its probe read, and inner and boundary edges share one growth test per direction, with the far radius taken as zero on a boundary edge.
+Vertex words
+^^^^^^^^^^^^
 
-Address conversion. The layer is the address divided by MQ_VPL, and the row is the remainder divided by MQ_SLOTS. We shift out the power of two in each divisor and multiply by the smallest rounded-up reciprocal that is exact for every address in the window. At D_MAX = 17 the layer is the address shifted right by 4, times 57, shifted right by 9 (MQ_VPL is 144 = 16 x 9), and the row needs no product, because MQ_SLOTS is 8. The products are short enough for the conversion to take two cycles instead of three. The first registers the layer product, and the second forms the layer, the remainder, the row and the slot, which at D_MAX = 17 costs two 8-bit carry chains.
+During the peel the peeler owns the vertex words of the detectors it reaches, through the raw ports of the two union-find banks. After the grow phase every cluster detector holds a nonzero union-find word: a root has a size of at least one, and a child has bit 15 set and a parent address below bit 13. Bits 15:14 are therefore never 2'b11 in a union-find word. The peeler uses three kinds of word:
 
-A prefetched entry that comes back from the search list while the current detector evaluates or probes starts its reads in the same cycle, and its neighbour table starts in the cycle its coordinates are ready. The close write of a detector goes out together with its last probe answer, with the child that answer claims already in the child mask. The one exception is a claim in the same bank as the detector, because the claim write needs that bank's port, and then the close takes a cycle of its own.
+==============================  ====================================================================
+word                            meaning
+==============================  ====================================================================
+nonzero, bits 15:14 not 2'b11   union-find word from the grow phase, the detector is not claimed
+0                               claimed by the search, or retired
+{2'b11, T, E, 12'b0}            claimed with parity toggle T (bit 13) in search run E (bit 12), used
+                                by the pass and by the slow path
+==============================  ====================================================================
 
-Every answer is registered as it arrives, so a wait ends in the cycle of its last answer. The walk takes the defect bit straight from the arriving neighbourhood answer, and it leaves a detector without children in the cycle after entering it.
+A claim writes 0, so a claimed detector stays claimed until the growth engine's clear phase, whatever the pass does to it. This makes the check of a start point safe against the retire clears of the pass (see Start points).
 
-Parity fix-up and walk. If the cluster is odd, the walk counts the remembered boundary detector's defect bit as flipped. Every subtree then holds an even number of defects except those on the path from the boundary detector to the root, so the usual post-order rule (emit the edge to the parent of every subtree with odd parity) emits the tree edges and the boundary path together, and the root ends even. The boundary edge itself is emitted from registers after the root. This gives the same sum modulo two as :doc:`decoder`, and nothing is read after it has been cleared.
+Search pipeline
+^^^^^^^^^^^^^^^
 
-Take a lone defect a that grew into a, b, c with a grown boundary edge at c. The search from a meets b and then c, counts one defect and remembers c. The walk enters a, b and c, with c counted as a defect. Leaving c emits (c, b), and leaving b emits (b, a) because the subtree {b, c} is odd. The subtree of a is even, so nothing more is emitted from the tree, and the boundary edge of c follows.
+=========  =====  ===============================================================================
+stage      cycle  work
+=========  =====  ===============================================================================
+issue      0      pop the issue queue, form the address, request the neighbourhood read
+weights    1      request the weight word, and form the existence, boundary and far-erased flags of
+                  the ten directions with mq_neighbour_modes
+wait       2
+answers    3      register the neighbourhood and weight answers
+evaluate   4      find the grown edges and grown boundary edges, rewrite the entry's defect bit,
+                  note the first boundary detector and the cluster parity, and queue the detector
+                  for the stream if it has a grown edge other than the one to its parent
+stream     5 on   one far end per cycle, in direction order: address by mq_far_offset_stride,
+                  coordinates by mq_neighbour_modes, and a read of its vertex word
+claim      +2     one far end per cycle, in stream order: an unclaimed far end gets a claim write,
+                  an append and a place in the issue queue
+=========  =====  ===============================================================================
 
-Clearing. A detector is retired when the walk leaves it, which is its last use. The peeler writes its vertex word to zero on the raw port of its bank and sends its address on ``rc_addr``, which zeroes its radius word. The root is retired last. After peel_done the growth engine's clear only restores what no cluster contained.
+The issue queue holds four entries in flip-flops. A claim goes straight into it while it has room and no appended entry waits in the list. Otherwise the claim only appends, and the queue is refilled from the list in order, in cycles in which the pass does not read the list. The list RAM thus takes one append and one read per cycle, and the search never needs a list read to issue a detector that was claimed while the queue had room.
 
-Both banks. Each union-find bank (address bit 0) has its own raw port, and every read is tagged with its bank. The walk reads the next detector's vertex word, and starts its neighbourhood read and its neighbour table, in the cycle that moves to it. When the walk leaves a detector it reads the parent's word at once. The clear of the detector goes out in the same cycle on the other bank, or one cycle later when both sit in the same bank, because the walk then only waits for its reads. The peeler never has more than one read in a cycle.
+A far end's defect bit is not known when it is claimed, because only its own neighbourhood read returns it. The append writes the bit as 0, and the evaluate stage rewrites the whole entry with the bit set for a defect. The rewrite goes out in the next cycle and has priority over appends on the write port, so a claim waits a cycle when the two meet.
 
-Parent cache. When the peel walk moves down, it fills the child's neighbour table into the spare set and swaps, so the parent's table stays in the other set, and it keeps the parent's parent direction, child mask and saved parity in registers. If the child is left without the walk having gone further down, which is the case for every leaf, the walk swaps the tables back and restores the parent from those registers. It then reads nothing, the clear goes out at once, and the next child can be entered in the following cycle. Take a root r with leaf children a and b. The walk enters a, leaves it and enters b without reading r again. A detector that had children of its own is left through the parent read as before, because its children replaced the cached parent. A cached parent with no child left is itself left in the next cycle. The level walks of the fallback search do not use the cache.
+The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-Going down. The peel walk enters the first child of a detector in the cycle its own answers are complete. The detector's parity write then goes on the other bank's port, so when the child sits in the same bank as a non-root detector, the walk goes down one cycle later from ST_NEXT instead.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it), so a waiting claim never keeps a bank from the pass.
 
-Peel cycles. The overlaps above were added one at a time. The table gives the mean peel cycles per window of ``dv/unit/peeler/run.sh 512`` (d = 17, 70 defects and 366 cluster detectors a window) after each of them.
+Pass pipeline
+^^^^^^^^^^^^^
 
-==========================================================  ===========
-peeler                                                      cycles
-==========================================================  ===========
-one detector at a time in the search and the walk           6,141.8
-second neighbour table set, own word not waited for         6,039.8
-prefetch in its arrival cycle, close with the last answer   5,861.7
-neighbour table started with the coordinates                5,601.0
-parent cache                                                5,191.2
-cached parent left at once                                  5,089.8
-next candidate taken at once                                5,051.8
-going down on entry                                         4,976.0
-two-cycle address conversion                                4,763.9
-==========================================================  ===========
+=============  =====  ==========================================================================
+stage          cycle  work
+=============  =====  ==========================================================================
+read           0      list read of the cluster's entries from the last down to the first
+entry          2      the entry arrives and its address is formed
+toggle read    3      read of the detector's vertex word on its bank
+answer         5      parity, edge to the parent, pending-parent register, retire
+=============  =====  ==========================================================================
 
-In ``make perf`` the peel went from 2,383.7 to 1,952.5 cycles per job on average, and from 8,555 to 6,888 at the 99th percentile. That is still well above the peel budget. Most of the remaining search time is the chain from the search list read through the coordinate conversion to the neighbour table and weight answers of the next detector (about seven cycles with the two-cycle conversion), and most of the walk time is the three-cycle neighbourhood read of every detector entered.
+An entry's parity is its defect bit, XOR its toggle T, XOR 1 if its entry number within the cluster is that of the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. If that parent already sits in the pass window, the toggle goes to its entry as a mark and is not written at all. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
 
-The revision for area (the geometry, probe address, address conversion and overflow scan above) left the peel faster, mainly through the two-cycle conversion. ``make perf PERF_ARGS="--total-rounds 1000"`` measured 1,727.1 cycles of peel per job before it and 1,659.8 after it, and 2,828 and 2,704 at the 99th percentile.
+A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all; it is a compare of the entry's index in the answer stage.
 
-Overflow. If the touched list overflowed during the load (``dl_overflow``), the defect list is incomplete. That job's candidates then come from the scan unit, which reads the neighbourhood of every address of the window's layers in order, in the cycles the search leaves free, and queues the defects. Below D_MAX these addresses include rows and slots that hold no detector. Their radius words are zero, so they start no search. A single address counter is cheaper than counting layers, rows and slots, and we accept the longer scan (2.4 times as many reads at d = 11 in the mem build, none more at d = 17). The check of ``nb_self``, the search, the walk and the clearing are the same in both cases.
+Take the list r, a, b, c with parents -, r, r, a and defects b and c. The pass reads c, b, a and r in consecutive cycles. c is odd, emits (c, a) and puts a into the register. b is odd and emits (b, r), so the register writes a's toggle and takes r. The read of a went out a cycle before that write and returns 0, but the write marks a's entry, so a is odd and emits (a, r). That toggles r in the register back to 0, and r ends even. With defects r and c instead, a takes its toggle from the register, emits (a, r), and r ends even with T = 1.
 
-The scan holds while the clears that the peeler has counted as waiting for a cycle without a neighbourhood read are not zero. The growth engine now writes every clear in the cycle after ``rc_valid`` (see `Radius memory and lanes`_), so this hold is only conservative.
+Each entry is retired in its answer stage: its address goes out on ``rc_addr``, and its vertex word is written to 0 if the answer was nonzero or the entry was marked. In the first search run a claimed word is 0 and only toggled detectors need the write. The root is the last entry of the cluster. If the cluster is odd, retiring it also emits the remembered boundary edge from the registers. The root's parity is then even, and the checker asserts it.
 
-End of the peel. The peeler raises peel_done only once ``rc_idle`` is high, which means the last radius clear has been written. This mattered while a clear read its row and wrote the whole row back three cycles later, because a row write of the clear phase in between would have been undone. Take the last cluster with root r and an erased detector e outside every cluster in the same row. If the clear phase had zeroed the row of e while rc(r) was in flight, the write-back of rc(r) would have restored the erased bit of e, and the next job would have seen weight 0 on the edges of e. A clear is now a masked write of one entry, so this cannot happen any more, and the wait is kept. An abort does not cut the peel short, because the window manager waits for peel_done before it starts any clear. The bound checker asserts that peel_done comes with ``rc_idle``, and a second checker on mq_growth keeps a copy of every radius row and asserts that each one is zero when a load starts.
+Edges go into a four-entry correction FIFO in front of ``ce_*``. The answer stage waits while the FIFO is full or the write buffer has fewer than two free entries, and the read stage issues only while the pass window of eight entries has room. An entry stays in the window for seven cycles from its list read to its retire, so eight entries keep the pass at one entry per cycle.
 
-The wait costs one or two cycles a job (``make perf``: 2,383.7 cycles of peel per job against 2,382.8 without it).
+Ports and priorities
+^^^^^^^^^^^^^^^^^^^^
+
+Each union-find bank takes one access per cycle. Requests for a bank are served in this order, and a request that loses waits in its stage:
+
+========  ==============================================================================
+priority  request
+========  ==============================================================================
+1         a pass write (toggle or retire clear) from the four-entry write buffer
+2         a claim write
+3         a toggle read of the pass
+4         a vertex-word read of the stream, for a far end or the root of a later run
+5         the vertex-word read of a start point, with its evaluation
+========  ==============================================================================
+
+The neighbourhood port serves the issue stage, where search entries go ahead of start points, and then the overflow scan. The list's read port serves the pass before the issue queue's refill, and its write port serves the defect-bit rewrite before the append.
+
+Start points
+^^^^^^^^^^^^
+
+Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. A candidate's address is converted to coordinates in two cycles, and the front then evaluates it like any detector, in a cycle in which the issue queue is empty, together with a read of its vertex word at the lowest priority. A defect goes into the two-entry start FIFO with its grown edges and its lowest grown boundary direction, and it is marked claimed if its word was claimed (0 or 2'b11 in bits 15:14) or if a claim of the same address came after the read. While it waits, every claim of its address marks it too. A marked head is dropped at once. When no search is running, an unmarked head becomes the root of a new cluster: it gets a claim write and the append of entry 0 with its defect bit set, and its grown edges go straight to the stream, so a cluster starts without a read or an issue of its own. The evaluation of the next start points thus overlaps the search of the current cluster and the pass of the cluster before.
+
+An early evaluation stays valid, because the only radius words that change during the peel are those of retired detectors, and an edge to a detector of another cluster is not grown before or after its retire. A candidate whose cluster has been retired fails the defect check, and one whose cluster is still being searched or passed has a claimed vertex word or gets marked. Because claimed words stay claimed, no order between the retire clears and the reads of a start point can make a claimed detector look free.
+
+A cluster whose search has ended stays the current search until its pass starts, and the pass copies the cluster's base, size, parity and boundary registers when it starts. At most one searched cluster waits for the pass, and a new search starts only after it has handed over. A new cluster's entries follow the previous cluster's. If its search reaches the entry where the cluster in its pass begins, the append waits until that pass has ended.
+
+Slow path
+^^^^^^^^^
+
+A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
+
+No new cluster starts until the pass of the chunk that holds the root has begun. Start points are still evaluated meanwhile, with the rule of a first run, so a retired detector (word 0) reads as claimed. The parity and the boundary registers come from run 0 only, and later runs leave them alone.
+
+Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
+
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs a d = 17 window in which one defect of the middle layer grows into a cluster of 4,222 detectors, with the full list, and no append waited there. This does not hold for every cluster. A review of this text counted a frontier of up to about 620 entries for a fully grown window at d = 17 with its root in the middle layers next to a space boundary, and such a search stops, so the peel hangs (:doc:`known_issues`).
+
+Abort and reset
+^^^^^^^^^^^^^^^
+
+An abort does not cut the peel short. The commit filter drops every edge of the aborted job at once, and the window manager waits for ``peel_done`` before it starts the job's clear. Running the peel to its end keeps every retire clear, so no radius or vertex word of the aborted job survives into the next experiment. A reset ends the peel at once, and the sweep that follows every reset (see Initialization) clears the work memories before the first round is accepted.
+
+End of the peel
+^^^^^^^^^^^^^^^
+
+``peel_done`` rises once the candidates are exhausted, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high.
+
+Cycles and area
+^^^^^^^^^^^^^^^
+
+On the peeler testbench (``dv/unit/peeler/run.sh 512``, sixteen d = 17 windows of 70 defects and 366.2 cluster detectors each) a window's peel takes 1,397.6 cycles, 3.8 per cluster detector, where the peeler of the second build took 4,763.9, or 13.0. A least-squares line through every cluster's cycles against its size gives 2.64 cycles per cluster detector and 9.5 per cluster for the search, from the root's claim to the end of its search, and 1.07 cycles per cluster detector and 7.9 per cluster for the pass. The search streams one far end per cycle, and a detector has about 2.6 of them, because every grown edge other than the one to its parent is read. The cycles per cluster are mostly the latency of a breadth-first level, about nine cycles from a claim through the issue queue, the issue stage, the evaluation and the stream to the next claim.
+
+``make perf`` measured the peel per job as follows. The second attempt is the start points evaluated ahead in the front.
+
+=====================================================  ==========  ====================
+peeler                                                 mean        99th percentile
+=====================================================  ==========  ====================
+second build, one detector at a time                   1,744       2,798
+pipelines, start point read through the stream         1,061.4     1,496
+start points evaluated ahead, start FIFO               661.2       994
+budget                                                 400         750
+=====================================================  ==========  ====================
+
+The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
+
+Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
+
+Checks
+^^^^^^
+
+The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``.
 
 =============================  =========  ==============================================================
 port                           direction  meaning
@@ -601,6 +701,8 @@ port                           direction  meaning
 ``rc_valid``, ``rc_addr``      out        clear the whole radius word of this detector
 ``rc_idle``                    in         no radius clear is queued or waiting for its write-back
 ``ra_*[b]``                    out / in   raw access of union-find bank b, request address bit 0 = b
+``sl_*``                       out / in   search list, one read or one write per request, index of an
+                                          entry, two cycles of read latency
 =============================  =========  ==============================================================
 
 Two-patch mode
@@ -660,7 +762,7 @@ Window layer l is FIRST MERGED when l equals ``job_merge_layer``, FIRST SPLIT wh
 
 * the growth issue, from ``p1_layer_reg``,
 * the peel neighbour mask of mq_growth_radius, from ``peel_layer_reg``,
-* the neighbour table fill of mq_peeler_locate, from ``fill_layer``,
+* the direction flags of mq_peeler_front, from the issued detector's layer, and the far ends of mq_peeler_claim's stream, from the streamed detector's layer,
 * the commit filter, from ``edge_layer_reg``.
 
 No RAM is read for a mode. mq_neighbour also takes ``job_measured`` and applies the edge rules of :doc:`decoder`. The detector itself and its space edges need mode(l), DN, DNW and DNE need mode(l - 1), and UP, USW and USE need mode(l) and mode(l + 1). In the M graph the seam is slot (d - 1) / 2 and the last slot is d - 1, and the strip is column d of the M frame and data row d of the O frame. The result gets one more bit, ``merge``, and becomes {exists, boundary, merge, step, far row, far slot}. The added compares sit beside the open-bottom terms, and their timing has not been measured.

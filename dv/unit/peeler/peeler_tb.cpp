@@ -37,7 +37,7 @@ constexpr int kClearFlight = 3;
 
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
-constexpr int kShortList = 16;
+constexpr int kShortList = 128;
 constexpr int kTimingJobs = 12;
 constexpr int kOverflowTimingJobs = 4;
 constexpr int kScanClusterSize = 40;
@@ -211,7 +211,8 @@ enum class Shape {
   kOpenTopPath,
   kPairAfterClear,
   kClusterDuringScan,
-  kLastRootErasedRow
+  kLastRootErasedRow,
+  kToggleInFlight
 };
 
 const char* shape_name(Shape shape) {
@@ -220,7 +221,38 @@ const char* shape_name(Shape shape) {
     case Shape::kOpenTopPath: return "lone defect to the open top";
     case Shape::kPairAfterClear: return "pair met again after its clear";
     case Shape::kLastRootErasedRow: return "last root shares its radius row with a free erased detector";
+    case Shape::kToggleInFlight: return "search list r, a, b, c with parents -, r, r, a and defects r and c";
     default: return "cluster cleared while the overflow scan runs";
+  }
+}
+
+// Breadth-first search over the model's grown edges from one detector, in
+// direction order, as the specification gives it: the detectors in search
+// order and the search index of each one's parent (-1 at the root).
+void search_order(const Job& job, int root, std::vector<int>& order, std::vector<int>& parent) {
+  const mq::Window& window = job.window;
+  const mq::Geometry geometry = mq::window_geometry(window);
+  const std::set<mq::Edge> grown(job.expected.grown.begin(), job.expected.grown.end());
+  std::vector<int> index(job.detectors(), -1);
+  order.assign(1, root);
+  parent.assign(1, -1);
+  index[root] = 0;
+  for (size_t next = 0; next < order.size(); ++next) {
+    const int x = order[next];
+    const int l = x / geometry.per_layer;
+    const int u = x % geometry.per_layer / geometry.slots;
+    const int s = x % geometry.slots;
+    for (int dir = 0; dir < mq::kDirections; ++dir) {
+      int fl, fu, fs;
+      bool boundary;
+      if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary) || boundary) continue;
+      if (!grown.count(mq::canonical(window, mq::Edge{l, u, s, dir, false}))) continue;
+      const int y = geometry.address(fl, fu, fs);
+      if (index[y] >= 0) continue;
+      index[y] = static_cast<int>(order.size());
+      order.push_back(y);
+      parent.push_back(static_cast<int>(next));
+    }
   }
 }
 
@@ -254,6 +286,19 @@ bool has_shape(const Job& job, Shape shape) {
           x / geometry.slots == last / geometry.slots)
         return true;
     return false;
+  }
+  // The pass reads c, b, a and r, and a's toggle from c must reach a, which
+  // makes a odd, so (c, a) and (a, r) are in the correction.
+  if (shape == Shape::kToggleInFlight) {
+    const auto& events = job.window.events;
+    const int root = static_cast<int>(std::find(events.begin(), events.end(), 1) - events.begin());
+    if (root >= job.detectors()) return false;
+    std::vector<int> order;
+    std::vector<int> parent;
+    search_order(job, root, order, parent);
+    if (order.size() != 4 || parent != std::vector<int>{-1, 0, 0, 1}) return false;
+    if (std::count(events.begin(), events.end(), 1) != 2 || !events[order[3]]) return false;
+    return inner == 2 && space_boundary == 0 && time_boundary == 0;
   }
   if (shape == Shape::kClusterDuringScan) {
     const std::vector<int> cluster = clusters_of(job);
@@ -315,7 +360,31 @@ Job directed_job(Bench<Vpeeler_tb>& bench, int number, int distance, Shape shape
       for (auto& cls : type)
         for (auto& kind : cls)
           for (auto& row : kind)
-            for (uint8_t& entry : row) entry = static_cast<uint8_t>(any_weight(random));
+            for (uint8_t& entry : row)
+              entry = static_cast<uint8_t>(shape == Shape::kToggleInFlight ? 15 : any_weight(random));
+
+    // Defects r and c with the erased a between them and an erased b next
+    // to r, so the first step grows exactly r-a, r-b and a-c.
+    if (shape == Shape::kToggleInFlight) {
+      const mq::Geometry geometry = mq::window_geometry(window);
+      std::fill(window.events.begin(), window.events.end(), 0);
+      const int r = static_cast<int>(random() % job.detectors());
+      const int l = r / geometry.per_layer;
+      const int u = r % geometry.per_layer / geometry.slots;
+      const int sl = r % geometry.slots;
+      const int first = static_cast<int>(random() % mq::kDirections);
+      const int second = static_cast<int>(random() % mq::kDirections);
+      const int onward = static_cast<int>(random() % mq::kDirections);
+      int al, au, as, bl, bu, bs, cl, cu, cs;
+      bool boundary_a, boundary_b, boundary_c;
+      if (!mq::neighbour(window, l, u, sl, first, al, au, as, boundary_a) || boundary_a) continue;
+      if (!mq::neighbour(window, l, u, sl, second, bl, bu, bs, boundary_b) || boundary_b) continue;
+      if (!mq::neighbour(window, al, au, as, onward, cl, cu, cs, boundary_c) || boundary_c) continue;
+      window.events[r] = 1;
+      window.events[geometry.address(cl, cu, cs)] = 1;
+      window.erasures[geometry.address(al, au, as)] = 1;
+      window.erasures[geometry.address(bl, bu, bs)] = 1;
+    }
     job.weight_mode = std::string("random, ") + shape_name(shape);
     job.ready_rate = 0.8;
     job.expected = mq::decode_window(job.window, job.weights);
@@ -370,26 +439,25 @@ Job timing_job(std::mt19937_64& random, int number, bool overflow) {
 // Space-boundary edges at weight 15 and every other edge at 0, so one defect in
 // the middle layer spreads a hop per step and takes in the whole closed window
 // before any of its detectors reaches the boundary.
-Job fully_grown_job(int number) {
-  constexpr int kDistance = 7;
+Job fully_grown_job(int number, int distance) {
   Job job;
   job.number = number;
   mq::Window& window = job.window;
-  window.d = kDistance;
+  window.d = distance;
   window.type = 0;
-  window.layers = 2 * kDistance;
+  window.layers = 2 * distance;
   window.top_open = false;
   window.events.assign(job.detectors(), 0);
   window.erasures.assign(job.detectors(), 0);
-  const mq::Geometry geometry(kDistance);
-  window.events[geometry.address(kDistance, kDistance / 2, 1)] = 1;
+  const mq::Geometry geometry(distance);
+  window.events[geometry.address(distance, distance / 2, 1)] = 1;
 
   std::memset(job.weights.w, 0, sizeof job.weights.w);
   for (auto& type : job.weights.w)
     for (auto& cls : type)
-      for (int a = 0; a < kDistance; ++a) {
+      for (int a = 0; a < distance; ++a) {
         cls[mq::kKindSpace][a][0] = 15;
-        cls[mq::kKindSpace][a][kDistance - 1] = 15;
+        cls[mq::kKindSpace][a][distance - 1] = 15;
       }
   job.weight_mode = "space boundary 15, others 0";
   job.ready_rate = 0.5;
@@ -478,7 +546,6 @@ class Memories {
     // forced overflow cuts the list short, as a burst of joins would.
     radius_words_.assign(count, 0);
     retired_.assign(count, 0);
-    std::fill(vertex_cleared_.begin(), vertex_cleared_.end(), 0);
     defect_list_.clear();
     for (int x = 0; x < count; ++x) {
       radius_words_[x] = static_cast<uint8_t>(radius_word(x));
@@ -621,9 +688,11 @@ class Memories {
     return word;
   }
 
-  bool erased_now(int x) const { return radius_words_[x] >> 4 & 1; }
   std::vector<uint16_t>& vertex_words() { return vertex_words_; }
-  std::vector<uint8_t>& vertex_cleared() { return vertex_cleared_; }
+  bool retired(int address) const {
+    const int x = dense(address);
+    return x >= 0 && retired_[x];
+  }
   std::vector<uint32_t>& list() { return list_; }
   const std::vector<int>& defect_list() const { return defect_list_; }
   int list_count() const { return list_count_; }
@@ -634,7 +703,6 @@ class Memories {
   const Job* job_ = nullptr;
   std::vector<uint8_t> member_;
   std::vector<uint16_t> vertex_words_;
-  std::vector<uint8_t> vertex_cleared_ = std::vector<uint8_t>(kVertices, 0);
   std::vector<uint32_t> list_;
   std::vector<uint8_t> radius_words_;
   std::vector<uint8_t> retired_;
@@ -642,6 +710,22 @@ class Memories {
   int list_count_ = 0;
   bool list_overflow_ = false;
   mutable std::mt19937_64 junk_{0x5eed3};
+};
+
+// Least-squares line through (cluster size, cycles): cycles per detector and
+// cycles per cluster
+struct Fit {
+  double n = 0, sx = 0, sy = 0, sxx = 0, sxy = 0;
+  void add(double x, double y) {
+    n += 1;
+    sx += x;
+    sy += y;
+    sxx += x * x;
+    sxy += x * y;
+  }
+  void clear() { *this = Fit{}; }
+  double slope() const { return (n * sxy - sx * sy) / (n * sxx - sx * sx); }
+  double intercept() const { return (sy - slope() * sx) / n; }
 };
 
 // A read answer due at a given clock edge
@@ -664,6 +748,8 @@ class Driver {
     for (auto& answers : raw_answers_) answers.clear();
     list_answers_.clear();
     defect_answers_.clear();
+    pass_sizes_.clear();
+    pass_size_ = 0;
     clear_queue_ = 0;
     clear_flight_ = 0;
     clear_hold_ = 0;
@@ -744,7 +830,25 @@ class Driver {
         fallback = top.peel_fallback;
       }
 
-      if (top.parent_cache_used) ++cache_moves_;
+      // Cycles of each cluster's search and pass against its size, for the
+      // clusters that fit the list
+      if (top.cluster_start) search_from_ = bench_.cycle();
+      if (top.search_end) {
+        if (!top.slow_cluster)
+          search_fit_.add(top.search_entries, static_cast<double>(bench_.cycle() - search_from_ + 1));
+        pass_sizes_.push_back(top.slow_cluster ? 0 : top.search_entries);
+      }
+      if (top.pass_begin && !pass_sizes_.empty()) {
+        pass_from_ = bench_.cycle();
+        pass_size_ = pass_sizes_.front();
+        pass_sizes_.pop_front();
+      }
+      if (top.pass_end && pass_size_ > 0) {
+        pass_fit_.add(pass_size_, static_cast<double>(bench_.cycle() - pass_from_ + 1));
+        pass_size_ = 0;
+      }
+      if (top.claim_marked) ++claim_marks_;
+      if (top.pass_marked) ++pass_marks_;
       bench_.step();
       top.peel_start = 0;
       if (!done && reset_after && bench_.cycle() - start == reset_after) {
@@ -774,7 +878,10 @@ class Driver {
   }
 
   uint64_t cycles() const { return cycles_; }
-  uint64_t cache_moves() const { return cache_moves_; }
+  uint64_t claim_marks() const { return claim_marks_; }
+  Fit& search_fit() { return search_fit_; }
+  Fit& pass_fit() { return pass_fit_; }
+  uint64_t pass_marks() const { return pass_marks_; }
   uint64_t seam_erased_checks() const { return seam_erased_checks_; }
   uint64_t last_cycles() const { return last_cycles_; }
   int last_members() const { return memories_.members(); }
@@ -803,8 +910,8 @@ class Driver {
       const bool counts = exists && (kind == mq::kNotBoundary || kind == mq::kBoundaryMerge ||
                                      kind == mq::kBoundaryBottom);
       // A detector of a cluster peeled earlier has lost its erased bit with
-      // its radius word.
-      const bool expected = counts && memories_.erased_now(geometry.address(fl, fu, fs));
+      // its radius word, so the bit is the one at the neighbourhood read.
+      const bool expected = counts && (read_erased_[top.eval_addr] >> dir & 1);
       const bool observed = top.eval_erased >> dir & 1;
       if (expected != observed) {
         bench_.fail(job.describe() + ": detector (" + std::to_string(l) + "," + std::to_string(u) + "," +
@@ -868,6 +975,7 @@ class Driver {
     Vpeeler_tb& top = top_;
     if (top.nb_valid) {
       const Memories::Neighbourhood answer = memories_.neighbourhood(top.nb_addr);
+      if (top.nb_addr < kVertices) read_erased_[top.nb_addr] = answer.erased;
       neighbour_answers_.push_back(
           {edge + kNeighbourLatency, answer.radius, static_cast<uint64_t>(answer.erased),
            answer.self});
@@ -881,11 +989,11 @@ class Driver {
                                                    top.wrd_class, top.wrd_class_up),
                                  0, 0});
     }
-    // The growth engine queues radius clears, reads the row of the oldest one
-    // in a cycle without a neighbourhood read and writes it back
-    // kClearFlight cycles later. We sometimes hold rc_idle low for a few more
-    // cycles, so that peel_done must follow the port and not a count of its own.
-    const bool clear_issue = clear_queue_ > 0 && !top.nb_valid;
+    // The growth engine writes a radius clear as one masked entry, which we
+    // let land kClearFlight cycles later. We sometimes hold rc_idle low for a
+    // few more cycles, so that peel_done must follow the port and not a count
+    // of its own.
+    const bool clear_issue = clear_queue_ > 0;
     if (clear_issue) --clear_queue_;
     const bool clear_lands = clear_flight_ >> (kClearFlight - 1) & 1;
     clear_flight_ = (clear_flight_ << 1 | clear_issue) & ((1 << kClearFlight) - 1);
@@ -896,7 +1004,7 @@ class Driver {
       if (!error.empty()) bench_.fail(error);
       if (++clear_queue_ > kClearQueueDepth)
         bench_.fail("more than " + std::to_string(kClearQueueDepth) +
-                    " radius clears waiting for a cycle without a neighbourhood read");
+                    " radius clears waiting");
     }
     for (int bank = 0; bank < kBanks; ++bank) {
       if (!(top.ra_valid >> bank & 1)) continue;
@@ -909,12 +1017,11 @@ class Driver {
       } else if ((address & 1) != bank) {
         bench_.fail("vertex word address " + std::to_string(address) + " on the port of bank " +
                     std::to_string(bank));
-      } else if (memories_.vertex_cleared()[address]) {
-        bench_.fail("vertex word " + std::string(write ? "write" : "read") + " at address " +
-                    std::to_string(address) + " after the detector was cleared");
+      } else if (write && data != 0 && memories_.retired(address)) {
+        bench_.fail("vertex word " + std::to_string(data) + " written at address " +
+                    std::to_string(address) + " after the detector was retired");
       } else if (write) {
         memories_.vertex_words()[address] = data;
-        memories_.vertex_cleared()[address] = data == 0;
       } else {
         raw_answers_[bank].push_back({edge + kRawLatency, memories_.vertex_words()[address], 0, 0});
       }
@@ -930,16 +1037,22 @@ class Driver {
         defect_answers_.push_back({edge + kDefectListLatency, entry, 0, 0});
       }
     }
+    // A list read returns the entry as it was before a write in the same cycle.
+    if (top.sl_rd_valid) {
+      const int index = top.sl_rd_index;
+      if (index >= list_depth_)
+        bench_.fail("search list read at " + std::to_string(index) + " beyond its " +
+                    std::to_string(list_depth_) + " entries");
+      else
+        list_answers_.push_back({edge + kListLatency, memories_.list()[index], 0, 0});
+    }
     if (top.sl_valid) {
       const int index = top.sl_index;
-      if (index >= list_depth_) {
-        bench_.fail("search list index " + std::to_string(index) + " beyond its " +
-                    std::to_string(list_depth_) + " words");
-      } else if (top.sl_write) {
+      if (index >= list_depth_ || !top.sl_write)
+        bench_.fail("search list write at " + std::to_string(index) + " beyond its " +
+                    std::to_string(list_depth_) + " entries or without sl_write");
+      else
         memories_.list()[index] = top.sl_wdata;
-      } else {
-        list_answers_.push_back({edge + kListLatency, memories_.list()[index], 0, 0});
-      }
     }
   }
 
@@ -952,8 +1065,16 @@ class Driver {
   std::deque<Answer> raw_answers_[kBanks];
   std::deque<Answer> list_answers_;
   std::deque<Answer> defect_answers_;
+  std::vector<int> read_erased_ = std::vector<int>(kVertices, 0);
   uint64_t cycles_ = 0;
-  uint64_t cache_moves_ = 0;
+  uint64_t claim_marks_ = 0;
+  Fit search_fit_;
+  Fit pass_fit_;
+  uint64_t search_from_ = 0;
+  uint64_t pass_from_ = 0;
+  int pass_size_ = 0;
+  std::deque<int> pass_sizes_;
+  uint64_t pass_marks_ = 0;
   uint64_t last_cycles_ = 0;
   uint64_t seam_erased_checks_ = 0;
   int clear_queue_ = 0;
@@ -1222,13 +1343,18 @@ int main(int argc, char** argv) {
       }
     }
 
-    if (!bench.failed()) {
-      Job job = fully_grown_job(number++);
+    // The whole window at d = 7, and at d = 17 with the full list, where the
+    // defect in the middle layer takes in every detector within 15 hops
+    // before its radius reaches the boundary weight. The search frontier
+    // from there comes closest to the list size.
+    for (const int distance : {7, 17}) {
+      if (bench.failed() || (distance == 17 && list_depth < 512)) break;
+      Job job = fully_grown_job(number++, distance);
       job.expect_fallback = list_depth < job.detectors();
       const mq::Geometry geometry(job.window.d);
       int inner_grown = 0;
       for (const mq::Edge& edge : job.expected.grown) inner_grown += !edge.boundary;
-      if (inner_grown != detector_edges(job.window)) {
+      if (distance == 7 && inner_grown != detector_edges(job.window)) {
         bench.fail(job.describe() + ": the model grew " + std::to_string(inner_grown) + " of " +
                    std::to_string(detector_edges(job.window)) +
                    " edges, so the window is not fully grown");
@@ -1247,7 +1373,7 @@ int main(int argc, char** argv) {
     for (const int distance : {5, 17}) {
       for (const Shape shape : {Shape::kSpaceBoundaryPath, Shape::kOpenTopPath,
                                 Shape::kPairAfterClear, Shape::kClusterDuringScan,
-                                Shape::kLastRootErasedRow}) {
+                                Shape::kLastRootErasedRow, Shape::kToggleInFlight}) {
         if (bench.failed()) break;
         if (shape == Shape::kClusterDuringScan && distance < 17) continue;
         const Job job = directed_job(bench, number++, distance, shape);
@@ -1272,6 +1398,8 @@ int main(int argc, char** argv) {
       int timed_members = 0;
       int timed_jobs = 0;
       const int jobs = overflow ? kOverflowTimingJobs : kTimingJobs;
+      driver.search_fit().clear();
+      driver.pass_fit().clear();
       for (int index = 0; index < jobs && !bench.failed(); ++index) {
         const Job job = timing_job(timing_stimulus, number++, overflow);
         std::vector<mq::Edge> observed;
@@ -1295,6 +1423,11 @@ int main(int argc, char** argv) {
                     static_cast<double>(timed_members) / timed_jobs,
                     static_cast<double>(timed_cycles) / timed_jobs,
                     static_cast<unsigned long long>(timed_max));
+      if (!bench.failed() && !overflow && driver.search_fit().n > 2)
+        std::printf("d=17 clusters: %.0f, search %.2f cycles per cluster detector and %.1f per cluster, "
+                    "pass %.2f cycles per cluster detector and %.1f per cluster\n",
+                    driver.search_fit().n, driver.search_fit().slope(), driver.search_fit().intercept(),
+                    driver.pass_fit().slope(), driver.pass_fit().intercept());
     }
   }
 
@@ -1304,7 +1437,11 @@ int main(int argc, char** argv) {
                std::to_string(list_depth) + "-word search list");
 
   // The parent cache changes no result, only cycles, so its use is checked here.
-  if (!bench.failed() && driver.cache_moves() == 0) bench.fail("no move up was answered by the parent cache");
+  // Forwarding changes results only in rare cases, so its use is checked here.
+  if (!bench.failed() && driver.claim_marks() == 0)
+    bench.fail("no claim was forwarded into a far end whose read was in flight");
+  if (!bench.failed() && driver.pass_marks() == 0)
+    bench.fail("no toggle was forwarded into an entry whose read was in flight");
 
   // The erased seam ancillas must have reached the weights of their neighbours.
   if (!bench.failed() && kLsx && driver.seam_erased_checks() == 0)
