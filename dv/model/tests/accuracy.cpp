@@ -5,7 +5,11 @@
 #include <cmath>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
+#include <map>
 #include <mutex>
+#include <sstream>
+#include <string>
 #include <thread>
 
 #include "../../sampler/mq_weights.h"
@@ -17,6 +21,7 @@ namespace {
 
 const double kPhysicalRate = 0.003;
 const double kRatioLimit = 1.25;
+const double kHalfWidthLimit = 0.03;
 const int kChunkShots = 1000;
 const int kRtlShots = 300;
 const double kZ = 1.959964;  // two-sided 95 %
@@ -27,9 +32,10 @@ struct Point {
   int shots;
 };
 
-// Largest distance first, so the long chunks do not finish last
+// Shots per point for a half-width of at most 0.03 on the ratio, sized from the discordant shots of a
+// shorter run with about 10 % to spare
 const Point kPoints[] = {
-    {9, 0, 80000}, {9, 1, 80000}, {7, 0, 50000}, {7, 1, 50000}, {5, 0, 50000}, {5, 1, 50000},
+    {9, 0, 930000}, {9, 1, 1230000}, {7, 0, 370000}, {7, 1, 390000}, {5, 0, 175000}, {5, 1, 205000},
 };
 const int kPointCount = sizeof(kPoints) / sizeof(kPoints[0]);
 
@@ -153,30 +159,77 @@ void paired_ratio(const Tally &tally, int rounds, double &low, double &high) {
 
 const char *verdict(bool pass) { return pass ? "PASS" : "FAIL"; }
 
+void add(Tally &total, const Tally &chunk) {
+  total.shots += chunk.shots;
+  total.integer_errors += chunk.integer_errors;
+  total.real_errors += chunk.real_errors;
+  total.both_errors += chunk.both_errors;
+  total.missing += chunk.missing;
+  total.split_errors += chunk.split_errors;
+  if (chunk.rtl_errors >= 0) total.rtl_errors = chunk.rtl_errors;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   Check check("accuracy");
-  unsigned threads = std::min(8u, std::max(1u, std::thread::hardware_concurrency()));
+  unsigned threads = 4;
   double scale = 1.0;
   int offset = 0;
   bool split = false;
+  std::string log_path, resume_path;
   bool usage = argc % 2 == 0;
   for (int k = 1; k + 1 < argc; k += 2) {
     if (!std::strcmp(argv[k], "--threads")) threads = static_cast<unsigned>(std::max(1, std::atoi(argv[k + 1])));
     else if (!std::strcmp(argv[k], "--scale")) scale = std::atof(argv[k + 1]);
     else if (!std::strcmp(argv[k], "--chunk-offset")) offset = std::atoi(argv[k + 1]);
     else if (!std::strcmp(argv[k], "--split")) split = std::atoi(argv[k + 1]) != 0;
+    else if (!std::strcmp(argv[k], "--log")) log_path = argv[k + 1];
+    else if (!std::strcmp(argv[k], "--resume")) resume_path = argv[k + 1];
     else usage = true;
   }
-  if (usage || scale <= 0.0 || offset < 0 || offset >= 90000) {
-    std::fprintf(stderr, "usage: accuracy [--threads N] [--scale FACTOR] [--chunk-offset K] [--split 0|1]\n");
+  if (usage || scale <= 0.0 || scale > 1.0 || offset < 0 || offset >= 90000) {
+    std::fprintf(stderr,
+                 "usage: accuracy [--threads N] [--scale FACTOR] [--chunk-offset K] [--split 0|1] [--log FILE] "
+                 "[--resume FILE]\n");
+    return 2;
+  }
+
+  // Chunks of an earlier run, by point and seed index
+  std::vector<std::map<int, Tally>> done(kPointCount);
+  if (!resume_path.empty()) {
+    std::ifstream in(resume_path);
+    if (!in) {
+      std::fprintf(stderr, "accuracy: cannot read %s\n", resume_path.c_str());
+      return 2;
+    }
+    std::string line;
+    while (std::getline(in, line)) {
+      std::istringstream fields(line);
+      int d, basis, chunk, with_split;
+      Tally tally;
+      if (!(fields >> d >> basis >> chunk >> with_split >> tally.shots >> tally.integer_errors >> tally.real_errors >>
+            tally.both_errors >> tally.split_errors >> tally.missing >> tally.rtl_errors)) {
+        std::fprintf(stderr, "accuracy: unparsed line in %s: %s\n", resume_path.c_str(), line.c_str());
+        return 2;
+      }
+      if (with_split != split) continue;
+      for (int point = 0; point < kPointCount; ++point)
+        if (kPoints[point].d == d && kPoints[point].basis == basis) done[point][chunk] = tally;
+    }
+  }
+  std::FILE *log = nullptr;
+  if (!log_path.empty() && !(log = std::fopen(log_path.c_str(), "a"))) {
+    std::fprintf(stderr, "accuracy: cannot append to %s\n", log_path.c_str());
     return 2;
   }
 
   // Weight tables and chunks
   std::vector<Tables> tables(kPointCount);
   std::vector<Job> jobs;
+  std::vector<int> chunks(kPointCount);
+  std::vector<Tally> tallies(kPointCount);
+  long resumed = 0;
   for (int point = 0; point < kPointCount; ++point) {
     const Point &at = kPoints[point];
     const EdgeProbabilities probabilities = edge_probabilities(at.d, at.basis, Noise::Circuit, kPhysicalRate);
@@ -190,16 +243,29 @@ int main(int argc, char **argv) {
               tables[point].integer_as_real.w[type][cls][kind][i][j] =
                   std::max(1, static_cast<int>(tables[point].integer.w[type][cls][kind][i][j]));
     const int shots = std::max(1, static_cast<int>(at.shots * scale));
-    for (int chunk = 0; chunk * kChunkShots < shots; ++chunk)
-      jobs.push_back(Job{point, chunk, std::min(kChunkShots, shots - chunk * kChunkShots), offset, split});
+    chunks[point] = (shots + kChunkShots - 1) / kChunkShots;
+    for (int chunk = 0; chunk < chunks[point]; ++chunk) {
+      const int size = std::min(kChunkShots, shots - chunk * kChunkShots);
+      const auto found = done[point].find(chunk + offset);
+      if (found != done[point].end() && found->second.shots == size) {
+        add(tallies[point], found->second);
+        ++resumed;
+      } else {
+        jobs.push_back(Job{point, chunk, size, offset, split});
+      }
+    }
   }
-  std::stable_sort(jobs.begin(), jobs.end(), [](const Job &a, const Job &b) { return a.chunk < b.chunk; });
-  std::stable_sort(jobs.begin(), jobs.end(),
-                   [](const Job &a, const Job &b) { return kPoints[a.point].d > kPoints[b.point].d; });
+
+  // Every point advances at the same pace, so a run stopped early holds a like share of each
+  std::stable_sort(jobs.begin(), jobs.end(), [&](const Job &a, const Job &b) {
+    const double pace_a = (a.chunk + 1.0) / chunks[a.point];
+    const double pace_b = (b.chunk + 1.0) / chunks[b.point];
+    if (pace_a != pace_b) return pace_a < pace_b;
+    return kPoints[a.point].d > kPoints[b.point].d;
+  });
 
   // Workers
   const auto start = std::chrono::steady_clock::now();
-  std::vector<Tally> tallies(kPointCount);
   std::atomic<size_t> next(0);
   std::mutex lock;
   std::vector<std::thread> workers;
@@ -209,24 +275,27 @@ int main(int argc, char **argv) {
         const Job &job = jobs[index];
         const Tally result = run_job(kPoints[job.point], tables[job.point], job);
         std::lock_guard<std::mutex> guard(lock);
-        Tally &total = tallies[job.point];
-        total.shots += result.shots;
-        total.integer_errors += result.integer_errors;
-        total.real_errors += result.real_errors;
-        total.both_errors += result.both_errors;
-        total.missing += result.missing;
-        total.split_errors += result.split_errors;
-        if (result.rtl_errors >= 0) total.rtl_errors = result.rtl_errors;
+        add(tallies[job.point], result);
+        if (log) {
+          std::fprintf(log, "%d %d %d %d %ld %ld %ld %ld %ld %ld %ld\n", kPoints[job.point].d,
+                       kPoints[job.point].basis, job.chunk + job.offset, job.split ? 1 : 0, result.shots,
+                       result.integer_errors, result.real_errors, result.both_errors, result.split_errors,
+                       result.missing, result.rtl_errors);
+          std::fflush(log);
+        }
       }
     });
   for (std::thread &worker : workers) worker.join();
+  if (log) std::fclose(log);
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
   // Ratio table, by distance
-  std::printf("circuit-level noise p = %.2f %%, R = 3d rounds, chunk offset %d, %u threads, %.0f s\n\n",
-              100 * kPhysicalRate, offset, threads, seconds);
-  std::printf("%2s %5s %3s %7s %6s %6s  %-30s %-10s %-22s %s\n", "d", "basis", "R", "shots", "err4", "errR",
-              "per round 4-bit [95 %]", "real", "ratio [95 %]", "ratio <= 1.25");
+  std::printf("circuit-level noise p = %.2f %%, R = 3d rounds, chunk offset %d, %u threads, %.0f s, %zu chunks run, "
+              "%ld taken from %s\n\n",
+              100 * kPhysicalRate, offset, threads, seconds, jobs.size(), resumed,
+              resume_path.empty() ? "no log" : resume_path.c_str());
+  std::printf("%2s %5s %3s %7s %6s %6s %6s  %-30s %-10s %-22s %-6s %s\n", "d", "basis", "R", "shots", "err4", "errR",
+              "both", "per round 4-bit [95 %]", "real", "ratio [95 %]", "half", "ratio <= 1.25");
   std::vector<double> integer_round(kPointCount), integer_low(kPointCount), integer_high(kPointCount);
   for (int d : {5, 7, 9})
     for (int basis : {0, 1})
@@ -250,12 +319,18 @@ int main(int argc, char **argv) {
         const bool pass = std::isfinite(ratio) && ratio <= kRatioLimit;
         if (!pass) check.fail(format("d ", d, " basis ", basis, ": ratio ", ratio, " above ", kRatioLimit));
 
+        // A shortened run is a quick check only, so its width is not held to the limit
+        const double half_width = (ratio_high - ratio_low) / 2;
+        if (scale >= 1.0 && !(half_width <= kHalfWidthLimit))
+          check.fail(format("d ", d, " basis ", basis, ": half-width ", half_width, " above ", kHalfWidthLimit));
+
         char rate_text[64], ratio_text[64];
         std::snprintf(rate_text, sizeof rate_text, "%.3e [%.2e, %.2e]", integer_round[point], integer_low[point],
                       integer_high[point]);
         std::snprintf(ratio_text, sizeof ratio_text, "%.3f [%.3f, %.3f]", ratio, ratio_low, ratio_high);
-        std::printf("%2d %5s %3d %7ld %6ld %6ld  %-30s %-10.3e %-22s %s\n", d, basis ? "Z" : "X", rounds, tally.shots,
-                    tally.integer_errors, tally.real_errors, rate_text, real_round, ratio_text, verdict(pass));
+        std::printf("%2d %5s %3d %7ld %6ld %6ld %6ld  %-30s %-10.3e %-22s %-6.3f %s\n", d, basis ? "Z" : "X", rounds,
+                    tally.shots, tally.integer_errors, tally.real_errors, tally.both_errors, rate_text, real_round,
+                    ratio_text, half_width, verdict(pass));
       }
 
   // Distance scaling of the 4-bit decoder
