@@ -54,7 +54,7 @@ test:
 	@BUILD=$(BUILD) dv/run_tests.sh
 
 .SECONDEXPANSION:
-$(BUILD)/unit/%/tb: dv/unit/%/files.f $$(shell cat dv/unit/$$*/files.f) dv/unit/tb_util.h $(WAIVERS)
+$(BUILD)/unit/%/tb: dv/unit/%/files.f $$(shell grep -v '^+' dv/unit/$$*/files.f) dv/unit/tb_util.h $(WAIVERS)
 	@mkdir -p $(@D)
 	verilator $(VERILATOR_TEST_FLAGS) --Mdir $(@D) --top-module $*_tb -o tb $(WAIVERS) -f $<
 

@@ -18,5 +18,6 @@ prep -top mq_history_formal
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh
 rtl/mq_ram_1r1w_mask.v rtl/mq_ram_1r1w_mask.v
+rtl/mq_ram_1r1w_body.vh rtl/mq_ram_1r1w_body.vh
 rtl/mq_history.v rtl/mq_history.v
 dv/formal/mq_history_formal.sv dv/formal/mq_history_formal.sv

@@ -33,6 +33,7 @@ setundef -zero -init
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh
 rtl/mq_ram_1r1w_mask.v rtl/mq_ram_1r1w_mask.v
+rtl/mq_ram_1r1w_body.vh rtl/mq_ram_1r1w_body.vh
 rtl/mq_fifo.v rtl/mq_fifo.v
 rtl/mq_uf_lock_table.v rtl/mq_uf_lock_table.v
 rtl/mq_uf_lane.v rtl/mq_uf_lane.v

@@ -1,3 +1,4 @@
++incdir+rtl
 rtl/mq_ram_1r1w.v
 rtl/mq_ram_1r1w_mask.v
 rtl/mq_ram_sp.v
