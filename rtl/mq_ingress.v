@@ -59,20 +59,13 @@ module mq_ingress #(
   localparam BEAT_W = $clog2(MQ_STAB_BEATS + 1);
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
-  localparam Z_WORD_W = 3 * MQ_PATCH_SLOTS;
-  localparam M_WORD_W = 3 * MQ_SLOTS;
   localparam BACKLOG_W = $clog2(MQ_PATCH_SLOTS * MQ_PATCH_ROWS + 1);
-  localparam STEPS = MQ_PATCH_ROWS / 2;
-  localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
-  localparam integer LAST_STEP = STEPS - 1;
   localparam COUNT_W = 7;
   localparam [COUNT_W-1:0] STAB_ELEMENTS = 7'd32;
   localparam [COUNT_W-1:0] DATA_ELEMENTS = 7'd64;
   localparam [CODE_W-1:0] ERR_BAD_MERGE = 8'd7;
 
   localparam [1:0] PASS_A = 2'd0;
-  localparam [1:0] PASS_B = 2'd1;
-  localparam [1:0] PASS_SEAM = 2'd2;
 
   localparam STATE_W = 3;
   localparam S_IDLE = 3'd0;
@@ -152,14 +145,6 @@ module mq_ingress #(
     end
   endfunction
 
-  function [MQ_SLOTS-1:0] patch_row;
-    input [MQ_PATCH_SLOTS-1:0] f_row;
-    begin
-      patch_row = {MQ_SLOTS{1'b0}};
-      patch_row[MQ_PATCH_SLOTS-1:0] = f_row;
-    end
-  endfunction
-
   // Registers
   reg tready_reg;
   reg in_packet_reg;
@@ -199,17 +184,6 @@ module mq_ingress #(
   reg raw_parity_next;
 
   reg walk_start;
-  reg [MQ_ROW_W-1:0] walk_row_reg;
-  reg [STEP_W-1:0] walk_step_reg;
-  reg walk_done_reg;
-  reg held_valid_reg;
-  reg [1:0] held_reg;
-  reg [MQ_PATCH_ROWS-1:0] data_row_reg;
-  reg carry_new_reg;
-  reg carry_old_reg;
-
-  reg [MQ_PATCH_SLOTS-1:0] x_outcome_reg;
-  reg [MQ_PATCH_SLOTS-1:0] x_erasure_reg;
 
   reg emit_more_reg;
   reg emit_more_next;
@@ -344,87 +318,87 @@ module mq_ingress #(
   wire [BEAT_W-1:0] payload_last = packet_final_reg ? data_last_reg : packet_split ? split_last : stab_last_reg;
   wire payload_end = (payload_index_reg == payload_last);
 
-  // Walk position
-  wire [MQ_D_W-1:0] walk_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, walk_row_reg};
-  wire [MQ_D_W-1:0] walk_step = {{(MQ_D_W - STEP_W) {1'b0}}, walk_step_reg};
-  wire [MQ_D_W-1:0] half_distance = {1'b0, cfg_distance[MQ_D_W-1:1]};
-  wire row_even = !walk_row_reg[0];
-  wire row_in_code = (walk_row <= cfg_distance);
-  wire row_inner = (walk_row != {MQ_D_W{1'b0}}) && (walk_row < cfg_distance);
-  wire row_readout = (walk_row < cfg_distance);
-  wire row_readout_last = (walk_row == cfg_distance - 1'b1);
-  wire step_first = (walk_step_reg == {STEP_W{1'b0}});
-  wire pass_b = (pass == PASS_B);
-  wire pass_seam = (pass == PASS_SEAM);
-  wire step_last = pass_seam || (walk_step_reg == LAST_STEP[STEP_W-1:0]);
-  wire walk_row_end = (walk_row_reg == MQ_PATCH_ROWS - 1);
-  wire pass_last = !two_patches || (packet_final_reg ? pass_b : pass_seam);
-  wire step_to_half = (walk_step <= half_distance);
-  wire step_below_half = (walk_step < half_distance);
-
-  // Plaquettes of this step, at j = 2t and 2t + 1
-  wire x_present = !pass_seam && row_in_code && (row_even ? (!step_first && step_to_half) : step_below_half);
-  wire z_present = !pass_seam && row_inner && step_to_half;
-  wire seam_present = pass_seam && row_in_code;
-  wire first_needed = packet_final_reg ? (row_readout && step_to_half) : (x_present || z_present || seam_present);
-  wire second_needed = packet_final_reg ? (row_readout && step_below_half) : (x_present && z_present);
-
-  // X rows leave as soon as they are complete, so the step that ends one needs
-  // the row register.
-  wire x_rows_sent = !packet_final_reg || (cfg_basis == MQ_TYPE_X);
-  wire x_row_end = !two_patches && step_last && row_in_code && x_rows_sent;
-  wire x_row_last = (walk_row == cfg_distance);
   wire row_advance = !row_valid_reg || row_ready;
   wire row_fire = row_valid_reg && row_ready;
 
-  // Element supply
-  wire walk_enable = ((state_reg == S_PAYLOAD) || (state_reg == S_FINISH)) && !walk_done_reg;
-  wire walk_run = walk_enable && !soft_reset_req;
-  wire beat_has_one = (beat_count_reg != {COUNT_W{1'b0}});
-  wire beat_has_two = (beat_count_reg > 7'd1);
-  wire step_fed = !first_needed || (second_needed && !held_valid_reg ? beat_has_two : beat_has_one);
-  wire step_go = walk_run && step_fed && (!x_row_end || row_advance);
-  wire pass_turn = step_go && step_last && walk_row_end && !pass_last;
-  wire park = walk_run && second_needed && !held_valid_reg && (beat_count_reg == 7'd1);
-  wire [1:0] step_taken = {1'b0, first_needed} + {1'b0, second_needed} - {1'b0, held_valid_reg};
-  wire [1:0] taken = step_go ? step_taken : {1'b0, park};
+  // Walk
+  wire walk_enable;
+  wire walk_done_reg;
+  wire [MQ_ROW_W-1:0] walk_row_reg;
+  wire [2:0] walk_old_corners;
+  wire unused_walk_terms = ^{walk_old_corners, walk_row_reg};  // bound checker only
+  wire step_go;
+  wire pass_b;
+  wire pass_turn;
+  wire [1:0] taken;
+  wire seam_element;
+  wire cut_bit;
+  wire x_rows_sent;
+  wire x_row_end;
+  wire x_row_last;
+  wire [MQ_PATCH_SLOTS-1:0] x_row_outcomes;
+  wire [MQ_PATCH_SLOTS-1:0] x_row_erasures;
+  wire x_round_read;
+  wire [MQ_PATCH_ROW_W-1:0] x_round_read_row;
+  wire x_round_write;
+  wire z_present;
+  wire z_outcome;
+  wire z_erasure;
+  wire [MQ_D_W-1:0] z_slot;
+  wire [MQ_D_W-1:0] o_row;
+  wire seam_present;
+  wire m_present;
+  wire m_outcome;
+  wire m_erasure;
+  wire [MQ_D_W-1:0] m_slot;
 
-  wire [1:0] beat_first = packet_final_reg ? {1'b0, beat_data_reg[0]} : beat_data_reg[1:0];
-  wire [1:0] beat_second = packet_final_reg ? {1'b0, beat_data_reg[1]} : beat_data_reg[3:2];
-  wire [1:0] element_first = held_valid_reg ? held_reg : beat_first;
-  wire [1:0] element_second = held_valid_reg ? beat_first : beat_second;
-
-  // Stabilizer outcomes, lower j first
-  wire [1:0] x_element = (!row_even && z_present) ? element_second : element_first;
-  wire [1:0] z_element = (row_even && x_present) ? element_second : element_first;
-
-  // Corner parity from data rows i - 1 (old) and i (new)
-  wire new_low = first_needed && element_first[0];
-  wire new_high = second_needed && element_second[0];
-  wire old_low = data_row_reg[0];
-  wire old_high = data_row_reg[1];
-  wire parity_low = carry_new_reg ^ carry_old_reg ^ new_low ^ old_low;
-  wire parity_high = new_low ^ new_high ^ old_low ^ old_high;
-
-  wire x_outcome = packet_final_reg ? (row_even ? parity_low : parity_high) : x_element[0];
-  wire z_outcome = packet_final_reg ? (row_even ? parity_high : parity_low) : z_element[0];
-  wire x_erasure = !packet_final_reg && x_element[1];
-  wire z_erasure = !packet_final_reg && z_element[1];
-
-  wire [MQ_D_W-1:0] x_slot = row_even ? walk_step - 1'b1 : walk_step;
-  wire [MQ_D_W-1:0] z_slot = (cfg_distance - 1'b1 - walk_row) >> 1;
-  wire unused_slot_bits = ^{x_slot[MQ_D_W-1:MQ_SLOT_W], z_slot[MQ_D_W-1:MQ_SLOT_W]};
-
-  // Placement by role in two-patch mode. Pass B moves M slots right by
-  // (d + 1) / 2 and O rows down by d + 1, and the seam sits in M slot (d - 1) / 2.
-  wire m_present = x_present || seam_present;
-  wire m_outcome = pass_seam ? element_first[0] : x_outcome;
-  wire m_erasure = pass_seam ? element_first[1] : x_erasure;
-  wire [MQ_D_W-1:0] m_slot = pass_seam ? half_distance : pass_b ? x_slot + half_distance + 1'b1 : x_slot;
-  wire [MQ_D_W-1:0] o_row_base = {{(MQ_D_W - STEP_W - 1) {1'b0}}, walk_step_reg, row_even};
-  wire [MQ_D_W-1:0] o_row = pass_b ? o_row_base + cfg_distance + 1'b1 : o_row_base;
-  wire unused_place_bits = ^{m_slot[MQ_D_W-1:MQ_SLOT_W], o_row[MQ_D_W-1:MQ_ROW_W]};
-
+  mq_ingress_walk #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_distance    (cfg_distance),
+      .cfg_basis       (cfg_basis),
+      .two_patches     (two_patches),
+      .basis_measured  (basis_measured),
+      .pass            (pass),
+      .packet_final    (packet_final_reg),
+      .walk_active     ((state_reg == S_PAYLOAD) || (state_reg == S_FINISH)),
+      .walk_start      (walk_start),
+      .soft_reset_req  (soft_reset_req),
+      .row_advance     (row_advance),
+      .beat_data       (beat_data_reg[3:0]),
+      .beat_count      (beat_count_reg),
+      .walk_enable     (walk_enable),
+      .walk_done       (walk_done_reg),
+      .walk_row_index  (walk_row_reg),
+      .walk_old_corners(walk_old_corners),
+      .step_go         (step_go),
+      .pass_b          (pass_b),
+      .pass_turn       (pass_turn),
+      .taken           (taken),
+      .seam_element    (seam_element),
+      .cut_bit         (cut_bit),
+      .x_rows_sent     (x_rows_sent),
+      .x_row_end       (x_row_end),
+      .x_row_last      (x_row_last),
+      .x_row_outcomes  (x_row_outcomes),
+      .x_row_erasures  (x_row_erasures),
+      .x_round_read    (x_round_read),
+      .x_round_read_row(x_round_read_row),
+      .x_round_write   (x_round_write),
+      .z_present       (z_present),
+      .z_outcome       (z_outcome),
+      .z_erasure       (z_erasure),
+      .z_slot          (z_slot),
+      .o_row           (o_row),
+      .seam_present    (seam_present),
+      .m_present       (m_present),
+      .m_outcome       (m_outcome),
+      .m_erasure       (m_erasure),
+      .m_slot          (m_slot)
+  );
   // Beat register
   wire [2:0] shift_bits = packet_final_reg ? {1'b0, taken} : {taken, 1'b0};
 
@@ -438,59 +412,70 @@ module mq_ingress #(
     if (beat_fire) beat_data_next = s_axis_tdata;
   end
 
-  // X row assembly and the previous X round, one row word per global row
-  wire [MQ_PATCH_SLOTS-1:0] x_write_mask;
+  // Round RAMs and row words
+  wire z_first_read = (state_reg == S_FINISH) && !soft_reset_req && walk_done_reg;
+  wire emit_issue;
+  wire emit_pad;
+  wire emit_wrap;
+  wire emit_turn;
+  wire emit_at_last;
+  wire [MQ_ROW_W-1:0] emit_row_step;
+  wire [MQ_SLOTS-1:0] x_events;
+  wire [MQ_SLOTS-1:0] x_erasures;
+  wire [MQ_SLOTS-1:0] emit_row_events;
+  wire [MQ_SLOTS-1:0] emit_row_erasures;
 
-  genvar gs;
-  generate
-    for (gs = 0; gs < MQ_PATCH_SLOTS; gs = gs + 1) begin : g_x_slot
-      assign x_write_mask[gs] = step_go && x_present && (x_slot[MQ_SLOT_W-1:0] == gs);
-    end
-  endgenerate
-
-  wire [MQ_PATCH_SLOTS-1:0] x_row_outcomes = (x_outcome_reg & ~x_write_mask) | ({MQ_PATCH_SLOTS{x_outcome}} & x_write_mask);
-  wire [MQ_PATCH_SLOTS-1:0] x_row_erasures = (x_erasure_reg & ~x_write_mask) | ({MQ_PATCH_SLOTS{x_erasure}} & x_write_mask);
-  wire [MQ_PATCH_SLOTS-1:0] x_previous_head;
-  wire x_silent = packet_first_reg && (cfg_basis != MQ_TYPE_X);
-  wire [MQ_PATCH_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : x_previous_head)) & slot_mask_reg;
-
-  // Z rows, and in two-patch mode M rows 0 to d and then O rows 0 to 2d + 1
-  wire [MQ_D_W-1:0] emit_row = {{(MQ_D_W - MQ_ROW_W) {1'b0}}, emit_row_reg};
-  wire [MQ_D_W-1:0] emit_last_row = (two_patches && !emit_measured) ? {cfg_distance[MQ_D_W-2:0], 1'b1} : cfg_distance;
-  wire emit_at_last = (emit_row == emit_last_row);
-  wire emit_pad = !two_patches && (emit_row > cfg_distance);
-  wire emit_issue = emit_more_reg && (emit_pad || row_advance);
-  wire [MQ_ROW_W:0] emit_row_step = {1'b0, emit_row_reg} + {{(MQ_ROW_W - 1) {1'b0}}, emit_pad, !emit_pad};
-  wire emit_wrap = two_patches ? emit_at_last : (emit_row_step == MQ_PATCH_ROWS);
-  wire emit_turn = emit_measured && !packet_final_reg;
-
-  wire [Z_WORD_W-1:0] z_word;
-  wire [MQ_PATCH_SLOTS-1:0] emit_outcomes = z_word[MQ_PATCH_SLOTS-1:0];
-  wire [MQ_PATCH_SLOTS-1:0] emit_erasures = z_word[2*MQ_PATCH_SLOTS-1:MQ_PATCH_SLOTS];
-  wire [MQ_PATCH_SLOTS-1:0] emit_previous = z_word[Z_WORD_W-1:2*MQ_PATCH_SLOTS];
-
-  // A FIRST SPLIT round adds the strip corners to the seam O rows d and d + 1
-  wire strip_round = two_patches && (round_mode == MQ_MODE_FIRST_SPLIT);
-  wire [MQ_PATCH_SLOTS-1:0] emit_strip = !strip_round ? {MQ_PATCH_SLOTS{1'b0}} :
-      (emit_row == cfg_distance) ? strip_row_a : (emit_row == cfg_distance + 1'b1) ? strip_row_b : {MQ_PATCH_SLOTS{1'b0}};
-
-  // The other type's first outcomes are random, so its layer 0 is empty
-  wire emit_silent = packet_first_reg && (cfg_basis != other_type);
-  wire [MQ_PATCH_SLOTS-1:0] emit_events = (emit_outcomes ^ (packet_first_reg ? {MQ_PATCH_SLOTS{1'b0}} : emit_previous) ^ emit_strip) & slot_mask_reg;
-
-  // M rows. The seam slot keeps its erasure flag in a FIRST MERGED round and
-  // its event only in MERGED rounds, and holds no detector while split.
-  wire [M_WORD_W-1:0] m_word;
-  wire [MQ_SLOTS-1:0] m_outcomes = m_word[MQ_SLOTS-1:0];
-  wire [MQ_SLOTS-1:0] m_erasures = m_word[2*MQ_SLOTS-1:MQ_SLOTS];
-  wire [MQ_SLOTS-1:0] m_previous = m_word[M_WORD_W-1:2*MQ_SLOTS];
-  wire seam_event_kept = (round_mode == MQ_MODE_MERGED);
-  wire seam_erasure_kept = seam_event_kept || (round_mode == MQ_MODE_FIRST_MERGED);
-  wire [MQ_SLOTS-1:0] m_event_mask = measured_mask & ~(seam_select &{MQ_SLOTS{!seam_event_kept}});
-  wire [MQ_SLOTS-1:0] m_erasure_mask = measured_mask & ~(seam_select &{MQ_SLOTS{!seam_erasure_kept}});
-  wire m_silent = packet_first_reg && !basis_measured;
-  wire [MQ_SLOTS-1:0] m_events = (m_outcomes ^ (packet_first_reg ? {MQ_SLOTS{1'b0}} : m_previous)) & m_event_mask;
-
+  mq_ingress_rows #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) rows (
+      .clk              (clk),
+      .cfg_distance     (cfg_distance),
+      .cfg_basis        (cfg_basis),
+      .two_patches      (two_patches),
+      .other_type       (other_type),
+      .basis_measured   (basis_measured),
+      .packet_first     (packet_first_reg),
+      .packet_final     (packet_final_reg),
+      .slot_mask        (slot_mask_reg),
+      .round_mode       (round_mode),
+      .strip_row_a      (strip_row_a),
+      .strip_row_b      (strip_row_b),
+      .measured_mask    (measured_mask),
+      .seam_select      (seam_select),
+      .step_go          (step_go),
+      .walk_row_index   (walk_row_reg[MQ_PATCH_ROW_W-1:0]),
+      .x_row_outcomes   (x_row_outcomes),
+      .x_row_erasures   (x_row_erasures),
+      .x_round_read     (x_round_read),
+      .x_round_read_row (x_round_read_row),
+      .x_round_write    (x_round_write),
+      .z_present        (z_present),
+      .z_outcome        (z_outcome),
+      .z_erasure        (z_erasure),
+      .z_slot           (z_slot),
+      .o_row            (o_row),
+      .m_present        (m_present),
+      .m_outcome        (m_outcome),
+      .m_erasure        (m_erasure),
+      .m_slot           (m_slot),
+      .z_first_read     (z_first_read),
+      .emit_active      ((state_reg == S_EMIT) && !soft_reset_req),
+      .emit_more        (emit_more_reg),
+      .emit_measured    (emit_measured),
+      .emit_row_index   (emit_row_reg),
+      .row_advance      (row_advance),
+      .emit_issue       (emit_issue),
+      .emit_pad         (emit_pad),
+      .emit_wrap        (emit_wrap),
+      .emit_turn        (emit_turn),
+      .emit_at_last     (emit_at_last),
+      .emit_row_step    (emit_row_step),
+      .x_events         (x_events),
+      .x_erasures       (x_erasures),
+      .emit_row_events  (emit_row_events),
+      .emit_row_erasures(emit_row_erasures)
+  );
   // Packet control
   always @* begin
     state_next = state_reg;
@@ -610,21 +595,15 @@ module mq_ingress #(
             row_valid_next = emit_issue && !emit_pad;
             row_type_next  = emit_measured ? measured_type : other_type;
             row_index_next = emit_row_reg;
-            if (emit_measured) begin
-              row_events_next   = m_silent ? {MQ_SLOTS{1'b0}} : m_events;
-              row_erasures_next = packet_final_reg ? {MQ_SLOTS{1'b0}} : (m_erasures & m_erasure_mask);
-            end else begin
-              row_events_next = patch_row(emit_silent ? {MQ_PATCH_SLOTS{1'b0}} : emit_events);
-              row_erasures_next =
-                  patch_row(packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (emit_erasures & slot_mask_reg));
-            end
+            row_events_next = emit_row_events;
+            row_erasures_next = emit_row_erasures;
             row_last_next  = emit_at_last;
             row_final_next = packet_final_reg;
             row_early_next = 1'b0;
           end
           if (emit_issue) begin
             if (!emit_wrap) begin
-              emit_row_next = emit_row_step[MQ_ROW_W-1:0];
+              emit_row_next = emit_row_step;
             end else if (emit_turn) begin
               emit_measured_next = 1'b0;
               emit_row_next = {MQ_ROW_W{1'b0}};
@@ -650,8 +629,8 @@ module mq_ingress #(
       row_valid_next = !x_row_last;
       row_type_next = MQ_TYPE_X;
       row_index_next = walk_row_reg;
-      row_events_next = patch_row(x_silent ? {MQ_PATCH_SLOTS{1'b0}} : x_row_events);
-      row_erasures_next = patch_row(packet_final_reg ? {MQ_PATCH_SLOTS{1'b0}} : (x_row_erasures & slot_mask_reg));
+      row_events_next = x_events;
+      row_erasures_next = x_erasures;
       row_last_next = x_row_last;
       row_final_next = packet_final_reg;
       row_early_next = !x_row_last;
@@ -682,109 +661,7 @@ module mq_ingress #(
   wire payload_open_next = (state_next == S_DISCARD) || (beat_count_next == {COUNT_W{1'b0}});
   wire tready_next = in_packet_next ? payload_open_next : header_open_next;
 
-  // Previous X round, word i read while row i is walked
-  wire x_round_read = walk_start || (step_go && step_last && (walk_row_reg != MQ_PATCH_ROWS - 1));
-  wire [MQ_PATCH_ROW_W-1:0] x_round_read_row = walk_start ? {MQ_PATCH_ROW_W{1'b0}} :
-      walk_row_reg[MQ_PATCH_ROW_W-1:0] + 1'b1;
-  wire x_round_write = !two_patches && step_go && step_last && row_in_code;
-  wire z_first_read = (state_reg == S_FINISH) && !soft_reset_req && walk_done_reg;
-  wire emit_step = (state_reg == S_EMIT) && !soft_reset_req && emit_issue;
-
-  generate
-    if (LSX != 0) begin : g_measured_ram
-      // M rounds in the fields of the Z round RAM. One-patch mode keeps only
-      // the previous X round, in the prev field.
-      wire [MQ_SLOTS-1:0] m_slot_select;
-
-      for (gs = 0; gs < MQ_SLOTS; gs = gs + 1) begin : g_m_slot
-        assign m_slot_select[gs] = (m_slot[MQ_SLOT_W-1:0] == gs);
-      end
-
-      wire m_walk_write = two_patches && step_go && m_present;
-      wire m_emit_write = emit_measured && emit_step;
-      wire m_first_read = two_patches && z_first_read;
-      wire m_next_read = emit_measured && emit_step && !emit_wrap;
-      wire [MQ_SLOTS-1:0] m_previous_data = two_patches ? m_outcomes : patch_row(x_row_outcomes);
-      wire [M_WORD_W-1:0] m_write_data = m_walk_write ? {{MQ_SLOTS{1'b0}}, {MQ_SLOTS{m_erasure}}, {MQ_SLOTS{m_outcome}}} :
-          {m_previous_data, {(2 * MQ_SLOTS) {1'b0}}};
-      wire [M_WORD_W-1:0] m_write_mask = m_walk_write ? {{MQ_SLOTS{1'b0}}, m_slot_select, m_slot_select} :
-          {{MQ_SLOTS{1'b1}}, {(2 * MQ_SLOTS) {1'b0}}};
-      wire [MQ_PATCH_ROW_W-1:0] m_write_row = m_emit_write ? emit_row_reg[MQ_PATCH_ROW_W-1:0] : walk_row_reg[MQ_PATCH_ROW_W-1:0];
-      wire m_read = two_patches ? (m_first_read || m_next_read) : x_round_read;
-      wire [MQ_PATCH_ROW_W-1:0] m_read_row = !two_patches ? x_round_read_row :
-          m_first_read ? {MQ_PATCH_ROW_W{1'b0}} : emit_row_step[MQ_PATCH_ROW_W-1:0];
-
-      mq_ram_1r1w_mask #(
-          .DEPTH(MQ_PATCH_ROWS),
-          .WIDTH(M_WORD_W)
-      ) measured_ram (
-          .clk    (clk),
-          .wr_en  (m_walk_write || m_emit_write || x_round_write),
-          .wr_addr(m_write_row),
-          .wr_data(m_write_data),
-          .wr_mask(m_write_mask),
-          .rd_en  (m_read),
-          .rd_addr(m_read_row),
-          .rd_data(m_word)
-      );
-
-      assign x_previous_head = m_previous[MQ_PATCH_SLOTS-1:0];
-      wire unused_previous_bits = ^m_previous;
-    end else begin : g_x_ram
-      assign m_word = {M_WORD_W{1'b0}};
-
-      mq_ram_1r1w #(
-          .DEPTH(MQ_PATCH_ROWS),
-          .WIDTH(MQ_PATCH_SLOTS)
-      ) x_round_ram (
-          .clk    (clk),
-          .wr_en  (x_round_write),
-          .wr_addr(walk_row_reg[MQ_PATCH_ROW_W-1:0]),
-          .wr_data(x_row_outcomes),
-          .rd_en  (x_round_read),
-          .rd_addr(x_round_read_row),
-          .rd_data(x_previous_head)
-      );
-    end
-  endgenerate
-
-  // Z rounds, or O rounds in two-patch mode. The walk writes one plaquette per
-  // step, and each row sent moves its outcomes into the previous field. Row
-  // u + 1 is read while row u is sent.
-  wire [MQ_PATCH_SLOTS-1:0] z_slot_select;
-
-  generate
-    for (gs = 0; gs < MQ_PATCH_SLOTS; gs = gs + 1) begin : g_z_slot
-      assign z_slot_select[gs] = (z_slot[MQ_SLOT_W-1:0] == gs);
-    end
-  endgenerate
-
-  wire z_walk_write = step_go && z_present;
-  wire z_emit_write = emit_step && !emit_pad && !emit_measured;
-  wire [MQ_ROW_W-1:0] z_walk_row = o_row[MQ_ROW_W-1:0];
-  wire [Z_WORD_W-1:0] z_write_data = z_walk_write ? {{MQ_PATCH_SLOTS{1'b0}}, {MQ_PATCH_SLOTS{z_erasure}}, {MQ_PATCH_SLOTS{z_outcome}}} :
-      {emit_outcomes, {(2 * MQ_PATCH_SLOTS) {1'b0}}};
-  wire [Z_WORD_W-1:0] z_write_mask = z_walk_write ? {{MQ_PATCH_SLOTS{1'b0}}, z_slot_select, z_slot_select} :
-      {{MQ_PATCH_SLOTS{1'b1}}, {(2 * MQ_PATCH_SLOTS) {1'b0}}};
-  wire z_next_read = emit_step && !emit_wrap && !emit_measured;
-
-  mq_ram_1r1w_mask #(
-      .DEPTH(MQ_ROWS),
-      .WIDTH(Z_WORD_W)
-  ) z_round_ram (
-      .clk    (clk),
-      .wr_en  (z_walk_write || z_emit_write),
-      .wr_addr(z_walk_write ? z_walk_row : emit_row_reg),
-      .wr_data(z_write_data),
-      .wr_mask(z_write_mask),
-      .rd_en  (z_first_read || z_next_read),
-      .rd_addr(z_first_read ? {MQ_ROW_W{1'b0}} : emit_row_step[MQ_ROW_W-1:0]),
-      .rd_data(z_word)
-  );
-
-  // Raw parity on the cut, from column 0 of M or X, or from data row d - 1
-  wire cut_column = two_patches ? basis_measured : (cfg_basis == MQ_TYPE_X);
-  wire cut_bit = cut_column ? (step_first && new_low) : (row_readout_last && (new_low ^ new_high));
+  // Raw parity on the cut
   wire final_load = header_step && header_good && !beat_last_reg && kind_final;
 
   always @* begin
@@ -836,10 +713,6 @@ module mq_ingress #(
       round_done_reg <= 1'b0;
       final_done_reg <= 1'b0;
       raw_parity_reg <= 1'b0;
-      walk_row_reg <= {MQ_ROW_W{1'b0}};
-      walk_step_reg <= {STEP_W{1'b0}};
-      walk_done_reg <= 1'b0;
-      held_valid_reg <= 1'b0;
       emit_more_reg <= 1'b0;
       emit_row_reg <= {MQ_ROW_W{1'b0}};
       row_valid_reg <= 1'b0;
@@ -869,19 +742,6 @@ module mq_ingress #(
       round_done_reg <= round_done_next;
       final_done_reg <= final_done_next;
       raw_parity_reg <= raw_parity_next;
-      if (walk_start) begin
-        walk_row_reg   <= {MQ_ROW_W{1'b0}};
-        walk_step_reg  <= {STEP_W{1'b0}};
-        walk_done_reg  <= 1'b0;
-        held_valid_reg <= 1'b0;
-      end else if (step_go) begin
-        walk_step_reg <= step_last ? {STEP_W{1'b0}} : walk_step_reg + 1'b1;
-        if (step_last) walk_row_reg <= pass_turn ? {MQ_ROW_W{1'b0}} : walk_row_reg + 1'b1;
-        if (step_last && walk_row_end && pass_last) walk_done_reg <= 1'b1;
-        held_valid_reg <= 1'b0;
-      end else if (park) begin
-        held_valid_reg <= 1'b1;
-      end
       emit_more_reg <= emit_more_next;
       emit_row_reg <= emit_row_next;
       row_valid_reg <= row_valid_next;
@@ -903,20 +763,6 @@ module mq_ingress #(
       beat_last_reg   <= s_axis_tlast;
     end
     beat_data_reg <= beat_data_next;
-    if (park) held_reg <= beat_first;
-    // In global row 0 the register stands for data row -1, which must read as
-    // zeros, so every walk and every pass starts from a cleared register.
-    if (walk_start || pass_turn) begin
-      data_row_reg  <= {MQ_PATCH_ROWS{1'b0}};
-      carry_new_reg <= 1'b0;
-      carry_old_reg <= 1'b0;
-    end else if (step_go) begin
-      data_row_reg  <= {new_high, new_low, data_row_reg[MQ_PATCH_ROWS-1:2]};
-      carry_new_reg <= !step_last && new_high;
-      carry_old_reg <= !step_last && old_high;
-    end
-    x_outcome_reg <= x_row_outcomes;
-    x_erasure_reg <= x_row_erasures;
     row_type_reg <= row_type_next;
     row_index_reg <= row_index_next;
     row_events_reg <= row_events_next;
@@ -965,7 +811,7 @@ module mq_ingress #(
           .final_step_b      (step_go && packet_final_reg && pass_b),
           .cut_bit           (cut_bit),
           .seam_step         (step_go && seam_present),
-          .seam_element      (element_first[0]),
+          .seam_element      (seam_element),
           .strip_load        (payload_step && packet_split && payload_end),
           .strip_data        (beat_data_reg[D_MAX-1:0]),
           .round_done        (round_done_reg),
@@ -1005,8 +851,8 @@ module mq_ingress #(
       assign hd_accept = 1'b0;
       assign ing_seam_valid = 1'b0;
       assign ing_seam_parity = 1'b0;
-      wire unused_two_patch_terms = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged, emit_measured_next, m_word,
-          m_slot, m_outcome, m_erasure, m_present, basis_measured, kind_first, kind_split, kind_merge, final_load};
+      wire unused_two_patch_terms = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged, emit_measured_next,
+          kind_first, kind_split, kind_merge, final_load, pass_turn, seam_present, seam_element};
     end
   endgenerate
 

@@ -183,7 +183,7 @@ bind mq_ingress mq_ingress_checker #(
     .beat_empty      (beat_count_reg == '0 || state_reg == S_DISCARD),
     .walk_step       (step_go),
     .walk_row        (walk_row_reg),
-    .walk_old_corners({carry_old_reg, data_row_reg[1:0]}),
+    .walk_old_corners(walk_old_corners),
     .row_valid       (row_valid),
     .row_ready       (row_ready),
     .row_type        (row_type),
