@@ -102,6 +102,35 @@ localparam MQ_UF_BOUNDARY_BIT = 14;
 localparam MQ_UF_PARITY_BIT = 13;
 localparam MQ_UF_SIZE_W = 13;
 
+// payload beats of a round and of a FINAL packet at distance d, one patch and two
+function automatic integer mq_stab_beats;
+  input integer f_distance;
+  begin
+    mq_stab_beats = (2 * (f_distance * f_distance - 1) + 63) / 64;
+  end
+endfunction
+
+function automatic integer mq_data_beats;
+  input integer f_distance;
+  begin
+    mq_data_beats = (f_distance * f_distance + 63) / 64;
+  end
+endfunction
+
+function automatic integer mq_pair_stab_beats;
+  input integer f_distance;
+  begin
+    mq_pair_stab_beats = (2 * (2 * f_distance * f_distance + f_distance - 1) + 63) / 64;
+  end
+endfunction
+
+function automatic integer mq_pair_data_beats;
+  input integer f_distance;
+  begin
+    mq_pair_data_beats = (2 * f_distance * f_distance + 63) / 64;
+  end
+endfunction
+
 // window address of (layer, row, slot), fixed strides at D_MAX
 function automatic [MQ_VADDR_W-1:0] mq_vaddr;
   input [MQ_LAYER_W-1:0] f_layer;

@@ -55,7 +55,6 @@ module mq_ingress #(
 
   `include "mq_defs.vh"
 
-  localparam DISTANCES = (D_MAX - 1) / 2;
   localparam BEAT_W = $clog2(MQ_STAB_BEATS + 1);
   localparam CODE_W = 8;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
@@ -63,7 +62,6 @@ module mq_ingress #(
   localparam COUNT_W = 7;
   localparam [COUNT_W-1:0] STAB_ELEMENTS = 7'd32;
   localparam [COUNT_W-1:0] DATA_ELEMENTS = 7'd64;
-  localparam [CODE_W-1:0] ERR_BAD_MERGE = 8'd7;
 
   localparam [1:0] PASS_A = 2'd0;
 
@@ -116,34 +114,6 @@ module mq_ingress #(
   output wire ev_round;
   output wire ev_defects;
   output wire [DEFECT_COUNT_W-1:0] ev_defects_count;
-
-  function integer stab_beats;
-    input integer distance;
-    begin
-      stab_beats = (2 * (distance * distance - 1) + 63) / 64;
-    end
-  endfunction
-
-  function integer data_beats;
-    input integer distance;
-    begin
-      data_beats = (distance * distance + 63) / 64;
-    end
-  endfunction
-
-  function integer pair_stab_beats;
-    input integer distance;
-    begin
-      pair_stab_beats = (2 * (2 * distance * distance + distance - 1) + 63) / 64;
-    end
-  endfunction
-
-  function integer pair_data_beats;
-    input integer distance;
-    begin
-      pair_data_beats = (2 * distance * distance + 63) / 64;
-    end
-  endfunction
 
   // Registers
   reg tready_reg;
@@ -212,9 +182,6 @@ module mq_ingress #(
   reg [DEFECT_COUNT_W-1:0] row_defects;
   reg [BACKLOG_W-1:0] backlog_reg;
 
-  reg [MQ_PATCH_SLOTS-1:0] slot_mask_reg;
-  reg [BEAT_W-1:0] stab_last_reg;
-  reg [BEAT_W-1:0] data_last_reg;
 
   // Two-patch mode
   wire two_patches = (LSX != 0) && cfg_two_patches;
@@ -232,41 +199,6 @@ module mq_ingress #(
   wire [MQ_SLOTS-1:0] measured_mask;
   wire [MQ_SLOTS-1:0] seam_select;
   wire [BEAT_W-1:0] split_last;
-
-  // Distance decode
-  wire [MQ_PATCH_SLOTS-1:0] slot_mask_next;
-  wire [BEAT_W*DISTANCES-1:0] stab_last_terms;
-  wire [BEAT_W*DISTANCES-1:0] data_last_terms;
-  reg [BEAT_W-1:0] stab_last_next;
-  reg [BEAT_W-1:0] data_last_next;
-
-  genvar gd;
-  generate
-    for (gd = 0; gd < DISTANCES; gd = gd + 1) begin : g_distance_decode
-      localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
-      localparam integer STAB_LAST = stab_beats(2 * gd + 3) - 1;
-      localparam integer DATA_LAST = data_beats(2 * gd + 3) - 1;
-      localparam integer PAIR_STAB_LAST = pair_stab_beats(2 * gd + 3) - 1;
-      localparam integer PAIR_DATA_LAST = pair_data_beats(2 * gd + 3) - 1;
-      wire selected = (cfg_distance == DISTANCE);
-      wire [BEAT_W-1:0] stab_last = two_patches ? PAIR_STAB_LAST[BEAT_W-1:0] : STAB_LAST[BEAT_W-1:0];
-      wire [BEAT_W-1:0] data_last = two_patches ? PAIR_DATA_LAST[BEAT_W-1:0] : DATA_LAST[BEAT_W-1:0];
-      assign slot_mask_next[gd] = (cfg_distance >= DISTANCE);
-      assign stab_last_terms[gd*BEAT_W+:BEAT_W] = selected ? stab_last : {BEAT_W{1'b0}};
-      assign data_last_terms[gd*BEAT_W+:BEAT_W] = selected ? data_last : {BEAT_W{1'b0}};
-    end
-  endgenerate
-
-  integer k;
-
-  always @* begin
-    stab_last_next = {BEAT_W{1'b0}};
-    data_last_next = {BEAT_W{1'b0}};
-    for (k = 0; k < DISTANCES; k = k + 1) begin
-      stab_last_next = stab_last_next | stab_last_terms[k*BEAT_W+:BEAT_W];
-      data_last_next = data_last_next | data_last_terms[k*BEAT_W+:BEAT_W];
-    end
-  end
 
   // Input stage
   wire header_first = (s_axis_tdata[3:0] == MQ_KIND_FIRST);
@@ -287,32 +219,47 @@ module mq_ingress #(
   end
 
   // Header checks
-  wire [3:0] beat_kind = beat_data_reg[3:0];
   wire [MQ_ROUND_W-1:0] beat_round = beat_data_reg[23:8];
-  wire kind_abort = (beat_kind == MQ_KIND_ABORT);
-  wire kind_first = (beat_kind == MQ_KIND_FIRST);
-  wire kind_bulk = (beat_kind == MQ_KIND_BULK);
-  wire kind_final = (beat_kind == MQ_KIND_FINAL);
-  wire kind_merge = two_patches && (beat_kind == MQ_KIND_MERGE);
-  wire kind_split = two_patches && (beat_kind == MQ_KIND_SPLIT);
-  wire kind_round = kind_bulk || kind_merge || kind_split;
-  reg [CODE_W-1:0] header_code;
+  wire kind_first;
+  wire kind_bulk;
+  wire kind_final;
+  wire kind_merge;
+  wire kind_split;
+  wire kind_round;
+  wire [CODE_W-1:0] header_code;
+  wire header_good;
+  wire [MQ_PATCH_SLOTS-1:0] slot_mask_reg;
+  wire [BEAT_W-1:0] stab_last_reg;
+  wire [BEAT_W-1:0] data_last_reg;
 
-  // The merge sequence is the last header check
-  always @* begin
-    header_code = {CODE_W{1'b0}};
-    if (!(kind_abort || kind_first || kind_round || kind_final)) header_code = MQ_ERR_BAD_KIND;
-    else if (kind_abort) header_code = beat_last_reg ? {CODE_W{1'b0}} : MQ_ERR_LATE_TLAST;
-    else if (kind_first) begin
-      if (running_reg || (beat_round != {MQ_ROUND_W{1'b0}})) header_code = MQ_ERR_BAD_ROUND;
-    end else if (!running_reg) header_code = MQ_ERR_NO_FIRST;
-    else if (kind_round) begin
-      if ((beat_round != next_round_reg) || (next_round_reg >= cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
-    end else if ((beat_round != next_round_reg) || (next_round_reg != cfg_rounds)) header_code = MQ_ERR_BAD_ROUND;
-    if (merge_flagged && !kind_abort && (header_code == {CODE_W{1'b0}})) header_code = ERR_BAD_MERGE;
-  end
+  mq_ingress_header #(
+      .D_MAX (D_MAX),
+      .LSX   (LSX),
+      .BEAT_W(BEAT_W)
+  ) header (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_distance (cfg_distance),
+      .cfg_rounds   (cfg_rounds),
+      .two_patches  (two_patches),
+      .merge_flagged(merge_flagged),
+      .running      (running_reg),
+      .next_round   (next_round_reg),
+      .beat_header  (beat_data_reg[23:0]),
+      .beat_last    (beat_last_reg),
+      .kind_first   (kind_first),
+      .kind_bulk    (kind_bulk),
+      .kind_final   (kind_final),
+      .kind_merge   (kind_merge),
+      .kind_split   (kind_split),
+      .kind_round   (kind_round),
+      .header_code  (header_code),
+      .header_good  (header_good),
+      .slot_mask    (slot_mask_reg),
+      .stab_last    (stab_last_reg),
+      .data_last    (data_last_reg)
+  );
 
-  wire header_good = !kind_abort && (header_code == {CODE_W{1'b0}});
   wire header_step = (state_reg == S_IDLE) && beat_valid_reg && beat_header_reg;
   wire payload_step = (state_reg == S_PAYLOAD) && beat_valid_reg;
   wire [BEAT_W-1:0] payload_last = packet_final_reg ? data_last_reg : packet_split ? split_last : stab_last_reg;
@@ -721,9 +668,6 @@ module mq_ingress #(
       row_early_reg <= 1'b0;
       defects_valid_reg <= 1'b0;
       backlog_reg <= {BACKLOG_W{1'b0}};
-      slot_mask_reg <= {MQ_PATCH_SLOTS{1'b0}};
-      stab_last_reg <= {BEAT_W{1'b0}};
-      data_last_reg <= {BEAT_W{1'b0}};
     end else begin
       tready_reg <= tready_next;
       in_packet_reg <= in_packet_next;
@@ -750,9 +694,6 @@ module mq_ingress #(
       row_early_reg <= row_early_next;
       defects_valid_reg <= counted_fire || backlog_release;
       backlog_reg <= walk_start ? {BACKLOG_W{1'b0}} : backlog_reg + backlog_add - backlog_sub;
-      slot_mask_reg <= slot_mask_next;
-      stab_last_reg <= stab_last_next;
-      data_last_reg <= data_last_next;
     end
   end
 
@@ -830,7 +771,7 @@ module mq_ingress #(
       );
 
       assign hd_valid  = header_step;
-      assign hd_kind   = beat_kind;
+      assign hd_kind   = beat_data_reg[3:0];
       assign hd_round  = beat_round;
       assign hd_accept = walk_start;
     end else begin : g_one_patch
@@ -852,7 +793,7 @@ module mq_ingress #(
       assign ing_seam_valid = 1'b0;
       assign ing_seam_parity = 1'b0;
       wire unused_two_patch_terms = ^{cfg_two_patches, cfg_merge_xx, hd_bad_merge, mc_merged, emit_measured_next,
-          kind_first, kind_split, kind_merge, final_load, pass_turn, seam_present, seam_element};
+          kind_first, kind_bulk, kind_split, kind_merge, final_load, pass_turn, seam_present, seam_element};
     end
   endgenerate
 

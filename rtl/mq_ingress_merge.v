@@ -82,13 +82,6 @@ module mq_ingress_merge #(
   output wire ing_seam_valid;
   output wire ing_seam_parity;
 
-  function integer pair_stab_beats;
-    input integer distance;
-    begin
-      pair_stab_beats = (2 * (2 * distance * distance + distance - 1) + 63) / 64;
-    end
-  endfunction
-
   reg [1:0] pass_reg;
   reg [1:0] round_mode_reg;
   reg packet_split_reg;
@@ -130,7 +123,7 @@ module mq_ingress_merge #(
     // B's (d - 2 - 2s, d + 1) in O row d + 1
     for (gd = 0; gd < DISTANCES; gd = gd + 1) begin : g_strip_decode
       localparam [MQ_D_W-1:0] DISTANCE = 2 * gd + 3;
-      localparam integer SPLIT_LAST = pair_stab_beats(2 * gd + 3);
+      localparam integer SPLIT_LAST = mq_pair_stab_beats(2 * gd + 3);
       wire selected = (cfg_distance == DISTANCE);
       assign strip_last_terms[gd] = selected && strip_reg[2*gd+2];
       assign split_last_terms[gd*BEAT_W+:BEAT_W] = selected ? SPLIT_LAST[BEAT_W-1:0] : {BEAT_W{1'b0}};

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mq_ram_1r1w.v
 rtl/mq_ram_1r1w_mask.v
+rtl/mq_ingress_header.v
 rtl/mq_ingress_walk.v
 rtl/mq_ingress_rows.v
 rtl/mq_ingress.v
