@@ -175,7 +175,8 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
-ingress                mq_ingress, mq_ingress_merge (lsx build)
+ingress                mq_ingress (packet control, row register, defect count), mq_ingress_header,
+                       mq_ingress_walk, mq_ingress_rows (round RAMs), mq_ingress_merge (lsx build)
 =====================  ==========================================================================
 
 A few choices made while building differ from the text above.
@@ -748,7 +749,7 @@ FINAL                       ceil(2d^2 / 64)              1, 1, 2, 3, 4
 
 A stabilizer round at d = 11 takes two walks of 72 steps, 12 seam steps, 8 beat gaps and 36 rows, about 200 cycles.
 
-The registers that only two-patch mode needs sit in a sub-module, mq_ingress_merge, which only the lsx build instantiates. It holds the pass, the round's mode, the strip register with its XOR terms, the seam parity, B's raw parity, the emission phase (M or O rows) and the decodes of the live M slots, the seam slot and the SPLIT packet's length. The walk, the element supply and both round RAMs stay in mq_ingress, which sees these registers as constants in the mem build.
+The registers that only two-patch mode needs sit in a sub-module, mq_ingress_merge, which only the lsx build instantiates. It holds the pass, the round's mode, the strip register with its XOR terms, the seam parity, B's raw parity, the emission phase (M or O rows) and the decodes of the live M slots, the seam slot and the SPLIT packet's length. mq_ingress sees these registers as constants in the mem build. The other parts of the ingress have their own modules. mq_ingress_header checks each header and registers the per-distance decodes (live slots and the last payload beat). mq_ingress_walk holds the walk counters, the element supply, the corner parity and the X row word, and places each plaquette by role. mq_ingress_rows holds the round RAMs and forms the row words that are sent. The packet control, the row register and the defect count stay in mq_ingress.
 
 History, weight table, growth engine and peeler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
