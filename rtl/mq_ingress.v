@@ -540,11 +540,11 @@ module mq_ingress #(
         end else begin
           if (row_advance) begin
             row_valid_next = emit_issue && !emit_pad;
-            row_type_next  = emit_measured ? measured_type : other_type;
+            row_type_next = emit_measured ? measured_type : other_type;
             row_index_next = emit_row_reg;
             row_events_next = emit_row_events;
             row_erasures_next = emit_row_erasures;
-            row_last_next  = emit_at_last;
+            row_last_next = emit_at_last;
             row_final_next = packet_final_reg;
             row_early_next = 1'b0;
           end

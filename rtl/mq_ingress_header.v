@@ -102,7 +102,7 @@ module mq_ingress_header #(
   wire unused_header_bits = ^beat_header[7:4];
   wire kind_abort = (beat_kind == MQ_KIND_ABORT);
   assign kind_first = (beat_kind == MQ_KIND_FIRST);
-  assign kind_bulk = (beat_kind == MQ_KIND_BULK);
+  assign kind_bulk  = (beat_kind == MQ_KIND_BULK);
   assign kind_final = (beat_kind == MQ_KIND_FINAL);
   assign kind_merge = two_patches && (beat_kind == MQ_KIND_MERGE);
   assign kind_split = two_patches && (beat_kind == MQ_KIND_SPLIT);

@@ -122,7 +122,7 @@ module mq_ingress_rows #(
   wire x_silent = packet_first && (cfg_basis != MQ_TYPE_X);
   wire [MQ_PATCH_SLOTS-1:0] x_row_events = (x_row_outcomes ^ (packet_first ? {MQ_PATCH_SLOTS{1'b0}} : x_previous_head)) & slot_mask;
 
-  assign x_events = patch_row(x_silent ? {MQ_PATCH_SLOTS{1'b0}} : x_row_events);
+  assign x_events   = patch_row(x_silent ? {MQ_PATCH_SLOTS{1'b0}} : x_row_events);
   assign x_erasures = patch_row(packet_final ? {MQ_PATCH_SLOTS{1'b0}} : (x_row_erasures & slot_mask));
 
   // Z rows, and in two-patch mode M rows 0 to d and then O rows 0 to 2d + 1
@@ -163,10 +163,13 @@ module mq_ingress_rows #(
   wire m_silent = packet_first && !basis_measured;
   wire [MQ_SLOTS-1:0] m_events = (m_outcomes ^ (packet_first ? {MQ_SLOTS{1'b0}} : m_previous)) & m_event_mask;
 
-  assign emit_row_events = emit_measured ? (m_silent ? {MQ_SLOTS{1'b0}} : m_events) :
-      patch_row(emit_silent ? {MQ_PATCH_SLOTS{1'b0}} : emit_events);
+  assign emit_row_events = emit_measured ? (m_silent ? {MQ_SLOTS{1'b0}} : m_events) : patch_row(
+      emit_silent ? {MQ_PATCH_SLOTS{1'b0}} : emit_events
+  );
   assign emit_row_erasures = emit_measured ? (packet_final ? {MQ_SLOTS{1'b0}} : (m_erasures & m_erasure_mask)) :
-      patch_row(packet_final ? {MQ_PATCH_SLOTS{1'b0}} : (emit_erasures & slot_mask));
+      patch_row(
+      packet_final ? {MQ_PATCH_SLOTS{1'b0}} : (emit_erasures & slot_mask)
+  );
 
   wire emit_step = emit_active && emit_issue;
   genvar gs;

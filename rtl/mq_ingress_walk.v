@@ -143,8 +143,8 @@ module mq_ingress_walk #(
   // X rows leave as soon as they are complete, so the step that ends one needs
   // the row register.
   assign x_rows_sent = !packet_final || (cfg_basis == MQ_TYPE_X);
-  assign x_row_end = !two_patches && step_last && row_in_code && x_rows_sent;
-  assign x_row_last = (walk_row == cfg_distance);
+  assign x_row_end   = !two_patches && step_last && row_in_code && x_rows_sent;
+  assign x_row_last  = (walk_row == cfg_distance);
 
   // Element supply
   assign walk_enable = walk_active && !walk_done_reg;
@@ -152,7 +152,7 @@ module mq_ingress_walk #(
   wire beat_has_one = (beat_count != {COUNT_W{1'b0}});
   wire beat_has_two = (beat_count > 7'd1);
   wire step_fed = !first_needed || (second_needed && !held_valid_reg ? beat_has_two : beat_has_one);
-  assign step_go = walk_run && step_fed && (!x_row_end || row_advance);
+  assign step_go   = walk_run && step_fed && (!x_row_end || row_advance);
   assign pass_turn = step_go && step_last && walk_row_end && !pass_last;
   wire park = walk_run && second_needed && !held_valid_reg && (beat_count == 7'd1);
   wire [1:0] step_taken = {1'b0, first_needed} + {1'b0, second_needed} - {1'b0, held_valid_reg};
