@@ -6,7 +6,7 @@ The weight table holds 4-bit integers, which are the log-likelihood weights ln((
 Method
 ------
 
-``make accuracy`` builds ``dv/model/tests/accuracy.cpp`` with the model and sampler sources and runs it on eight threads. The run below took 360 s on a shared eight-core machine. ``make accuracy ACCURACY_ARGS="--scale 0.1"`` runs a tenth of the shots for a quick check.
+``make accuracy`` builds ``dv/model/tests/accuracy.cpp`` with the model and sampler sources and runs it on four threads (``ACCURACY_ARGS="--threads N"`` changes that). ``ACCURACY_ARGS="--scale 0.1"`` runs a tenth of the shots of every point for a quick check.
 
 ===========  =====================================================================================
 item         setting
@@ -15,7 +15,8 @@ noise        circuit-level depolarizing noise of the sampler (``Noise::Circuit``
 weights      ``edge_probabilities()`` of the same noise, then ``integer_weights()`` for the 4-bit
              table and ``float_weights()`` for the real weights
 experiment   memory experiment of R = 3d rounds (15, 21 and 27) and a final readout, X and Z basis
-shots        50,000 per basis at d = 5 and 7, 80,000 per basis at d = 9
+shots        175,000 (X) and 205,000 (Z) at d = 5, 370,000 and 390,000 at d = 7, 930,000 and
+             1,230,000 at d = 9
 seeds        chunks of 1,000 shots, chunk k at distance d in basis b (0 X, 1 Z) is drawn by a
              ``Sampler`` with seed 1,000,000 d + 100,000 b + k + 1
 ===========  =====================================================================================
@@ -24,32 +25,38 @@ The same ``Model`` decodes each shot first with the 4-bit table and then with th
 
 We chose p = 0.3 % to stay well below threshold. In a short trial of 200 shots at p = 0.5 %, the rate per round did not fall from d = 5 to d = 7.
 
-The interval of each rate is the 95 % Wilson interval of the shot rate, converted to a rate per round. The two decoders see the same shots, so the interval of their ratio is taken from the paired counts. With a shots failed by both decoders, b by the 4-bit decoder only and c by the real one only, the logarithm of the ratio has the variance (b + c) / ((a + b)(a + c)). This interval is much narrower than the one of two independent rates. A criterion passes on the measured value, and the interval shows how firm the result is.
+The interval of each rate is the 95 % Wilson interval of the shot rate, converted to a rate per round. The ratio is taken from the paired counts, because the two decoders see the same shots. Let a be the shots failed by both decoders, b those failed by the 4-bit decoder only and c those failed by the real one only. The shot ratio is (a + b) / (a + c), and the variance of its logarithm is (b + c) / ((a + b)(a + c)), which follows from the delta method for the two correlated counts. The interval is the shot ratio times exp(-1.96 sigma) and exp(+1.96 sigma), with sigma the square root of that variance, and both ends are converted to a ratio of rates per round. Only the discordant shots b + c widen it, so it is much narrower than the interval of two independent rates. For example, 300 and 240 errors with 180 shots failed by both give b + c = 180 and sigma = 0.050, which puts a shot ratio of 1.25 between 1.13 and 1.38. The run prints the half-width, half the distance between the two ends, beside each ratio.
+
+The half-width falls with the square root of the shots. We sized each point from the counts of an earlier run of 50,000 shots (80,000 at d = 9), so that the half-width comes to at most 0.03 with about 10 % to spare. d = 9 needs the most shots, because its errors are the rarest. A criterion passes on the measured value of the whole run, and the interval shows how firm the result is.
+
+The full run decodes about 3.3 million shots twice. From the CPU time of a short run we estimate about 30,000 CPU seconds, or two hours on four threads of an idle machine. ``--log FILE`` appends one line per finished chunk with its counts, and ``--resume FILE`` takes every chunk found in such a log instead of decoding it again. The chunks are run so that every point advances at the same pace, so a run that is stopped early holds a like share of each point, and ``--resume`` with a smaller ``--scale`` reports that share as a run of its own. The result is the same as a fresh run at that scale, because every chunk has its own seed.
 
 Two options help to find where the difference comes from. ``--split 1`` decodes every shot a third time with the values of the 4-bit table as real weights, so the growth no longer moves in whole steps. ``--chunk-offset K`` draws chunk k with the seed of chunk k + K, which gives shots that were not part of the measurement.
 
 Results
 -------
 
-Rates are logical errors per round in units of 1e-4, measured by ``make accuracy ACCURACY_ARGS="--split 1"``.
+The sized run was started with ``--log`` on four threads of the shared machine, next to other builds, and it finished about 25 % of every point in 1 h 42 min. We stopped it there and report that share as a run of its own, ``make accuracy ACCURACY_ARGS="--scale 0.25 --resume FILE"`` with the log as FILE. It holds chunks 0 to 43 at d = 5 X, 0 to 231 at d = 9 X and so on, with the last chunk of each point cut to the shots of the scale. Rates are logical errors per round in units of 1e-4, and the error columns count shots.
 
-=  =====  ======  ============  ===========  =================  =========  ===================  =============
-d  basis  shots   4-bit errors  real errors  4-bit rate (95 %)  real rate  ratio (95 %)         ratio <= 1.25
-=  =====  ======  ============  ===========  =================  =========  ===================  =============
-5  X      50,000  679           625          9.17 (8.50-9.89)   8.43       1.088 (1.036-1.142)  pass
-5  Z      50,000  643           564          8.68 (8.03-9.38)   7.60       1.142 (1.086-1.201)  pass
-7  X      50,000  342           311          3.28 (2.95-3.65)   2.98       1.100 (1.026-1.180)  pass
-7  Z      50,000  391           333          3.75 (3.40-4.14)   3.19       1.175 (1.099-1.258)  pass
-9  X      80,000  304           254          1.41 (1.26-1.58)   1.18       1.198 (1.104-1.299)  pass
-9  Z      80,000  292           231          1.36 (1.21-1.52)   1.07       1.265 (1.158-1.382)  fail
-=  =====  ======  ============  ===========  =================  =========  ===================  =============
+=  =====  =======  ======  ======  =====  =================  =========  ===================  ==========  =============
+d  basis  shots    4-bit   real    both   4-bit rate (95 %)  real rate  ratio (95 %)         half-width  ratio <= 1.25
+=  =====  =======  ======  ======  =====  =================  =========  ===================  ==========  =============
+5  X       43,750  604     559     470    9.32 (8.61-10.10)  8.62       1.082 (1.028-1.138)  0.055       pass
+5  Z       51,250  660     583     500    8.69 (8.05-9.38)   7.67       1.134 (1.079-1.192)  0.057       pass
+7  X       92,500  646     559     479    3.35 (3.10-3.62)   2.89       1.157 (1.099-1.218)  0.060       pass
+7  Z       97,500  735     629     539    3.62 (3.36-3.89)   3.09       1.170 (1.114-1.229)  0.057       pass
+9  X      232,500  869     738     626    1.39 (1.30-1.48)   1.18       1.178 (1.125-1.234)  0.055       pass
+9  Z      307,500  1191    985     828    1.44 (1.36-1.52)   1.19       1.210 (1.161-1.261)  0.050       pass
+=  =====  =======  ======  ======  =====  =================  =========  ===================  ==========  =============
 
-The 4-bit rate per round falls with each step of distance in both bases, from 9.17 to 3.28 to 1.41 (X) and from 8.68 to 3.75 to 1.36 (Z), and the intervals do not overlap. The ratio target is met everywhere except at d = 9 in the Z basis.
+Every ratio is at most 1.25, and the 4-bit rate per round falls with each step of distance in both bases, from 9.32 to 3.35 to 1.39 (X) and from 8.69 to 3.62 to 1.44 (Z), with intervals that do not overlap. So the target is met on this run. The half-widths are 0.050 to 0.060, not the 0.03 that the full run is sized for, and the upper ends of the intervals at d = 9 reach 1.234 (X) and 1.261 (Z). A run of four times as many shots, the full one, would halve them. The run was not long enough to say whether the d = 9 ratio in the Z basis lies below 1.25 with 95 % confidence, only that its best estimate (1.210) does.
 
-Cause of the gap at d = 9
--------------------------
+The earlier run of 80,000 shots per basis at d = 9 measured 1.265 in the Z basis, and a disjoint set of shots gave 1.168. Both lie inside the spread that the paired interval gives for that many shots (a half-width of about 0.11), and the new run contains the first of them as its chunks 0 to 79. The weight derivation was therefore not changed.
 
-The split run separates the two ways in which the 4-bit decoder differs from the real one. The rounding of the weights is one, and growth in whole radius steps is the other, because a whole step can grow several edges at once where the real-weight decoder stops after the first.
+Where the 4-bit decoder loses
+-----------------------------
+
+An earlier run of 50,000 shots per basis (80,000 at d = 9) with ``--split 1`` separates the two ways in which the 4-bit decoder differs from the real one. The rounding of the weights is one, and growth in whole radius steps is the other, because a whole step can grow several edges at once where the real-weight decoder stops after the first.
 
 =  =====  ============  ==========================  ===========
 d  basis  4-bit errors  4-bit values, real growth   real errors
@@ -81,7 +88,7 @@ The finer scale did not improve the ratio anywhere beyond the spread of the runs
 
 The second was the weight-two hook errors, which the circuit derivation leaves out. We placed each on its two chains of two edges, half of its probability on each. On d = 9 Z-basis shots outside the measured chunks it raised the error count of both decoders and did not lower their ratio, so it was not kept either. The radius limit of 15 plays no part, because no weight exceeds 15 and a detector at radius 15 has grown every edge. The sampler has no idle noise, and the derivation already covers every fault location of the sampler's circuit.
 
-On the disjoint shots every criterion passes, and the ratio at d = 9 is 1.17 (Z) and 1.19 (X) with intervals that reach up to 1.26 and 1.28. So both runs put the ratio at d = 9 close to the limit, and the measured chunks sit at the upper end in the Z basis. We have not found a change of the table that moves it reliably below 1.25.
+On the disjoint shots every criterion passes, and the ratio at d = 9 is 1.17 (Z) and 1.19 (X) with intervals that reach up to 1.26 and 1.28. So both runs put the ratio at d = 9 close to the limit, and the measured chunks sit at the upper end in the Z basis. We did not find a change of the table that moves it reliably below 1.25, and the longer run under `Results`_ puts it at 1.210 without one.
 
 Confirmation on the RTL
 -----------------------
@@ -104,4 +111,4 @@ d    basis  seed       rounds  shots  model errors  RTL errors
 9    Z      9100001    27      300    1             1
 ===  =====  =========  ======  =====  ============  ===========
 
-Every run also passed the record-by-record comparison with that copy of the model.
+Every run also passed the record-by-record comparison with that copy of the model. These RTL runs were not repeated for the longer run, whose seeds and model counts for the first 300 shots of each chunk 0 are the same as in the table.

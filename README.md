@@ -58,13 +58,13 @@ make lint elab formal coverage mutants test
 | largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
 | reaction time at d = 17, same run | 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile | 2,665 cycles at the 99th percentile | `make perf` |
 | cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 929 / 1,683, peel 1,744 / 2,798, clear 84 / 118 | 150, 800, 500 and 50 (budgets) | `make perf` |
-| logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds | ratio 1.09 / 1.14 at d = 5, 1.10 / 1.18 at d = 7, 1.20 / 1.27 at d = 9 (X / Z basis); rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
+| logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds, 43,750 to 307,500 shots per case (25 % of the sized run) | ratio 1.08 / 1.13 at d = 5, 1.16 / 1.17 at d = 7, 1.18 / 1.21 at d = 9 (X / Z basis), 95 % half-widths 0.050 to 0.060; rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 99.3 % lines, 99.2 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 118 tests pass, and 1 two-patch test fails as a known issue (its check against the sampler's truth at d = 3 and p = 1 %) | bit-exact | `make test` |
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
 | proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
-The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
+The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met on a quarter of the sized run, but its intervals are wider than the 0.03 it is sized for, and at d = 9 in the Z basis the interval reaches 1.261. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
 ## Layout
 
