@@ -86,5 +86,5 @@ Weaknesses
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
    * - coverage exclusions by line
      - dv/coverage_exclusions.txt names lines by number. The two-patch work moved four of its entries onto other lines, and they were set again by hand. Nothing checks that an excluded line still holds the code its reason describes.
-   * - duplicated constant function
-     - ``pair_stab_beats`` is written in both mq_ingress and mq_ingress_merge. mq_defs.vh still holds the one-patch geometry functions (mq_vaddr, mq_far_offset, mq_neighbour, mq_data_qubit) beside their two-patch versions, which give the same results in one-patch mode. The units call the one-patch versions in the mem build and the two-patch versions in the lsx build, behind generate blocks, so each caller carries both forms.
+   * - one-patch geometry functions
+     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The growth issue, the growth radius, the peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.

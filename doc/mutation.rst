@@ -88,3 +88,17 @@ m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of
 ======  ============================  =======  ==========================================================
 
 All four were killed, none was waived and none survived. The rest of the table was not run again with them.
+
+The split of the ingress into sub-modules and the switch to the two-patch address functions moved five rows without changing their text, so each follows its text to its new line: m05 and m11 in the ingress's packet control, m03 in the growth lane, m29 in the peeler's neighbour table and m43 in the growth issue. Where the text of m05 stands twice, the row keeps the end of the row emission, as before. The five rows were run again one at a time, each with a table of its own row as ``TABLE`` for ``dv/mutants/run.sh``, and every test they name passed on the unchanged RTL in the same runs:
+
+======  ============================  ====================  ==========================================================
+row     line                          test                  result
+======  ============================  ====================  ==========================================================
+m03     rtl/mq_growth_lane.v:371      growth_random_d3      survived, waived as proved equivalent
+m05     rtl/mq_ingress.v:558          top_random_d5_z_cc    killed by the cycle watchdog (a packet never sent)
+m11     rtl/mq_ingress.v:564          top_malformed         killed by an unexpected ERROR record
+m29     rtl/mq_peeler_node.v:184      peeler_sl512          killed by a vertex word write outside the window
+m43     rtl/mq_growth_issue.v:552     growth_random_d3      killed by 18 radii that differ from the model
+======  ============================  ====================  ==========================================================
+
+The rest of the table was not run again with them.

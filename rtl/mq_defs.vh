@@ -131,23 +131,6 @@ function automatic integer mq_pair_data_beats;
   end
 endfunction
 
-// window address of (layer, row, slot), fixed strides at D_MAX
-function automatic [MQ_VADDR_W-1:0] mq_vaddr;
-  input [MQ_LAYER_W-1:0] f_layer;
-  input [MQ_ROW_W-1:0] f_row;
-  input [MQ_SLOT_W-1:0] f_slot;
-  // the upper bits of the sum are zero at every legal address
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [31:0] f_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  begin
-    f_sum = {{(32 - MQ_LAYER_W) {1'b0}}, f_layer} * MQ_VPL
-        + {{(32 - MQ_ROW_W) {1'b0}}, f_row} * MQ_PATCH_SLOTS
-        + {{(32 - MQ_SLOT_W) {1'b0}}, f_slot};
-    mq_vaddr = f_sum[MQ_VADDR_W-1:0];
-  end
-endfunction
-
 // Neighbour of (row, slot) in direction dir, with existence flags. The
 // caller supplies the live distance, window height, open top and open bottom.
 // With an open bottom, layer 0 is the time boundary and the downward edges of
@@ -232,37 +215,6 @@ function automatic [MQ_NBR_W-1:0] mq_neighbour;
     end
     if (f_dir >= MQ_DIRS) f_exists = 1'b0;
     mq_neighbour = {f_exists, f_boundary, f_step, f_far_row, f_far_slot};
-  end
-endfunction
-
-// Window address step to the far end. Slots shift by one between rows of
-// opposite parity.
-function automatic [MQ_VADDR_W-1:0] mq_far_offset;
-  input f_odd;
-  input [MQ_DIR_W-1:0] f_dir;
-  reg [MQ_VADDR_W-1:0] f_north_west;
-  reg [MQ_VADDR_W-1:0] f_north_east;
-  reg [MQ_VADDR_W-1:0] f_south_west;
-  reg [MQ_VADDR_W-1:0] f_south_east;
-  reg [MQ_VADDR_W-1:0] f_layer;
-  begin
-    f_layer = MQ_VPL[MQ_VADDR_W-1:0];
-    f_north_west = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] + 1'b1 : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
-    f_north_east = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] - 1'b1;
-    f_south_west = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] - 1'b1 : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0];
-    f_south_east = f_odd ? MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] : MQ_PATCH_SLOTS[MQ_VADDR_W-1:0] + 1'b1;
-    case (f_dir)
-      MQ_DIR_NW: mq_far_offset = -f_north_west;
-      MQ_DIR_NE: mq_far_offset = -f_north_east;
-      MQ_DIR_SW: mq_far_offset = f_south_west;
-      MQ_DIR_SE: mq_far_offset = f_south_east;
-      MQ_DIR_DN: mq_far_offset = -f_layer;
-      MQ_DIR_UP: mq_far_offset = f_layer;
-      MQ_DIR_DNW: mq_far_offset = -f_layer - f_north_west;
-      MQ_DIR_DNE: mq_far_offset = -f_layer - f_north_east;
-      MQ_DIR_USW: mq_far_offset = f_layer + f_south_west;
-      default: mq_far_offset = f_layer + f_south_east;
-    endcase
   end
 endfunction
 

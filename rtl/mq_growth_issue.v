@@ -491,8 +491,7 @@ module mq_growth_issue (
     input odd;
     input [MQ_DIR_W-1:0] dir;
     begin
-      if (LSX != 0) far_offset = mq_far_offset_stride(f_measured, odd, dir);
-      else far_offset = mq_far_offset(odd, dir);
+      far_offset = mq_far_offset_stride(f_measured, odd, dir);
     end
   endfunction
 

@@ -140,8 +140,7 @@ module mq_growth_lane (
     input [MQ_DIR_W-1:0] dir;
     reg [MQ_VADDR_W-1:0] offset;
     begin
-      if (LSX != 0) offset = mq_far_offset_stride(in_measured, odd, dir);
-      else offset = mq_far_offset(odd, dir);
+      offset = mq_far_offset_stride(in_measured, odd, dir);
       far_address = addr + offset;
     end
   endfunction

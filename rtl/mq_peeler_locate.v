@@ -246,8 +246,7 @@ module mq_peeler_locate (
       nt_layer_reg[nt_start_set] <= nt_layer_next;
       nt_row_reg[nt_start_set] <= nt_row_next;
       nt_slot_reg[nt_start_set] <= nt_slot_next;
-      nt_addr_reg[nt_start_set] <= conv_wide ? mq_vaddr_stride(1'b1, nt_layer_next, nt_row_next, nt_slot_next) :
-          mq_vaddr(nt_layer_next, nt_row_next, nt_slot_next);
+      nt_addr_reg[nt_start_set] <= mq_vaddr_stride(conv_wide, nt_layer_next, nt_row_next, nt_slot_next);
     end
   end
 

@@ -120,10 +120,8 @@ module mq_peeler_node (
   wire [MQ_DIRS-1:0] probe_base = probe_mask_reg & ~known_parent;
   wire [MQ_DIR_W-1:0] first_dir = mq_first_dir(probe_base);
   wire [MQ_DIR_W-1:0] second_dir = mq_first_dir(probe_base & ~mq_dir_bit(first_dir));
-  wire [MQ_VADDR_W-1:0] first_offset = (LSX != 0) ? mq_far_offset_stride(job_measured, nt_odd, first_dir) :
-      mq_far_offset(nt_odd, first_dir);
-  wire [MQ_VADDR_W-1:0] second_offset = (LSX != 0) ? mq_far_offset_stride(job_measured, nt_odd, second_dir) :
-      mq_far_offset(nt_odd, second_dir);
+  wire [MQ_VADDR_W-1:0] first_offset = mq_far_offset_stride(job_measured, nt_odd, first_dir);
+  wire [MQ_VADDR_W-1:0] second_offset = mq_far_offset_stride(job_measured, nt_odd, second_dir);
   wire [MQ_VADDR_W-1:0] first_addr = nt_addr + first_offset;
   wire [MQ_VADDR_W-1:0] second_addr = nt_addr + second_offset;
   wire skip_first = self_back && (ra_dir == first_dir);

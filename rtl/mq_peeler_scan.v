@@ -83,7 +83,7 @@ module mq_peeler_scan (
   localparam [MQ_ROW_W-1:0] LAST_PATCH_ROW = MQ_PATCH_ROWS[MQ_ROW_W-1:0] - 1'b1;
   localparam [MQ_SLOT_W-1:0] LAST_SLOT = MQ_SLOTS[MQ_SLOT_W-1:0] - 1'b1;
   localparam [MQ_SLOT_W-1:0] LAST_PATCH_SLOT = MQ_PATCH_SLOTS[MQ_SLOT_W-1:0] - 1'b1;
-  wire [MQ_VADDR_W-1:0] patch_last = mq_vaddr(top_layer, LAST_PATCH_ROW, LAST_PATCH_SLOT);
+  wire [MQ_VADDR_W-1:0] patch_last = mq_vaddr_stride(1'b0, top_layer, LAST_PATCH_ROW, LAST_PATCH_SLOT);
 
   // Two-patch graphs fill more of a layer, M rows of MQ_SLOTS and O rows up
   // to MQ_ROWS.

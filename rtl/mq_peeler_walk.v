@@ -224,8 +224,7 @@ module mq_peeler_walk (
     end
   end
 
-  wire [MQ_VADDR_W-1:0] move_sum = sum_base + ((LSX != 0) ? mq_far_offset_stride(job_measured, sum_odd, sum_dir) :
-      mq_far_offset(sum_odd, sum_dir));
+  wire [MQ_VADDR_W-1:0] move_sum = sum_base + mq_far_offset_stride(job_measured, sum_odd, sum_dir);
 
   always @(posedge clk) begin
     if (word_back || cached_return) down_addr_reg <= move_sum;
