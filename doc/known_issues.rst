@@ -48,8 +48,8 @@ Targets not yet met or measured
      - Missed after three attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 11,484 cycles against 9,061, with a mean of 6,005 (13,829 before the skipped status parts). The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 773 of grow (99th percentile 1,460, against budgets of 700 and 1,200), 1,744 of peel (99th percentile 2,798) and 84 of clear. The peel sets the worst window: the slowest grow phase took 1,995 cycles and its peel 2,807. In the grow phase 40 % of the status parts are now skipped, but the drain, rewake and settle parts still take 42.4 cycles per pass against about 20 cycles of sequencing in the budget, and the status part still walks the frontier at one entry per cycle. The peel needs several detectors in flight with claims forwarded between them.
    * - reaction time at d = 17
      - Missed. The same run measured 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (5,106 at the 99th before the skipped status parts). At the 99th percentile the wait for the jobs ahead takes 2,787 cycles, the last job's grow 1,462 and its peel 2,500. The wait is mostly the peel of the job in flight, which is not preempted because it has already sent corrections to the commit filter. The order of work at a final readout was not changed. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
-   * - accuracy at d = 9
-     - Missed in the Z basis after two attempts (a finer 4-bit scale and a split of the hook errors, neither kept). make accuracy measured a 4-bit to real-weight ratio of 1.265 per round at d = 9 (circuit noise at p = 0.3 %) against 1.25. On a disjoint set of shots (``ACCURACY_ARGS="--chunk-offset 1000"``) the same run gives 1.168, and every other case passes. About two thirds of the extra errors come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
+   * - accuracy run too short for its interval
+     - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
      - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
    * - area (45,000 cells)
@@ -108,5 +108,5 @@ Weaknesses
      - make gate runs one top-level test (top_random_d3_x_cc, d = 3) on the synthesized mem netlist. The Verilator build is two-state, takes our own flip-flop models and has no bound checkers, so only the scoreboard checks it. The Icarus reset check holds every input idle and makes no APB access. The netlist is the synthesis result, before the layout's buffering and resizing, and the lsx netlist is not checked.
    * - layout report
      - syn/pnr_report.py and syn/pnr_corners.tcl were checked on report files written in the formats of the flow scripts and on the synthesis database, because no layout has reached ``finish`` since they were written. The first make pnr to finish will show whether the final reports read as expected. The routing DRC count is taken from the ``violation type`` entries of ``5_route_drc.rpt`` and compared with the router's metric.
-   * - duplicated constant function
-     - ``pair_stab_beats`` is written in both mq_ingress and mq_ingress_merge. mq_defs.vh still holds the one-patch geometry functions (mq_vaddr, mq_far_offset, mq_neighbour, mq_data_qubit) beside their two-patch versions, which give the same results in one-patch mode. The units call the one-patch versions in the mem build and the two-patch versions in the lsx build, behind generate blocks, so each caller carries both forms.
+   * - one-patch geometry functions
+     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The growth issue, the growth radius, the peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
