@@ -129,7 +129,7 @@ raw access, per bank b         in / out   ``ra_valid[b]``, ``ra_write[b]``, ``ra
 sweep                          in / out   ``uf_init_start`` / ``uf_init_done``: write every word to zero
 =============================  =========  ===================================================================
 
-Union by size puts the smaller root under the larger one. Equal sizes put the higher address under the lower. A find halves the path it walks. A free far end takes the fast path (one parent write and a size update). The root lock table holds every root a lane is about to change, and a lane re-reads its roots under the lock and retries its find if one is no longer a root.
+Union by size puts the smaller root under the larger one. Equal sizes put the higher address under the lower. A find halves the path it walks. A free far end takes the fast path (one parent write and a size update). One union lane serves both union ports, so only that lane writes links, and its walkers keep the words of their roots current from the writes they snoop (see "Revised units").
 
 The growth engine owns the radius memory, the frontier and dormant RAM and the touched list. It runs the passes, each with status, grow, drain and settle parts, and reports to mq_cluster_tracker. The tracker keeps the growing-cluster count (loaded with the number of defects), takes the shares offered by the lanes and gives the next step s and the termination decision.
 
@@ -172,7 +172,7 @@ growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_
                        mq_growth_issue (the two mq_growth_lane instances), mq_growth_frontier
                        (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
                        mq_growth_locate, mq_cluster_tracker
-union-find unit        mq_union_find, mq_uf_lane, mq_uf_status, mq_uf_lock_table
+union-find unit        mq_union_find, mq_uf_lane, mq_uf_status
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_locate, mq_peeler_node, mq_peeler_walk
 window manager         mq_window_manager, mq_job_queue, mq_commit_filter
 ingress                mq_ingress, mq_ingress_merge (lsx build)
@@ -185,7 +185,7 @@ A few choices made while building differ from the text above.
 * The radius word is {active flag, defect, erased, radius[3:0]}, and nb_self has the same layout.
 * The touched list holds each detector once. The load lists defects and erased detectors, and a detector that joins a cluster is listed at its mark visit. On an overflow the engine waits until no status find is waiting for sf_ready before it starts the slow path.
 * The peeler keeps a tree in the vertex words: bits 15:14 are 2'b11, bits 13:10 the parent direction (15 at the root) and bits 9:0 a child mask. The search list is a circular queue of the search frontier (1,022 entries). When it is full, the search goes on level by level through the tree links, so the search order does not change. The peel walks the tree in post-order and emits the edge to the parent of every subtree with an odd number of defects, which is the same sum as peeling in reverse search order. An odd cluster counts its boundary detector as one more defect, so the same walk emits the boundary path, and the walk clears each detector as it leaves it (see "Revised units").
-* Each union lane keeps two unions in flight and completes them in order (see "Revised units"), and status finds read without halving the path.
+* One union lane, shared by both union ports, keeps two unions in flight and completes them in order (see "Revised units"), and status finds read without halving the path.
 * The weight table stores the DIAG entries of boundary data qubits in unused north fields of row 0. Where an entry is stored depends on d.
 * A change of DISTANCE resets the history rings, which are empty between experiments.
 
@@ -331,57 +331,77 @@ A load takes 102.5 cycles per job on average and 127 at most over the 40 jobs of
 Union-find unit
 ~~~~~~~~~~~~~~~
 
-Each union lane holds up to two unions at once in a ring of two slots. A request is taken from ``un_*`` into a free slot in the cycle it arrives, so a lane accepts a new union every cycle while a slot is free. Every slot has two walkers, one per end, and a walker keeps the address it has reached and, once it stops, the word there. The walkers issue reads on their own, the oldest slot first, and a new slot issues its first reads in the cycle it is filled. The lane completes its slots strictly in arrival order, so a union waits on its finds only while it is the oldest in the lane, and the younger slot's finds overlap its completion.
+One union lane serves both union ports. The lane holds up to two unions in a ring of two slots, and a request is taken into a free slot in the cycle it arrives. When both ports offer a union in the same cycle, the lane takes them in turn, so a union of one port waits behind at most one union of the other. Every slot has two walkers, one per end, and a walker keeps the address it has reached and, once it stops, the word there. The walkers issue reads on their own, the oldest slot first, and a new slot issues its first reads in the cycle it is filled. The lane completes its slots strictly in arrival order, so a union waits on its finds only while it is the oldest, and the younger slot's finds overlap its completion. Because the lane is the only unit that writes links, the words that the oldest slot holds can change only through the lane's own commit stage, and the unit needs no lock table.
 
-Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros instead of twenty, and its output select picks one of five tiles instead of one of twenty. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank still takes one read and one write per cycle, so the lanes, the status engines, the load, the raw ports and the sweep share the ports as before, and the raw ports still answer two cycles after the request.
+Area and rate. The second build had two lanes of two slots each and a lock table between them. Before choosing, we broke the unit down by part with Yosys on the unit alone (D_MAX = 17, macros as black boxes, the flow's mapping as in ``syn/units.tcl``, each sub-module kept). There is no make target for this count, and it lies about 1.5 % above what ``make synth`` gives for the whole unit. The lane column of the last two rows is one lane, and the difference between them is the cost of one slot with its two walkers.
+
+==========================  ============  ============  =========  ===========  =====  =====
+organization                union lanes   status finds  lock       bank rows    rest   total
+==========================  ============  ============  =========  ===========  =====  =====
+two lanes of two slots      7,997         1,598         432        928          1,956  12,911
+one lane of two slots       3,783         1,597         none       928          1,559  7,867
+one lane of one slot        2,339         1,619         none       928          1,719  6,605
+==========================  ============  ============  =========  ===========  =====  =====
+
+The bank rows are the macro wrappers with their tile select, and the rest is the join queue, the read and write arbiters, the forwarding registers, the sweep and the event registers. A slot with its two walkers costs about 1,450 cells, and the logic outside the walkers of the old unit came to about 7,100, so fewer walkers alone could not reach 7,000 while the lock table and the second lane's ports stayed.
+
+The rate that the grow phase needs was measured with ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``, whose growth checker prints per job the unions taken and the grow-part cycles in which a union port waits. The run has 61 jobs and 5,500 unions.
+
+==========================  ==========  =========  ================  =============  ============
+organization                grow mean   grow p99   unions per grow   port waiting   worst window
+                                                   part cycle        (grow part)
+==========================  ==========  =========  ================  =============  ============
+two lanes of two slots      920.0       1,706      0.207             20.3 %         9,066
+one lane of two slots       974.0       1,859      0.185             35.7 %         9,228
+one lane of one slot        1,114.4     2,096      0.145             64.3 %         9,901
+==========================  ==========  =========  ================  =============  ============
+
+The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. It is about 800 cells over 7,000 (see :doc:`known_issues`).
+
+Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank takes one read and one write per cycle. The lane and the two status engines share the read ports, the lane shares the write ports with the load, the raw ports and the sweep, and the raw ports answer two cycles after the request.
 
 A union goes through these stages:
 
 =========  ==============================================================================
 stage      work
 =========  ==============================================================================
-accept     a free slot takes ``un_a``, ``un_b`` and ``un_boundary`` and issues its reads
+accept     a free slot takes the union of the port whose turn it is and issues its reads
 find       each walker steps to the parent on a child word, in the cycle the word
            arrives, and stops on a root or a free word, halving the path every second
            step
-lock       the oldest slot, with both walkers stopped, asks the lock table for its two
-           roots (a join asks for its root and the free detector, a boundary union for
-           its root alone)
-take       in the cycle of the grant the slot's roots and words move into the decide
-           stage, and the slot is freed
+take       the oldest slot, with both walkers stopped, hands its roots and words to the
+           decide stage and is freed
 decide     in the next cycle the decide stage picks the child and the parent, computes
            the merged word and the event and hands them to the commit stage
 write      the commit stage writes the child word and the parent word from the next
-           cycle on and releases the lock with its last write
-post       the commit stage puts the event into the lane's event register
+           cycle on
+post       the commit stage puts the event into the event register
 =========  ==============================================================================
 
-A join to a cluster whose root the slot already knows therefore takes a lock cycle, a decide cycle and a write cycle. The next slot can lock in the write cycle of the one before, so a lane links at most one union every two cycles, which is what the two bank write ports carry for both lanes together. The decide stage keeps the size order and the size add behind a register, away from the forwarding compares and the lock.
+A join to a cluster whose root the slot already knows therefore takes a take cycle, a decide cycle and a write cycle. The next slot can be taken in the write cycle of the one before, so the lane links at most one union every two cycles. The decide stage keeps the size order and the size add behind a register, away from the forwarding compares.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lanes' read data, so a walker sees every write up to the cycle before its word arrives. The lanes snoop the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. The extra read costs three cycles in this rare case and spares every walker a second path to a new address. An arriving word already carries the snooped write. Because a walker takes a write one cycle after it lands, the words that the oldest slot takes at its grant include the snooped write, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+Port turns. A turn bit picks the port when both offer a union, and after every union taken the turn passes to the other port. Without it, a port that sends unions on one root back to back would keep the lane, as the lock table of the second build did, and a union of the other port on that root would wait until the run ends. The unit testbench has a case for this: port 0 sends 24 joins into the cluster of one root without gaps, and a join of port 1 into the same cluster arrives 2 to 7 cycles in. The case fails if port 0 gets more than one union taken while port 1 waits, and with a fixed priority for port 0 it counts 22. The bound checker asserts the turns as well.
 
-Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the one before it in the lane, the new slot's walker starts at the address that the previous slot's walker of a has reached, so it does not repeat the walk. Any ancestor of a is a valid start, because a child never becomes a root again. The new walker also takes over the word and counts as stopped, but only while the previous slot still holds its union, because a walker snoops the writes only while its slot is occupied. Once that slot has been freed, at its grant or when it retires without a lock, the new walker reads the hinted address again. The read is forwarded like any other, so it sees a root that the freed union or the other lane has turned into a child in the meantime. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lane's read data, so a walker sees every write up to the cycle before its word arrives. The lane snoops the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. An arriving word already carries the snooped write. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
 
-The unit testbench replays this case in three shapes. In each, two unions of one lane start from the same a, and the second joins a free detector 1 to 12 cycles after the first is sent. In the first shape the first union merges a's root R into a larger root of the same bank while the other lane posts an event, which holds back the lane's own event. In the other two the first union stays inside R's cluster while the other lane, or an older union of the same lane, merges R away. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
+Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the union taken before it, the new slot's walker starts at the address that the previous slot's walker of a has reached, so it does not repeat the walk. Any ancestor of a is a valid start, because a child never becomes a root again. The new walker also takes over the word and counts as stopped, but only while the previous slot still holds its union, because a walker snoops the writes only while its slot is occupied. Once that slot has been freed, the new walker reads the hinted address again, and the read is forwarded like any other. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then. The unit testbench replays this case in three shapes, in which the second union joins a free detector 1 to 12 cycles after the first and the first union, the other port or an older union moves a's root R. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
 
-Lock table. The table still holds two roots per lane and grants all or nothing, and a link writes only roots its lane holds. The oldest slot takes its words in the cycle of its grant, and they carry every earlier write. Every root write comes from a lane that held the lock in an earlier cycle, so no other write to those roots can land before the decide stage is done with them, and the decision needs no second read. A lane hands its lock over to its next union by asking in the cycle it releases the last one, and ``make formal`` proves the table under that contract. When both lanes ask for an overlapping root in the same cycle, the table grants one of them, and the other asks again when the first lane has released it and its writes have been forwarded.
+Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot at once. Path halving, union by size and the rule for equal sizes are unchanged.
 
-Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot without a lock. Path halving, union by size and the rule for equal sizes are unchanged.
-
-Stalls. A lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for the lock while the other lane holds one of its roots, for one cycle while the decide stage holds the union before it, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports, the sweep or the other lane's commit stage uses it, and its event waits for the event register, which both lanes share at one event per cycle (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. Note that the handover is not fair: a lane that locks one root union after union keeps it, and a union of the other lane on that root waits until the run ends.
+Stalls. The lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for one cycle while the decide stage holds the union before it, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports or the sweep use it, and its event waits for the event register (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one.
 
 Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. The peeler drives both ports, and the growth engine's clear goes to the port of its address bank.
 
-Throughput. The unit testbench (``make unit-uf-d17``) feeds both lanes without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite lanes. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
+Throughput. The unit testbench (``make unit-uf-d17``) feeds both ports without gaps in two streams: runs of one to four joins from one detector, half of them into one shared cluster, and a chain of root-to-root merges over distinct clusters with neighbouring links on opposite ports. Its summary line gives the rates below, counted from the first request to the cycle the unit is idle again.
 
-==================  ==============================  ==================  ==========================
-stream              one union at a time per lane    two slots per lane  decide stage and snoop
-==================  ==============================  ==================  ==========================
-joins per cycle     0.12                            0.50                0.37
-merges per cycle    0.11                            0.32                0.21
-==================  ==============================  ==================  ==========================
+==================  ======================  ======================
+stream              two lanes of two slots  one lane of two slots
+==================  ======================  ======================
+joins per cycle     0.37                    0.32
+merges per cycle    0.21                    0.14
+==================  ======================  ======================
 
-The decide stage costs the join runs about a quarter of their rate, because joins to one root now follow each other two cycles apart. The registered snoop and the re-read of a moved root cost the merge chain, whose roots keep moving under waiting unions, most of its third. The growth engine sees little of this. ``make perf PERF_ARGS="--total-rounds 1000"`` measured a mean grow phase of 881 cycles (1,655 at the 99th percentile) against 866 (1,615) with the lanes of the table's middle column.
+The merge chain loses most, because its links on opposite ports no longer overlap and every root it takes keeps moving under the younger slot.
 
 Growth engine
 ~~~~~~~~~~~~~
