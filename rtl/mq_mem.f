@@ -18,7 +18,6 @@ rtl/mq_growth_issue.v
 rtl/mq_growth_load.v
 rtl/mq_growth_radius.v
 rtl/mq_growth.v
-rtl/mq_uf_lock_table.v
 rtl/mq_uf_lane.v
 rtl/mq_uf_status.v
 rtl/mq_union_find.v

@@ -1,10 +1,10 @@
-// One union lane. Two unions wait in a ring of slots, each with a walker per
-// end that finds its root with path halving, and the walkers compare every
-// write of the unit with their address a cycle after it, so the words they
-// hold stay current. The oldest slot locks its roots once both walkers have
-// stopped, decides the link in the grant cycle and hands the writes and the
-// event to a commit stage, so the next slot can lock in the cycle those writes
-// land.
+// The union lane of the unit. Unions wait in a ring of slots, each with a
+// walker per end that finds its root with path halving, and the walkers compare
+// every write of the unit with their address a cycle after it, so the words
+// they hold stay current. The oldest slot links once both walkers have stopped,
+// through a decide stage and a commit stage, so the next slot can link in the
+// cycle those writes land. The lane is the only writer of links, so it needs
+// no lock.
 module mq_uf_lane (
     clk,
     rst_n,
@@ -25,12 +25,6 @@ module mq_uf_lane (
     snoop_valid,
     snoop_addr,
     snoop_data,
-    lock_request,
-    lock_first,
-    lock_second,
-    lock_pair,
-    lock_grant,
-    lock_release,
     ev_request,
     ev_join,
     ev_join_addr,
@@ -46,8 +40,9 @@ module mq_uf_lane (
 
   localparam BANKS = 2;
   localparam ENDS = 2;
-  localparam SLOTS = 2;
+  parameter SLOTS = 2;
   localparam SLOT_W = 1;
+  localparam [SLOT_W-1:0] SLOT_STEP = (SLOTS > 1) ? 1'b1 : 1'b0;
   localparam WALKERS = SLOTS * ENDS;
   localparam WALKER_W = SLOT_W + 1;
 
@@ -75,12 +70,6 @@ module mq_uf_lane (
   input wire [BANKS-1:0] snoop_valid;
   input wire [BANKS*MQ_VADDR_W-1:0] snoop_addr;
   input wire [BANKS*MQ_UF_W-1:0] snoop_data;
-  output wire lock_request;
-  output wire [MQ_VADDR_W-1:0] lock_first;
-  output wire [MQ_VADDR_W-1:0] lock_second;
-  output wire lock_pair;
-  input wire lock_grant;
-  output wire lock_release;
   output wire ev_request;
   output wire ev_join;
   output wire [MQ_VADDR_W-1:0] ev_join_addr;
@@ -116,7 +105,7 @@ module mq_uf_lane (
 
   // Path halving write, overwritten by a newer one. It only targets a word
   // that was read as a child, and a child never becomes a root again, so it
-  // needs no lock.
+  // may land at any time.
   reg halve_valid_reg;
   reg [MQ_VADDR_W-1:0] halve_addr_reg;
   reg [MQ_VADDR_W-1:0] halve_parent_reg;
@@ -200,7 +189,7 @@ module mq_uf_lane (
   // the lane is idle, because the raw ports and the sweep rewrite words then.
   reg [MQ_VADDR_W-1:0] last_a_reg;
   reg hint_valid_reg;
-  wire [WALKER_W-1:0] last_walker = {tail_reg - 1'b1, 1'b0};
+  wire [WALKER_W-1:0] last_walker = {tail_reg - SLOT_STEP, 1'b0};
   wire hint = hint_valid_reg && (s_a == last_a_reg);
   wire hint_have = hint && ((have_reg[last_walker] && live[last_walker] && !lost[last_walker]) || to_root[last_walker]);
   wire [MQ_VADDR_W-1:0] hint_cur = to_parent[last_walker] ? target[last_walker] : cur_reg[last_walker];
@@ -263,7 +252,7 @@ module mq_uf_lane (
   wire [MQ_VADDR_W-1:0] root_a = cur_reg[head_a];
   wire [MQ_VADDR_W-1:0] root_b = cur_reg[head_b];
 
-  // The commit stage writes its words in the cycle this slot may lock. The
+  // The commit stage writes its words in the cycle this slot may link. The
   // new parent word in write slot 1 is forwarded, and a slot whose root is
   // the target of write slot 0 (a new child or a marked root) waits a cycle.
   // The snooped write of the cycle before is forwarded behind it, because the
@@ -343,17 +332,12 @@ module mq_uf_lane (
   wire commit_done = writes_finish && (!plan_valid_reg || event_slot);
   wire commit_free = !commit_valid_reg || commit_done;
 
-  // Lock. The commit stage releases it with its last write, and the next slot
-  // may take its own lock in that cycle. The head waits while the decide stage
-  // is full, because the words it holds do not show that union yet.
+  // Link. The next slot may link in the cycle the commit stage writes its last
+  // word. The head waits while the decide stage is full, because the words it
+  // holds do not show that union yet.
   wire head_ready = head_stopped && !forward_block && !decide_valid_reg;
   wire retire_quiet = head_ready && !need_write;
-  assign lock_request = head_ready && need_write && commit_free;
-  assign lock_first = root_a;
-  assign lock_second = root_b;
-  assign lock_pair = !head_boundary;
-  assign lock_release = writes_finish && (write_valid_reg != 2'b00);
-  wire link = lock_request && lock_grant;
+  wire link = head_ready && need_write && commit_free;
   wire retire = retire_quiet || link;
 
   // Only the unit testbench reads these, to count roots that moved under a
@@ -413,7 +397,7 @@ module mq_uf_lane (
       // slots
       if (accept) begin
         slot_valid_reg[tail_reg] <= 1'b1;
-        tail_reg <= tail_reg + 1'b1;
+        tail_reg <= tail_reg + SLOT_STEP;
         have_reg[{tail_reg, 1'b0}] <= hint_have;
         have_reg[{tail_reg, 1'b1}] <= 1'b0;
         pending_reg[{tail_reg, 1'b0}] <= granted[{tail_reg, 1'b0}];
@@ -425,7 +409,7 @@ module mq_uf_lane (
       else if (!busy) hint_valid_reg <= 1'b0;
       if (retire) begin
         slot_valid_reg[head_reg] <= 1'b0;
-        head_reg <= head_reg + 1'b1;
+        head_reg <= head_reg + SLOT_STEP;
       end
 
       // reads

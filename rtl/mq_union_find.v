@@ -1,8 +1,9 @@
 // Union-find unit of the growth engine. The vertex words sit in two banks by
-// address parity, four words to a 64-bit row, and two union lanes, two status
+// address parity, four words to a 64-bit row, and one union lane, two status
 // find engines, the load port, the raw ports and the init sweep share their
 // read and write ports. Load, raw and sweep accesses have fixed timing and
-// always win, and the lanes and status engines take turns on what is left.
+// always win, and the lane and status engines take turns on what is left. The
+// two union ports take turns into the one lane.
 module mq_union_find (
     clk,
     rst_n,
@@ -43,9 +44,10 @@ module mq_union_find (
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;
-  localparam LANES = 2;
+  localparam PORTS = 2;
   localparam BANKS = 2;
-  localparam READERS = 4;
+  localparam READERS = 3;
+  localparam UNION_SLOTS = 2;
   localparam BANK_DEPTH = MQ_VERTS / 2;
   localparam BANK_W = $clog2(BANK_DEPTH);
   localparam JOIN_DEPTH = 4;
@@ -77,11 +79,11 @@ module mq_union_find (
   output wire [BANKS-1:0] sfr_grow;
 
   // union lanes
-  input wire [LANES-1:0] un_valid;
-  output wire [LANES-1:0] un_ready;
-  input wire [LANES*MQ_VADDR_W-1:0] un_a;
-  input wire [LANES*MQ_VADDR_W-1:0] un_b;
-  input wire [LANES-1:0] un_boundary;
+  input wire [PORTS-1:0] un_valid;
+  output wire [PORTS-1:0] un_ready;
+  input wire [PORTS*MQ_VADDR_W-1:0] un_a;
+  input wire [PORTS*MQ_VADDR_W-1:0] un_b;
+  input wire [PORTS-1:0] un_boundary;
 
   // join and cluster delta events
   output wire jn_valid;
@@ -118,8 +120,7 @@ module mq_union_find (
   // Only the bound checker reads these.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BANKS-1:0] bank_wr_raw;
-  wire [2*LANES-1:0] lock_held_valid;
-  wire [2*LANES*MQ_VADDR_W-1:0] lock_held_addr;
+  wire [BANKS-1:0] lane_wr_link;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Four words share a row of the bank, written through the mask and picked
@@ -256,36 +257,43 @@ module mq_union_find (
   assign ra_rvalid = raw_read2_reg;
   assign ra_rdata  = bank_word;
 
-  // Lanes, one read and one write request per lane and bank
-  wire [LANES*BANKS-1:0] lane_rd_request;
-  wire [LANES*BANKS*MQ_VADDR_W-1:0] lane_rd_addr;
-  reg [LANES*BANKS-1:0] lane_rd_grant;
-  wire [LANES*BANKS-1:0] lane_wr_request;
-  wire [LANES*BANKS-1:0] lane_wr_link;
-  wire [LANES*BANKS*MQ_VADDR_W-1:0] lane_wr_addr;
-  wire [LANES*BANKS*MQ_UF_W-1:0] lane_wr_data;
-  reg [LANES*BANKS-1:0] lane_wr_grant;
-  wire [LANES-1:0] lock_request;
-  wire [LANES*MQ_VADDR_W-1:0] lock_first;
-  wire [LANES*MQ_VADDR_W-1:0] lock_second;
-  wire [LANES-1:0] lock_pair;
-  wire [LANES-1:0] lock_grant;
-  wire [LANES-1:0] lock_release;
-  wire [LANES-1:0] ev_request;
-  wire [LANES-1:0] ev_join;
-  wire [LANES*MQ_VADDR_W-1:0] ev_join_addr;
-  wire [2*LANES-1:0] ev_delta;
-  wire [LANES-1:0] ev_wake;
-  reg [LANES-1:0] ev_grant;
-  wire [LANES-1:0] lane_busy;
+  // Union ports. The ports take turns when both wait, so a union of one port
+  // waits behind at most one union of the other.
+  reg  union_turn_reg;
+  wire lane_ready;
+  wire union_pick = un_valid[1] && (!un_valid[0] || union_turn_reg);
+  wire union_take = (|un_valid) && lane_ready;
+
+  assign un_ready = {PORTS{lane_ready}} & {union_pick, !union_pick};
+
+  always @(posedge clk) begin
+    if (!rst_n) union_turn_reg <= 1'b0;
+    else if (union_take) union_turn_reg <= !union_pick;
+  end
+
+  // Lane, one read and one write request per bank
+  wire [BANKS-1:0] lane_rd_request;
+  wire [BANKS*MQ_VADDR_W-1:0] lane_rd_addr;
+  reg [BANKS-1:0] lane_rd_grant;
+  wire [BANKS-1:0] lane_wr_request;
+  wire [BANKS*MQ_VADDR_W-1:0] lane_wr_addr;
+  wire [BANKS*MQ_UF_W-1:0] lane_wr_data;
+  reg [BANKS-1:0] lane_wr_grant;
+  wire ev_request;
+  wire ev_join;
+  wire [MQ_VADDR_W-1:0] ev_join_addr;
+  wire [1:0] ev_delta;
+  wire ev_wake;
+  wire ev_grant;
+  wire lane_busy;
 
   // Status engines, one read request each
   wire [BANKS-1:0] status_rd_request;
   wire [BANKS*MQ_VADDR_W-1:0] status_rd_addr;
   reg [BANKS-1:0] status_rd_grant;
 
-  // Read arbitration per bank, readers 0 and 1 are the lanes and 2 and 3 the
-  // status engines. Raw reads go first, then the first reader from the turn
+  // Read arbitration per bank, reader 0 is the lane and 1 and 2 the status
+  // engines. Raw reads go first, then the first reader from the turn
   // pointer on, which is the lowest request at or above the pointer or else
   // the lowest request. The one-hot pick selects the address by AND-OR.
   reg [READERS-1:0] reader_request;
@@ -309,17 +317,15 @@ module mq_union_find (
   endfunction
 
   always @(*) begin
-    lane_rd_grant   = {LANES * BANKS{1'b0}};
+    lane_rd_grant   = {BANKS{1'b0}};
     status_rd_grant = {BANKS{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
       reader_request[0] = lane_rd_request[index];
-      reader_request[1] = lane_rd_request[BANKS+index];
-      reader_request[2] = status_rd_request[0] && (status_rd_addr[0] == index[0]);
-      reader_request[3] = status_rd_request[1] && (status_rd_addr[MQ_VADDR_W] == index[0]);
+      reader_request[1] = status_rd_request[0] && (status_rd_addr[0] == index[0]);
+      reader_request[2] = status_rd_request[1] && (status_rd_addr[MQ_VADDR_W] == index[0]);
       reader_request = reader_request & {READERS{!init_busy_reg && !raw_read[index]}};
       reader_addr[0+:MQ_VADDR_W] = lane_rd_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
-      reader_addr[MQ_VADDR_W+:MQ_VADDR_W] = lane_rd_addr[(BANKS+index)*MQ_VADDR_W+:MQ_VADDR_W];
-      reader_addr[2*MQ_VADDR_W+:2*MQ_VADDR_W] = status_rd_addr;
+      reader_addr[MQ_VADDR_W+:2*MQ_VADDR_W] = status_rd_addr;
 
       for (reader = 0; reader < READERS; reader = reader + 1) begin
         reader_upper[reader] = reader_request[reader] && (reader[1:0] >= read_turn_reg[index]);
@@ -336,8 +342,7 @@ module mq_union_find (
       bank_rd_en[index] = raw_read[index] || (|reader_pick);
       bank_rd_addr[index*BANK_W+:BANK_W] = raw_read[index] ? ra_addr[index*MQ_VADDR_W+1+:BANK_W] : picked_addr;
       lane_rd_grant[index] = reader_pick[0];
-      lane_rd_grant[BANKS+index] = reader_pick[1];
-      status_rd_grant = status_rd_grant | reader_pick[3:2];
+      status_rd_grant = status_rd_grant | reader_pick[2:1];
     end
   end
 
@@ -351,30 +356,14 @@ module mq_union_find (
     end
   end
 
-  // Write arbitration: sweep, load, raw, then lanes with link writes ahead of
-  // path halving
-  reg [BANKS-1:0] write_turn_reg;
-  reg [BANKS-1:0] write_turn_next;
-  reg [LANES-1:0] lane_on_bank;
-  reg [LANES-1:0] lane_link;
-  reg lane_pick;
-
+  // Write arbitration: sweep, load, raw, then the lane
   always @(*) begin
-    lane_wr_grant   = {LANES * BANKS{1'b0}};
-    write_turn_next = write_turn_reg;
+    lane_wr_grant = {BANKS{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
       bank_wr_en[index] = 1'b0;
       bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = FREE_WORD;
       bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = {MQ_VADDR_W{1'b0}};
       bank_wr_raw[index] = 1'b0;
-      lane_on_bank = {lane_wr_request[BANKS+index], lane_wr_request[index]};
-      lane_link = {lane_wr_link[BANKS+index], lane_wr_link[index]};
-      if (&lane_on_bank) begin
-        if (lane_link[0] != lane_link[1]) lane_pick = lane_link[1];
-        else lane_pick = write_turn_reg[index];
-      end else begin
-        lane_pick = lane_on_bank[1];
-      end
       if (init_busy_reg) begin
         bank_wr_en[index] = 1'b1;
         bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = {init_addr_reg, index[0]};
@@ -387,80 +376,47 @@ module mq_union_find (
         bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = ra_wdata[index*MQ_UF_W+:MQ_UF_W];
         bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = ra_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
         bank_wr_raw[index] = 1'b1;
-      end else if (|lane_on_bank) begin
+      end else if (lane_wr_request[index]) begin
         bank_wr_en[index] = 1'b1;
-        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = lane_wr_data[(lane_pick*BANKS+index)*MQ_UF_W+:MQ_UF_W];
-        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = lane_wr_addr[(lane_pick*BANKS+index)*MQ_VADDR_W+:MQ_VADDR_W];
-        lane_wr_grant[lane_pick*BANKS+index] = 1'b1;
-        if (&lane_on_bank) write_turn_next[index] = !lane_pick;
+        bank_wr_data[index*MQ_UF_W+:MQ_UF_W] = lane_wr_data[index*MQ_UF_W+:MQ_UF_W];
+        bank_wr_vertex[index*MQ_VADDR_W+:MQ_VADDR_W] = lane_wr_addr[index*MQ_VADDR_W+:MQ_VADDR_W];
+        lane_wr_grant[index] = 1'b1;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) write_turn_reg <= {BANKS{1'b0}};
-    else write_turn_reg <= write_turn_next;
-  end
-
-  // Lock table
-  mq_uf_lock_table #(
+  mq_uf_lane #(
       .D_MAX(D_MAX),
-      .LSX  (LSX)
-  ) lock_table (
+      .LSX  (LSX),
+      .SLOTS(UNION_SLOTS)
+  ) union_lane (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lock_request(lock_request),
-      .lock_first  (lock_first),
-      .lock_second (lock_second),
-      .lock_pair   (lock_pair),
-      .lock_grant  (lock_grant),
-      .lock_release(lock_release),
-      .held_valid  (lock_held_valid),
-      .held_addr   (lock_held_addr)
+      .s_valid     (|un_valid),
+      .s_ready     (lane_ready),
+      .s_a         (un_a[union_pick*MQ_VADDR_W+:MQ_VADDR_W]),
+      .s_b         (un_b[union_pick*MQ_VADDR_W+:MQ_VADDR_W]),
+      .s_boundary  (un_boundary[union_pick]),
+      .rd_request  (lane_rd_request),
+      .rd_addr     (lane_rd_addr),
+      .rd_grant    (lane_rd_grant),
+      .bank_word   (lane_word),
+      .wr_request  (lane_wr_request),
+      .wr_link     (lane_wr_link),
+      .wr_addr     (lane_wr_addr),
+      .wr_data     (lane_wr_data),
+      .wr_grant    (lane_wr_grant),
+      .snoop_valid (write1_valid_reg),
+      .snoop_addr  (write1_vertex),
+      .snoop_data  (write1_data),
+      .ev_request  (ev_request),
+      .ev_join     (ev_join),
+      .ev_join_addr(ev_join_addr),
+      .ev_delta    (ev_delta),
+      .ev_wake     (ev_wake),
+      .ev_grant    (ev_grant),
+      .busy        (lane_busy)
   );
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      mq_uf_lane #(
-          .D_MAX(D_MAX),
-          .LSX  (LSX)
-      ) union_lane (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .s_valid     (un_valid[lane]),
-          .s_ready     (un_ready[lane]),
-          .s_a         (un_a[lane*MQ_VADDR_W+:MQ_VADDR_W]),
-          .s_b         (un_b[lane*MQ_VADDR_W+:MQ_VADDR_W]),
-          .s_boundary  (un_boundary[lane]),
-          .rd_request  (lane_rd_request[lane*BANKS+:BANKS]),
-          .rd_addr     (lane_rd_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
-          .rd_grant    (lane_rd_grant[lane*BANKS+:BANKS]),
-          .bank_word   (lane_word),
-          .wr_request  (lane_wr_request[lane*BANKS+:BANKS]),
-          .wr_link     (lane_wr_link[lane*BANKS+:BANKS]),
-          .wr_addr     (lane_wr_addr[lane*BANKS*MQ_VADDR_W+:BANKS*MQ_VADDR_W]),
-          .wr_data     (lane_wr_data[lane*BANKS*MQ_UF_W+:BANKS*MQ_UF_W]),
-          .wr_grant    (lane_wr_grant[lane*BANKS+:BANKS]),
-          .snoop_valid (write1_valid_reg),
-          .snoop_addr  (write1_vertex),
-          .snoop_data  (write1_data),
-          .lock_request(lock_request[lane]),
-          .lock_first  (lock_first[lane*MQ_VADDR_W+:MQ_VADDR_W]),
-          .lock_second (lock_second[lane*MQ_VADDR_W+:MQ_VADDR_W]),
-          .lock_pair   (lock_pair[lane]),
-          .lock_grant  (lock_grant[lane]),
-          .lock_release(lock_release[lane]),
-          .ev_request  (ev_request[lane]),
-          .ev_join     (ev_join[lane]),
-          .ev_join_addr(ev_join_addr[lane*MQ_VADDR_W+:MQ_VADDR_W]),
-          .ev_delta    (ev_delta[2*lane+:2]),
-          .ev_wake     (ev_wake[lane]),
-          .ev_grant    (ev_grant[lane]),
-          .busy        (lane_busy[lane])
-      );
-    end
-  endgenerate
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_status
@@ -486,35 +442,23 @@ module mq_union_find (
     end
   endgenerate
 
-  // Events, one lane per cycle
-  reg event_turn_reg;
+  // Events
   reg cd_valid_reg;
   reg [1:0] cd_delta_reg;
   reg cd_wake_reg;
   wire join_ready;
   wire [JOIN_COUNT_W-1:0] join_count;
-  wire [LANES-1:0] event_ok = ev_request & (~ev_join | {LANES{join_ready}});
-  wire event_lane = event_ok[1] && (!event_ok[0] || event_turn_reg);
-  wire event_take = |event_ok;
 
-  always @(*) begin
-    ev_grant = {LANES{1'b0}};
-    ev_grant[event_lane] = event_take;
+  assign ev_grant = ev_request && (!ev_join || join_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) cd_valid_reg <= 1'b0;
+    else cd_valid_reg <= ev_grant && !ev_join;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      event_turn_reg <= 1'b0;
-      cd_valid_reg   <= 1'b0;
-    end else begin
-      if (event_take) event_turn_reg <= !event_lane;
-      cd_valid_reg <= event_take && !ev_join[event_lane];
-    end
-  end
-
-  always @(posedge clk) begin
-    cd_delta_reg <= ev_delta[2*event_lane+:2];
-    cd_wake_reg  <= ev_wake[event_lane];
+    cd_delta_reg <= ev_delta;
+    cd_wake_reg  <= ev_wake;
   end
 
   mq_fifo #(
@@ -523,9 +467,9 @@ module mq_union_find (
   ) join_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(event_take && ev_join[event_lane]),
+      .s_valid(ev_grant && ev_join),
       .s_ready(join_ready),
-      .s_data (ev_join_addr[event_lane*MQ_VADDR_W+:MQ_VADDR_W]),
+      .s_data (ev_join_addr),
       .m_valid(jn_valid),
       .m_ready(jn_ready),
       .m_data (jn_addr),
@@ -535,6 +479,6 @@ module mq_union_find (
   assign cd_valid = cd_valid_reg;
   assign cd_delta = cd_delta_reg;
   assign cd_wake  = cd_wake_reg;
-  assign uf_idle  = !(|lane_busy) && (join_count == {JOIN_COUNT_W{1'b0}}) && !cd_valid_reg;
+  assign uf_idle  = !lane_busy && (join_count == {JOIN_COUNT_W{1'b0}}) && !cd_valid_reg;
 
 endmodule

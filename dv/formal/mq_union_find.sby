@@ -17,7 +17,7 @@ sums: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -I rtl rtl/mq_ram_1r1w_mask.v rtl/mq_fifo.v rtl/mq_uf_lock_table.v rtl/mq_uf_lane.v rtl/mq_uf_status.v rtl/mq_union_find.v dv/sva/mq_uf_forest_checker.sv dv/formal/mq_union_find_formal.sv --top mq_union_find_formal -G D_MAX=3
+read_slang -I rtl rtl/mq_ram_1r1w_mask.v rtl/mq_fifo.v rtl/mq_uf_lane.v rtl/mq_uf_status.v rtl/mq_union_find.v dv/sva/mq_uf_forest_checker.sv dv/formal/mq_union_find_formal.sv --top mq_union_find_formal -G D_MAX=3
 prep -flatten -top mq_union_find_formal
 prove: chformal -remove c:*a_forest_root_sums
 sums: chformal -assert2assume c:*g_write* c:*a_forest_links_apart
@@ -34,7 +34,6 @@ setundef -zero -init
 rtl/mq_defs.vh rtl/mq_defs.vh
 rtl/mq_ram_1r1w_mask.v rtl/mq_ram_1r1w_mask.v
 rtl/mq_fifo.v rtl/mq_fifo.v
-rtl/mq_uf_lock_table.v rtl/mq_uf_lock_table.v
 rtl/mq_uf_lane.v rtl/mq_uf_lane.v
 rtl/mq_uf_status.v rtl/mq_uf_status.v
 rtl/mq_union_find.v rtl/mq_union_find.v

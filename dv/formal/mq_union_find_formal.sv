@@ -13,8 +13,8 @@ module mq_union_find_formal (
 
   parameter D_MAX = 3;
   parameter LSX = 0;
-  // 1 ties the second lane idle
-  parameter LANES_USED = 2;
+  // 1 ties the second union port idle
+  parameter PORTS_USED = 2;
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;
@@ -47,7 +47,7 @@ module mq_union_find_formal (
   logic uf_init_done;
   logic [1:0] un_driven;
 
-  assign un_driven = LANES_USED == 1 ? {1'b0, un_valid[0]} : un_valid;
+  assign un_driven = PORTS_USED == 1 ? {1'b0, un_valid[0]} : un_valid;
 
   // Reset in the first cycle. The solver starts every trace from this
   // initial value, which is how the first cycle is found.
@@ -160,13 +160,13 @@ module mq_union_find_formal (
   // Growth engine contract, from the reset cycle on
   always_comb begin
     assume (!(ld_valid && (!ready || unions_begun || loaded[ld_addr] || int'(ld_addr) >= MQ_VERTS)));
-    for (int lane = 0; lane < 2; lane++) begin
-      assume (!(un_driven[lane] && (!ready || ld_valid)));
-      assume (!un_driven[lane] || (int'(un_a[lane*VA+:VA]) < MQ_VERTS && loaded[un_a[lane*VA+:VA]]));
-      assume (!un_driven[lane] || (int'(un_b[lane*VA+:VA]) < MQ_VERTS && un_b[lane*VA+:VA] != un_a[lane*VA+:VA]));
-      assume (!un_wait[lane] || (un_driven[lane] && un_a[lane*VA+:VA] == un_a_last[lane*VA+:VA] &&
-                                   un_b[lane*VA+:VA] == un_b_last[lane*VA+:VA] &&
-                                   un_boundary[lane] == un_boundary_last[lane]));
+    for (int port = 0; port < 2; port++) begin
+      assume (!(un_driven[port] && (!ready || ld_valid)));
+      assume (!un_driven[port] || (int'(un_a[port*VA+:VA]) < MQ_VERTS && loaded[un_a[port*VA+:VA]]));
+      assume (!un_driven[port] || (int'(un_b[port*VA+:VA]) < MQ_VERTS && un_b[port*VA+:VA] != un_a[port*VA+:VA]));
+      assume (!un_wait[port] || (un_driven[port] && un_a[port*VA+:VA] == un_a_last[port*VA+:VA] &&
+                                   un_b[port*VA+:VA] == un_b_last[port*VA+:VA] &&
+                                   un_boundary[port] == un_boundary_last[port]));
     end
   end
 
@@ -175,18 +175,28 @@ module mq_union_find_formal (
   logic joined;
   logic followed;
   logic unite;
+  logic [1:0] ports_taken;
+  logic [1:0] unions_taken;
+  logic [1:0] links_made;
 
   assign unite = forest_checker.link[0] || forest_checker.link[1] || forest_checker.attach[0] || forest_checker.attach[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      linked   <= 1'b0;
-      joined   <= 1'b0;
+      linked <= 1'b0;
+      joined <= 1'b0;
       followed <= 1'b0;
+      ports_taken <= 2'b00;
+      unions_taken <= 2'd0;
+      links_made <= 2'd0;
     end else begin
       if (forest_checker.link[0] || forest_checker.link[1]) linked <= 1'b1;
       if (forest_checker.attach[0] || forest_checker.attach[1]) joined <= 1'b1;
       if (linked && unite) followed <= 1'b1;
+      ports_taken <= ports_taken | (un_driven & un_ready);
+      if (|(un_driven & un_ready) && unions_taken != 2'd3) unions_taken <= unions_taken + 2'd1;
+      if ((forest_checker.link[0] || forest_checker.link[1]) && links_made != 2'd3)
+        links_made <= links_made + 2'd1;
     end
   end
 
@@ -194,8 +204,10 @@ module mq_union_find_formal (
     if (started && rst_n) begin
       cover (forest_checker.roots_checked && linked);
       cover (forest_checker.roots_checked && joined);
-      // The two-lane covers stop one cycle short of this one.
-      if (LANES_USED == 1) cover (forest_checker.roots_checked && followed);
+      if (PORTS_USED == 1) cover (forest_checker.roots_checked && followed);
+      // One union from each port, and each links two roots
+      if (PORTS_USED == 2)
+        cover (forest_checker.roots_checked && ports_taken == 2'b11 && unions_taken == 2'd2 && links_made == 2'd2);
     end
   end
 

@@ -9,7 +9,6 @@ dv/sva/mq_growth_checker.sv
 dv/sva/mq_growth_lane_checker.sv
 dv/sva/mq_union_find_checker.sv
 dv/sva/mq_uf_forest_checker.sv
-dv/sva/mq_uf_lock_table_checker.sv
 dv/sva/mq_peeler_checker.sv
 dv/sva/mq_radius_clean_checker.sv
 dv/sva/mq_radius_mem_checker.sv
@@ -27,7 +26,6 @@ dv/sva/mq_weight_table_bind.sv
 dv/sva/mq_growth_bind.sv
 dv/sva/mq_union_find_bind.sv
 dv/sva/mq_uf_forest_bind.sv
-dv/sva/mq_uf_lock_table_bind.sv
 dv/sva/mq_peeler_bind.sv
 dv/sva/mq_radius_clean_bind.sv
 dv/sva/mq_radius_mem_bind.sv

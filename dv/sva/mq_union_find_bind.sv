@@ -33,8 +33,6 @@ bind mq_union_find mq_union_find_checker #(
     .lane_wr_addr   (lane_wr_addr),
     .lane_wr_data   (lane_wr_data),
     .lane_wr_grant  (lane_wr_grant),
-    .lock_held_valid(lock_held_valid),
-    .lock_held_addr (lock_held_addr),
     .bank_wr_en     (bank_wr_en),
     .bank_wr_raw    (bank_wr_raw),
     .bank_wr_vertex (bank_wr_vertex),

@@ -30,8 +30,6 @@ module mq_union_find_checker (
     lane_wr_addr,
     lane_wr_data,
     lane_wr_grant,
-    lock_held_valid,
-    lock_held_addr,
     bank_wr_en,
     bank_wr_raw,
     bank_wr_vertex,
@@ -73,14 +71,12 @@ module mq_union_find_checker (
   input logic [1:0] ra_write;
   input logic [2*VA-1:0] ra_addr;
   input logic init_busy;
-  input logic [1:0] lane_busy;
-  input logic [3:0] lane_wr_request;
-  input logic [3:0] lane_wr_link;
-  input logic [4*VA-1:0] lane_wr_addr;
-  input logic [4*MQ_UF_W-1:0] lane_wr_data;
-  input logic [3:0] lane_wr_grant;
-  input logic [3:0] lock_held_valid;
-  input logic [4*VA-1:0] lock_held_addr;
+  input logic lane_busy;
+  input logic [1:0] lane_wr_request;
+  input logic [1:0] lane_wr_link;
+  input logic [2*VA-1:0] lane_wr_addr;
+  input logic [2*MQ_UF_W-1:0] lane_wr_data;
+  input logic [1:0] lane_wr_grant;
   input logic [1:0] bank_wr_en;
   input logic [1:0] bank_wr_raw;
   input logic [2*VA-1:0] bank_wr_vertex;
@@ -100,6 +96,8 @@ module mq_union_find_checker (
   logic jn_wait;
   logic [VA-1:0] jn_addr_last;
   logic union_taken;
+  logic union_both_last;
+  logic [1:0] union_ready_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,11 +105,17 @@ module mq_union_find_checker (
       sf_wait <= 2'b00;
       jn_wait <= 1'b0;
       union_taken <= 1'b0;
+      union_both_last <= 1'b0;
+      union_ready_last <= 2'b00;
     end else begin
       un_wait <= un_valid & ~un_ready;
       sf_wait <= sf_valid & ~sf_ready;
       jn_wait <= jn_valid && !jn_ready;
       union_taken <= |(un_valid & un_ready);
+      if (|(un_valid & un_ready)) begin
+        union_both_last  <= &un_valid;
+        union_ready_last <= un_ready;
+      end
     end
     un_a_last <= un_a;
     un_b_last <= un_b;
@@ -148,11 +152,38 @@ module mq_union_find_checker (
     end
   end
 
+  // The lane writes links and halving steps in either bank. A link never
+  // lands on a child, and a root it rewrites keeps or grows its size. These
+  // fail when the lane decides on a stale word.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_lane_write
+    wire [VA-1:0] write_addr = lane_wr_addr[bank*VA+:VA];
+    wire [MQ_UF_W-1:0] write_data = lane_wr_data[bank*MQ_UF_W+:MQ_UF_W];
+    wire [MQ_UF_W-1:0] old_word = shadow[write_addr];
+    wire link_write = lane_wr_grant[bank] && lane_wr_link[bank] && shadow_known[write_addr];
+
+    a_link_over_root_or_free :
+    assert property (@(posedge clk) disable iff (!rst_n) !link_write || !old_word[MQ_UF_CHILD_BIT]);
+
+    a_link_root_size_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(link_write && !write_data[MQ_UF_CHILD_BIT] && old_word != '0)
+        || write_data[MQ_UF_SIZE_W-1:0] >= old_word[MQ_UF_SIZE_W-1:0]);
+
+    a_halve_over_child :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(lane_wr_grant[bank] && !lane_wr_link[bank] && shadow_known[write_addr])
+        || (old_word[MQ_UF_CHILD_BIT] && write_data[MQ_UF_CHILD_BIT]));
+
+    a_write_grant_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) !lane_wr_grant[bank] || lane_wr_request[bank]);
+
+    a_write_request_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) !lane_wr_request[bank] || write_addr[0] == bank[0]);
+  end
+
   genvar side;
   generate
     for (side = 0; side < 2; side = side + 1) begin : g_side
-      wire [VA-1:0] held_first = lock_held_addr[2*side*VA+:VA];
-      wire [VA-1:0] held_second = lock_held_addr[(2*side+1)*VA+:VA];
       wire [MQ_UF_W-1:0] word = bank_wr_data[side*MQ_UF_W+:MQ_UF_W];
       wire root_word = !word[MQ_UF_CHILD_BIT] && (word != '0);
 
@@ -166,44 +197,6 @@ module mq_union_find_checker (
       assert property (@(posedge clk) disable iff (!rst_n)
         !sf_wait[side] || (sf_valid[side] && sf_addr[side*VA+:VA] == sf_addr_last[side*VA+:VA]
           && sf_tag[side*TAG_W+:TAG_W] == sf_tag_last[side*TAG_W+:TAG_W]));
-
-      // Lanes write roots they hold, in either bank
-      for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-        wire [VA-1:0] write_addr = lane_wr_addr[(2*side+bank)*VA+:VA];
-
-        a_link_write_held :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !(lane_wr_grant[2*side+bank] && lane_wr_link[2*side+bank])
-            || (lock_held_valid[2*side] && write_addr == held_first)
-            || (lock_held_valid[2*side+1] && write_addr == held_second));
-
-        // A link never lands on a child, and a root it rewrites keeps or
-        // grows its size. These fail when a lane decides on a stale word.
-        wire [MQ_UF_W-1:0] write_data = lane_wr_data[(2*side+bank)*MQ_UF_W+:MQ_UF_W];
-        wire [MQ_UF_W-1:0] old_word = shadow[write_addr];
-        wire link_write = lane_wr_grant[2*side+bank] && lane_wr_link[2*side+bank] && shadow_known[write_addr];
-
-        a_link_over_root_or_free :
-        assert property (@(posedge clk) disable iff (!rst_n) !link_write || !old_word[MQ_UF_CHILD_BIT]);
-
-        a_link_root_size_kept :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !(link_write && !write_data[MQ_UF_CHILD_BIT] && old_word != '0)
-            || write_data[MQ_UF_SIZE_W-1:0] >= old_word[MQ_UF_SIZE_W-1:0]);
-
-        a_halve_over_child :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !(lane_wr_grant[2*side+bank] && !lane_wr_link[2*side+bank] && shadow_known[write_addr])
-            || (old_word[MQ_UF_CHILD_BIT] && write_data[MQ_UF_CHILD_BIT]));
-
-        a_write_grant_requested :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !lane_wr_grant[2*side+bank] || lane_wr_request[2*side+bank]);
-
-        a_write_request_bank :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !lane_wr_request[2*side+bank] || write_addr[0] == bank[0]);
-      end
 
       // Banks
       a_bank_parity :
@@ -256,23 +249,18 @@ module mq_union_find_checker (
       {un_ready, sf_ready, jn_valid, cd_valid, uf_idle}
   ));
 
-  // Lock table
-  a_lock_one_lane :
+  // Port turns. While both ports wait, the lane takes them in turn, so a
+  // port that streams unions on one root cannot hold back the other.
+  a_union_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !((lock_held_valid[0] && lock_held_valid[2] && lock_held_addr[0+:VA] == lock_held_addr[2*VA+:VA])
-      || (lock_held_valid[0] && lock_held_valid[3] && lock_held_addr[0+:VA] == lock_held_addr[3*VA+:VA])
-      || (lock_held_valid[1] && lock_held_valid[2] && lock_held_addr[VA+:VA] == lock_held_addr[2*VA+:VA])
-      || (lock_held_valid[1] && lock_held_valid[3] && lock_held_addr[VA+:VA] == lock_held_addr[3*VA+:VA])));
+    !((&un_valid) && (|un_ready) && union_both_last) || un_ready != union_ready_last);
 
   // Idle
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !uf_idle || (lane_busy == 2'b00 && !jn_valid && !cd_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !uf_idle || (!lane_busy && !jn_valid && !cd_valid));
 
   a_idle_after_union :
   assert property (@(posedge clk) disable iff (!rst_n) !union_taken || !uf_idle);
-
-  a_idle_no_locks :
-  assert property (@(posedge clk) disable iff (!rst_n) !uf_idle || lock_held_valid == 4'b0000);
 
   // Events
   a_wake_keeps_count :

@@ -217,16 +217,17 @@ class Tester {
       check_zero("init sweep after experiment " + std::to_string(experiment));
     }
     if (!failed()) hint_replays();
+    if (!failed()) handover();
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
                       collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
                       stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0 ||
                       shared_joins_same_cycle_ == 0 || shared_joins_next_cycle_ == 0 ||
-                      hint_freed_ == 0 || hint_freed_moved_ == 0))
+                      hint_freed_ == 0 || hint_freed_moved_ == 0 || handover_runs_ == 0))
       fail("whole run",
            "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams, "
-           "joins into one cluster from both lanes, roots moved under a waiting union and hints "
-           "from a freed slot, also after its root moved",
+           "joins into one cluster from both ports, roots moved under a waiting union, hints "
+           "from a freed slot, also after its root moved, and handover runs",
            summary());
   }
 
@@ -242,17 +243,18 @@ class Tester {
            count(unions_taken_) + " unions (" + count(fast_paths_) + " fast paths, " +
            count(merges_) + " merges, " + count(boundaries_) + " boundary, " +
            count(same_cluster_) + " in one cluster), " + count(collisions_) +
-           " same-cycle unions, " + count(joins_seen_) + " joins, " + count(wakes_seen_) +
+           " unions offered on both ports, " + count(joins_seen_) + " joins, " + count(wakes_seen_) +
            " wakes, " + count(exact_answers_) + " exact and " + count(loose_answers_checked_) +
            " loose status answers; streams: " + count(stream_joins_) + " joins in " +
            count(join_cycles_) + " cycles (" + rate(stream_joins_, join_cycles_) + " per cycle), " +
            count(stream_merges_) + " merges in " + count(merge_cycles_) + " cycles (" +
            rate(stream_merges_, merge_cycles_) + " per cycle), " + count(shared_joins_same_cycle_) +
-           " joins into one cluster from both lanes in one cycle and " +
+           " offered into one cluster from both ports at once and " +
            count(shared_joins_next_cycle_) + " in consecutive cycles, " + count(top_.root_moves) +
            " roots moved under a waiting union; hint replays: " + count(hint_replays_) + " with " +
            count(hint_freed_) + " hints from a freed slot, " + count(hint_freed_moved_) +
-           " of them after its root moved";
+           " of them after its root moved; handover: " + count(handover_runs_) + " runs, at most " +
+           count(handover_passed_) + " unions of port 0 taken while a union of port 1 waited";
   }
 
  private:
@@ -324,8 +326,13 @@ class Tester {
       }
     }
 
-    // Joins into one cluster from both lanes, in one cycle or in two
-    // cycles back to back
+    // Unions offered on both ports at once, joins into one cluster from both
+    // ports in one cycle or in two cycles back to back
+    const bool both_offered = (top_.un_valid & 3) == 3 && (top_.un_ready & 3) != 0;
+    if (both_offered) ++collisions_;
+    if (both_offered && model_.member(lanes_[0].job.a) && model_.member(lanes_[1].job.a) &&
+        model_.same(lanes_[0].job.a, lanes_[1].job.a))
+      ++shared_joins_same_cycle_;
     int joined[2] = {-1, -1};
     for (int lane = 0; lane < 2; ++lane) {
       if (lanes_[lane].busy && (top_.un_ready >> lane & 1)) {
@@ -340,8 +347,6 @@ class Tester {
         last_union_cycle_ = now;
       }
     }
-    if ((top_.un_valid & top_.un_ready) == 3) ++collisions_;
-    if (joined[0] >= 0 && joined[1] >= 0 && model_.same(joined[0], joined[1])) ++shared_joins_same_cycle_;
     for (int lane = 0; lane < 2; ++lane)
       if (joined[lane] >= 0 && previous_join_[1 - lane] >= 0 &&
           model_.same(joined[lane], previous_join_[1 - lane]))
@@ -1058,6 +1063,61 @@ class Tester {
         }
   }
 
+  // Port 0 streams joins into the cluster of root R with no gaps, and a join
+  // of port 1 into the same cluster arrives a few cycles in. Port 1 must get
+  // the lane after at most one more union of port 0, where a lane that kept
+  // the root union after union would hold it back until the stream ends.
+  void handover() {
+    stage_ = "handover";
+    serial_ = true;
+    jn_ready_chance_ = 1.0;
+    for (int run = 0; run < 8 && !failed(); ++run) {
+      sweep();
+      check_zero("handover, init sweep");
+      clear_experiment();
+      const int root = 2 * below(16);
+      const int stream_length = 24;
+      std::vector<int> members;
+      for (int index = 1; index <= stream_length + 1; ++index) members.push_back(root + 2 * index + 1);
+      build_cluster(root, {});
+      if (failed()) return;
+      std::deque<Union> queue;
+      for (int index = 0; index < stream_length; ++index) queue.push_back(Union{root, members[index], false});
+      const Union late{root, members[stream_length], false};
+      const uint64_t arrive = 2 + below(6);
+      const uint64_t start = bench_.cycle();
+      bool late_sent = false;
+      uint64_t passed = 0;
+      for (uint64_t wait = 0; (!queue.empty() || lanes_[0].busy || !late_sent || lanes_[1].busy) && !failed();
+           ++wait) {
+        if (wait > kIdleLimit) {
+          fail("handover", "every union taken within " + std::to_string(kIdleLimit) + " cycles", "some left");
+          return;
+        }
+        if (!lanes_[0].busy && !queue.empty()) {
+          start_union(0, queue.front());
+          queue.pop_front();
+        }
+        if (!late_sent && bench_.cycle() - start >= arrive) {
+          start_union(1, late);
+          late_sent = true;
+        }
+        const bool late_waiting = lanes_[1].busy;
+        const bool stream_offered = lanes_[0].busy;
+        cycle();
+        if (late_waiting && stream_offered && !lanes_[0].busy) ++passed;
+      }
+      wait_idle("handover");
+      check_round("handover");
+      ++handover_runs_;
+      handover_passed_ = std::max(handover_passed_, passed);
+      if (passed > 1)
+        fail("handover, run " + std::to_string(run),
+             "at most one union of port 0 taken while the union of port 1 waits",
+             std::to_string(passed) + " taken");
+    }
+  }
+
   void quiet_finds(int count) {
     for (int index = 0; index < count && !failed(); ++index) {
       maybe_find(0.7);
@@ -1276,6 +1336,8 @@ class Tester {
   uint64_t hint_replays_ = 0;
   uint64_t hint_freed_ = 0;
   uint64_t hint_freed_moved_ = 0;
+  uint64_t handover_runs_ = 0;
+  uint64_t handover_passed_ = 0;
 };
 
 // Both builds share this driver, so the test name and seed come from D_MAX.

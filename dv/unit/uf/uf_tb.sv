@@ -91,12 +91,10 @@ module uf_tb #(
   assign vaddr_width = 8'(VA);
   assign vertices = 16'(MQ_VERTS);
 
-  // Roots that moved under a waiting slot, read from inside the lanes
+  // Roots that moved under a waiting slot, read from inside the lane
   always_ff @(posedge clk) begin
     if (!rst_n) root_moves <= '0;
-    else
-      root_moves <= root_moves + 32'(union_find.g_lane[0].union_lane.root_moved)
-          + 32'(union_find.g_lane[1].union_lane.root_moved);
+    else root_moves <= root_moves + 32'(union_find.union_lane.root_moved);
   end
 
   // Bank writes of this cycle
@@ -108,8 +106,7 @@ module uf_tb #(
   always_ff @(posedge clk) begin
     if (!rst_n) hint_after_free <= '0;
     else
-      hint_after_free <= hint_after_free + 32'(union_find.g_lane[0].union_lane.hint_after_free)
-          + 32'(union_find.g_lane[1].union_lane.hint_after_free);
+      hint_after_free <= hint_after_free + 32'(union_find.union_lane.hint_after_free);
   end
 
   mq_union_find #(
