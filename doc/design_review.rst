@@ -351,3 +351,63 @@ After the two-patch units were built, the section of :doc:`microarchitecture` on
      - None in the RTL. Layer 0 of a window has no downward edges, so no edge takes the mode of layer -1. The text now says so.
      - top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5 (windows after the split), top_lsx_merge_consecutive, bit-exact against the model, which takes the modes from absolute rounds.
 
+
+Review of the second revision
+-----------------------------
+
+The second revision (pipelined peel, cheaper grow passes, area by unit) was read before its RTL by a reviewer who had the requirements and the plan. The rows below are the findings on the union-find unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 50
+     - The union-find unit's budget of 7,000 cells is below the logic outside its walkers. Of its 12,718 cells about 5,600 are the four walker slots, so the lock table, the decide and commit stages, the forwarding and the bank ports alone come to more than 7,000, and one slot per lane drops the joins to 0.12 per cycle.
+     - serious
+     - The unit was broken down by part before the organization was chosen (:doc:`microarchitecture`, union-find unit). One union lane of two slots now serves both union ports, so the second lane, its walkers and the lock table are gone, and the status engines issue a new find's first read on arrival and keep three slots instead of four. One slot would have met the budget but cost the grow phase 21 %, so the unit stays over 7,000 (:doc:`known_issues`).
+     - The union-find row of ``make synth``, the joins and merges per cycle on the summary line of ``make unit-uf-d17``, and the grow phase and union-port waits of ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``.
+
+Review of the union-find unit with one lane
+-------------------------------------------
+
+The union-find unit of :doc:`microarchitecture` with one shared lane was read before its RTL was final by a reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built, and each showed a gap in the text, which was closed. One of them got a case of its own in the unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 52
+     - The text's own perf table gives a worst window of 9,228 cycles for the chosen organization, over the customer's 9,061, and the text did not say so. The old unit gave 9,066.
+     - serious as reported, a gap in the text
+     - The text now gives the worst window of every organization against 9,061. The full run already missed that target before this change, and :doc:`known_issues` lists it with the cost of one lane.
+     - ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` (worst window and grow phase per organization)
+   * - 53
+     - A hint taken while the previous walker of a is still walking would leave the new walker stopped on a child word, and decide would link a free detector under a child.
+     - serious as reported, a gap in the text
+     - None in the RTL. The new walker takes the word and counts as stopped only if the previous walker has stopped and its slot still holds its union, and otherwise reads the address reached. The text now says so.
+     - The hint replays of ``uf_d17`` and ``uf_d11`` (second union 1 to 12 cycles after the first), with the forest checker's size check at idle
+   * - 54
+     - A hint copy, or a take one cycle after the parent write, would miss the write of the cycle before and hand on the old size of the root.
+     - serious as reported, a gap in the text
+     - None in the RTL. The take and the hint copy both pass the walker's word through the snoop compare of their own cycle, and the commit stage writes the parent word last when both words sit in one bank. The text now says so.
+     - The join streams of ``uf_d17`` and ``uf_d11`` (back-to-back joins to one root from both ports), ``a_link_root_size_kept`` and the forest checker's size check at idle
+   * - 55
+     - Two clusters join one free detector f on consecutive takes. The text's one-cycle wait named only roots as the commit stage's other target, so the second union would take f's free word and overwrite its link.
+     - serious as reported, a gap in the text
+     - None in the RTL. The wait compares the commit stage's child address with both walkers of the slot, whatever the old word was. The text now names the free detector, and the unit testbench got this case.
+     - The shared free far end case of ``uf_d17`` and ``uf_d11`` (28 runs each)
+   * - 56
+     - A pending path-halving write could land after an abort's clear or a raw write had rewritten its word.
+     - serious as reported, a gap in the text
+     - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
+     - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``

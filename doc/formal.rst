@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Nine proofs run with SymbiYosys. Four of them cover single units: the FIFO, the root lock table of the union-find unit, the job queue of the window manager and the occupancy and contents of the detection history. Four more prove the three invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated. The forest invariant has two proofs, one with both union lanes and a deeper one with a single lane. The last one checks the window manager's records of the lsx build's two-patch mode.
+Eight proofs run with SymbiYosys. Three of them cover single units: the FIFO, the job queue of the window manager and the occupancy and contents of the detection history. Four more prove the three invariants that the correctness of the decoder rests on, each on the smallest group of units where it can be stated. The forest invariant has two proofs, one with both union ports driven and one with a single port. The last one checks the window manager's records of the lsx build's two-patch mode.
 
 1. The boundary of the committed correction equals the committed defect set (commit filter, with an abstract peeler).
 2. Each round of each type is committed exactly once, in order (window manager, with an abstract engine).
@@ -11,34 +11,33 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (12 minutes, in ``.ci/run``) the two forest proofs took 176 s and 269 s, the history proof 123 s and the window manager proof 114 s, all tasks of a proof included. An earlier run on a machine busy with other builds took 23 minutes, with 691 s for the history proof. The limit is 600 s per task, because these proofs run much longer on a busy machine.
+``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (12 minutes, in ``.ci/run``) the two forest proofs of the second build took 176 s and 269 s, the history proof 123 s and the window manager proof 114 s, all tasks of a proof included. An earlier run on a machine busy with other builds took 23 minutes, with 691 s for the history proof. The limit is 600 s per task, because these proofs run much longer on a busy machine.
 
 Method
 ------
 
-Yosys reads the RTL and the wrapper with ``read_slang``, which takes immediate assertions and a clocked ``assert property`` of a single expression with ``disable iff``, but no sequence operators. So every property is written as a plain expression checked in every cycle after reset, and the first cycle of every trace is a reset cycle. The four unit proofs keep their properties in the wrapper, and the same properties exist as concurrent assertions in the unit's bound checker under ``dv/sva/``, so the simulations check them at the full size. The one exception is the FIFO pointer check, which reads internal registers.
+Yosys reads the RTL and the wrapper with ``read_slang``, which takes immediate assertions and a clocked ``assert property`` of a single expression with ``disable iff``, but no sequence operators. So every property is written as a plain expression checked in every cycle after reset, and the first cycle of every trace is a reset cycle. The three unit proofs keep their properties in the wrapper, and the same properties exist as concurrent assertions in the unit's bound checker under ``dv/sva/``, so the simulations check them at the full size. The one exception is the FIFO pointer check, which reads internal registers.
 
 The three invariants are bound checkers with auxiliary state, and the proofs read the very same checker files as the simulations, so there is one copy of each property. A checker keeps what the invariant talks about (a shadow forest, committed-round counters, parity accumulators per detector) and asserts a single expression over that state.
 
-Each ``.sby`` file has two tasks, and the two forest proofs have a third, described with the forest checker. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` (``btor btormc`` for the history) to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover but one is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks. The exception is the link cover of the two-lane forest proof, and the one-lane forest proof reaches that cover within its own bound.
+Each ``.sby`` file has two tasks, and the two forest proofs have a third, described with the forest checker. The ``prove`` task either proves the properties for all time (``abc pdr``) or checks them to a stated depth from reset (``abc bmc3``). The ``cover`` task runs ``smtbmc`` (``btor btormc`` for the history) to a stated depth and must reach every cover statement of the wrapper, for example a full FIFO, a completed experiment or a union checked against its members. A cover that cannot be reached points to an over-constrained wrapper, and we count it as a failure because the proof would then be vacuous. Every cover is reached within the depth of its bounded proof, so each bounded proof sees at least one complete instance of the behaviour it checks.
 
-Four proofs use ``prep -flatten`` and, for their bounded tasks, lower the design to gates before ``abc bmc3``. The union-find proofs also map their RAMs to flip-flops, because the two write slots of a union lane are read from one array through two ports, and the merged memory cell looks like a combinational loop to the SMT back end.
+Four proofs use ``prep -flatten`` and, for their bounded tasks, lower the design to gates before ``abc bmc3``. The union-find proofs also map their RAMs to flip-flops, because the two write slots of the union lane are read from one array through two ports, and the merged memory cell looks like a combinational loop to the SMT back end.
 
-We also checked the unit proofs against ten one-line faults in copies of the four units, for example a FIFO that keeps ``s_ready`` high, a lock table that ignores the second root of a pair and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
+We also checked the unit proofs against one-line faults in copies of the units, for example a FIFO that keeps ``s_ready`` high and a job queue that offers the other type first. Every one of them fails its proof. The three invariant checkers were each inverted once by hand and then failed in ``top_random_d3_x_cc`` or ``uf_d11``, which shows that their checks fire in simulation.
 
 ===============================  ===========================  ====================  ==================
 proof                            units                        sizes                 bound
 ===============================  ===========================  ====================  ==================
 mq_fifo                          mq_fifo                      DEPTH 4, WIDTH 2      unbounded
-mq_uf_lock_table                 mq_uf_lock_table             D_MAX 3               unbounded
 mq_job_queue                     mq_job_queue                 D_MAX 3, LSX 1, d 3,  unbounded
                                                               R from 1 to 10
 mq_history                       mq_history,                  D_MAX 3, d 3          unbounded
                                  mq_ram_1r1w_mask
-mq_union_find                    mq_union_find and its lanes  D_MAX 3 (24           13 cycles
-                                                              detectors)
-mq_union_find_one_lane           mq_union_find, one lane      D_MAX 3 (24           16 cycles
-                                 driven                       detectors)
+mq_union_find                    mq_union_find, both union    D_MAX 3 (24           16 cycles
+                                 ports driven                 detectors)
+mq_union_find_one_port           mq_union_find, one union     D_MAX 3 (24           16 cycles
+                                 port driven                  detectors)
 mq_window_manager                mq_window_manager,           D_MAX 3, d 3,         27 cycles
                                  mq_job_queue,                R from 1 to 8
                                  mq_commit_filter
@@ -68,26 +67,6 @@ order              once every entry ahead of the tracked one has left, the track
 =================  ==================================================================  ==========================
 
 The read and write pointers wrap at a power of two, so the FIFO is correct only for a DEPTH that is a power of two. A run at DEPTH = 3 fails, because the pointers reach entry 3, which does not exist. Every instance in the RTL uses a depth of 4 or 8.
-
-Root lock table
----------------
-
-The input contract is the one the union lanes keep. A lane asks for roots only while it holds none and is not releasing, and it releases only while it holds something. The roots and the pair flag are free, and a lane may ask for the same root twice.
-
-=================  ==================================================================  ==========================
-property           statement                                                           bound checker
-=================  ==================================================================  ==========================
-one lane           no root is held by both lanes                                       ``a_lock_one_lane``
-free roots only    a grant answers a request, and none of its roots is held by the     ``a_grant_free_0``,
-                   other lane                                                          ``a_grant_free_1``
-no shared grant    the two lanes are never granted overlapping roots in one cycle      ``a_grants_apart``
-progress           a request for free roots is granted unless the other lane takes     ``a_free_granted_0``,
-                   an overlapping grant in the same cycle                              ``a_free_granted_1``
-grant holds        the cycle after a grant, the lane holds exactly the roots it asked  ``a_grant_held_0``,
-                   for                                                                 ``a_grant_held_1``
-release frees      the cycle after a release with no grant, the lane holds nothing     ``a_release_frees_0``,
-                                                                                       ``a_release_frees_1``
-=================  ==================================================================  ==========================
 
 Job queue
 ---------
@@ -179,13 +158,13 @@ Together the first two show that the forest is acyclic: a parent pointer either 
 
 The proof runs at D_MAX = 3. The wrapper drives the unit as the growth engine does: defects are loaded, each once, before the first union, a union names a loaded detector and any other detector of the window, and requests are held until taken. Status finds only read, so they are not driven, and ``jn_ready`` is free. To save the sweep's 12 cycles of depth, the trace starts from zeroed flip-flops and memory, the state after a sweep, and the checker starts tracking in the first cycle out of reset. The raw port is not driven, so the peeler's tree words and the clear are left to simulation, as is the sweep itself.
 
-Two proofs use this wrapper. ``mq_union_find`` drives both lanes and is bounded at 13 cycles. Its covers, run to 14 cycles, reach the check at idle after a first join in step 12 and after a first link of two roots in step 13, because the lanes' decide stage adds a cycle to every union. So it checks a join but stops one cycle short of the first checked link. A bound of 14 cycles did not finish ``prove`` within 600 s on a busy machine.
+Two proofs use this wrapper. ``mq_union_find`` drives both union ports. Its ``prove`` task is bounded at 16 cycles and its ``sums`` and ``cover`` tasks at 17. The covers reach the check at idle after a first join in step 12 and after a first link of two roots in step 13, the write of a second link in step 13, where each port has had one union taken and each union linked two roots, and the check at idle after those two links in step 16. So ``prove`` checks every assertion on the written words through a link from each port, and ``sums`` checks the sizes and parities at idle after both. The second build's two-lane proof stopped one cycle short of its first link at 13 cycles. With one union lane the unit has less state, and ``prove`` at 16 cycles finished with ``smtbmc`` and yices in 370 s, where ``abc bmc3`` had not finished step 15 after ten minutes.
 
-``mq_union_find_one_lane`` sets the wrapper parameter LANES_USED to 1, which holds ``un_valid`` of the second lane low, and is bounded at 16 cycles. Its covers reach the check at idle after a first join in step 12, after a first link of two roots in step 13 and after a further union that follows that link in step 15. So this proof checks every assertion of the checker through a complete link of two roots and the union after it. It leaves out whatever happens between the two lanes: the lock table only ever serves one lane, the write ports never choose between lanes, no walker snoops a write of the other lane, and ``a_forest_links_apart`` never sees two unions in one cycle. These are checked by ``mq_union_find`` up to its bound, by the lock table proof for the table alone and by the simulations.
+``mq_union_find_one_port`` sets the wrapper parameter PORTS_USED to 1, which holds ``un_valid`` of the second port low, and is bounded at 16 cycles. Its covers reach the check at idle after a first join in step 12, after a first link of two roots in step 13 and after a further union that follows that link in step 15. It leaves out the port turns and the unions that wait behind a union of the other port, which ``mq_union_find`` and the simulations check.
 
-Both proofs split the bounded check into two tasks with the same bound. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows, without assuming anything of ``sums``, that they hold in every trace up to the bound. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lanes rather than by the checker.
+Both proofs split the bounded check into two tasks. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows, without assuming anything of ``sums``, that they hold in every trace up to the bound. In ``mq_union_find`` the ``sums`` task runs one cycle further than ``prove``, so in its last cycle it assumes written-word assertions that ``prove`` has not checked. The sums checked in that cycle depend only on the writes before it, which ``prove`` covers, but a trace whose last write breaks an assertion is dropped from that cycle's check. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lane rather than by the checker.
 
-On one lane a bound of 17 cycles did not finish ``prove`` within 600 s on a busy machine, and before the decide stage a bound of 15 had not either. Other engines did not go deeper: ``smtbmc`` with bitwuzla or yices, ``bmc3`` with Glucose or CaDiCaL, and a ``scorr`` pass ahead of ``bmc3``. ``pdr`` was still at frame 7 after four minutes. Loading from the first cycle out of reset moves every event one cycle earlier but costs the same time for the same events, so the wrapper keeps its extra cycle.
+Deeper bounds were not tried for the one-lane unit. The times above are from a machine shared with other builds, and ``sums`` of ``mq_union_find`` (403 s) and its ``prove`` (370 s) come closest to the limit of 600 s per task.
 
 Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by either proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
 

@@ -13,7 +13,7 @@ Features not built
    * - item
      - state
    * - proofs of the three invariants
-     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
+     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 16 cycles with both union ports driven (a link from each port is checked, and the sizes and parities at idle after both to 17 cycles) and to 16 cycles with one port driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - Pauli frame reader
      - The frame unit keeps the per-qubit Pauli frame in a small RAM, but nothing in the block reads it yet, so synthesis removes it.
    * - top_watchdog input
@@ -68,8 +68,8 @@ Weaknesses
      - effect
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
-   * - union lock fairness
-     - A union lane that locks one root union after union keeps the lock, and a union of the other lane on that root waits until the run ends.
+   * - union rate of one lane
+     - The union-find unit serves both union ports with one lane of two slots to save area. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 973.1 cycles on average (1,849 at the 99th percentile) against 920.0 (1,706) with the two lanes before, and a union port waits in 35.8 % of the grow-part cycles against 20.3 %. The worst window of that run went from 9,066 to 9,220 cycles.
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the walk

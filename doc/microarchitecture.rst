@@ -333,7 +333,7 @@ Union-find unit
 
 One union lane serves both union ports. The lane holds up to two unions in a ring of two slots, and a request is taken into a free slot in the cycle it arrives. When both ports offer a union in the same cycle, the lane takes them in turn, so a union of one port waits behind at most one union of the other. Every slot has two walkers, one per end, and a walker keeps the address it has reached and, once it stops, the word there. The walkers issue reads on their own, the oldest slot first, and a new slot issues its first reads in the cycle it is filled. The lane completes its slots strictly in arrival order, so a union waits on its finds only while it is the oldest, and the younger slot's finds overlap its completion. Because the lane is the only unit that writes links, the words that the oldest slot holds can change only through the lane's own commit stage, and the unit needs no lock table.
 
-Area and rate. The second build had two lanes of two slots each and a lock table between them. Before choosing, we broke the unit down by part with Yosys on the unit alone (D_MAX = 17, macros as black boxes, the flow's mapping as in ``syn/units.tcl``, each sub-module kept). There is no make target for this count, and it lies about 1.5 % above what ``make synth`` gives for the whole unit. The lane column of the last two rows is one lane, and the difference between them is the cost of one slot with its two walkers.
+Area and rate. The second build had two lanes of two slots each and a lock table between them. Before choosing, we broke the unit down by part with Yosys on the unit alone (D_MAX = 17, macros as black boxes, the flow's mapping as in ``syn/units.tcl``, each sub-module kept). There is no make target for this count, and it lies about 1.5 % above what ``make synth`` gives for the whole unit. The lane column of the other rows is one lane, and the difference between the second and third rows is the cost of one slot with its two walkers. The last row adds the status engines of three slots and the join queue of two entries described below. Note that the same lane moves by up to 200 cells between runs of this count, because ABC maps the whole unit at once.
 
 ==========================  ============  ============  =========  ===========  =====  =====
 organization                union lanes   status finds  lock       bank rows    rest   total
@@ -341,6 +341,7 @@ organization                union lanes   status finds  lock       bank rows    
 two lanes of two slots      7,997         1,598         432        928          1,956  12,911
 one lane of two slots       3,783         1,597         none       928          1,559  7,867
 one lane of one slot        2,339         1,619         none       928          1,719  6,605
+as built                    3,860         1,455         none       928          1,433  7,676
 ==========================  ============  ============  =========  ===========  =====  =====
 
 The bank rows are the macro wrappers with their tile select, and the rest is the join queue, the read and write arbiters, the forwarding registers, the sweep and the event registers. A slot with its two walkers costs about 1,450 cells, and the logic outside the walkers of the old unit came to about 7,100, so fewer walkers alone could not reach 7,000 while the lock table and the second lane's ports stayed.
@@ -356,7 +357,7 @@ one lane of two slots       974.0       1,859      0.185             35.7 %     
 one lane of one slot        1,114.4     2,096      0.145             64.3 %         9,901
 ==========================  ==========  =========  ================  =============  ============
 
-The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. It is about 800 cells over 7,000 (see :doc:`known_issues`).
+The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. It is still over 7,000 (see :doc:`known_issues`). Note that the worst window of this short run is over the customer's 9,061 cycles with every organization, 9,066 cycles with the old unit and 9,228 with the one we chose. The full ``make perf`` run already missed that target by far before this change (13,829 cycles), and :doc:`known_issues` lists it. The full run was not repeated for this change.
 
 Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank takes one read and one write per cycle. The lane and the two status engines share the read ports, the lane shares the write ports with the load, the raw ports and the sweep, and the raw ports answer two cycles after the request.
 
@@ -382,13 +383,15 @@ A join to a cluster whose root the slot already knows therefore takes a take cyc
 
 Port turns. A turn bit picks the port when both offer a union, and after every union taken the turn passes to the other port. Without it, a port that sends unions on one root back to back would keep the lane, as the lock table of the second build did, and a union of the other port on that root would wait until the run ends. The unit testbench has a case for this: port 0 sends 24 joins into the cluster of one root without gaps, and a join of port 1 into the same cluster arrives 2 to 7 cycles in. The case fails if port 0 gets more than one union taken while port 1 waits, and with a fixed priority for port 0 it counts 22. The bound checker asserts the turns as well.
 
-Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lane's read data, so a walker sees every write up to the cycle before its word arrives. The lane snoops the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. An arriving word already carries the snooped write. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). A slot whose root is the commit stage's other target (a root turning into a child, or a root getting the boundary flag) waits one cycle for that write.
+Forwarding. A bank read returns the word as it was before the writes of its own cycle and the next one. The unit holds every bank write in a register for one cycle, compares the registered write and the write of the current cycle with the registered read address of each bank, and forwards a match into the lane's read data, so a walker sees every write up to the cycle before its word arrives. The lane snoops the same registered write, which keeps the read and write arbiters out of every compare. A stopped walker compares the snooped write with its address and takes the new word. When its root has become a child, the walker reads its own address again and walks on from the child word it gets back, so a union whose roots were merged away while it waited finds the new root without starting over. An arriving word already carries the snooped write. Every word that leaves a walker in a cycle, into the decide stage at a take or into a new walker with a hint, is taken after that cycle's snoop compare, so it includes the write of the cycle before. A walker filled from a hint snoops from the next cycle on, which is the write of its fill cycle, and a slot whose root has just become a child does not count as stopped. The commit stage's new parent word is forwarded into the words the oldest slot takes in the cycle it is written, so back-to-back joins to one root each build on the size written by the join before (three joins to a root of size 5 write sizes 6, 7 and 8). When both words sit in one bank, the commit stage writes the child word first and the parent word last, so a take in the cycle of the last write gets the new parent word from this forward. A slot whose walker stands on the commit stage's other target (a free detector or a root turning into a child, or a root getting the boundary flag) waits one cycle for that write. The snoop then shows the walker the new word, and a walker on a new child walks on to the new root. The unit testbench has a case for this: two singleton clusters join one free detector f from the two ports, the second union 0 to 6 cycles after the first, and the run fails unless the second union merges the clusters through f's new root and some walker of f was moved by the first join.
 
-Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the union taken before it, the new slot's walker starts at the address that the previous slot's walker of a has reached, so it does not repeat the walk. Any ancestor of a is a valid start, because a child never becomes a root again. The new walker also takes over the word and counts as stopped, but only while the previous slot still holds its union, because a walker snoops the writes only while its slot is occupied. Once that slot has been freed, the new walker reads the hinted address again, and the read is forwarded like any other. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then. The unit testbench replays this case in three shapes, in which the second union joins a free detector 1 to 12 cycles after the first and the first union, the other port or an older union moves a's root R. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
+Start hint. The growth lanes send the edges of one visit one after another, all with the same ``un_a``. When a request has the same ``un_a`` as the union taken before it, the new slot's walker starts at the address that the previous slot's walker of a has reached, so it does not repeat the walk. Any ancestor of a is a valid start, because a child never becomes a root again. If the previous walker has stopped and its slot still holds its union, the new walker also takes over the word and counts as stopped. Otherwise the new walker starts from the address reached and issues its own read in the next cycle, because a walker that is still walking holds no word, and a walker of a freed slot no longer snoops the writes. The read is forwarded like any other. The hint is dropped while the lane is idle, because the raw ports and the sweep can rewrite the words then. The unit testbench replays this case in three shapes, in which the second union joins a free detector 1 to 12 cycles after the first and the first union, the other port or an older union moves a's root R. The summary line of ``make unit-uf-d17`` counts the hints taken from a freed slot, and those taken after R was written as a child. The run fails if either count is zero.
 
 Root-to-root unions, boundary unions and unions inside one cluster run through the same stages as joins, and ``cd_*``, ``jn_*`` and ``uf_idle`` keep their meaning. A union inside one cluster, a boundary union on a cluster that already has the boundary flag and a union of two free detectors write nothing and free their slot at once. Path halving, union by size and the rule for equal sizes are unchanged.
 
-Stalls. The lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for one cycle while the decide stage holds the union before it, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports or the sweep use it, and its event waits for the event register (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one.
+Stalls. The lane stops taking requests while both its slots are busy. The oldest slot waits for its walkers, for one cycle while the decide stage holds the union before it, and for the commit stage while that is still writing or holding an event. The commit stage waits for a bank write port while the load, the raw ports or the sweep use it, and its event waits for the event register (a join event also needs space in the join queue). A path-halving write waits for a free port and is replaced by a newer one. A halving write that is still pending when the lane goes idle is dropped. The load, the raw ports and the sweep write only while no union is in flight (the bound checker asserts it for the raw ports), so a halving write never lands after another writer has rewritten its word, also not after an abort or a soft reset.
+
+Status finds. Each status port has its own engine with three slots. A find that arrives while no other find of its engine waits for a read asks for its first read in the same cycle, so a find whose hint is still a root holds its slot for two cycles, and three slots carry one find per cycle. The engines of the second build had four slots and issued a cycle later. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave the same grow phase with either (973.1 and 974.0 cycles on average). The join queue holds two entries instead of four, because the lane posts at most one join every two cycles and the growth engine keeps its own join queue behind ``jn_ready``.
 
 Raw access. The raw port is split into one port per bank (``ra_valid[b]``, ``ra_write[b]``, ``ra_addr[b]``, ``ra_wdata[b]``, then ``ra_rvalid[b]`` and ``ra_rdata[b]`` two cycles later). A request on port b must have address bit 0 equal to b. The peeler drives both ports, and the growth engine's clear goes to the port of its address bank.
 
@@ -397,7 +400,7 @@ Throughput. The unit testbench (``make unit-uf-d17``) feeds both ports without g
 ==================  ======================  ======================
 stream              two lanes of two slots  one lane of two slots
 ==================  ======================  ======================
-joins per cycle     0.37                    0.32
+joins per cycle     0.37                    0.31
 merges per cycle    0.21                    0.14
 ==================  ======================  ======================
 

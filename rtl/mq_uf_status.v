@@ -1,7 +1,8 @@
-// Status find engine of one port. Up to four finds are in flight, each walking
+// Status find engine of one port. Up to three finds are in flight, each walking
 // parents from its hint until it reads a root, and the answers come back in the
-// order the roots are reached, with the caller's tag. A status find never
-// writes, so it needs no lock and may overlap any link.
+// order the roots are reached, with the caller's tag. A new find asks for its
+// first read in the cycle it arrives, when no waiting find is ahead of it. A
+// status find never writes, so it may overlap any link.
 module mq_uf_status (
     clk,
     rst_n,
@@ -24,7 +25,7 @@ module mq_uf_status (
   `include "mq_defs.vh"
 
   localparam TAG_W = 10;
-  localparam SLOTS = 4;
+  localparam SLOTS = 3;
   localparam SLOT_W = 2;
 
   input wire clk;
@@ -107,15 +108,17 @@ module mq_uf_status (
     end
   end
 
+  // A waiting find reads first, else a new one reads from the port.
   wire accept = s_valid && s_ready;
-  wire issue = issue_any && rd_grant;
+  wire [SLOT_W-1:0] read_slot = issue_any ? issue_slot : free_slot;
+  wire issue = (issue_any || accept) && rd_grant;
 
   wire [MQ_UF_W-1:0] arrived_word = pend2_bank_reg ? bank_word[MQ_UF_W+:MQ_UF_W] : bank_word[0+:MQ_UF_W];
   wire arrived_child = arrived_word[MQ_UF_CHILD_BIT];
 
   assign s_ready = !(&busy_reg);
-  assign rd_request = issue_any;
-  assign rd_addr = issue_addr;
+  assign rd_request = issue_any || accept;
+  assign rd_addr = issue_any ? issue_addr : s_addr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,8 +133,8 @@ module mq_uf_status (
       pend2_valid_reg <= pend1_valid_reg;
       m_valid_reg <= pend2_valid_reg && !arrived_child;
       if (issue) begin
-        issued_reg[issue_slot] <= 1'b1;
-        turn_reg <= issue_slot + 1'b1;
+        issued_reg[read_slot] <= 1'b1;
+        turn_reg <= read_slot + 1'b1;
       end
       if (pend2_valid_reg) begin
         issued_reg[pend2_slot_reg] <= 1'b0;
@@ -147,7 +150,7 @@ module mq_uf_status (
       tag_reg[free_slot]  <= s_tag;
     end
     if (issue) begin
-      pend1_slot_reg <= issue_slot;
+      pend1_slot_reg <= read_slot;
       pend1_bank_reg <= rd_addr[0];
     end
     pend2_slot_reg <= pend1_slot_reg;

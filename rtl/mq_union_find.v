@@ -50,8 +50,8 @@ module mq_union_find (
   localparam UNION_SLOTS = 2;
   localparam BANK_DEPTH = MQ_VERTS / 2;
   localparam BANK_W = $clog2(BANK_DEPTH);
-  localparam JOIN_DEPTH = 4;
-  localparam JOIN_COUNT_W = 3;
+  localparam JOIN_DEPTH = 2;
+  localparam JOIN_COUNT_W = 2;
   localparam ROW_WORDS = 4;
   localparam SELECT_W = 2;
   localparam ROW_W = ROW_WORDS * MQ_UF_W;

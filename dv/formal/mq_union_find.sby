@@ -5,14 +5,14 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 13
+prove: depth 16
 sums: mode bmc
-sums: depth 13
+sums: depth 17
 cover: mode cover
-cover: depth 14
+cover: depth 17
 
 [engines]
-prove: abc bmc3
+prove: smtbmc yices
 sums: abc bmc3
 cover: smtbmc yices
 

@@ -205,9 +205,11 @@ module mq_union_find_formal (
       cover (forest_checker.roots_checked && linked);
       cover (forest_checker.roots_checked && joined);
       if (PORTS_USED == 1) cover (forest_checker.roots_checked && followed);
-      // One union from each port, and each links two roots
-      if (PORTS_USED == 2)
+      // One union from each port, each linking two roots, then the check at idle
+      if (PORTS_USED == 2) begin
+        cover (ports_taken == 2'b11 && unions_taken == 2'd2 && links_made == 2'd2);
         cover (forest_checker.roots_checked && ports_taken == 2'b11 && unions_taken == 2'd2 && links_made == 2'd2);
+      end
     end
   end
 

@@ -218,16 +218,19 @@ class Tester {
     }
     if (!failed()) hint_replays();
     if (!failed()) handover();
+    if (!failed()) shared_free();
     std::printf("%s\n", summary().c_str());
     if (!failed() && (serial_ties_ == 0 || exact_answers_ == 0 || loose_answers_checked_ == 0 ||
                       collisions_ == 0 || joins_seen_ == 0 || wakes_seen_ == 0 ||
                       stream_joins_ == 0 || stream_merges_ == 0 || top_.root_moves == 0 ||
                       shared_joins_same_cycle_ == 0 || shared_joins_next_cycle_ == 0 ||
-                      hint_freed_ == 0 || hint_freed_moved_ == 0 || handover_runs_ == 0))
+                      hint_freed_ == 0 || hint_freed_moved_ == 0 || handover_runs_ == 0 ||
+                      shared_free_moved_ == 0))
       fail("whole run",
            "ties, exact and loose status answers, same-cycle unions, joins, wakes, both streams, "
            "joins into one cluster from both ports, roots moved under a waiting union, hints "
-           "from a freed slot, also after its root moved, and handover runs",
+           "from a freed slot, also after its root moved, handover runs and a shared free far end "
+           "that became a child under a waiting union",
            summary());
   }
 
@@ -254,7 +257,8 @@ class Tester {
            " roots moved under a waiting union; hint replays: " + count(hint_replays_) + " with " +
            count(hint_freed_) + " hints from a freed slot, " + count(hint_freed_moved_) +
            " of them after its root moved; handover: " + count(handover_runs_) + " runs, at most " +
-           count(handover_passed_) + " unions of port 0 taken while a union of port 1 waited";
+           count(handover_passed_) + " unions of port 0 taken while a union of port 1 waited; shared free far end: " +
+           count(shared_free_runs_) + " runs, " + count(shared_free_moved_) + " of them moved under the second union";
   }
 
  private:
@@ -1118,6 +1122,53 @@ class Tester {
     }
   }
 
+  // Two clusters join one free detector f from both ports, the second union
+  // 0 to 6 cycles after the first. The first join turns f into a child while
+  // the second union's walker of f may already hold the free word, and the
+  // second union must then merge the two clusters through f's new root.
+  void shared_free() {
+    stage_ = "shared free far end";
+    serial_ = true;
+    jn_ready_chance_ = 1.0;
+    for (int gap = 0; gap <= 6 && !failed(); ++gap)
+      for (int shape = 0; shape < 4 && !failed(); ++shape) {
+        sweep();
+        check_zero("shared free far end, init sweep");
+        clear_experiment();
+        const int base = 2 * below(8);
+        const int first = base + (shape & 1);
+        const int second = base + 2 + (shape >> 1);
+        const int free_f = base + 9;
+        build_cluster(first, {});
+        build_cluster(second, {});
+        if (failed()) return;
+        std::deque<Union> queue[2];
+        const uint64_t moved_before = top_.root_moves;
+        const uint64_t start = bench_.cycle();
+        bool sent[2] = {false, false};
+        for (uint64_t wait = 0; (!sent[0] || !sent[1] || lanes_[0].busy || lanes_[1].busy) && !failed(); ++wait) {
+          if (wait > kIdleLimit) {
+            fail("shared free far end", "both unions taken within " + std::to_string(kIdleLimit) + " cycles",
+                 "some left");
+            return;
+          }
+          if (!sent[0]) {
+            start_union(0, Union{first, free_f, false});
+            sent[0] = true;
+          }
+          if (!sent[1] && bench_.cycle() - start >= uint64_t(gap)) {
+            start_union(1, Union{second, free_f, false});
+            sent[1] = true;
+          }
+          cycle();
+        }
+        wait_idle("shared free far end");
+        check_round("shared free far end, gap " + std::to_string(gap));
+        ++shared_free_runs_;
+        if (top_.root_moves != moved_before) ++shared_free_moved_;
+      }
+  }
+
   void quiet_finds(int count) {
     for (int index = 0; index < count && !failed(); ++index) {
       maybe_find(0.7);
@@ -1338,6 +1389,8 @@ class Tester {
   uint64_t hint_freed_moved_ = 0;
   uint64_t handover_runs_ = 0;
   uint64_t handover_passed_ = 0;
+  uint64_t shared_free_runs_ = 0;
+  uint64_t shared_free_moved_ = 0;
 };
 
 // Both builds share this driver, so the test name and seed come from D_MAX.
