@@ -34,7 +34,7 @@ mq_job_queue                     mq_job_queue                 D_MAX 3, LSX 1, d 
                                                               R from 1 to 10
 mq_history                       mq_history,                  D_MAX 3, d 3          unbounded
                                  mq_ram_1r1w_mask
-mq_union_find                    mq_union_find, both union    D_MAX 3 (24           16 cycles
+mq_union_find                    mq_union_find, both union    D_MAX 3 (24           16 and 17 cycles
                                  ports driven                 detectors)
 mq_union_find_one_port           mq_union_find, one union     D_MAX 3 (24           16 cycles
                                  port driven                  detectors)

@@ -357,7 +357,7 @@ one lane of two slots       974.0       1,859      0.185             35.7 %     
 one lane of one slot        1,114.4     2,096      0.145             64.3 %         9,901
 ==========================  ==========  =========  ================  =============  ============
 
-The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. It is still over 7,000 (see :doc:`known_issues`). Note that the worst window of this short run is over the customer's 9,061 cycles with every organization, 9,066 cycles with the old unit and 9,228 with the one we chose. The full ``make perf`` run already missed that target by far before this change (13,829 cycles), and :doc:`known_issues` lists it. The full run was not repeated for this change.
+The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. ``make synth-mem`` gives the unit as built 7,781 cells with 861 flip-flops, 781 over 7,000 (see :doc:`known_issues`). Note that the worst window of this short run is over the customer's 9,061 cycles with every organization, 9,066 cycles with the old unit and 9,228 with the one we chose. The full ``make perf`` run already missed that target by far before this change (13,829 cycles), and :doc:`known_issues` lists it. The full run was not repeated for this change.
 
 Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank takes one read and one write per cycle. The lane and the two status engines share the read ports, the lane shares the write ports with the load, the raw ports and the sweep, and the raw ports answer two cycles after the request.
 
@@ -946,6 +946,8 @@ total           42,000   73,778  55,423
 ==============  =======  ======  ======  ======
 
 The flow's flat synthesis of the same design gives 54,116 cells, of which 44 are regfile macros (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity for 198.7 kbit of logical RAM), so 54,072 standard cells with 7,138 flip-flops. Before the revision it gave 72,265 standard cells and 83 macros (589.8 kbit). The window manager, the history and the registers share a budget of 5,000 cells and use 7,002. Only the ingress meets its budget. The growth engine came down most, from its radius memory (one masked entry per write and eleven entries per read instead of nine row words) and its load. The union-find unit hardly moved, because the folded banks removed its macro multiplexers but the decide stage added 61 flip-flops per lane, and its walkers, about 1,400 gates per slot, are most of it. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes.
+
+The union-find unit was then rebuilt with one union lane (see "Revised units"). ``make synth-mem`` of that design gives the union-find unit 7,781 cells with 861 flip-flops, 781 over its budget of 7,000 in the second revision, with the other units within 4 % of the table above (per-unit figures of this flow move by that much from run to run). The flat synthesis of that run gives 49,485 standard cells with 6,642 flip-flops and the same 44 macros.
 
 Departures from the customer's plan
 -----------------------------------

@@ -88,3 +88,15 @@ m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of
 ======  ============================  =======  ==========================================================
 
 All four were killed, none was waived and none survived. The rest of the table was not run again with them.
+
+The union-find unit was then rebuilt with one union lane, and the lock table left the design. The text of rows m12, m37 (``rtl/mq_uf_lane.v``) and m34 (``rtl/mq_union_find.v``) still stands, so each follows it to its new line (325, 174 and 369). No union-find row named a removed line, so none was redrawn. The three rows were run again on their own, with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` (97 s, uf_d17 passed on the unchanged RTL in the same run):
+
+======  ============================  =======  ==========================================================
+row     line                          class    uf_d17 failed with
+======  ============================  =======  ==========================================================
+m12     rtl/mq_uf_lane.v:325          control  an assertion at cycle 7,687
+m34     rtl/mq_union_find.v:369       data     an assertion at cycle 14
+m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles of a serial union
+======  ============================  =======  ==========================================================
+
+All three were killed. The rest of the table was not run again with them.

@@ -437,9 +437,11 @@ The union-find unit, the growth engine and the peeler have testbenches of their 
 =============================  ===============================================================================
 test                           stimulus and check
 =============================  ===============================================================================
-uf_d17, uf_d11                 random colliding unions on both lanes (same free detector, shared roots),
-                               status finds during unions, join backpressure; partition, sizes, parity and
-                               boundary flags against a software union-find, delta sums, init sweeps
+uf_d17, uf_d11                 random colliding unions on both ports (same free detector, shared roots),
+                               status finds during unions, join backpressure, start hints, port turns
+                               under a stream on one root, two joins of one free detector; partition,
+                               sizes, parity and boundary flags against a software union-find, delta
+                               sums, init sweeps
 growth_random_d3, _d5, _d7     random windows with erasures, uniform and random weights, open and closed
                                tops; every radius and the grown-edge set against the model's unit steps
 growth_example                 the growth example of :doc:`decoder` in the lattice

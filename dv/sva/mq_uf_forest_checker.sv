@@ -204,7 +204,7 @@ module mq_uf_forest_checker (
       !(tracking && move[b]) || (same_tree[b] && upward[b]));
   end
 
-  // Two unions in one cycle hold different roots under the lock table.
+  // Two links in one cycle never share a root.
   a_forest_links_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(tracking && (attach[0] || link[0]) && (attach[1] || link[1])) ||

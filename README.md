@@ -51,7 +51,7 @@ make lint elab formal coverage mutants test
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
 | SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
-| logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
+| logic, mem build at d = 17 | 49,485 standard cells after synthesis (6,642 flip-flops); 50,714 with the hierarchy kept, growth engine 21,567 and union-find 7,781 | under 45,000 cells | `make synth` |
 | logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops), two-patch mode included; 60,983 with the hierarchy kept | | `make synth` |
 | clock, mem build in ASAP7 | setup met after clock-tree synthesis (1,874 ps, 533.6 MHz); worst slack -24.9 ps after global routing (526 MHz); detailed routing not finished | 533 MHz | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 13,829 cycles from a window becoming ready to its second job's end (mean 6,406) | 9,061 cycles | `make perf` |
@@ -62,7 +62,7 @@ make lint elab formal coverage mutants test
 | line and branch coverage of rtl/ | 99.3 % lines, 99.2 % branches | 90 % | `make coverage` |
 | top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 118 tests pass, and 1 two-patch test fails as a known issue (its check against the sampler's truth at d = 3 and p = 1 %) | bit-exact | `make test` |
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
-| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
+| proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
 The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met except at d = 9 in the Z basis (1.265), where a disjoint set of shots gives 1.168. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
