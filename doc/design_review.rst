@@ -351,11 +351,10 @@ After the two-patch units were built, the section of :doc:`microarchitecture` on
      - None in the RTL. Layer 0 of a window has no downward edges, so no edge takes the mode of layer -1. The text now says so.
      - top_lsx_merge_phases_d3 and top_lsx_merge_phases_d5 (windows after the split), top_lsx_merge_consecutive, bit-exact against the model, which takes the modes from absolute rounds.
 
-
 Review of the second revision
 -----------------------------
 
-The second revision (pipelined peel, cheaper grow passes, area by unit) was read before its RTL by a reviewer who had the requirements and the plan. The rows below are the findings on the union-find unit.
+The second revision of the architecture (pipelined peel, cheaper passes, area) was read by a reviewer who had the requirements and the plan, with this specification for the facts of the built design.
 
 .. list-table::
    :header-rows: 1
@@ -366,11 +365,66 @@ The second revision (pipelined peel, cheaper grow passes, area by unit) was read
      - severity
      - fix
      - covered by
+   * - 48
+     - The slowest job measured before the revision ran 47 passes and 7,634 grow visits. At one visit per cycle that is 7,634 cycles plus sequencing and a peel of at least one cycle per detector, which leaves almost nothing of the 9,061-cycle window for the other job.
+     - serious
+     - ``make perf`` prints the ten slowest grow phases with their passes, status parts, grow visits, frontier peak and cycles by part, so the worst window can be explained by figures. A pass skips its status part after a pass that stopped no cluster and cleared no flag, and the grow part hands over to the drain as soon as its stream is empty. Visiting fewer detectors per pass or two neighbouring entries per read was not built.
+     - ``make perf``, worst window and the slowest grow phases. It measured a worst window of 11,484 cycles, set by the peel, and a slowest grow phase of 1,995 cycles with 9 passes and 509 grow visits (:doc:`microarchitecture`, cycle budgets and area). The window target is still missed (:doc:`known_issues`).
    * - 50
      - The union-find unit's budget of 7,000 cells is below the logic outside its walkers. Of its 12,718 cells about 5,600 are the four walker slots, so the lock table, the decide and commit stages, the forwarding and the bank ports alone come to more than 7,000, and one slot per lane drops the joins to 0.12 per cycle.
      - serious
      - The unit was broken down by part before the organization was chosen (:doc:`microarchitecture`, union-find unit). One union lane of two slots now serves both union ports, so the second lane, its walkers and the lock table are gone, and the status engines issue a new find's first read on arrival and keep three slots instead of four. One slot would have met the budget but cost the grow phase 21 %, so the unit stays over 7,000 (:doc:`known_issues`).
      - The union-find row of ``make synth``, the joins and merges per cycle on the summary line of ``make unit-uf-d17``, and the grow phase and union-port waits of ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``.
+   * - 51
+     - A frame read of 32 data qubits needs their X-graph and Z-graph flips, 64 bits, which takes two APB accesses. A FRAME record sent between the two would give one read from two states of the frame.
+     - minor
+     - FRAME_DATA returns 16 qubits, the X-graph flips in bits 15:0 and the Z-graph flips in bits 31:16 (:doc:`interface`, registers). The frame unit keeps both halves of a group in one RAM word, so a read is one RAM read (:doc:`microarchitecture`, frame unit).
+     - top_frame_reader (frame reads while a window's FRAME records are sent, at the top level) and the frame unit test, which reads the frame at random cycles during FRAME runs with a stalling stream and checks every read against the records taken before it.
+
+Review of the skipped status parts
+----------------------------------
+
+The text on skipped status parts and on the grow-to-drain hand-over (:doc:`microarchitecture`, growth engine) was read by one reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built, and each changed the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 52
+     - A free detector y joins an odd cluster with a delta of 0 and is complete as soon as it joins, and its join is listed last, so only the settle part after the drain retires it. The text took the verdict after the drain, so that retirement would fall outside the counted events, the next status part would be skipped and y would grow with its flag clear.
+     - serious as reported, a gap in the text
+     - None in the RTL. The verdict is taken at the end of the settle part, once the settle stream is done and the lanes are empty, and a retirement in the verdict cycle counts too. The text now says so.
+     - ``a_status_skip_safe`` in the growth checker, in every growth and top-level test, and every radius compared with the model. No directed test builds this join.
+   * - 53
+     - The status part writes its answers back in the order they arrive from the two banks, so a find from an older root can swap two entries. A skipped status part keeps the old order, which the text claimed was the same, and the reviewer took the grow order to change which root survives a tie and so the peeler's corrections.
+     - serious as reported, not a fault
+     - None in the RTL. The step is never larger than the pass rule's, so every step reaches the radii of unit steps whatever the order, and the peeler searches from each cluster's lowest-address defect, never from a union-find root. The text now says that the order can differ and why it does not matter.
+     - Every growth test and every top-level test, whose radii, grown edges and records are compared bit-exactly with the model.
+   * - 54
+     - The lane's need, the weight less the far radius, is negative when the far end has grown past this edge's weight. Built at the radius width, it would wrap and leave an edge that is grown looking ungrown.
+     - serious as reported, a gap in the text
+     - None in the RTL, where the need is signed and two bits wider than a radius. The text now says so.
+     - growth_random_d5, growth_random_d7 and growth_dense (random weights up to 15, every radius compared with the model).
+   * - 55
+     - The figures of the grow phase in the text came from three designs and two ways of counting, for example a worst grow phase of 8,059 cycles and one of 1,676 cycles for the same command.
+     - minor
+     - The older figures are now labelled with the design they belong to, and the figures of the design as built come from one ``make perf`` run.
+     - ``make perf``
+   * - 56
+     - ``growth_block`` was said to give every first-pass visit five edges to active far ends, and the recheck queue was said never to fill because one emitter and one issue each move one entry per cycle. In fact only the visits of one row and layer grow five such edges, and two emitters feed one issue.
+     - minor
+     - The text now describes the test as it is and no longer claims that the queue never fills. The hold is covered by its own test.
+     - growth_recheck_hold (a queue of two entries, at least one hold required) and the lane checker.
+   * - 57
+     - The radius-clear paragraph named ``rc_full``, which the port table does not list, and did not give the exact cycles in which a read sees a clear.
+     - minor
+     - The text now says the port has no full signal and gives the cycles in which a neighbourhood read sees a clear.
+     - peeler and growth unit tests (radius clears), the radius memory checker
 
 Review of the union-find unit with one lane
 -------------------------------------------
@@ -386,27 +440,27 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
      - severity
      - fix
      - covered by
-   * - 52
+   * - 58
      - The text's own perf table gives a worst window of 9,228 cycles for the chosen organization, over the customer's 9,061, and the text did not say so. The old unit gave 9,066.
      - serious as reported, a gap in the text
      - The text now gives the worst window of every organization against 9,061. The full run already missed that target before this change, and :doc:`known_issues` lists it with the cost of one lane.
      - ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` (worst window and grow phase per organization)
-   * - 53
+   * - 59
      - A hint taken while the previous walker of a is still walking would leave the new walker stopped on a child word, and decide would link a free detector under a child.
      - serious as reported, a gap in the text
      - None in the RTL. The new walker takes the word and counts as stopped only if the previous walker has stopped and its slot still holds its union, and otherwise reads the address reached. The text now says so.
      - The hint replays of ``uf_d17`` and ``uf_d11`` (second union 1 to 12 cycles after the first), with the forest checker's size check at idle
-   * - 54
+   * - 60
      - A hint copy, or a take one cycle after the parent write, would miss the write of the cycle before and hand on the old size of the root.
      - serious as reported, a gap in the text
      - None in the RTL. The take and the hint copy both pass the walker's word through the snoop compare of their own cycle, and the commit stage writes the parent word last when both words sit in one bank. The text now says so.
      - The join streams of ``uf_d17`` and ``uf_d11`` (back-to-back joins to one root from both ports), ``a_link_root_size_kept`` and the forest checker's size check at idle
-   * - 55
+   * - 61
      - Two clusters join one free detector f on consecutive takes. The text's one-cycle wait named only roots as the commit stage's other target, so the second union would take f's free word and overwrite its link.
      - serious as reported, a gap in the text
      - None in the RTL. The wait compares the commit stage's child address with both walkers of the slot, whatever the old word was. The text now names the free detector, and the unit testbench got this case.
      - The shared free far end case of ``uf_d17`` and ``uf_d11`` (28 runs each)
-   * - 56
+   * - 62
      - A pending path-halving write could land after an abort's clear or a raw write had rewritten its word.
      - serious as reported, a gap in the text
      - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.

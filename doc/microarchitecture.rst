@@ -49,11 +49,11 @@ ingress rounds         mq_ingress       X round RAM of MQ_PATCH_ROWS x MQ_PATCH_
                                         erasures and previous outcomes); in the lsx build
                                         12 x 33 and 24 x 15 (`Two-patch mode`_)
 commit buffer          mq_frame         2d rounds x MQ_DATA_BEATS words of 64 bits         10.9 k        5.6 k
-Pauli frame            mq_frame         2 x MQ_DATA_BEATS words of 64 bits                 0.6 k         0.5 k
+Pauli frame            mq_frame         ceil(MQ_QUBITS / 16) words of 32 bits              0.6 k         0.5 k
 total                                                                                      198.7 k       132.2 k
 =====================  ===============  =================================================  ============  ============
 
-The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 44 of them (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity). The Pauli frame's RAM is not among them, because nothing reads it yet. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
+The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 45 of them (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity), the Pauli frame's one 32 x 46 macro included. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
 Inter-unit signals
 ------------------
@@ -148,7 +148,7 @@ Peeler to window manager
 Window manager to frame
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Flips (valid/ready): ``fl_type``, ``fl_round`` (offset in the job's commit region, 0 to 2d - 1), ``fl_qubit``. Record requests (valid/ready): ``rq_kind`` (FRAME run, LOGICAL, ERROR, ABORT), ``rq_type``, ``rq_round`` (first round), ``rq_count`` (rounds in the run), ``rq_code``, ``rq_raw_parity``, ``rq_seq``. A FRAME run request emits ``rq_count`` FRAME records from the commit buffer and clears it. The frame keeps the logical accumulator of the basis type's flips on the cut and answers ``fr_idle`` when no record is queued or being sent. ``fr_drop`` (pulse, abort) finishes the record in progress, drops every queued record and empties the commit buffer. Counter pulses go to mq_csr.
+Flips (valid/ready): ``fl_type``, ``fl_round`` (offset in the job's commit region, 0 to 2d - 1), ``fl_qubit``. Record requests (valid/ready): ``rq_kind`` (FRAME run, LOGICAL, ERROR, ABORT), ``rq_type``, ``rq_round`` (first round), ``rq_count`` (rounds in the run), ``rq_code``, ``rq_raw_parity``, ``rq_seq``. A FRAME run request emits ``rq_count`` FRAME records from the commit buffer and clears it. The frame keeps the logical accumulator of the basis type's flips on the cut and answers ``fr_idle`` when no record is queued or being sent. ``fr_drop`` (pulse, abort) finishes the record in progress, drops every queued record and empties the commit buffer. Counter pulses go to mq_csr. From mq_csr the frame takes ``soft_reset_req`` (clears the Pauli frame), ``frame_read`` and ``frame_group`` (a FRAME_DATA read in its setup phase), and it answers ``frame_data`` in the next cycle.
 
 Job order and preemption
 ------------------------
@@ -279,11 +279,22 @@ After rst_n the table writes weight 1 to every field of all twelve banks in para
 Frame unit
 ~~~~~~~~~~
 
-Synthesis with the hierarchy kept showed that most of the frame's logic was not on the record path. The Pauli frame was held in two registers of d squared bits, each bit with its own toggle decode of the flipped qubit, and it fed two ports that nothing in the block reads. We now keep the frame in a small RAM of 2 * ceil(d^2 / 64) words of 64 bits, the Z frame (corrections of the X graph) first and the X frame after it. A word is updated when a FRAME record reads the matching commit-buffer word out, by XOR of the two, so the frame holds exactly the committed corrections that have been sent. One valid bit per word clears the frame at ``fr_start`` and ``fr_drop``, and the record that finishes after an abort is not folded in. Nothing in the block reads the frame yet.
+The Pauli frame is kept in a RAM of ceil(MQ_QUBITS / 16) words of 32 bits (19 words at d = 17, 16 in the lsx build), one word per FRAME_SELECT group. Word g holds the X-graph flips of qubits 16g to 16g + 15 in bits 15:0 and their Z-graph flips in bits 31:16, so a FRAME_DATA read is one RAM read and can never mix two states of the frame. Before the reader was built the frame sat in a RAM of 64-bit words, one type per word, which nothing read, so synthesis removed it.
 
-The flip read-modify-write now writes back in the cycle the commit buffer returns the word. Only the write of the flip just before can then be missing from that word, so one forwarding register replaces two stages of 64-bit words. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before.
+The frame follows the beats on m_axis, not the commit-buffer reads, because :doc:`interface` defines it by the records sent. Beside the output register the unit tracks the record being sent: whether the next beat is a header, whether the record is a FRAME record, its type and the payload word of the beat in the register. The handshake of a FRAME payload beat starts an update. For every 16-bit quarter of the beat that holds a flip, the update reads the word of that quarter's group and writes it back with the quarter XORed into the half of the record's type a cycle later. A quarter without flips is skipped, so a beat costs one cycle per flipped quarter and a beat with no flip costs nothing. The beat stays in the output register until its last quarter is written, and the next beat is held back from the register meanwhile. At d = 17 a FRAME record with a flip in every quarter therefore holds the stream for about 30 cycles instead of 6. A round has 533 cycles and two FRAME records, so the stream keeps up even then.
 
-On the record side the commit-buffer word is selected into the beat in the cycle it is read out, so no separate register holds it for a cycle. The header beat is not registered either. It is built from the record fields again in the cycle after its issue, because no request, flip or round step can change those fields by then. Only the logical accumulator can be cleared in that cycle (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. This keeps 62 flip-flops out of the first beat stage. The second beat stage is gone as well. The beat FIFO takes each beat in the cycle after its issue, straight from the commit-buffer output or the header, and a beat that entered in the last cycle is held back from the output register while it is the only entry. That gives every beat the cycle it had with the second stage. The four credits still cover every beat from its issue to its pop, so the FIFO always has room one cycle early. Nothing at m_axis or at the window manager ports moves by a cycle: ``fl_ready``, ``rq_ready``, ``fr_idle`` and every beat keep their timing.
+One valid bit per word makes a word read as zero until it is first written after a clear. rst_n, ``fr_start`` (the handshake of an accepted FIRST header) and ``soft_reset_req`` (CTRL.SOFT_RESET, for the whole soft reset) clear the valid bits and cancel an update in progress, which clears the frame in one cycle. The record that finishes during a soft reset is therefore not folded in. An abort does not clear the frame, and the record that finishes after an abort is folded in like any other.
+
+mq_csr raises ``frame_read`` in the setup phase of a FRAME_DATA read, with ``frame_group`` from FRAME_SELECT. The read takes the RAM read port ahead of the update, which waits a cycle, and the word arrives in the access phase. It lacks the quarters not yet written, of the beat being taken in the setup cycle and of the beat being folded in. In the setup cycle we therefore register the matching quarter of the output register when it is one of those, and XOR it into the word in the access phase. A read so returns the frame after every beat taken before its access phase, as :doc:`interface` requires, and mq_csr ORs ``frame_data`` into PRDATA, because the frame unit drives it to zero outside that cycle.
+
+The flip read-modify-write writes back in the cycle the commit buffer returns the word. A flip is taken only when the flip before it is not in that cycle (``fl_ready`` is low for a cycle after every flip), so every read sees the write before it and no forwarding register is needed. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before. Flips come from the peel's corrections, a few per window, so taking one every other cycle costs nothing that the syndrome cycle can see.
+
+The record side has two beat registers and no FIFO. A beat is issued into the beat stage only when the stage will be free in the next cycle, that is, when it is empty or its beat moves on into the output register. A payload beat waits in the stage as the commit-buffer output, which moves only with a read, and nothing else reads the buffer meanwhile, because flips and requests are taken only while the stage is empty. A header beat is built from the record fields again while it waits, because no request or round step can reach those fields then. Only the logical accumulator can be cleared meanwhile (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. The output register takes the beat when it is empty or its beat is taken, so a record still streams at one beat per cycle. The stage's move depends on TREADY in the same cycle, which is a path from the m_axis input through the issue decision to the commit-buffer address. We replaced the four-entry beat FIFO and its credits with this stage to save area, and beats now leave two cycles earlier than before.
+
+Register block
+~~~~~~~~~~~~~~
+
+Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
 
 History and load
 ~~~~~~~~~~~~~~~~
@@ -292,7 +303,7 @@ Both types share one history RAM of one word per layer. The low half of a word c
 
 The history RAM is a ``mq_ram_1r1w_mask`` instance, which adds a per-bit write mask (``wr_mask``) to the 1R1W wrapper. The ASAP7 regfile macros take the mask on their ``wmask_in`` pins, and ``mq_ram_1r1w`` ties it high. Each ingress row is written straight into its layer word at the type's write base. The row's events and erasures are repeated at every row position of the write data, and the mask selects the row's slots in both halves, so a row needs no shifter. The write base moves on with the row that has ``row_last``. Rows and slots outside the live distance may keep bits from an older layer, and the load masks them.
 
-A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. The write-back carries the inverted read word with a one-hot mask on the event bit, so only that bit changes. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
+A toggle still reads the layer word, because flipping a bit needs its old value and the RAM holds the only copy. The read costs one cycle of the shared read port, and toggles come only between loads. In the mem build the write-back carries the toggle's row of the read word with the event bit flipped, repeated at every row position like an ingress row, and the mask selects the whole row, so no slot decode sits in the mask. The lsx build, whose rows have two strides, writes the inverted read word with a one-hot mask on the event bit. Either way only that bit changes, which the history checker asserts. The ring pointers add through ripple chains, because the flow would map each of their few-bit adders to a parallel-prefix tree. ``htg_ready`` stays low from the toggle until its write-back, and ``row_ready`` is low in the write-back cycle, because row writes and write-backs share the write port. Reads and toggles never overlap in time, because the window manager toggles only while no load runs, which also keeps a word waiting for the load intact. A toggle addresses only held layers, never the layer being written.
 
 The read port keeps its latency of two cycles. The first cycle registers the ring address and the type, the second reads the RAM, and the data go out straight from the RAM output, so the 2 x MQ_VPL type multiplexer of the earlier two-RAM design is gone. The RAM output moves only with a read or a toggle, so ``hrd_events`` and ``hrd_erasures`` hold their value until the RAM is read again. The load relies on this. The history checker asserts it and the history proof covers it.
 
@@ -413,7 +424,7 @@ The first build kept every detector of a growing cluster on the frontier. We now
 
 A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
 
-The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. In practice the queue never fills, because the emitter adds at most one entry per cycle and the issue takes one per cycle. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types), where each first-pass visit grows five edges to active far ends. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that a queue of eight never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
 The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
 
@@ -425,9 +436,32 @@ A pass runs the status, grow, drain, optional rewake and settle parts in order, 
 
 The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
 
-Grow phase at d = 17. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one line per job with the cycles of each part, the visits, the unions and the cycles in which a union port waited. Over the 1,080 jobs of the run a job takes 6.8 passes on average. Its grow phase of 1,105 cycles splits into status parts of 416 cycles, grow parts of 524 cycles for 380 grow visits, drains of 99, rewake parts of 53 and settle parts of 12. The slowest job (18,145 cycles) runs 47 passes over a frontier of up to 349 detectors, with status parts of 6,847 cycles, grow parts of 9,192 cycles for 7,634 grow visits and a union port waiting in 6,880 of them. Both the mean and the tail are therefore set by the two streams of each pass, status and grow, which each walk the frontier at one entry per cycle, plus about 60 cycles of pipeline latency per pass. The grow budget of 800 cycles per job needs the frontier walked at two entries per cycle, or a pass without a status stream when no cluster stopped growing in the pass before.
+Grow phase at d = 17, in an earlier build of the revised units. ``make perf`` with ``PERF_ARGS=+growth_stats`` prints one line per job with the cycles of each part, the visits, the unions and the cycles in which a union port waited. Over the 1,080 jobs of the run a job takes 6.8 passes on average. Its grow phase of 1,105 cycles splits into status parts of 416 cycles, grow parts of 524 cycles for 380 grow visits, drains of 99, rewake parts of 53 and settle parts of 12. The slowest job (18,145 cycles) runs 47 passes over a frontier of up to 349 detectors, with status parts of 6,847 cycles, grow parts of 9,192 cycles for 7,634 grow visits and a union port waiting in 6,880 of them. Both the mean and the tail are therefore set by the two streams of each pass, status and grow, which each walk the frontier at one entry per cycle, plus about 60 cycles of pipeline latency per pass. The grow budget of 800 cycles per job needs the frontier walked at two entries per cycle, or a pass without a status stream when no cluster stopped growing in the pass before.
 
-Starting the settle runs of the drain as soon as the issue has taken every listed mark visit saved about 0.1 % of the grow cycles. Two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
+Starting the settle runs of the drain as soon as the issue has taken every listed mark visit saved about 0.1 % of the grow cycles. In that same earlier build two other changes were measured with ``make perf PERF_ARGS="--total-rounds 1000"`` and not kept. Sending each grow visit to the lane of its root's union-find bank raised the worst grow phase from 8,059 to 8,198 cycles, and four slots per union-find lane instead of two lowered it to 8,021 only.
+
+Skipped status parts. We skip the status part of a pass when it could change nothing, instead of walking the frontier at two entries per cycle. Its finds read only union-find words and could use both banks, but every entry first goes through the probe, which reads the radius memory, and that memory serves one visit per cycle. Two probes per cycle would need a second read path through the nine banks.
+
+The status part changes the frontier in two ways only. It drops an entry whose active flag is clear, and it moves an entry whose cluster no longer grows to the dormant list. Both have a single cause that the engine can watch:
+
+* A flag is cleared only by a lane that finds its detector complete (the lanes' ``retire``), in a grow, recheck or settle visit. A mark visit sets the flag and never clears it.
+* A cluster stops growing only through a union that leaves it even or gives it the boundary. Such a union always lowers the growing-cluster count, so the union-find unit reports it with ``cd_delta`` of -1 or -2. A union that wakes a dormant cluster reports 0 and leaves the merged cluster growing, and the rewake part of the same pass has already put the woken entries on the frontier.
+
+Rule. The status part of pass k + 1 is skipped, and the pass starts with its grow part, when no lane retired a detector and no cluster delta was negative from the start of pass k to its verdict. The verdict is taken at the end of the settle part, after the drain and the rewake part, once the settle stream is done and the lanes are empty (a lane retires a detector in its first stage, so a settle visit's retirement is seen before its lane is empty). The union-find unit has been idle since the drain, so every event of pass k has arrived by then. A retirement in the verdict cycle itself is counted as well. Without either event a status part would keep every entry and move none, so the grow part streams the same set of entries. The order can differ, because the status part writes its answers back in the order they arrive from the two banks, and a find from an older root takes longer. Neither order changes a result: the step s is never larger than the pass rule's step (see below), every such step reaches the same radii as unit steps, and the peeler starts its searches from the lowest-address defect of each cluster, not from a union-find root. What the skipped part would also have changed is the root stored with each entry. That root is only where the next status find starts, and an old root is still an ancestor of the entry, so the find reaches the same root over a longer path. The growth checker asserts that a pass goes from its verdict straight to the grow part only after a pass with neither event (``a_status_skip_safe``). The first pass has no status part as before, and scan mode is not affected. The tracker starts a new minimum at the grow part of a skipping pass, as it does at the status part of any other pass, because probes offer no shares.
+
+For example, a pass in which three clusters only grow into free detectors, each join reporting 0 and every visited detector keeping an ungrown edge, is followed by a pass without a status part. A pass in which two odd clusters meet (-2), or in which one settle visit finds a joined detector complete, is followed by a full status part.
+
+``make perf PERF_ARGS="--total-rounds 600"`` ran 415 passes in 71 jobs before this change. A count added to the growth monitor for that run found that of the 344 passes after a first pass, 137 followed a pass with neither event, and a status part took 67.5 cycles on average, so skipping those 137 should save about 22 cycles per pass, or about 130 cycles per job.
+
+Sequencing. The same run splits a pass of 152.5 cycles into status 55.9 (for 38.0 probes), grow 72.4 (for 50.2 visits), drain 14.0, rewake 8.3 and settle 1.8 cycles. About 60 cycles of each pass therefore go to latency and stalls rather than entries. Besides the skip, the grow part hands over to the drain as soon as its stream is empty, because every grow entry has then been admitted to the issue, and the drain already waits for the issue, the lanes and the union-find unit to be idle. The settle runs of the drain can then start while the last grow visits are still in the lanes. A settle visit issued right behind a grow visit sees that visit's step through the far-end adjustment of the issue and the write merge of the radius memory, exactly as a grow visit does. Neither change touches the drain itself (the union-find unit's own latency) or the rewake part, so we do not expect them to bring a pass down to 20 cycles of sequencing. ``make perf`` reports the split per pass after every change.
+
+With both changes ``make perf`` (10,011 rounds) measured 5.9 passes per job and a pass of 129.9 cycles: status 38.2, grow 49.2, drain 33.0, rewake 7.6 and settle 1.8 cycles, for 44.2 grow visits. Status parts ran in 3,230 of the 5,365 passes after a first pass, so 40 % were skipped. The grow phase came down from 929 to 773 cycles on average and from 1,683 to 1,460 at the 99th percentile, against budgets of 700 and 1,200. The drain now also holds the tail of the grow visits that used to end the grow part, and the drain, rewake and settle parts alone still take 42.4 cycles per pass, twice the 20 cycles of sequencing that the budget assumes.
+
+Pass rule as built. The engine departs from the pass rule above in how it finds the next step, and the growth testbench's own copy of the rule (``radii_by_pass``) follows the text. A grow visit offers its shares right after its own step, with the radii it reads. A far end of the same growing cluster, or of another growing cluster, that is visited later in the pass still has its old radius then, so the visit offers a smaller share toward it than the rule's radii after the pass would give, or a share for an edge that the later visit grows. A visit also offers shares for its cluster even when a later union of the pass stops that cluster. Both only make the step smaller, never larger, so every pass still stops at or before the next event of the unit steps, and the final radii and grown edges equal those of unit steps (every growth test and top-level test compares them with the model). The engine takes more passes with smaller steps than the rule would.
+
+Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). The rule grows all four by 2 in its first pass. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule's second pass takes them to 4. The engine visits (2, 0, 0) before (2, 1, 0). Its visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so the engine's second pass takes the lone defects to 3 only. The listed case of the two-patch testbench (a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2) is the same departure, and ``growth_lsx_pass_rule`` reproduces it as job 11.
+
+Offering exact shares would need the shares taken after the unions of a pass, for example by a visit of every growing frontier entry in the next status part, which the skipped status parts above rule out. We have not changed the engine. The tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows with the radii compared after every pass and fail on this departure, so they are listed in :doc:`known_issues`. The other growth tests compare the radii after every pass only in the fold and merge-boundary tests, as before.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -500,9 +534,9 @@ Forwarding. A bank returns the old word for a write in the cycle of the read, an
 
 What a visit sees. A visit issued in cycle t reads the banks in cycle t, and its lane writes in cycle t + 4. The memory therefore merges the writes of the visits issued two to four cycles earlier, and older writes are in the banks. The visit issued one cycle earlier writes after the answer is formed, and the issue adds the step to its far ends as before. A lane's own entry is used as read, so the issue never sends a recheck right behind a grow visit of the same detector. Such a recheck would read the entry before the grow visit's step lands and, finding the detector complete, write the old radius back. It waits one cycle instead, and then the memory merges the step. The bound checker of mq_radius_mem keeps a copy of every written entry and compares each answer with it three cycles after the read, which covers the own entry, every far end inside the memory and the zero of every direction without a detector.
 
-Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read. ``rc_full`` stays low, and ``rc_idle`` is low only in the cycle of the write.
+Radius clears. The peeler's ``rc_addr`` is located in the cycle of ``rc_valid``, and the entry is written in the next cycle with zero data and the mask of its slot. The write port is free in the peel phase, so clears need no queue and never wait for a cycle without a neighbourhood read, and the port has no full signal. ``rc_idle`` is low only in the cycle of the write. With ``rc_valid`` in cycle c the write lands in cycle c + 1, so a neighbourhood read issued in cycle c - 1 or later always sees the zero, and one issued in cycle c - 2 or earlier never does.
 
-Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck. For each direction the lane forms the radius it needs, the weight less the far radius (the weight alone for a boundary edge), and compares the old and the new radius with it, so the two sums of the radii are not built.
+Lanes. A lane keeps the eleven entries and the thresholds in its first stage and writes its new entry with the one-hot mask of its slot. Its union queue holds the address, the row parity and a two-bit code per direction (no edge, edge, boundary edge, edge with a recheck of its far end), 34 bits an entry instead of 44, because a boundary edge never takes a recheck. For each direction the lane forms the radius it needs, the weight less the far radius (the weight alone for a boundary edge), and compares the old and the new radius with it, so the two sums of the radii are not built. The need is signed and two bits wider than a radius, because a far end often has a radius above the weight of this edge (it kept growing for its heavier edges), and a negative need then reads as an edge already grown.
 
 Area. The table gives generic gates of the mem build with the hierarchy kept, from Yosys (``synth -noabc``, then ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, RAM macros as black boxes), before and after this change. There is no make target for this count, and ``make synth`` has not been run on the change.
 
@@ -838,7 +872,7 @@ union-find words       21.1 k       2,904 x 16                          46.5 k
 frontier and dormant   11.3 k       512 x 24                            12.3 k
 touched list           8.4 k        768 x 12                            9.2 k
 commit buffer          2.8 k        22 x 4 x 64                         5.6 k
-Pauli frame            0.3 k        2 x 4 x 64                          0.5 k
+Pauli frame            0.3 k        16 x 32                             0.5 k
 ingress round RAMs     0.2 k        12 x 33 and 24 x 15                 0.8 k
 total                  70.2 k                                           132.2 k
 =====================  ===========  ==================================  ==========
@@ -912,20 +946,39 @@ Cycle budgets and area
 
 The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-=======  ======  =====  ==================  =====================================================
-phase    budget  mean   99th percentile     what sets it
-=======  ======  =====  ==================  =====================================================
-load     150     104    133                 one layer word per read, one flagged detector per
-                                            cycle
-grow     800     929    1,683               6.8 passes per job, each streaming the frontier twice
-                                            (status, then grow) at one entry per cycle, plus about
-                                            60 cycles of pipeline latency per pass
-peel     500     1,744  2,798               dependent reads of two to three cycles per detector in
-                                            the search and the walk
-clear    50      84     118                 the defect list after a peel
-=======  ======  =====  ==================  =====================================================
+The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures.
 
-The same run measured a worst window of 13,829 cycles (mean 6,406), a largest backlog of 8 layers, and reaction times of 2,903, 5,106 and 5,431 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them. Before the area revision the same run gave a grow phase of 913 cycles and a peel phase of 1,816 cycles on average. The union lanes' decide stage costs about 2 % of the grow phase, and the peeler's shorter address paths saved about 4 % of the peel phase.
+=======  ============  =====  ===============  =====================================================
+phase    budget        mean   99th percentile  what sets it
+=======  ============  =====  ===============  =====================================================
+load     150 / 150     104    133              one layer word per read, one flagged detector per
+                                               cycle
+grow     700 / 1,200   773    1,460            5.9 passes per job at 129.9 cycles each, of which
+                                               44.2 are grow visits, and a status part in 3,230 of
+                                               the 5,365 passes after a first pass
+peel     400 / 750     1,744  2,798            dependent reads of two to three cycles per detector in
+                                               the search and the walk
+clear    100 / 150     84     118              the defect list after a peel
+=======  ============  =====  ===============  =====================================================
+
+The same run measured a worst window of 11,484 cycles (mean 6,005), a largest backlog of 8 layers, and reaction times of 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them. Before the skipped status parts the same run gave 13,829 cycles for the worst window, 5,106 cycles for the reaction at the 99th percentile and a grow phase of 929 cycles (1,683 at the 99th percentile). Before the area revision it gave a grow phase of 913 cycles and a peel phase of 1,816 cycles on average. The union lanes' decide stage costs about 2 % of the grow phase, and the peeler's shorter address paths saved about 4 % of the peel phase.
+
+The slowest grow phase of the run took 1,995 cycles in 9 passes, with 6 status parts, 509 grow visits and a frontier of up to 94 detectors, and its peel took 2,807 cycles. The ten slowest took 1,461 to 1,995 cycles with 375 to 509 grow visits each, so no job of this run comes near the 47 passes and 7,634 grow visits of the slowest job of an earlier build, and a pass that visits fewer detectors would not help the worst window much. A window's two jobs take about 2 x (104 + 773 + 1,744 + 84) = 5,410 cycles on average, and the worst window is set by the peel, which takes 2.3 times the grow phase on average.
+
+Reaction time. ``make perf`` splits every reaction time at the phases of the basis type's last job: the wait for the jobs ahead of it, its load, its grow phase (from load done), its peel (from grow done), and the time from its peel to the LOGICAL record.
+
+==========================  =====  ===============  ============================
+part                        mean   99th percentile  in the 99th-percentile shot
+==========================  =====  ===============  ============================
+wait for the jobs ahead     735    2,787            2,858
+load                        83     120              60
+grow                        637    1,462            810
+peel                        1,355  2,500            1,301
+to the LOGICAL record       9      9                9
+reaction                                            5,038
+==========================  =====  ===============  ============================
+
+The wait dominates at the 99th percentile. It is the rest of the job in flight when the final readout arrives, mostly its peel, which the window manager does not preempt because a peel has already sent part of its corrections to the commit filter. Preempting a job in its peel would need those corrections held back until its peel is done. We have not changed the order of work at a final readout, so the reaction target rests on the pipelined peeler, which shortens both the wait and the last job's own peel.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 
@@ -947,7 +1000,20 @@ total           42,000   73,778  55,423
 
 The flow's flat synthesis of the same design gives 54,116 cells, of which 44 are regfile macros (30 of 128 x 64, 12 of 64 x 64 and 2 of 32 x 46, 297.9 kbit of capacity for 198.7 kbit of logical RAM), so 54,072 standard cells with 7,138 flip-flops. Before the revision it gave 72,265 standard cells and 83 macros (589.8 kbit). The window manager, the history and the registers share a budget of 5,000 cells and use 7,002. Only the ingress meets its budget. The growth engine came down most, from its radius memory (one masked entry per write and eleven entries per read instead of nine row words) and its load. The union-find unit hardly moved, because the folded banks removed its macro multiplexers but the decide stage added 61 flip-flops per lane, and its walkers, about 1,400 gates per slot, are most of it. In the registers most of the logic is the seven 32-bit saturating counters and the read multiplexer, both of which the interface fixes.
 
-The union-find unit was then rebuilt with one union lane (see "Revised units"). ``make synth-mem`` of that design gives the union-find unit 7,781 cells with 861 flip-flops, 781 over its budget of 7,000 in the second revision, with the other units within 4 % of the table above (per-unit figures of this flow move by that much from run to run). The flat synthesis of that run gives 49,485 standard cells with 6,642 flip-flops and the same 44 macros.
+After the Pauli frame reader and the area work on the frame, the history and the registers, ``make synth-mem`` gave the following for those units (the other units were unchanged, and their figures moved within the flow's run-to-run spread). The budget of the window manager, the history and the registers together is 6,500 cells.
+
+==============  =======  ======  ======  ======
+unit            budget   before  cells   flops
+==============  =======  ======  ======  ======
+frame           2,500    3,017   2,141   229
+history                  1,274   1,131   81
+registers                2,235   2,290   357
+window manager           3,493   3,584   483
+==============  =======  ======  ======  ======
+
+The frame includes the reader and its 19-word RAM, and it meets its budget. The three units that share 6,500 cells come to 7,005, so that budget is missed by 505 cells. The registers grew by the reader's decode and the FRAME_DATA path, and the ripple chains and the shared clear did not win back in the flow what they won in a synthesis of the unit alone (2,153 cells there). The flat synthesis gave 53,371 standard cells, 6,843 flip-flops and 45 macros (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity).
+
+The union-find unit was then rebuilt with one union lane (see "Revised units"). ``make synth-mem`` of that design gives the union-find unit 7,781 cells with 861 flip-flops, 781 over its budget of 7,000 in the second revision, on the design before the frame reader and the work on the frame, the history and the registers above. The flat synthesis of that run gives 49,485 standard cells with 6,642 flip-flops and the same 44 macros.
 
 Departures from the customer's plan
 -----------------------------------

@@ -89,9 +89,6 @@ m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of
 
 All four were killed, none was waived and none survived. The rest of the table was not run again with them.
 
-The union-find unit was then rebuilt with one union lane, and the lock table left the design. The text of rows m12, m37 (``rtl/mq_uf_lane.v``) and m34 (``rtl/mq_union_find.v``) still stands, so each follows it to its new line (325, 174 and 369). No union-find row named a removed line, so none was redrawn. The three rows were run again on their own, with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` (97 s, uf_d17 passed on the unchanged RTL in the same run):
-
-======  ============================  =======  ==========================================================
 row     line                          class    uf_d17 failed with
 ======  ============================  =======  ==========================================================
 m12     rtl/mq_uf_lane.v:325          control  an assertion at cycle 7,687
@@ -100,3 +97,22 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 ======  ============================  =======  ==========================================================
 
 All three were killed. The rest of the table was not run again with them.
+
+The Pauli frame reader and the area work on the frame, the register block and the history moved the lines of m04, m06, m08 and m09. Their text still stands, so each row follows it to its new line, and no row was redrawn. The history has no row. The four rows were run again on their own with a filtered copy of the table (``TABLE=<copy> dv/mutants/run.sh``), with the clean runs of both tests:
+
+======  ============================  =======  =====================  ===================================================
+row     line                          class    test                   result
+======  ============================  =======  =====================  ==========================================================
+m04     rtl/mq_frame.v:254            control  top_back_to_back_d5    killed, a FRAME payload read as zero
+m06     rtl/mq_csr.v:419              control  top_registers          killed, a_wait_bounded in the APB checker
+m08     rtl/mq_frame.v:361            data     top_back_to_back_d5    killed, a FRAME header with round 65535
+m09     rtl/mq_csr.v:489              data     top_registers          survived, waived as the equivalent it is
+======  ============================  =======  =====================  ==========================================================
+
+The rest of the table was not run again with them. The new reader logic has no row of its own.
+
+The skipped status parts changed mq_growth, mq_growth_issue and mq_growth_lane. Rows m03, m16, m17 and m43 kept their text and followed it to new lines, and each was run again on its own with growth_random_d3: m16, m17 and m43 were killed, and m03 survived as the waived equivalent it is. No drawn row touches the skip rule itself. It is checked by the assertion ``a_status_skip_safe`` in every growth test, and growth_retire is the directed case whose pass would wrongly skip its status part if a retirement were forgotten.
+
+The union-find unit was then rebuilt with one union lane, and the lock table left the design. The text of rows m12, m37 (``rtl/mq_uf_lane.v``) and m34 (``rtl/mq_union_find.v``) still stands, so each follows it to its new line (325, 174 and 369). No union-find row named a removed line, so none was redrawn. The three rows were run again on their own, with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` (97 s, uf_d17 passed on the unchanged RTL in the same run):
+
+======  ============================  =======  ===================================================

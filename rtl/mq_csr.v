@@ -54,6 +54,9 @@ module mq_csr #(
     ev_backlog,
     ev_logical_sent,
     ev_error_sent,
+    frame_read,
+    frame_group,
+    frame_data,
     irq
 );
 
@@ -61,6 +64,8 @@ module mq_csr #(
 
   localparam WT_ADDR_W = 15;
   localparam DEFECT_COUNT_W = $clog2(MQ_SLOTS + 1);
+  localparam FRAME_GROUPS = (MQ_QUBITS + 15) / 16;
+  localparam GROUP_W = 5;
 
   input wire clk;
   input wire rst_n;
@@ -109,6 +114,9 @@ module mq_csr #(
   input wire ev_backlog;
   input wire ev_logical_sent;
   input wire ev_error_sent;
+  output wire frame_read;
+  output wire [4:0] frame_group;
+  input wire [31:0] frame_data;
   output wire irq;
 
   // register word indices (byte address bits 11:2)
@@ -126,6 +134,8 @@ module mq_csr #(
   localparam [9:0] REG_WATCHDOG = 10'h00D;
   localparam [9:0] REG_WEIGHT_ADDR = 10'h010;
   localparam [9:0] REG_WEIGHT_DATA = 10'h011;
+  localparam [9:0] REG_FRAME_SELECT = 10'h012;
+  localparam [9:0] REG_FRAME_DATA = 10'h013;
   localparam [9:0] REG_CNT_ROUNDS = 10'h020;
   localparam [9:0] REG_CNT_DEFECTS = 10'h021;
   localparam [9:0] REG_CNT_WINDOWS = 10'h022;
@@ -145,6 +155,7 @@ module mq_csr #(
   localparam [7:0] BUILD_D_MAX = D_MAX[7:0];
   localparam BUILD_LSX = (LSX != 0) ? 1'b1 : 1'b0;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  localparam [GROUP_W-1:0] GROUP_LIMIT = FRAME_GROUPS[GROUP_W-1:0];
 
   // WEIGHT_ADDR fields
   localparam [1:0] WEIGHT_KIND_SPACE = 2'd0;
@@ -172,6 +183,7 @@ module mq_csr #(
   reg                   merge_xx_reg;
   reg  [MQ_CYCLE_W-1:0] watchdog_reg;
   reg  [ WT_ADDR_W-1:0] weight_addr_reg;
+  reg  [   GROUP_W-1:0] frame_select_reg;
   reg                   soft_reset_reg;
   reg  [     IRQ_W-1:0] irq_enable_reg;
   reg  [     IRQ_W-1:0] irq_status_reg;
@@ -273,8 +285,11 @@ module mq_csr #(
     end
   endfunction
 
-  wire write_weight_addr_bad;
-  wire stored_weight_addr_bad;
+  // One range check serves both accesses of the setup phase: the written
+  // value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access.
+  wire [WT_ADDR_W-1:0] checked_weight_addr = (setup_index == REG_WEIGHT_ADDR) ?
+      s_apb_pwdata[WT_ADDR_W-1:0] : weight_addr_reg;
+  wire checked_weight_addr_bad;
   wire [31:0] setup_read_data;
 
   always @(*) begin
@@ -284,7 +299,7 @@ module mq_csr #(
     setup_config      = 1'b0;
     setup_range_error = 1'b0;
     case (setup_index)
-      REG_ID, REG_BUILD, REG_STATUS, REG_CNT_ROUNDS, REG_CNT_DEFECTS, REG_CNT_WINDOWS,
+      REG_ID, REG_BUILD, REG_STATUS, REG_FRAME_DATA, REG_CNT_ROUNDS, REG_CNT_DEFECTS, REG_CNT_WINDOWS,
       REG_MAX_WINDOW_CYCLES, REG_CNT_ERRORS, REG_CNT_FALLBACK, REG_CNT_ABORTS:
       setup_read_only = 1'b1;
       REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS: ;
@@ -312,9 +327,10 @@ module mq_csr #(
       end
       REG_WEIGHT_ADDR: begin
         setup_config = 1'b1;
-        setup_range_error = write_weight_addr_bad;
+        setup_range_error = checked_weight_addr_bad;
       end
       REG_WEIGHT_DATA: setup_config = 1'b1;
+      REG_FRAME_SELECT: setup_range_error = (s_apb_pwdata[GROUP_W-1:0] >= GROUP_LIMIT);
       default: setup_known = 1'b0;
     endcase
   end
@@ -339,6 +355,7 @@ module mq_csr #(
       REG_MERGE_CFG: read_data[0] = merge_xx_reg;
       REG_WATCHDOG: read_data[MQ_CYCLE_W-1:0] = watchdog_reg;
       REG_WEIGHT_ADDR: read_data[WT_ADDR_W-1:0] = weight_addr_reg;
+      REG_FRAME_SELECT: read_data[GROUP_W-1:0] = frame_select_reg;
       REG_CNT_ROUNDS: read_data = cnt_rounds_reg;
       REG_CNT_DEFECTS: read_data = cnt_defects_reg;
       REG_CNT_WINDOWS: read_data = cnt_windows_reg;
@@ -358,22 +375,24 @@ module mq_csr #(
       access_error_reg  <= 1'b0;
       access_config_reg <= 1'b0;
       access_weight_reg <= 1'b0;
-      prdata_reg        <= 32'd0;
     end else begin
       if (setup_phase) begin
         access_index_reg <= setup_index;
         access_write_reg <= s_apb_pwrite;
         access_error_reg <= !setup_known ||
             (s_apb_pwrite && (setup_read_only || setup_range_error || (s_apb_pstrb != 4'b1111))) ||
-            ((setup_index == REG_WEIGHT_DATA) && stored_weight_addr_bad);
+            ((setup_index == REG_WEIGHT_DATA) && checked_weight_addr_bad);
         access_config_reg <= s_apb_pwrite && setup_config;
         access_weight_reg <= setup_known && (setup_index == REG_WEIGHT_DATA) &&
             !(s_apb_pwrite && (s_apb_pstrb != 4'b1111));
-        prdata_reg <= setup_read_data;
-      end else if (weight_state_reg == WEIGHT_WAIT && wt_rsp_valid) begin
-        prdata_reg <= {{(32 - MQ_WEIGHT_W) {1'b0}}, wt_rsp_data};
       end
     end
+  end
+
+  // no reset, PRDATA is sampled only in an access phase
+  always @(posedge clk) begin
+    if (setup_phase) prdata_reg <= setup_read_data;
+    else if (weight_state_reg == WEIGHT_WAIT && wt_rsp_valid) prdata_reg <= {{(32 - MQ_WEIGHT_W) {1'b0}}, wt_rsp_data};
   end
 
   // A configuration write is refused by the BUSY level of its access phase,
@@ -414,6 +433,7 @@ module mq_csr #(
       merge_xx_reg      <= 1'b0;
       watchdog_reg      <= WATCHDOG_RESET;
       weight_addr_reg   <= {WT_ADDR_W{1'b0}};
+      frame_select_reg  <= {GROUP_W{1'b0}};
       irq_enable_reg    <= {IRQ_W{1'b0}};
       soft_reset_reg    <= 1'b0;
     end else begin
@@ -426,6 +446,7 @@ module mq_csr #(
           REG_MERGE_CFG: merge_xx_reg <= s_apb_pwdata[0];
           REG_WATCHDOG: watchdog_reg <= write_watchdog;
           REG_WEIGHT_ADDR: weight_addr_reg <= s_apb_pwdata[WT_ADDR_W-1:0];
+          REG_FRAME_SELECT: frame_select_reg <= s_apb_pwdata[GROUP_W-1:0];
           REG_IRQ_ENABLE: irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
           default: ;
         endcase
@@ -439,9 +460,7 @@ module mq_csr #(
   // one-patch ranges and read data as they were.
   generate
     if (LSX != 0) begin : g_two_patches
-      reg  two_patches_reg;
-      wire write_role_bad = role_addr_bad(s_apb_pwdata[WT_ADDR_W-1:0]);
-      wire stored_role_bad = role_addr_bad(weight_addr_reg);
+      reg two_patches_reg;
 
       always @(posedge clk) begin
         if (!rst_n) two_patches_reg <= 1'b0;
@@ -449,13 +468,16 @@ module mq_csr #(
       end
 
       assign two_patches = two_patches_reg;
-      assign write_weight_addr_bad = two_patches_reg ? write_role_bad : weight_addr_bad(s_apb_pwdata[13:0]);
-      assign stored_weight_addr_bad = two_patches_reg ? stored_role_bad : weight_addr_bad(weight_addr_reg[13:0]);
+      assign checked_weight_addr_bad = two_patches_reg ? role_addr_bad(
+          checked_weight_addr
+      ) : weight_addr_bad(
+          checked_weight_addr[13:0]
+      );
       assign setup_read_data = (setup_index == REG_MERGE_CFG) ? {30'd0, two_patches_reg, merge_xx_reg} : read_data;
     end else begin : g_one_patch
       assign two_patches = 1'b0;
-      assign write_weight_addr_bad = weight_addr_bad(s_apb_pwdata[13:0]);
-      assign stored_weight_addr_bad = weight_addr_bad(weight_addr_reg[13:0]);
+      assign checked_weight_addr_bad = weight_addr_bad(checked_weight_addr[13:0]);
+      wire unused_weight_type = checked_weight_addr[14];
       assign setup_read_data = read_data;
     end
   endgenerate
@@ -488,6 +510,36 @@ module mq_csr #(
   // Counters
   wire clear_counters = write_ctrl && s_apb_pwdata[1];
 
+  // The counters add and compare through ripple chains. The flow maps every
+  // adder and comparator to a parallel-prefix tree, which a counter with the
+  // whole cycle to settle does not need.
+  function [32:0] ripple_sum;
+    input [31:0] f_count;
+    input [31:0] f_step;
+    reg f_carry;
+    integer f_bit;
+    begin
+      f_carry = 1'b0;
+      for (f_bit = 0; f_bit < 32; f_bit = f_bit + 1) begin
+        ripple_sum[f_bit] = f_count[f_bit] ^ f_step[f_bit] ^ f_carry;
+        f_carry = (f_count[f_bit] & f_step[f_bit]) | (f_carry & (f_count[f_bit] ^ f_step[f_bit]));
+      end
+      ripple_sum[32] = f_carry;
+    end
+  endfunction
+
+  function ripple_greater;
+    input [31:0] f_left;
+    input [31:0] f_right;
+    integer f_bit;
+    begin
+      ripple_greater = 1'b0;
+      for (f_bit = 0; f_bit < 32; f_bit = f_bit + 1) begin
+        ripple_greater = (f_left[f_bit] & !f_right[f_bit]) | (ripple_greater & !(f_left[f_bit] ^ f_right[f_bit]));
+      end
+    end
+  endfunction
+
   function [31:0] saturating_add;
     input [31:0] f_count;
     input [31:0] f_step;
@@ -497,42 +549,51 @@ module mq_csr #(
       if (f_clear) begin
         saturating_add = f_step;
       end else begin
-        f_sum = {1'b0, f_count} + {1'b0, f_step};
+        f_sum = ripple_sum(f_count, f_step);
         saturating_add = f_sum[32] ? COUNT_MAX : f_sum[31:0];
       end
     end
   endfunction
 
-  wire [31:0] defects_step = ev_defects ? {{(32 - DEFECT_COUNT_W) {1'b0}}, ev_defects_count} : 32'd0;
+  // A one-event counter stops at all ones by not counting.
+  function [31:0] count_event;
+    input [31:0] f_count;
+    input f_event;
+    input f_clear;
+    // the carry out is always 0 here
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [32:0] f_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      f_sum = ripple_sum(f_count, {31'd0, f_event && !(&f_count)});
+      count_event = f_clear ? {31'd0, f_event} : f_sum[31:0];
+    end
+  endfunction
+
+  // rst_n and CLEAR_COUNTERS share one clear, in which the cycle's own event
+  // still counts.
+  wire counters_clear = !rst_n || clear_counters;
+  wire [31:0] defects_step = (ev_defects && rst_n) ? {{(32 - DEFECT_COUNT_W) {1'b0}}, ev_defects_count} : 32'd0;
+  wire window_cycles_seen = ev_window_cycles && rst_n;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      cnt_rounds_reg        <= 32'd0;
-      cnt_defects_reg       <= 32'd0;
-      cnt_windows_reg       <= 32'd0;
-      max_window_cycles_reg <= 32'd0;
-      cnt_errors_reg        <= 32'd0;
-      cnt_fallback_reg      <= 32'd0;
-      cnt_aborts_reg        <= 32'd0;
-    end else begin
-      cnt_rounds_reg   <= saturating_add(cnt_rounds_reg, {31'd0, ev_round}, clear_counters);
-      cnt_defects_reg  <= saturating_add(cnt_defects_reg, defects_step, clear_counters);
-      cnt_windows_reg  <= saturating_add(cnt_windows_reg, {31'd0, ev_window}, clear_counters);
-      cnt_errors_reg   <= saturating_add(cnt_errors_reg, {31'd0, ev_error}, clear_counters);
-      cnt_fallback_reg <= saturating_add(cnt_fallback_reg, {31'd0, ev_fallback}, clear_counters);
-      cnt_aborts_reg   <= saturating_add(cnt_aborts_reg, {31'd0, ev_abort}, clear_counters);
-      if (clear_counters) begin
-        max_window_cycles_reg <= ev_window_cycles ? ev_window_cycles_value : 32'd0;
-      end else if (ev_window_cycles && (ev_window_cycles_value > max_window_cycles_reg)) begin
-        max_window_cycles_reg <= ev_window_cycles_value;
-      end
+    cnt_rounds_reg   <= count_event(cnt_rounds_reg, ev_round && rst_n, counters_clear);
+    cnt_defects_reg  <= saturating_add(cnt_defects_reg, defects_step, counters_clear);
+    cnt_windows_reg  <= count_event(cnt_windows_reg, ev_window && rst_n, counters_clear);
+    cnt_errors_reg   <= count_event(cnt_errors_reg, ev_error && rst_n, counters_clear);
+    cnt_fallback_reg <= count_event(cnt_fallback_reg, ev_fallback && rst_n, counters_clear);
+    cnt_aborts_reg   <= count_event(cnt_aborts_reg, ev_abort && rst_n, counters_clear);
+    if (counters_clear) begin
+      max_window_cycles_reg <= window_cycles_seen ? ev_window_cycles_value : 32'd0;
+    end else if (window_cycles_seen && ripple_greater(ev_window_cycles_value, max_window_cycles_reg)) begin
+      max_window_cycles_reg <= ev_window_cycles_value;
     end
   end
 
   // APB response
   assign s_apb_pready      = rst_n && (!weight_access || (weight_state_reg == WEIGHT_DONE));
   assign s_apb_pslverr     = access_phase && access_refused;
-  assign s_apb_prdata      = prdata_reg;
+  assign s_apb_prdata      = prdata_reg | frame_data;
   assign apb_write_active  = s_apb_psel && s_apb_pwrite;
 
   // configuration outputs
@@ -544,6 +605,11 @@ module mq_csr #(
   assign cfg_merge_xx      = merge_xx_reg;
   assign cfg_two_patches   = two_patches;
   assign soft_reset_req    = soft_reset_reg;
+
+  // FRAME_DATA is read from the frame RAM in the setup phase and arrives
+  // in the access phase, so it is not captured here.
+  assign frame_read        = setup_phase && !s_apb_pwrite && (setup_index == REG_FRAME_DATA);
+  assign frame_group       = frame_select_reg;
 
   wire unused_inputs = ^{s_apb_pprot, s_apb_paddr[1:0], s_apb_pwdata[31:24]};
 

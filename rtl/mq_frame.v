@@ -1,8 +1,9 @@
 // Commit buffer, Pauli frame and record master. Flips of the running job are
 // merged into the commit buffer by read-modify-write, and record requests from
 // the window manager are turned into records on m_axis. A FRAME run reads its
-// rounds out of the buffer, writes them back to zero and folds each word into
-// the Pauli frame as it goes. In the lsx build's two-patch mode each patch
+// rounds out of the buffer and writes them back to zero. Each FRAME payload
+// beat is folded into the Pauli frame once it has been sent, and the register
+// block reads the frame 16 qubits at a time. In the lsx build's two-patch mode each patch
 // has its own logical accumulator, and a MERGED record carries the merged
 // parity.
 module mq_frame #(
@@ -39,7 +40,11 @@ module mq_frame #(
     m_axis_tready,
     m_axis_tlast,
     ev_logical_sent,
-    ev_error_sent
+    ev_error_sent,
+    soft_reset_req,
+    frame_read,
+    frame_group,
+    frame_data
 );
 
   `include "mq_defs.vh"
@@ -75,6 +80,10 @@ module mq_frame #(
   output wire m_axis_tlast;
   output wire ev_logical_sent;
   output wire ev_error_sent;
+  input wire soft_reset_req;
+  input wire frame_read;
+  input wire [4:0] frame_group;
+  output wire [31:0] frame_data;
 
   // commit buffer geometry, rounds at a fixed stride of MQ_DATA_BEATS words
   localparam BUFFER_DEPTH = MQ_LAYERS * MQ_DATA_BEATS;
@@ -86,16 +95,10 @@ module mq_frame #(
   localparam QUBIT_WORD_W = MQ_QADDR_W - 6;
   localparam HDR_PATCH_BIT = 5;
 
-  // The beat FIFO covers the four-cycle round trip from issue to pop, so a
-  // record streams at one beat per cycle. mq_fifo needs a power-of-two depth.
-  localparam BEAT_FIFO_DEPTH = 4;
-  localparam BEAT_COUNT_W = 3;
-  localparam [BEAT_COUNT_W-1:0] BEAT_CREDITS = BEAT_FIFO_DEPTH[BEAT_COUNT_W-1:0];
-  localparam [BEAT_COUNT_W-1:0] ONE_BEAT = 1;
-  localparam BEAT_W = 64 + 3;
-  localparam BEAT_LAST_BIT = 64;
-  localparam BEAT_LOGICAL_BIT = 65;
-  localparam BEAT_ERROR_BIT = 66;
+  // beat flags beside the data
+  localparam BEAT_LAST_BIT = 0;
+  localparam BEAT_LOGICAL_BIT = 1;
+  localparam BEAT_ERROR_BIT = 2;
 
   // record engine states
   localparam [2:0] STATE_SWEEP = 3'd0;
@@ -154,7 +157,6 @@ module mq_frame #(
   reg                      corr_reg;
   reg  [     MQ_SEQ_W-1:0] seq_reg;
   reg                      logical_reg;
-  reg  [ BEAT_COUNT_W-1:0] credits_used_reg;
 
   // flip pipeline
   reg                      flip1_valid_reg;
@@ -163,15 +165,12 @@ module mq_frame #(
   reg  [              1:0] flip1_cut_reg;
   reg                      flip2_valid_reg;
   reg  [              1:0] flip2_cut_reg;
-  reg  [BUFFER_ADDR_W-1:0] write_addr_reg;
-  reg  [             63:0] write_data_reg;
 
   // beat pipeline
   reg                      beat1_valid_reg;
   reg                      beat1_from_ram_reg;
   reg                      beat1_outcome_reg;
   reg                      beat1_correction_reg;
-  reg                      fifo_pushed_reg;
 
   // output register
   reg                      out_valid_reg;
@@ -181,31 +180,26 @@ module mq_frame #(
   reg                      out_error_reg;
 
   wire [             63:0] ram_rd_data;
-  wire                     fifo_s_ready;
-  wire                     fifo_m_valid;
-  wire [       BEAT_W-1:0] fifo_m_data;
-  wire [ BEAT_COUNT_W-1:0] fifo_count;
 
   wire                     flips_empty = !flip1_valid_reg && !flip2_valid_reg;
   wire                     flip_take = fl_valid && fl_ready;
   wire                     request_take = rq_valid && rq_ready;
-  wire                     credit_free = (credits_used_reg != BEAT_CREDITS);
-
-  // A beat enters the FIFO in the cycle after its issue. While it is the only
-  // entry it is held back for one more cycle, so it leaves when it did behind
-  // the second beat stage that the FIFO replaced.
-  wire                     fifo_head_ready = fifo_m_valid && !(fifo_pushed_reg && (fifo_count == ONE_BEAT));
-  wire                     fifo_pop = fifo_head_ready && (!out_valid_reg || m_axis_tready);
+  // A beat is issued only when the beat stage will be free, because the
+  // commit buffer output and the record fields hold the stage's beat.
+  wire                     out_load;
+  wire                     stage_free = !beat1_valid_reg || out_load;
   wire                     is_frame = (kind_reg == MQ_REC_FRAME);
   wire                     dropping = drop_pending_reg || fr_drop;
-  wire                     header_issue = (state_reg == STATE_HEADER) && credit_free && !dropping;
-  wire                     payload_issue = (state_reg == STATE_PAYLOAD) && credit_free;
+  wire                     header_issue = (state_reg == STATE_HEADER) && stage_free && !dropping;
+  wire                     payload_issue = (state_reg == STATE_PAYLOAD) && stage_free;
   wire                     payload_last = (word_reg == last_word_reg);
   wire                     record_end = (header_issue && !is_frame) || (payload_issue && payload_last);
   wire                     more_records = is_frame && (records_left_reg != 1);
 
-  assign fl_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
-  assign rq_ready = (state_reg == STATE_IDLE) && !drop_pending_reg;
+  // A flip waits while the word of the flip before it is written back, and
+  // both wait while a beat sits in the stage.
+  assign fl_ready = (state_reg == STATE_IDLE) && !drop_pending_reg && !beat1_valid_reg && !flip1_valid_reg;
+  assign rq_ready = (state_reg == STATE_IDLE) && !drop_pending_reg && !beat1_valid_reg;
 
   // Flip read-modify-write
   wire [BUFFER_ADDR_W-1:0] flip_round_base = fl_round * ROUND_STRIDE;
@@ -229,11 +223,8 @@ module mq_frame #(
     flip2_cut_reg  <= flip1_cut_reg;
   end
 
-  // We write a flip back in the cycle its word is read out, so only the
-  // write of the flip just before it can be missing from that word.
-  wire [63:0] flip_old_word = (flip2_valid_reg && (write_addr_reg == flip1_addr_reg)) ? write_data_reg : ram_rd_data;
   wire [63:0] flip_mask = 64'd1 << flip1_bit_reg;
-  wire [63:0] flip_new_word = flip_old_word ^ flip_mask;
+  wire [63:0] flip_new_word = ram_rd_data ^ flip_mask;
 
   // Commit buffer ports
   reg ram_wr_en;
@@ -265,11 +256,6 @@ module mq_frame #(
     end
   end
 
-  always @(posedge clk) begin
-    write_addr_reg <= flip1_addr_reg;
-    write_data_reg <= flip_new_word;
-  end
-
   mq_ram_1r1w #(
       .DEPTH(BUFFER_DEPTH),
       .WIDTH(64)
@@ -289,48 +275,6 @@ module mq_frame #(
     else if (fr_start || fr_drop) logical_reg <= 1'b0;
     else if (flip2_valid_reg && flip2_cut_reg[0]) logical_reg <= !logical_reg;
   end
-
-  // The frame RAM holds the Z frame (corrections of the X graph) in its first
-  // MQ_DATA_BEATS words and the X frame after them. A word whose valid bit is
-  // clear reads as zero, so a new experiment or an abort clears the frame at once.
-  localparam FRAME_DEPTH = 2 * MQ_DATA_BEATS;
-  localparam FRAME_ADDR_W = $clog2(FRAME_DEPTH);
-  localparam [FRAME_ADDR_W-1:0] FRAME_X_BASE = MQ_DATA_BEATS[FRAME_ADDR_W-1:0];
-
-  reg [FRAME_DEPTH-1:0] frame_valid_reg;
-  reg frame_update_reg;
-  reg [FRAME_ADDR_W-1:0] frame_addr_reg;
-  wire [63:0] frame_rd_data;
-  wire [FRAME_ADDR_W-1:0] frame_addr = {{(FRAME_ADDR_W - WORD_W) {1'b0}}, word_reg} +
-      ((type_reg == MQ_TYPE_X) ? {FRAME_ADDR_W{1'b0}} : FRAME_X_BASE);
-  wire [63:0] frame_old_word = frame_rd_data & {64{frame_valid_reg[frame_addr_reg]}};
-
-  always @(posedge clk) begin
-    if (!rst_n) frame_update_reg <= 1'b0;
-    else frame_update_reg <= payload_issue && !dropping;
-  end
-
-  always @(posedge clk) begin
-    frame_addr_reg <= frame_addr;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || fr_start || fr_drop) frame_valid_reg <= {FRAME_DEPTH{1'b0}};
-    else if (frame_update_reg) frame_valid_reg[frame_addr_reg] <= 1'b1;
-  end
-
-  mq_ram_1r1w #(
-      .DEPTH(FRAME_DEPTH),
-      .WIDTH(64)
-  ) frame_ram (
-      .clk    (clk),
-      .wr_en  (frame_update_reg),
-      .wr_addr(frame_addr_reg),
-      .wr_data(frame_old_word ^ ram_rd_data),
-      .rd_en  (payload_issue),
-      .rd_addr(frame_addr),
-      .rd_data(frame_rd_data)
-  );
 
   // Record engine
   always @(posedge clk) begin
@@ -477,10 +421,10 @@ module mq_frame #(
     endcase
   end
 
-  // The header is built again a cycle after its issue, because no request,
-  // flip or round step can reach its fields before then. Only the logical
-  // accumulator can be cleared in that cycle, so its two bits are kept.
-  reg [BEAT_W-1:BEAT_LAST_BIT] beat1_flags_reg;
+  // The header is built again in the beat stage, because no request, flip or
+  // round step can reach its fields while it waits there. Only the logical
+  // accumulator can be cleared meanwhile, so its two bits are kept.
+  reg [BEAT_ERROR_BIT:BEAT_LAST_BIT] beat1_flags_reg;
   reg [63:0] late_header;
 
   always @(*) begin
@@ -489,73 +433,56 @@ module mq_frame #(
     late_header[MQ_HDR_CORR_BIT] = beat1_correction_reg;
   end
 
-  // Beat pipeline, matched to the commit buffer read latency
+  // Beat stage. A payload beat waits in the commit buffer output, which
+  // moves only with a read.
+  wire beat_issue = header_issue || payload_issue;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      beat1_valid_reg  <= 1'b0;
-      fifo_pushed_reg  <= 1'b0;
-      credits_used_reg <= {BEAT_COUNT_W{1'b0}};
-    end else begin
-      beat1_valid_reg <= header_issue || payload_issue;
-      fifo_pushed_reg <= beat1_valid_reg;
-      case ({
-        header_issue || payload_issue, fifo_pop
-      })
-        2'b10:   credits_used_reg <= credits_used_reg + 1'b1;
-        2'b01:   credits_used_reg <= credits_used_reg - 1'b1;
-        default: ;
-      endcase
+    if (!rst_n) beat1_valid_reg <= 1'b0;
+    else if (beat_issue) beat1_valid_reg <= 1'b1;
+    else if (out_load) beat1_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (beat_issue) begin
+      beat1_from_ram_reg                <= payload_issue;
+      beat1_flags_reg[BEAT_LAST_BIT]    <= record_end;
+      beat1_flags_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
+      beat1_flags_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
+      beat1_outcome_reg                 <= header[MQ_HDR_OUTCOME_BIT];
+      beat1_correction_reg              <= header[MQ_HDR_CORR_BIT];
     end
   end
 
-  always @(posedge clk) begin
-    beat1_from_ram_reg                <= payload_issue;
-    beat1_flags_reg[BEAT_LAST_BIT]    <= record_end;
-    beat1_flags_reg[BEAT_LOGICAL_BIT] <= header_issue && (kind_reg == MQ_REC_LOGICAL);
-    beat1_flags_reg[BEAT_ERROR_BIT]   <= header_issue && (kind_reg == MQ_REC_ERROR);
-    beat1_outcome_reg                 <= header[MQ_HDR_OUTCOME_BIT];
-    beat1_correction_reg              <= header[MQ_HDR_CORR_BIT];
-  end
+  // Output register. A beat whose flips still go into the Pauli frame stays
+  // in the register after its handshake, so the next beat waits behind it.
+  wire frame_hold;
+  wire out_take = out_valid_reg && m_axis_tready;
 
-  mq_fifo #(
-      .DEPTH(BEAT_FIFO_DEPTH),
-      .WIDTH(BEAT_W)
-  ) beat_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(beat1_valid_reg),
-      .s_ready(fifo_s_ready),
-      .s_data ({beat1_flags_reg, beat1_from_ram_reg ? ram_rd_data : late_header}),
-      .m_valid(fifo_m_valid),
-      .m_ready(fifo_pop),
-      .m_data (fifo_m_data),
-      .count  (fifo_count)
-  );
+  assign out_load = beat1_valid_reg && (!out_valid_reg || m_axis_tready) && !frame_hold;
 
-  // Output register
   always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-    end else if (!out_valid_reg || m_axis_tready) begin
-      out_valid_reg <= fifo_head_ready;
-    end
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else if (out_load) out_valid_reg <= 1'b1;
+    else if (out_take) out_valid_reg <= 1'b0;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_data_reg    <= 64'd0;
       out_last_reg    <= 1'b0;
       out_logical_reg <= 1'b0;
       out_error_reg   <= 1'b0;
-    end else if (fifo_pop) begin
-      out_data_reg    <= fifo_m_data[63:0];
-      out_last_reg    <= fifo_m_data[BEAT_LAST_BIT];
-      out_logical_reg <= fifo_m_data[BEAT_LOGICAL_BIT];
-      out_error_reg   <= fifo_m_data[BEAT_ERROR_BIT];
+    end else if (out_load) begin
+      out_last_reg    <= beat1_flags_reg[BEAT_LAST_BIT];
+      out_logical_reg <= beat1_flags_reg[BEAT_LOGICAL_BIT];
+      out_error_reg   <= beat1_flags_reg[BEAT_ERROR_BIT];
     end
   end
 
-  wire out_take = out_valid_reg && m_axis_tready;
+  // no reset, the data is used only with out_valid_reg
+  always @(posedge clk) begin
+    if (out_load) out_data_reg <= beat1_from_ram_reg ? ram_rd_data : late_header;
+  end
 
   assign m_axis_tvalid = out_valid_reg && rst_n;
   assign m_axis_tdata = out_data_reg;
@@ -563,9 +490,149 @@ module mq_frame #(
   assign ev_logical_sent = out_take && out_logical_reg;
   assign ev_error_sent = out_take && out_error_reg;
 
-  assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty &&
-      (credits_used_reg == {BEAT_COUNT_W{1'b0}}) && !out_valid_reg;
+  // Sent record tracking
+  reg out_header_next_reg;
+  reg out_frame_reg;
+  reg out_type_reg;
+  reg [WORD_W-1:0] out_word_reg;
 
-  wire unused_signals = ^{fl_type, fifo_s_ready, last_word_clipped};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_header_next_reg <= 1'b1;
+      out_frame_reg       <= 1'b0;
+      out_type_reg        <= MQ_TYPE_X;
+      out_word_reg        <= {WORD_W{1'b0}};
+    end else if (out_take) begin
+      out_header_next_reg <= out_last_reg;
+      if (out_header_next_reg) begin
+        out_frame_reg <= (out_data_reg[MQ_HDR_KIND_LSB+:4] == MQ_REC_FRAME);
+        out_type_reg  <= out_data_reg[MQ_HDR_TYPE_BIT];
+        out_word_reg  <= {WORD_W{1'b0}};
+      end else begin
+        out_word_reg <= out_word_reg + 1'b1;
+      end
+    end
+  end
+
+  // Pauli frame. Word g of the frame RAM holds the X-graph flips of qubits
+  // 16g to 16g + 15 in its low half and the Z-graph flips in its high half,
+  // so a register read is one RAM word. A sent payload beat is folded in
+  // by read-modify-write of the words whose quarter of the beat has a flip.
+  // A word whose valid bit is clear reads as zero, which clears the frame
+  // in one cycle.
+  localparam FRAME_GROUPS = (MQ_QUBITS + 15) / 16;
+  localparam FRAME_ADDR_W = WORD_W + 2;
+  localparam [FRAME_ADDR_W:0] GROUP_COUNT = FRAME_GROUPS[FRAME_ADDR_W:0];
+
+  wire payload_take = out_take && !out_header_next_reg && out_frame_reg;
+  wire frame_clear = fr_start || soft_reset_req;
+
+  reg [FRAME_GROUPS-1:0] frame_valid_reg;
+  reg [3:0] update_left_reg;
+  reg [WORD_W-1:0] update_word_reg;
+  reg update_write_reg;
+  reg [1:0] update_part_reg;
+  wire [31:0] frame_rd_data;
+
+  // quarters of the beat in the output register with a flip
+  reg [15:0] beat_quarter[0:3];
+  reg [3:0] beat_flipped;
+  integer part;
+
+  always @(*) begin
+    for (part = 0; part < 4; part = part + 1) begin
+      beat_quarter[part] = out_data_reg[16*part+:16];
+      beat_flipped[part] = (|beat_quarter[part]) && ({1'b0, out_word_reg, part[1:0]} < GROUP_COUNT);
+    end
+  end
+
+  assign frame_hold = update_write_reg || (update_left_reg != 4'd0) || (payload_take && (beat_flipped != 4'd0));
+
+  // Register reads take the RAM read port first, and the update waits a cycle.
+  reg [1:0] update_pick;
+
+  always @(*) begin
+    casez (update_left_reg)
+      4'b???1: update_pick = 2'd0;
+      4'b??10: update_pick = 2'd1;
+      4'b?100: update_pick = 2'd2;
+      default: update_pick = 2'd3;
+    endcase
+  end
+
+  wire update_read = (update_left_reg != 4'd0) && !frame_read;
+  wire [FRAME_ADDR_W-1:0] update_read_addr = {update_word_reg, update_pick};
+  wire [FRAME_ADDR_W-1:0] update_write_addr = {update_word_reg, update_part_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear) begin
+      update_left_reg  <= 4'd0;
+      update_write_reg <= 1'b0;
+    end else begin
+      update_write_reg <= update_read;
+      if (payload_take) update_left_reg <= beat_flipped;
+      else if (update_read) update_left_reg[update_pick] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (payload_take) update_word_reg <= out_word_reg;
+    if (update_read) update_part_reg <= update_pick;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_clear) frame_valid_reg <= {FRAME_GROUPS{1'b0}};
+    else if (update_write_reg) frame_valid_reg[update_write_addr] <= 1'b1;
+  end
+
+  wire [31:0] update_old_word = frame_rd_data & {32{frame_valid_reg[update_write_addr]}};
+  wire [15:0] update_quarter = beat_quarter[update_part_reg];
+  wire [31:0] update_new_word = update_old_word ^
+      ((out_type_reg == MQ_TYPE_X) ? {16'd0, update_quarter} : {update_quarter, 16'd0});
+
+  mq_ram_1r1w #(
+      .DEPTH(FRAME_GROUPS),
+      .WIDTH(32)
+  ) frame_ram (
+      .clk    (clk),
+      .wr_en  (update_write_reg),
+      .wr_addr(update_write_addr),
+      .wr_data(update_new_word),
+      .rd_en  (frame_read || update_read),
+      .rd_addr(frame_read ? frame_group[FRAME_ADDR_W-1:0] : update_read_addr),
+      .rd_data(frame_rd_data)
+  );
+
+  // A read sees every beat taken before its access phase. The RAM word
+  // lacks the quarters of the beat being taken now and of the beat being
+  // folded in that are not written yet, so we add them from the output
+  // register.
+  wire [WORD_W-1:0] pending_word = payload_take ? out_word_reg : update_word_reg;
+  wire [1:0] read_part = frame_group[1:0];
+  wire [3:0] pending_parts = payload_take ? 4'b1111 : (update_left_reg | ({3'd0, update_write_reg} << update_part_reg));
+  wire read_pending = (frame_group[FRAME_ADDR_W-1:2] == pending_word) && pending_parts[read_part];
+
+  reg read_valid_reg;
+  reg read_type_reg;
+  reg [15:0] read_quarter_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg   <= 1'b0;
+      read_type_reg    <= MQ_TYPE_X;
+      read_quarter_reg <= 16'd0;
+    end else begin
+      read_valid_reg   <= frame_read && !frame_clear && frame_valid_reg[frame_group[FRAME_ADDR_W-1:0]];
+      read_type_reg    <= out_type_reg;
+      read_quarter_reg <= (frame_read && !frame_clear && read_pending) ? beat_quarter[read_part] : 16'd0;
+    end
+  end
+
+  assign frame_data = (frame_rd_data & {32{read_valid_reg}}) ^
+      ((read_type_reg == MQ_TYPE_X) ? {16'd0, read_quarter_reg} : {read_quarter_reg, 16'd0});
+
+  assign fr_idle = (state_reg == STATE_IDLE) && !drop_pending_reg && flips_empty && !beat1_valid_reg && !out_valid_reg;
+
+  wire unused_signals = ^{fl_type, last_word_clipped, frame_group};
 
 endmodule
