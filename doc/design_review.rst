@@ -443,7 +443,7 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
    * - 58
      - The text's own perf table gives a worst window of 9,228 cycles for the chosen organization, over the customer's 9,061, and the text did not say so. The old unit gave 9,066.
      - serious as reported, a gap in the text
-     - The text now gives the worst window of every organization against 9,061. The full run already missed that target before this change, and :doc:`known_issues` lists it with the cost of one lane.
+     - The text now gives the worst window of every organization against 9,061. The full run already missed that target before this change, and :doc:`known_issues` lists it with the cost of one lane. With the growth engine that skips status parts, the short run gives 8,649 cycles with one lane and 8,435 with two.
      - ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` (worst window and grow phase per organization)
    * - 59
      - A hint taken while the previous walker of a is still walking would leave the new walker stopped on a child word, and decide would link a free detector under a child.

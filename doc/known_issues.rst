@@ -75,7 +75,7 @@ Weaknesses
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union rate of one lane
-     - The union-find unit serves both union ports with one lane of two slots to save area. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 973.1 cycles on average (1,849 at the 99th percentile) against 920.0 (1,706) with the two lanes before, and a union port waits in 35.8 % of the grow-part cycles against 20.3 %. The worst window of that run went from 9,066 to 9,220 cycles.
+     - The union-find unit serves both union ports with one lane of two slots to save area. With the growth engine that skips status parts, ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 811.0 cycles on average (1,593 at the 99th percentile) against 764.7 (1,501) with the two lanes before, and a union port waits in 15.3 % of the grow-part cycles against 9.4 %. The worst window of that run went from 8,435 to 8,649 cycles, within the 9,061 of the target. The full run was not repeated.
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the walk

@@ -368,7 +368,7 @@ one lane of two slots       974.0       1,859      0.185             35.7 %     
 one lane of one slot        1,114.4     2,096      0.145             64.3 %         9,901
 ==========================  ==========  =========  ================  =============  ============
 
-The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. ``make synth-mem`` gives the unit as built 7,781 cells with 861 flip-flops, 781 over 7,000 (see :doc:`known_issues`). Note that the worst window of this short run is over the customer's 9,061 cycles with every organization, 9,066 cycles with the old unit and 9,228 with the one we chose. The full ``make perf`` run already missed that target by far before this change (13,829 cycles), and :doc:`known_issues` lists it. The full run was not repeated for this change.
+The grow phase offers about 0.2 unions per cycle of its grow parts, and in bursts much more. One slot serves a union in about four cycles (reads, arrival, link, a free slot), which is too slow for those bursts and costs the grow phase 21 %. One lane of two slots keeps most of the overlap, costs the grow phase 6 % and halves the walkers, so it is the organization we chose. ``make synth-mem`` gives the unit as built 7,781 cells with 861 flip-flops, 781 over 7,000 (see :doc:`known_issues`). Note that the worst window of this short run is over the customer's 9,061 cycles with every organization, 9,066 cycles with the old unit and 9,228 with the one we chose. The full ``make perf`` run already missed that target by far before this change (13,829 cycles), and :doc:`known_issues` lists it. The full run was not repeated for this change. The growth engine has since skipped status parts that cannot change, and the same run on that engine gives a grow phase of 764.7 cycles on average (1,501 at the 99th percentile) with the two lanes and 811.0 (1,593) with one lane, a union port waiting in 9.4 % and 15.3 % of the grow-part cycles, and worst windows of 8,435 and 8,649 cycles, both within 9,061.
 
 Banks. The words sit in two banks by address bit 0, and each bank keeps four words in a 64-bit row. At d = 17 a bank is then 612 rows deep and maps onto five 128 x 64 regfile macros. Address bits 2:1 pick the word and the bits above them the row. A write reaches its word through the write mask, and a read fetches the row and picks the word with the select it registered at issue. Each bank takes one read and one write per cycle. The lane and the two status engines share the read ports, the lane shares the write ports with the load, the raw ports and the sweep, and the raw ports answer two cycles after the request.
 
