@@ -380,6 +380,11 @@ The second revision of the architecture (pipelined peel, cheaper passes, area) w
      - serious
      - The search issues from a four-entry issue queue in flip-flops that the claim stage fills, and the list takes only the append (or the defect-bit rewrite) and the pass read in a cycle, through a read port of its own during the peel. The entry holds the coordinates, the parent direction and the defect bit (19 bits), and the toggles live in the vertex words. The list keeps all 512 entries, and a larger cluster takes the slow path.
      - make perf (peel cycles per job and the INFO peeler line with the cluster sizes and the clusters over the list), peeler_sl128 (slow path on the unit bench), top_touched_overflow_d17 (bursts of 955 and 1,037 cluster detectors on the slow path at the top level), top_peel_large_cluster (clusters of more than 1,100 detectors in both types, two of them over the list).
+   * - 50
+     - The union-find unit's budget of 7,000 cells is below the logic outside its walkers. Of its 12,718 cells about 5,600 are the four walker slots, so the lock table, the decide and commit stages, the forwarding and the bank ports alone come to more than 7,000, and one slot per lane drops the joins to 0.12 per cycle.
+     - serious
+     - The unit was broken down by part before the organization was chosen (:doc:`microarchitecture`, union-find unit). One union lane of two slots now serves both union ports, so the second lane, its walkers and the lock table are gone, and the status engines issue a new find's first read on arrival and keep three slots instead of four. One slot would have met the budget but cost the grow phase 21 %, so the unit stays over 7,000 (:doc:`known_issues`).
+     - The union-find row of ``make synth``, the joins and merges per cycle on the summary line of ``make unit-uf-d17``, and the grow phase and union-port waits of ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``.
    * - 51
      - A frame read of 32 data qubits needs their X-graph and Z-graph flips, 64 bits, which takes two APB accesses. A FRAME record sent between the two would give one read from two states of the frame.
      - minor
@@ -500,3 +505,43 @@ The organization of the pipelined peeler (:doc:`microarchitecture`, revised unit
      - minor
      - A reset ends the peel, and the sweep after every reset initializes the work memories before the first round. The text now says so.
      - the peeler testbench's peels cut by a reset and run again (17 to 26 per run), and the top-level reset tests.
+
+Review of the union-find unit with one lane
+-------------------------------------------
+
+The union-find unit of :doc:`microarchitecture` with one shared lane was read before its RTL was final by a reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built, and each showed a gap in the text, which was closed. One of them got a case of its own in the unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 69
+     - The text's own perf table gives a worst window of 9,228 cycles for the chosen organization, over the customer's 9,061, and the text did not say so. The old unit gave 9,066.
+     - serious as reported, a gap in the text
+     - The text now gives the worst window of every organization against 9,061. The full run already missed that target before this change, and :doc:`known_issues` lists it with the cost of one lane. With the growth engine that skips status parts, the short run gives 8,649 cycles with one lane and 8,435 with two.
+     - ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` (worst window and grow phase per organization)
+   * - 70
+     - A hint taken while the previous walker of a is still walking would leave the new walker stopped on a child word, and decide would link a free detector under a child.
+     - serious as reported, a gap in the text
+     - None in the RTL. The new walker takes the word and counts as stopped only if the previous walker has stopped and its slot still holds its union, and otherwise reads the address reached. The text now says so.
+     - The hint replays of ``uf_d17`` and ``uf_d11`` (second union 1 to 12 cycles after the first), with the forest checker's size check at idle
+   * - 71
+     - A hint copy, or a take one cycle after the parent write, would miss the write of the cycle before and hand on the old size of the root.
+     - serious as reported, a gap in the text
+     - None in the RTL. The take and the hint copy both pass the walker's word through the snoop compare of their own cycle, and the commit stage writes the parent word last when both words sit in one bank. The text now says so.
+     - The join streams of ``uf_d17`` and ``uf_d11`` (back-to-back joins to one root from both ports), ``a_link_root_size_kept`` and the forest checker's size check at idle
+   * - 72
+     - Two clusters join one free detector f on consecutive takes. The text's one-cycle wait named only roots as the commit stage's other target, so the second union would take f's free word and overwrite its link.
+     - serious as reported, a gap in the text
+     - None in the RTL. The wait compares the commit stage's child address with both walkers of the slot, whatever the old word was. The text now names the free detector, and the unit testbench got this case.
+     - The shared free far end case of ``uf_d17`` and ``uf_d11`` (28 runs each)
+   * - 73
+     - A pending path-halving write could land after an abort's clear or a raw write had rewritten its word.
+     - serious as reported, a gap in the text
+     - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
+     - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``

@@ -13,7 +13,7 @@ Features not built
    * - item
      - state
    * - proofs of the three invariants
-     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 13 cycles with both lanes driven (a first join is checked, a first link only one cycle later than the bound) and to 16 cycles with one lane driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
+     - make formal proves each invariant on a d = 3 lattice, but only to a bound: the forest on the union-find unit to 16 cycles with both union ports driven (a link from each port is checked, and the sizes and parities at idle after both to 17 cycles) and to 16 cycles with one port driven (a link of two roots and the union after it are checked), the round commit order on the window manager to 27 cycles, and the commit boundary on the commit filter in a 4-layer window to 8 cycles, with the peeler's own result assumed. None of them is unbounded, and only the commit-filter proof uses a 4-layer window. The window-manager proof runs the d = 3 windows of six layers. :doc:`formal` says what each one leaves out. All three are also checked in every simulation.
    * - top_watchdog input
      - The test's first window is made dense enough that both of its jobs overrun the minimum watchdog limit of 1024 cycles. If the engine becomes more than about twice as fast, the input must be made denser.
    * - circuit-level weights
@@ -62,6 +62,8 @@ Targets not yet met or measured
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. The same run gave a worst window of 7,775 cycles and a reaction time of 2,937 cycles at the 99th percentile.
    * - peeler area (4,500 cells)
      - Missed. Yosys alone with the flow's mapping counts 11,493 cells and 2,054 flip-flops for the pipelined peeler, against 5,774 and 732 for the peeler of the second build under the same script. Most of the flip-flops hold entries in flight in the two pipelines. make synth was not run on this design.
+   * - union-find area (7,000 cells)
+     - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,781 cells with 861 flip-flops, 781 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -80,8 +82,8 @@ Weaknesses
      - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep. None of these paths has been timed, because no layout ran after the change.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
-   * - union lock fairness
-     - A union lane that locks one root union after union keeps the lock, and a union of the other lane on that root waits until the run ends.
+   * - union rate of one lane
+     - The union-find unit serves both union ports with one lane of two slots to save area. With the growth engine that skips status parts, ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 811.0 cycles on average (1,593 at the 99th percentile) against 764.7 (1,501) with the two lanes before, and a union port waits in 15.3 % of the grow-part cycles against 9.4 %. The worst window of that run went from 8,435 to 8,649 cycles, within the 9,061 of the target. The full run was not repeated.
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the peel

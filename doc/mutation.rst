@@ -127,3 +127,15 @@ m43     rtl/mq_growth_issue.v:552     growth_random_d3      killed by 18 radii t
 ======  ============================  ====================  ==========================================================
 
 The rest of the table was not run again with them.
+
+The union-find unit was then rebuilt with one union lane, and the lock table left the design. The text of rows m12, m37 (``rtl/mq_uf_lane.v``) and m34 (``rtl/mq_union_find.v``) still stands, so each follows it to its new line. No union-find row named a removed line, so none was redrawn. The three rows were run again on their own, with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` (uf_d17 passed on the unchanged RTL in the same run):
+
+======  ============================  =======  ==========================================================
+row     line                          class    uf_d17 failed with
+======  ============================  =======  ==========================================================
+m12     rtl/mq_uf_lane.v:325          control  an assertion at cycle 7,687
+m34     rtl/mq_union_find.v:369       data     an assertion at cycle 14
+m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles of a serial union
+======  ============================  =======  ==========================================================
+
+All three were killed. The rest of the table was not run again with them.

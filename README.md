@@ -51,7 +51,7 @@ make lint elab formal coverage mutants test
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
 | SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
-| logic, mem build at d = 17 | 54,072 standard cells after synthesis (7,138 flip-flops); 55,423 with the hierarchy kept, growth engine 21,580 and union-find 12,718 | under 45,000 cells | `make synth` |
+| logic, mem build at d = 17 | 49,485 standard cells after synthesis (6,642 flip-flops); 50,714 with the hierarchy kept, growth engine 21,567 and union-find 7,781 | under 45,000 cells | `make synth` |
 | logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops), two-patch mode included; 60,983 with the hierarchy kept | | `make synth` |
 | setup before placement, mem build at d = 17 | worst slack -3,615 ps at WC with rst_n left out, 1,890 failing endpoints (1,761 at macro pins), on nets not yet buffered | no negative slack | `make timing` |
 | clock, mem build in ASAP7 | setup met after clock-tree synthesis (1,874 ps, 533.6 MHz); worst slack -24.9 ps after global routing (526 MHz); detailed routing not finished | 533 MHz | `make pnr` |
@@ -65,7 +65,7 @@ make lint elab formal coverage mutants test
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
 | CI steps, shared machine at load 15 to 38, at most four compile jobs | lint 18 s, elab 29 s, coverage 1,766 s, test 1,640 s (formal about 12 min and mutants 511 s taken from the last `.ci/run`), about 78 min in all | about half an hour | `.ci/run` steps, one by one |
 | gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes with the same records and the same 47,309 cycles as the RTL | | `make gate` |
-| proofs | FIFO, lock table, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 13 cycles on two union lanes and 16 on one, which checks a link of two roots, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
+| proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
 The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met on a quarter of the sized run, but its intervals are wider than the 0.03 it is sized for, and at d = 9 in the Z basis the interval reaches 1.261. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
 
