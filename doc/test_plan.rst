@@ -213,8 +213,8 @@ top_time_space_corner         d = 5. The corner detectors (1, 0) and (d - 1, (d 
                               boundary and a space boundary in the same step. Once in window 0 of both types
                               (defect at layer 2d - 2, R = 3d + 1) and once in the last window of the other
                               type (defect at layer R - 2, R = 2d + 3).
-top_backlog_burst_d7          BACKLOG_LIMIT = d and IRQ_ENABLE.BACKLOG. Random outcomes on rows 1 to
-                              (d + 1) / 2 for rounds 1 to d / 2 (at least 3), held afterwards, on top of
+top_backlog_burst_d7          BACKLOG_LIMIT = d and IRQ_ENABLE.BACKLOG. Random outcomes of the basis type on
+                              rows 1 to (d + 1) / 2 for rounds 1 to d, held afterwards, on top of
 top_backlog_burst_d17         the sampler's noise, R = 5d, no gaps. STATUS.BACKLOG_HIGH must read 1, irq
                               must rise, IRQ_STATUS.BACKLOG must be set, the source must be held at TREADY
                               while the history is full (backlog d + 1), the backlog must never exceed

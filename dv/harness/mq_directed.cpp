@@ -202,7 +202,7 @@ int test_backlog_burst(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
   int rounds = 5 * d;
-  int burst_rounds = std::max(3, d / 2);
+  int burst_rounds = d;
   Lattice lattice(d);
   start(tb, d, rounds, opt.basis);
   tb.write_ok(kRegBacklogLimit, uint32_t(d), "BACKLOG_LIMIT at d");
@@ -212,17 +212,18 @@ int test_backlog_burst(Testbench &tb) {
   if (opt.weights == "noise")
     tb.load_weights(integer_weights(edge_probabilities(d, opt.basis, noise_of(opt.noise), opt.p), d));
 
-  // burst over the upper rows
+  // Burst over the upper rows of the basis type only. The engine runs the basis type's job of a
+  // window first, so a burst in both types fills the other type's history and stalls the ingress
+  // before the basis type's backlog, which is the one BACKLOG_LIMIT watches, can reach d.
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
   Shot shot = sampler.sample(rounds);
   int rows = (d + 1) / 2;
-  for (int type = 0; type < 2; type++)
-    for (int u = 1; u <= rows; u++)
-      for (int s = 0; s < lattice.slots(); s++) {
-        int n = lattice.detector_ancilla(type, u, s);
-        for (int round = 1; round < rounds; round++)
-          shot.outcome[round][n] = round <= burst_rounds ? uint8_t(tb.rng()() & 1) : shot.outcome[burst_rounds][n];
-      }
+  for (int u = 1; u <= rows; u++)
+    for (int s = 0; s < lattice.slots(); s++) {
+      int n = lattice.detector_ancilla(opt.basis, u, s);
+      for (int round = 1; round < rounds; round++)
+        shot.outcome[round][n] = round <= burst_rounds ? uint8_t(tb.rng()() & 1) : shot.outcome[burst_rounds][n];
+    }
   tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable);
 
   bool status_seen = false, irq_seen = false, stalled_full = false;

@@ -17,7 +17,8 @@ namespace mq {
 
 static Testbench *monitor_target = nullptr;
 
-Testbench::Testbench(const Options &options) : opt_(options), rng_(options.seed) {
+Testbench::Testbench(const Options &options)
+    : opt_(options), rng_(options.seed), port_rng_(options.seed ^ 0x9E3779B97F4A7C15ull) {
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
   context_->randSeed(int(options.seed % 0x7FFFFFFF) + 1);
@@ -114,7 +115,7 @@ void Testbench::drive() {
     source_valid_ = false;
   } else if (!source_valid_ && !source_queue_.empty() && !source_paused_ &&
              (source_beat_ > 0 || source_queue_.front().release <= cycle_)) {
-    bool gap = opt_.gap > 0 && int(rng_() % 100) < opt_.gap;
+    bool gap = opt_.gap > 0 && int(port_rng_() % 100) < opt_.gap;
     if (!gap || source_force_) source_valid_ = true;
     source_force_ = false;
   } else {
@@ -126,27 +127,27 @@ void Testbench::drive() {
     dut_->s_axis_tdata = beat.data;
     dut_->s_axis_tlast = beat.last;
   } else {
-    dut_->s_axis_tdata = rng_();
-    dut_->s_axis_tlast = rng_() & 1;
+    dut_->s_axis_tdata = port_rng_();
+    dut_->s_axis_tlast = port_rng_() & 1;
   }
   dut_->s_axis_tvalid = source_valid_;
 
   if (in_reset_)
     sink_ready_ = false;
   else
-    sink_ready_ = !sink_stall_ && !(opt_.backpressure > 0 && int(rng_() % 100) < opt_.backpressure);
+    sink_ready_ = !sink_stall_ && !(opt_.backpressure > 0 && int(port_rng_() % 100) < opt_.backpressure);
   dut_->m_axis_tready = sink_ready_;
 
   if (!in_reset_ && apb_state_ == kApbIdle && !apb_queue_.empty()) {
     apb_current_ = apb_queue_.front();
     apb_queue_.pop_front();
     apb_state_ = kApbSetup;
-    apb_prot_ = rng_() & 7;
+    apb_prot_ = port_rng_() & 7;
   }
   dut_->s_apb_psel = apb_state_ != kApbIdle;
   dut_->s_apb_penable = apb_state_ == kApbAccess;
   // PPROT is random per transfer and held through it, as APB4 asks
-  dut_->s_apb_pprot = apb_state_ != kApbIdle ? apb_prot_ : (rng_() & 7);
+  dut_->s_apb_pprot = apb_state_ != kApbIdle ? apb_prot_ : (port_rng_() & 7);
   if (apb_current_ && apb_state_ != kApbIdle) {
     dut_->s_apb_pwrite = apb_current_->write;
     dut_->s_apb_paddr = apb_current_->addr;
@@ -154,10 +155,10 @@ void Testbench::drive() {
     // APB4 keeps PSTRB low in read transfers
     dut_->s_apb_pstrb = apb_current_->write ? apb_current_->strb : 0;
   } else {
-    dut_->s_apb_pwrite = rng_() & 1;
-    dut_->s_apb_paddr = rng_() & 0xFFF;
-    dut_->s_apb_pwdata = uint32_t(rng_());
-    dut_->s_apb_pstrb = rng_() & 0xF;
+    dut_->s_apb_pwrite = port_rng_() & 1;
+    dut_->s_apb_paddr = port_rng_() & 0xFFF;
+    dut_->s_apb_pwdata = uint32_t(port_rng_());
+    dut_->s_apb_pstrb = port_rng_() & 0xF;
   }
 }
 

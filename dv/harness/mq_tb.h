@@ -222,7 +222,10 @@ class Testbench {
   void record_received(const Record &record);
 
   Options opt_;
+  // The port drive of every cycle draws from its own stream, so the stimulus that a test draws
+  // from rng_ stays the same when the design's timing changes.
   std::mt19937_64 rng_;
+  std::mt19937_64 port_rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmq_top> dut_;
   uint64_t cycle_ = 0;
