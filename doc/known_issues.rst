@@ -30,8 +30,6 @@ These tests are listed in dv/known_failures.txt and run in every ``make test``.
 
    * - test
      - state
-   * - top_lsx_merged_abort
-     - Every record matches the model, but the check against the sampler's truth fails. At d = 3 and p = 1 % two of the eight results of its four experiments decode wrong, both in LOGICAL records, and its limit of 10 % allows none. The testbench draws its TREADY backpressure and its merge rounds from one random stream, so when the frame unit's output timing changed with the Pauli frame reader, the test drew other shots. top_lsx_merged_soft_reset failed the same check in the same way before that change, and it now passes.
    * - growth_pass_rule_d3, growth_pass_rule_d5, growth_pass_rule_d7, growth_lsx_pass_rule
      - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
 
@@ -45,13 +43,13 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Missed after three attempts on the grow phase and three on the peel. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 11,484 cycles against 9,061, with a mean of 6,005 (13,829 before the skipped status parts). The backlog stayed at 8 layers or below. A job takes about 104 cycles of load, 773 of grow (99th percentile 1,460, against budgets of 700 and 1,200), 1,744 of peel (99th percentile 2,798) and 84 of clear. The peel sets the worst window: the slowest grow phase took 1,995 cycles and its peel 2,807. In the grow phase 40 % of the status parts are now skipped, but the drain, rewake and settle parts still take 42.4 cycles per pass against about 20 cycles of sequencing in the budget, and the status part still walks the frontier at one entry per cycle. The peel needs several detectors in flight with claims forwarded between them.
+     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,345 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (821 cycles per job on average and 1,539 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed. The same run measured 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (5,106 at the 99th before the skipped status parts). At the 99th percentile the wait for the jobs ahead takes 2,787 cycles, the last job's grow 1,462 and its peel 2,500. The wait is mostly the peel of the job in flight, which is not preempted because it has already sent corrections to the commit filter. The order of work at a final readout was not changed. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed by 98 cycles. The same run measured 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,631 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take about 50 cycles against the 20 of the budget, and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - Not shown. make pnr ran on the mem build as it stood before the two-patch units were built (the changes since were shown equivalent per unit at LSX = 0). After clock-tree synthesis the setup timing was met with a shortest period of 1,874 ps (533.6 MHz) and no hold violation, and after global routing the worst setup slack was -24.9 ps (526 MHz, total -49.3 ps) and there was still no hold violation. The worst path runs from the peeler's count register into the address of a radius memory macro. Detailed routing ended its first pass with 17,785 violations, and it was stopped in its second pass, because it had taken all of the machine's 23 GB and the other builds could not run. No timing after detailed routing, no hold figure after routing and no layout of the lsx build exist. The earlier run, on the design before the area revision, gave -139 ps after clock-tree synthesis.
+     - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet.
    * - area (45,000 cells)
      - Missed after two attempts. make synth gives 54,072 standard cells (7,138 flip-flops) after the flow's flat synthesis, and 55,423 by unit with the hierarchy kept, against 72,265 and 73,778 before the second attempt (:doc:`microarchitecture`, cycle budgets and area). Over budget are the growth engine (21,580 against 18,000), the union-find unit (12,718 against 6,000), the peeler (5,786 against 4,500), the weight table (3,194 against 3,000), and the window manager, history and registers (7,005 against 6,500 together in the ``make synth-mem`` run after the Pauli frame reader was built, with the history at 1,131 and the registers at 2,290). In that run the frame met its budget with the reader included (2,141 against 2,500). The union-find unit's walkers, about 1,400 gates per slot, are its largest part, and fewer walkers would cost union throughput, which the grow phase already misses.
    * - setup before placement, full-size netlist
@@ -59,7 +57,7 @@ Targets not yet met or measured
    * - CI time of about half an hour
      - Not shown. The tests now run side by side, but the only timing was on the shared build machine with four tests at a time and one compile job per build, while other builds kept the load average between 15 and 38 on eight cores. There make test took 1,640 s and make coverage 1,766 s, 1,433 s of it in builds, and with lint, elab and the last .ci/run's formal (about 12 min) and mutants (511 s) the steps add up to about 78 minutes. A .ci/run on a machine of its own, with every core, has not been timed.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
-     - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. The same run gave a worst window of 7,775 cycles and a reaction time of 2,937 cycles at the 99th percentile.
+     - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
    * - peeler area (4,500 cells)
      - Missed. Yosys alone with the flow's mapping counts 11,493 cells and 2,054 flip-flops for the pipelined peeler, against 5,774 and 732 for the peeler of the second build under the same script. Most of the flip-flops hold entries in flight in the two pipelines. make synth was not run on this design.
    * - union-find area (7,000 cells)
@@ -87,13 +85,15 @@ Weaknesses
    * - open bottom in the unit testbenches
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the peel
-     - top_abort_peel_sweep aims aborts into both peels of window 0, but it is a known failure because of the frame reader and stops at its first FRAME_SELECT write, before any abort, so it did not exercise the pipelined peeler. top_abort_phases sends its ABORT at delays swept over 2,000 cycles after window 0 became ready, at d = 3, without aiming at the search or the pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
+     - top_abort_peel_sweep sends ABORT headers at offsets swept over both peels of window 0 at d = 7, under traffic and backpressure, and passes: the records stop as specified, the frame holds only the records sent, and the next experiment decodes bit-exactly. A job peels about ten clusters at d = 7, and the search of one cluster overlaps the pass of the one before, so the test does not tell an abort in a search from one in a pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
    * - search frontier of the peeler's slow path
      - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
      - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address.
+   * - truth checks of the two-patch tests
+     - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time

@@ -1049,39 +1049,39 @@ Cycle budgets and area
 
 The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures.
+The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler and the union-find unit of one lane.
 
 =======  ============  =====  ===============  =====================================================
 phase    budget        mean   99th percentile  what sets it
 =======  ============  =====  ===============  =====================================================
 load     150 / 150     104    133              one layer word per read, one flagged detector per
                                                cycle
-grow     700 / 1,200   773    1,460            5.9 passes per job at 129.9 cycles each, of which
-                                               44.2 are grow visits, and a status part in 3,230 of
-                                               the 5,365 passes after a first pass
-peel     400 / 750     1,744  2,798            dependent reads of two to three cycles per detector in
-                                               the search and the walk
+grow     700 / 1,200   821    1,539            6.0 passes per job at 138.1 cycles each, of which
+                                               43.5 are grow visits, and a status part in 3,241 of
+                                               the 5,385 passes after a first pass
+peel     400 / 750     661    994              about 38 clusters of 3 detectors per job, searched one
+                                               after another at about 17 cycles each
 clear    100 / 150     84     118              the defect list after a peel
 =======  ============  =====  ===============  =====================================================
 
-The same run measured a worst window of 11,484 cycles (mean 6,005), a largest backlog of 8 layers, and reaction times of 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile. The throughput and reaction targets are therefore missed, and :doc:`known_issues` lists them. Before the skipped status parts the same run gave 13,829 cycles for the worst window, 5,106 cycles for the reaction at the 99th percentile and a grow phase of 929 cycles (1,683 at the 99th percentile). Before the area revision it gave a grow phase of 913 cycles and a peel phase of 1,816 cycles on average. The union lanes' decide stage costs about 2 % of the grow phase, and the peeler's shorter address paths saved about 4 % of the peel phase.
+The same run measured a worst window of 7,345 cycles (mean 3,651), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 98 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
 
-The slowest grow phase of the run took 1,995 cycles in 9 passes, with 6 status parts, 509 grow visits and a frontier of up to 94 detectors, and its peel took 2,807 cycles. The ten slowest took 1,461 to 1,995 cycles with 375 to 509 grow visits each, so no job of this run comes near the 47 passes and 7,634 grow visits of the slowest job of an earlier build, and a pass that visits fewer detectors would not help the worst window much. A window's two jobs take about 2 x (104 + 773 + 1,744 + 84) = 5,410 cycles on average, and the worst window is set by the peel, which takes 2.3 times the grow phase on average.
+The slowest grow phase of the run took 2,143 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,568 to 2,143 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (about 50 cycles per pass together).
 
 Reaction time. ``make perf`` splits every reaction time at the phases of the basis type's last job: the wait for the jobs ahead of it, its load, its grow phase (from load done), its peel (from grow done), and the time from its peel to the LOGICAL record.
 
 ==========================  =====  ===============  ============================
 part                        mean   99th percentile  in the 99th-percentile shot
 ==========================  =====  ===============  ============================
-wait for the jobs ahead     735    2,787            2,858
-load                        83     120              60
-grow                        637    1,462            810
-peel                        1,355  2,500            1,301
-to the LOGICAL record       9      9                9
-reaction                                            5,038
+wait for the jobs ahead     238    1,557            51
+load                        83     120              127
+grow                        670    1,569            1,631
+peel                        522    896              947
+to the LOGICAL record       7      7                7
+reaction                                            2,763
 ==========================  =====  ===============  ============================
 
-The wait dominates at the 99th percentile. It is the rest of the job in flight when the final readout arrives, mostly its peel, which the window manager does not preempt because a peel has already sent part of its corrections to the commit filter. Preempting a job in its peel would need those corrections held back until its peel is done. We have not changed the order of work at a final readout, so the reaction target rests on the pipelined peeler, which shortens both the wait and the last job's own peel.
+With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,631 cycles in the grow phase of its last job, so the grow phase now sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 
