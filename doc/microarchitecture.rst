@@ -1118,6 +1118,26 @@ The frame includes the reader and its 19-word RAM, and it meets its budget. The 
 
 The union-find unit was then rebuilt with one union lane (see "Revised units"). ``make synth-mem`` of that design gives the union-find unit 7,781 cells with 861 flip-flops, 781 over its budget of 7,000 in the second revision, on the design before the frame reader and the work on the frame, the history and the registers above. The flat synthesis of that run gives 49,485 standard cells with 6,642 flip-flops and the same 44 macros.
 
+``make synth-mem`` of the design as it is now, with the skipped status parts, the pipelined peeler, the union-find unit of one lane and the frame reader, gives 54,131 standard cells with 7,618 flip-flops after the flow's flat synthesis and 45 regfile macros, and by unit with the hierarchy kept, against the budgets of the second revision:
+
+==============  =======  ======  ======
+unit            budget   cells   flops
+==============  =======  ======  ======
+ingress         2,000    2,018   243
+weight table    3,000    3,161   131
+growth engine   17,000   21,452  3,286
+union-find      7,000    7,879   861
+peeler          4,500    11,503  2,054
+frame           2,500    2,141   229
+window manager  3,000    3,648   483
+history         1,500    1,085   81
+registers       2,000    2,290   357
+top glue                 168     0
+total           42,500   55,345
+==============  =======  ======  ======
+
+The budgets leave about 2,500 cells of the 45,000 for the flow's buffers. Only the frame and the history meet theirs. The pipelined peeler holds about 2,000 flip-flops of entries in flight and takes back most of what the union-find unit gave up.
+
 Departures from the customer's plan
 -----------------------------------
 

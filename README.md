@@ -26,11 +26,11 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 - Rotated surface code of odd distance d set at run time: 3 to 17 in the mem build (`mq_decoder_mem`), 3 to 11 in the lsx build (`mq_decoder_lsx`).
 - Ingress of FIRST, BULK, FINAL and ABORT round packets in the controller's ancilla order, with per-stabilizer erasure flags and the final layer recomputed from the data readout. Malformed packets are discarded through TLAST and reported.
 - Weighted union-find with 4-bit weights per edge for space, time and diagonal edges, per type and for first, bulk and final layers, written over APB.
-- Growth by passes that give exactly the results of unit steps, with a frontier of the detectors that still have an edge to grow and one lane visit per cycle. Union by size with path halving on two pipelined union lanes under a root lock table.
-- Peeling in the fixed order of the specification, started from the defects that the load lists in address order, with each detector's work-memory words cleared as the peel retires it.
+- Growth by passes that give exactly the results of unit steps, with a frontier of the detectors that still have an edge to grow, one lane visit per cycle, and a status part that is skipped after a pass in which no cluster stopped growing. Union by size with path halving on one pipelined union lane that serves the two growth lanes in turn.
+- Peeling in the fixed order of the specification by two pipelines: a breadth-first search that issues one detector per cycle into a search list, and a pass that reads the list back in reverse and emits the correction, started from the defects that the load lists in address order, with each detector's work-memory words cleared as the pass retires it.
 - A history of whole-layer words written through the macros' write mask, so a 34-layer load at d = 17 takes about 100 cycles.
 - Sliding windows of 2d layers committing d, carry across the commit line, an open top for the last window of the non-basis type and an open bottom for its first window, preemption of the other type's job by a final readout.
-- Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries.
+- Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries, and the Pauli frame readable over APB (FRAME_SELECT and FRAME_DATA, 16 data qubits of both types per read).
 - In the lsx build, two patches of distance up to 11 with a merge strip between them (MERGE_CFG.TWO_PATCHES) for lattice-surgery XX or ZZ measurements chosen at run time: MERGE and SPLIT packets, the strip readout at the split, the merged parity with its correction in a MERGED record, and one LOGICAL record per patch.
 - A C++ reference model written from the specification, a Pauli-frame sampler (code-capacity, phenomenological and circuit-level noise, and a lattice-surgery sampler that knows the true merged parity) and a Verilator testbench that compares every record bit for bit.
 
@@ -51,23 +51,23 @@ make lint elab formal coverage mutants test
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
 | SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
-| logic, mem build at d = 17 | 49,485 standard cells after synthesis (6,642 flip-flops); 50,714 with the hierarchy kept, growth engine 21,567 and union-find 7,781 | under 45,000 cells | `make synth` |
-| logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops), two-patch mode included; 60,983 with the hierarchy kept | | `make synth` |
+| logic, mem build at d = 17 | 54,131 standard cells after synthesis (7,618 flip-flops); 55,345 with the hierarchy kept: growth engine 21,452, peeler 11,503, union-find 7,879, window manager 3,648, weight table 3,161, registers 2,290, frame 2,141, ingress 2,018, history 1,085 | under 45,000 cells | `make synth` |
+| logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops) on the design before the pipelined peeler, the one union lane and the frame reader; not run since | | `make synth` |
 | setup before placement, mem build at d = 17 | worst slack -3,615 ps at WC with rst_n left out, 1,890 failing endpoints (1,761 at macro pins), on nets not yet buffered | no negative slack | `make timing` |
-| clock, mem build in ASAP7 | setup met after clock-tree synthesis (1,874 ps, 533.6 MHz); worst slack -24.9 ps after global routing (526 MHz); detailed routing not finished | 533 MHz | `make pnr` |
-| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 11,484 cycles from a window becoming ready to its second job's end (mean 6,005) | 9,061 cycles | `make perf` |
-| largest backlog, same run | 8 layers | one window (17 layers) | `make perf` |
-| reaction time at d = 17, same run | 2,665, 5,038 and 6,408 cycles at the 50th, 99th and 100th percentile; at the 99th percentile 2,787 cycles of wait for the jobs ahead, 120 of load, 1,462 of grow and 2,500 of peel | 2,665 cycles at the 99th percentile | `make perf` |
-| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 773 / 1,460, peel 1,744 / 2,798, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
+| clock, mem build at D_MAX = 11 in ASAP7, on the design before the pipelined peeler, the one union lane and the frame reader | setup met after clock-tree synthesis (worst slack 0.59 ps, 1,875.4 ps, 533.2 MHz), no hold violation; worst setup slack -35.0 ps after global routing; detailed routing stopped at 70 % of its first iteration | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,345 cycles from a window becoming ready to its second job's end (mean 3,651) | 9,061 cycles | `make perf` |
+| largest backlog, same run | 5 layers | one window (17 layers) | `make perf` |
+| reaction time at d = 17, same run | 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 51 cycles and spends 1,631 in the grow phase of its last job | 2,665 cycles at the 99th percentile | `make perf` |
+| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 821 / 1,539, peel 661 / 994, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds, 43,750 to 307,500 shots per case (25 % of the sized run) | ratio 1.08 / 1.13 at d = 5, 1.16 / 1.17 at d = 7, 1.18 / 1.21 at d = 9 (X / Z basis), 95 % half-widths 0.050 to 0.060; rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 99.3 % lines, 99.2 % branches | 90 % | `make coverage` |
-| top-level tests against the model | bit-exact on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 118 tests pass, and 1 two-patch test fails as a known issue (its check against the sampler's truth at d = 3 and p = 1 %) | bit-exact | `make test` |
+| unit and top-level tests | 127 pass, bit-exact against the model on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 4 growth tests fail as known issues (radii between passes against the testbench's copy of the pass rule) | bit-exact | `make test` |
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
 | CI steps, shared machine at load 15 to 38, at most four compile jobs | lint 18 s, elab 29 s, coverage 1,766 s, test 1,640 s (formal about 12 min and mutants 511 s taken from the last `.ci/run`), about 78 min in all | about half an hour | `.ci/run` steps, one by one |
 | gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes with the same records and the same 47,309 cycles as the RTL | | `make gate` |
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
-The throughput, reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met on a quarter of the sized run, but its intervals are wider than the 0.03 it is sized for, and at d = 9 in the Z basis the interval reaches 1.261. [doc/known_issues.rst](doc/known_issues.rst) gives the causes.
+The throughput target is met. The reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met on a quarter of the sized run, but its intervals are wider than the 0.03 it is sized for, and at d = 9 in the Z basis the interval reaches 1.261. The peeler can stop on a pathological cluster at d = 17 (a breadth-first frontier over 504 detectors), so this is not a release. [doc/known_issues.rst](doc/known_issues.rst) gives every open item and its cause.
 
 ## Layout
 
