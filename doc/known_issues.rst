@@ -55,7 +55,7 @@ Targets not yet met or measured
    * - setup before placement, full-size netlist
      - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
    * - CI time of about half an hour
-     - Not shown. The tests now run side by side, but the only timing was on the shared build machine with four tests at a time and one compile job per build, while other builds kept the load average between 15 and 38 on eight cores. There make test took 1,640 s and make coverage 1,766 s, 1,433 s of it in builds, and with lint, elab and the last .ci/run's formal (about 12 min) and mutants (511 s) the steps add up to about 78 minutes. A .ci/run on a machine of its own, with every core, has not been timed.
+     - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. The tests now run side by side, but dv/formal/run.sh runs the proofs one after another, and the two forest proofs of the union-find unit take 791 s and 300 s of the formal step. Running the proofs side by side would bring the step down to about the longest proof.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
    * - peeler area (4,500 cells)
@@ -97,7 +97,7 @@ Weaknesses
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
-     - make formal took 12 minutes in the last .ci/run and 23 minutes on a machine busy with other builds, against the script's limit of 600 s per task. The one-lane forest proof (269 s) and, on a busy machine, the history proof's cover task come closest to the limit.
+     - make formal took 1,625 s in the last .ci/run, against the script's limit of 600 s per task. The tasks of the two-port forest proof (about 370 s for the proof and 400 s for its sums task at depth 17 on the unit's own runs) come closest to the limit, and on a machine busy with other builds they can pass it.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - growth radii between passes

@@ -60,11 +60,11 @@ make lint elab formal coverage mutants test
 | reaction time at d = 17, same run | 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 51 cycles and spends 1,631 in the grow phase of its last job | 2,665 cycles at the 99th percentile | `make perf` |
 | cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 821 / 1,539, peel 661 / 994, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds, 43,750 to 307,500 shots per case (25 % of the sized run) | ratio 1.08 / 1.13 at d = 5, 1.16 / 1.17 at d = 7, 1.18 / 1.21 at d = 9 (X / Z basis), 95 % half-widths 0.050 to 0.060; rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
-| line and branch coverage of rtl/ | 99.3 % lines, 99.2 % branches | 90 % | `make coverage` |
+| line and branch coverage of rtl/ | 99.6 % lines, 99.5 % branches | 90 % | `make coverage` |
 | unit and top-level tests | 127 pass, bit-exact against the model on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 4 growth tests fail as known issues (radii between passes against the testbench's copy of the pass rule) | bit-exact | `make test` |
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
-| CI steps, shared machine at load 15 to 38, at most four compile jobs | lint 18 s, elab 29 s, coverage 1,766 s, test 1,640 s (formal about 12 min and mutants 511 s taken from the last `.ci/run`), about 78 min in all | about half an hour | `.ci/run` steps, one by one |
-| gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes with the same records and the same 47,309 cycles as the RTL | | `make gate` |
+| CI steps, `.ci/run` on a clean clone, 8 cores, nothing else running | lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s, test 505 s, 53 minutes in all | about half an hour | `.ci/run` |
+| gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes on the netlist, 40 shots and 460 records against the model in 47,020 cycles | | `make gate` |
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
 The throughput target is met. The reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met on a quarter of the sized run, but its intervals are wider than the 0.03 it is sized for, and at d = 9 in the Z basis the interval reaches 1.261. The peeler can stop on a pathological cluster at d = 17 (a breadth-first frontier over 504 detectors), so this is not a release. [doc/known_issues.rst](doc/known_issues.rst) gives every open item and its cause.
