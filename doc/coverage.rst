@@ -39,13 +39,13 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-21 by ``.ci/run``, after the two-patch units were built, with 108 tests passing, none failing and top_lsx_merged_soft_reset failing as known (:doc:`known_issues`). The model self-tests run no RTL and are left out. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-21 by ``.ci/run``, with the pipelined peeler, the union-find unit of one lane and the frame reader, and 117 tests passing, none failing and the four growth pass-rule tests failing as known (:doc:`known_issues`). The model self-tests run no RTL and are left out. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3726 / 3752      99.3 %
-branches    4628 / 4666      99.2 %
+lines       3655 / 3669      99.6 %
+branches    4514 / 4536      99.5 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -53,14 +53,14 @@ The least covered files were:
 ============================  ======  ========
 file                          lines   branches
 ============================  ======  ========
-``mq_window_manager.v``       93.3 %  92.9 %
-``mq_frame.v``                97.8 %  97.7 %
-``mq_peeler.v``               98.0 %  98.0 %
-``mq_csr.v``                  100 %   98.7 %
+``mq_window_manager.v``       94.5 %  94.3 %
+``mq_csr.v``                  100 %   98.8 %
 ``mq_growth.v``               100 %   99.4 %
+``mq_weight_table.v``         100 %   99.5 %
+``mq_frame.v``                99.5 %  99.6 %
 ============================  ======  ========
 
-Among the window manager's uncovered lines are an abort or soft reset that arrives while the MERGED request waits, and the mem build's exit from STATE_MERGED, a state that build never enters. The other uncovered lines were not analysed one by one. An earlier run named the watchdog end of a job and soft reset in some states for the window manager, and distances 13 and 15 for the frame unit.
+Among the window manager's uncovered lines are an abort or soft reset that arrives while the MERGED request waits, and the mem build's exit from STATE_MERGED, a state that build never enters. The other uncovered lines were not analysed one by one. The report lists the ``.v`` files of ``rtl/``, so the body of the 1R1W RAM wrappers (``mq_ram_1r1w_body.vh``) and the functions of ``mq_defs.vh``, which are included into other files, are not in these totals.
 
 Exclusions
 ----------

@@ -169,20 +169,20 @@ variable          default         effect
 
 A test passes only when it exits cleanly with its own ``PASS NAME`` line. A time-out, a crash, a build failure or a log with no PASS line is a failure, also for a test listed in ``dv/known_failures.txt``. The logs are kept in ``build/tests/NAME.log``. On a shared machine ``make test TEST_JOBS=4 BUILD_JOBS=1`` keeps the run to four compile jobs, and ``make coverage COVERAGE_JOBS=4 BUILD_JOBS=1`` does the same for the coverage run.
 
-``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The steps were last timed one by one on the shared eight-core build machine, while other builds and a layout kept its load average between 15 and 38, with at most four compile jobs:
+``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone with nothing else running on the eight cores, took 53 minutes:
 
-==================  ==============  ==================================================================
-step                time            how it was run
-==================  ==============  ==================================================================
-``make lint``       18 s            in full
-``make elab``       29 s            in full
-``make formal``     about 12 min    not run, the time of the last ``.ci/run``
-``make coverage``   1,766 s         in full with ``COVERAGE_JOBS=4 BUILD_JOBS=1``, 1,433 s in builds
-``make mutants``    511 s           not run, the time of the last ``.ci/run``
-``make test``       1,640 s         in full with ``TEST_JOBS=4 BUILD_JOBS=1``
-==================  ==============  ==================================================================
+==================  ==============
+step                time
+==================  ==============
+``make lint``       16 s
+``make elab``       21 s
+``make formal``     1,625 s
+``make coverage``   382 s
+``make mutants``    613 s
+``make test``       505 s
+==================  ==============
 
-The tests of that ``make test`` run took 4,401 s added up, so four at a time gave a factor of 2.7, and 118 passed with one known failure. Most of the rest is in the builds, which ran on one core each (the top-level testbench of the mem build took 538 s). On a machine of its own, with every core, the test step should take less, but that was not measured. In the coverage run, peeler_sl512 was stopped by a SIGTERM from outside the run after 184 s, while its build went on to finish, so that run failed for want of the test's data. Its totals without that test were 99.3 % of lines and 99.2 % of branches, and no exclusion had moved.
+The proofs run one after another, and the formal step is now the longest (:doc:`known_issues`).
 
 Gate-level check
 ----------------
@@ -191,7 +191,7 @@ Gate-level check
 
 ``make gate-reset`` simulates the netlist in Icarus Verilog with the platform's cell models, every register and macro word starting at X. The inputs are held idle, rst_n is low for 16 cycles, and TREADY, TVALID, TLAST, PREADY, PSLVERR and irq must be known in every one of the 200 cycles after reset. They already are after a single reset cycle. With no reset at all, TREADY, TVALID, TLAST and irq start at X and a control output is unknown in all 200 cycles, so the check does see X.
 
-``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of this revision the test passed with the same records, reaction times and 47,309 cycles as on the RTL.
+``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of the design with the pipelined peeler, the union-find unit of one lane and the frame reader, the test passed against the model with 40 shots and 460 records in 47,020 cycles.
 
 Timing before placement
 -----------------------
