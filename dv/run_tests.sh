@@ -2,6 +2,7 @@
 # Runs every test in dv/tests.list side by side and counts the results
 set -u
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+source "$root/dv/test_group.sh"
 cd "$root" || exit 1
 
 build=${BUILD:-build}
@@ -42,16 +43,7 @@ while read -r name kind command; do
   printf '%s\n' "$command" > "$state/$name.cmd"
   printf '%s\n' "$kind" > "$state/$name.kind"
   printf '%s\n' "${known[$name]:-}" > "$state/$name.known"
-  group=$name
-  case $command in
-    *run_top.sh\ mem*) group=top_mem ;;
-    *run_top.sh\ lsx*) group=top_lsx ;;
-    *unit/growth/run.sh\ growth_lsx_*) group=growth_lsx ;;
-    *unit/growth/run.sh\ growth_recheck_hold*) group=growth_recheck ;;
-    *unit/growth/run.sh*) group=growth ;;
-    *unit/peeler/run.sh*) group=peeler_${command##*run.sh } ;;
-    *model/tests/run.sh*) group=model ;;
-  esac
+  group=$(test_group "$name" "$command")
   group_of[$name]=$group
   names+=("$name")
   if [[ $group == top_* ]]; then

@@ -2,6 +2,7 @@
 # Line and branch coverage of the RTL over dv/tests.list: run.sh OUTPUT_FOLDER
 set -u
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
+source "$root/dv/test_group.sh"
 cd "$root" || exit 1
 mkdir -p "${1:-build/coverage}"
 out=$(cd "${1:-build/coverage}" && pwd)
@@ -43,14 +44,7 @@ while read -r name kind command; do
     exit 1
   fi
   printf '%s\n' "$command" > "$out/tests/$name.cmd"
-  group=$name
-  case $command in
-    *run_top.sh\ mem*) group=top_mem ;;
-    *run_top.sh\ lsx*) group=top_lsx ;;
-    *unit/growth/run.sh\ growth_lsx_*) group=growth_lsx ;;
-    *unit/growth/run.sh*) group=growth ;;
-    *unit/peeler/run.sh*) group=peeler_${command##*run.sh } ;;
-  esac
+  group=$(test_group "$name" "$command")
   group_of[$name]=$group
   names+=("$name")
   if [[ $group == top_* ]]; then
