@@ -557,7 +557,7 @@ The radius ports now have two locates, one for the neighbourhood reads of the pe
 Peeler
 ~~~~~~
 
-The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables, no parent cache and no tree walk.
+The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables and no parent cache. Only a cluster whose search frontier does not fit the list is peeled by the slow tree walk, which keeps the tree in the vertex words (`Tree walk`_).
 
 Search list
 ^^^^^^^^^^^
@@ -679,7 +679,22 @@ No new cluster starts until the pass of the chunk that holds the root has begun.
 
 Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs a d = 17 window in which one defect of the middle layer grows into a cluster of 4,222 detectors, with the full list, and no append waited there. This does not hold for every cluster. A review of this text counted a frontier of up to about 620 entries for a fully grown window at d = 17 with its root in the middle layers next to a space boundary, and such a search stops, so the peel hangs (:doc:`known_issues`).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of about 620 entries, and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop, so it meets the frontier limit only if it issues at least 16 entries later than the first run did at the same append, and the checker asserts that this never happens.
+
+Tree walk
+^^^^^^^^^
+
+The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
+
+The breadth-first order of one level is the preorder of the tree restricted to that level when children are taken in direction order. The detectors of level k + 1 are claimed by those of level k in their order, each in direction order, and the preorder visits them in the same order. The walk therefore searches by levels. For k = 0, 1, 2 and so on, it walks the tree down to depth k and expands every detector of depth k in preorder, as the search pipeline would. The detector goes through the front for its neighbourhood and weights, its own word gets its defect bit, and every far end of a grown edge whose word is not a walk word is claimed with a walk word that points back. The front's evaluation also gives the cluster's parity and the first detector with a grown boundary edge in search order, with its lowest boundary direction. A level that claims nothing ends the search, and its k is the depth D of the tree.
+
+The pass then runs by levels from k = D down to 1. The walk goes down to depth k, and each detector there has the parity defect XOR T, XOR 1 if it is the boundary detector of an odd cluster. An odd detector emits the edge to its parent. Every detector of depth k is retired as in the pass pipeline, with a radius clear on ``rc_addr`` and its vertex word written to 0. The walk then moves up, and the read of the parent's word on the way up also writes the word back with T flipped when the child was odd. The parent sits at depth k - 1, which is passed in the next level, so every toggle of a parent has landed before its own parity is formed. A retired word is 0, which is not a walk word, so later levels never go down into it. The root is passed last, and if the cluster is odd it emits the remembered boundary edge. The order of the detectors within a level does not change the result, so the pass scans in the same direction order as the search.
+
+Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction SE, defects r and b, and no grown boundary edge. Level 0 expands r and claims a with parent direction SW. Level 1 walks from r to a and claims b with parent direction NW. Level 2 walks r, a, b, expands b and claims nothing, so D = 2. The pass of level 2 walks down to b. b is odd, emits (b, NW) and is retired, and the way up writes a's word with T = 1. The pass of level 1 finds a with T = 1 and no defect, so a emits (a, SW), is retired and flips r's T. The root r then has its defect and T = 1, so it ends even, and the correction is the path from b to r.
+
+Entry. The walk limit first shows in the first run of a cluster, before any chunk of it is passed. From that cycle the first run claims nothing more, and it drains its pipeline. The walk starts once the run is idle, the pass of the previous cluster has ended and its correction FIFO is empty, so the walk has the vertex words, the front, the weights, ``rc_*`` and ``ce_*`` to itself. The words of the first run are 0 and every other cluster's words are union-find words or 0, so a word that is not a walk word counts as unclaimed, in the same way as the later runs of the chunked slow path use their run bit E. The previous cluster's pass may still run alongside the first run, exactly as it does for any cluster, and the walk only waits for its end. No new cluster starts while the walk runs, and start points are not evaluated then. A start point that was evaluated before, and that the first run did not reach because it stopped early, is marked claimed by the walk's claim of its address, exactly as by any claim. A start point evaluated after the walk finds a retired word of 0 and a cleared defect bit. ``peel_fallback`` is set for the job.
+
+Cost. A level of the search or of the pass visits every detector of depth at most k. A visit of a detector above the level scans its ten directions with one word read per cycle, and a move down and back up takes about eight cycles more. An expansion takes the front's five cycles and about three cycles per grown edge. With N_k detectors of depth at most k, the walk takes about 14 cycles per visit and 2 x 14 x (N_0 + ... + N_D) cycles in all. For a cluster of N detectors and depth D this is at most 28 N (D + 1) cycles, and for a path-shaped cluster, the worst case, about 14 N^2 cycles. At d = 17 with N = 4,896 that bound is 3.4 x 10^8 cycles (0.63 s at 533 MHz). The fully grown window at d = 17 has a depth of about 40, for which the bound gives about 5.6 x 10^6 cycles. The measured figures are under `Cycles and area`_.
 
 Abort and reset
 ^^^^^^^^^^^^^^^
