@@ -29,6 +29,7 @@ rtl/mq_peeler_convert.v
 rtl/mq_peeler_front.v
 rtl/mq_peeler_claim.v
 rtl/mq_peeler_pass.v
+rtl/mq_peeler_walk.v
 rtl/mq_peeler.v
 rtl/mq_commit_filter.v
 rtl/mq_job_queue.v

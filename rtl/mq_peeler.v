@@ -5,6 +5,7 @@
 // the list back in reverse and emits the correction while the next cluster is
 // searched. A cluster larger than the list is searched again for every chunk
 // of the list size, from its last chunk down, which keeps the search order.
+// A cluster whose frontier does not fit the list is peeled by the tree walk.
 module mq_peeler (
     clk,
     rst_n,
@@ -89,6 +90,12 @@ module mq_peeler (
   // detectors between issue and their defect-bit rewrite.
   localparam FRONTIER_MARGIN = 8;
   localparam [INDEX_W-1:0] FRONTIER_LIMIT = DEPTH - FRONTIER_MARGIN[INDEX_W-1:0];
+
+  // The first run of a cluster hands over to the tree walk at a lower limit,
+  // so that a later run, which repeats its order with other stalls, has
+  // this much room before it would wait on the frontier limit.
+  localparam WALK_SLACK = 16;
+  localparam [INDEX_W-1:0] WALK_LIMIT = FRONTIER_LIMIT - WALK_SLACK[INDEX_W-1:0];
 
   // vertex words of the peel
   localparam TOGGLE_BIT = 13;
@@ -186,6 +193,8 @@ module mq_peeler (
   reg later_run_reg;
   reg restart_reg;
   reg handoff_reg;
+  reg walk_pending_reg;
+  reg walk_running_reg;
   reg [SL_INDEX_W-1:0] base_reg;
   reg [SL_INDEX_W-1:0] next_base_reg;
   reg [INDEX_W-1:0] tail_reg;
@@ -460,11 +469,25 @@ module mq_peeler (
   // Search front
 
   wire search_issue = queue_out_valid && (front_flight < eval_room);
-  wire start_read_valid = staged_reg && !queue_out_valid && (front_flight < eval_room) &&
+  wire start_read_valid = staged_reg && !queue_out_valid && !walk_running_reg && (front_flight < eval_room) &&
       (({1'b0, start_count} + starts_in_front) < START_DEPTH);
   wire start_read_grant;
   assign start_issue = start_read_valid && start_read_grant;
-  assign front_issue = search_issue || start_issue;
+  wire walk_issue;
+  wire [MQ_LAYER_W-1:0] walk_issue_layer;
+  wire [MQ_ROW_W-1:0] walk_issue_row;
+  wire [MQ_SLOT_W-1:0] walk_issue_slot;
+  wire [MQ_DIR_W-1:0] walk_issue_parent_dir;
+  assign front_issue = search_issue || start_issue || walk_issue;
+
+  // Detectors of the walk in the front
+  reg [STAGES_START:1] walk_flight_reg;
+  wire eval_walk = walk_flight_reg[STAGES_START];
+
+  always @(posedge clk) begin
+    if (!rst_n) walk_flight_reg <= {STAGES_START{1'b0}};
+    else walk_flight_reg <= {walk_flight_reg[STAGES_START-1:1], walk_issue};
+  end
 
   mq_peeler_front #(
       .D_MAX  (D_MAX),
@@ -484,11 +507,11 @@ module mq_peeler (
       .job_merge_layer(job_merge_layer),
       .job_split_layer(job_split_layer),
       .issue_valid(front_issue),
-      .issue_start(!search_issue),
-      .issue_layer(search_issue ? issue_layer : staged_layer_reg),
-      .issue_row(search_issue ? issue_row : staged_row_reg),
-      .issue_slot(search_issue ? issue_slot : staged_slot_reg),
-      .issue_parent_dir(search_issue ? issue_parent_dir : MQ_DIR_NONE),
+      .issue_start(start_issue),
+      .issue_layer(search_issue ? issue_layer : walk_issue ? walk_issue_layer : staged_layer_reg),
+      .issue_row(search_issue ? issue_row : walk_issue ? walk_issue_row : staged_row_reg),
+      .issue_slot(search_issue ? issue_slot : walk_issue ? walk_issue_slot : staged_slot_reg),
+      .issue_parent_dir(search_issue ? issue_parent_dir : walk_issue ? walk_issue_parent_dir : MQ_DIR_NONE),
       .issue_index(search_issue ? issue_index : {INDEX_W{1'b0}}),
       .issue_addr(issue_addr),
       .nb_self(nb_self),
@@ -551,7 +574,7 @@ module mq_peeler (
       .job_measured(job_measured),
       .job_merge_layer(job_merge_layer),
       .job_split_layer(job_split_layer),
-      .eval_valid(root_claim || (eval_valid && !eval_start)),
+      .eval_valid(root_claim || (eval_valid && !eval_start && !eval_walk)),
       .eval_addr(root_claim ? start_head_addr : eval_addr),
       .eval_layer(root_claim ? start_layer_reg[start_head_reg] : eval_layer),
       .eval_row(root_claim ? start_row_reg[start_head_reg] : eval_row),
@@ -612,8 +635,9 @@ module mq_peeler (
   wire [SL_INDEX_W-1:0] append_slot = (starting ? next_base_reg : base_reg) + append_index[SL_INDEX_W-1:0];
   wire [SL_INDEX_W-1:0] pass_low_slot = pass_base_reg;
   wire [INDEX_W-1:0] frontier = append_index - (starting ? {INDEX_W{1'b0}} : issued_reg);
-  wire suppress = later_run_reg && !starting && (tail_reg == stop_reg);
-  wire space = !(pass_busy && (append_slot == pass_low_slot)) && (frontier < FRONTIER_LIMIT);
+  wire suppress = (later_run_reg && !starting && (tail_reg == stop_reg)) || walk_pending_reg;
+  wire [INDEX_W-1:0] run_limit = later_run_reg ? FRONTIER_LIMIT : WALK_LIMIT;
+  wire space = !(pass_busy && (append_slot == pass_low_slot)) && (frontier < run_limit);
 
 
   wire claim_wanted = head_valid && !claimed && !suppress;
@@ -627,8 +651,10 @@ module mq_peeler (
   assign root_claim  = root_write && claim_grant;
   wire [MQ_VADDR_W-1:0] claim_write_addr = root_write ? start_head_addr : head_addr;
   wire [MQ_UF_W-1:0] claim_write_word = root_write ? {MQ_UF_W{1'b0}} : claim_word;
-  assign claim_now = head_claim || root_claim;
-  assign claim_now_addr = claim_write_addr;
+  wire walk_claim;
+  wire [MQ_VADDR_W-1:0] walk_claim_addr;
+  assign claim_now = head_claim || root_claim || walk_claim;
+  assign claim_now_addr = walk_claim ? walk_claim_addr : claim_write_addr;
   assign head_take = head_valid && (claimed || suppress || head_claim);
 
   // Straight into the issue queue while nothing waits in the list
@@ -670,7 +696,7 @@ module mq_peeler (
       rewrite_reg <= 1'b0;
     end else begin
       refill_reg  <= {refill_reg[0], refill_read};
-      rewrite_reg <= eval_valid && !eval_start && eval_defect;
+      rewrite_reg <= eval_valid && !eval_start && !eval_walk && eval_defect;
     end
   end
 
@@ -686,8 +712,15 @@ module mq_peeler (
   wire run_start = root_claim || restart_start;
   wire run_idle = search_reg && !root_sent_reg && !queue_out_valid && (fill_reg == tail_reg) && (refills == 2'd0) &&
       (front_flight == starts_in_front) && claim_idle && !rewrite_reg;
-  wire run_end = run_idle && !handoff_reg;
+  wire run_end = run_idle && !handoff_reg && !walk_pending_reg;
   wire pass_start = handoff_reg && !pass_busy;
+
+  // The first run hands over to the walk when a claim meets the walk limit,
+  // and the walk starts once the run has drained and the pass before it has
+  // ended.
+  wire walk_trigger = claim_wanted && !later_run_reg && !starting && !(frontier < WALK_LIMIT);
+  wire walk_start = walk_pending_reg && run_idle && !walk_running_reg && !pass_busy && pass_ce_idle;
+  wire walk_done;
   wire [INDEX_W-1:0] slow_low = (stop_reg > DEPTH) ? stop_reg - DEPTH : {INDEX_W{1'b0}};
 
   always @(posedge clk) begin
@@ -701,6 +734,8 @@ module mq_peeler (
       handoff_reg <= 1'b0;
       slow_reg <= 1'b0;
       later_run_reg <= 1'b0;
+      walk_pending_reg <= 1'b0;
+      walk_running_reg <= 1'b0;
     end else begin
       done_reg <= 1'b0;
       if (!running_reg && peel_start) begin
@@ -721,6 +756,18 @@ module mq_peeler (
       if (head_claim && !slow_reg && !later_run_reg && (tail_reg == DEPTH) && !starting) begin
         slow_reg <= 1'b1;
         fallback_reg <= 1'b1;
+      end
+
+      if (walk_trigger) begin
+        walk_pending_reg <= 1'b1;
+        fallback_reg <= 1'b1;
+      end
+      if (walk_start) walk_running_reg <= 1'b1;
+      if (walk_done) begin
+        walk_pending_reg <= 1'b0;
+        walk_running_reg <= 1'b0;
+        search_reg <= 1'b0;
+        slow_reg <= 1'b0;
       end
 
       if (run_end) handoff_reg <= 1'b1;
@@ -793,7 +840,7 @@ module mq_peeler (
       bound_row_reg <= start_row_reg[start_head_reg];
       bound_slot_reg <= start_slot_reg[start_head_reg];
       bound_dir_reg <= start_bound_reg[start_head_reg];
-    end else if (eval_valid && !eval_start && !later_run_reg) begin
+    end else if (eval_valid && !eval_start && !eval_walk && !later_run_reg) begin
       if (eval_defect) odd_reg <= !odd_reg;
       if (!bound_found_reg && (eval_bound_dir != MQ_DIR_NONE)) begin
         bound_found_reg <= 1'b1;
@@ -820,10 +867,23 @@ module mq_peeler (
   wire pass_write_valid;
   wire [MQ_VADDR_W-1:0] pass_write_addr;
   wire [MQ_UF_W-1:0] pass_write_data;
+  wire pass_rc_valid;
+  wire [MQ_VADDR_W-1:0] pass_rc_addr;
+  wire pass_ce_valid;
+  wire [MQ_LAYER_W-1:0] pass_ce_layer;
+  wire [MQ_ROW_W-1:0] pass_ce_row;
+  wire [MQ_SLOT_W-1:0] pass_ce_slot;
+  wire [MQ_DIR_W-1:0] pass_ce_dir;
   // read by the bound checker only
   wire root_retire;
   wire root_parity;
-  wire unused_root = ^{root_retire, root_parity};
+  wire walk_root_retire;
+  wire walk_root_parity;
+  wire walk_odd;
+  wire walk_bound_found;
+  wire walk_level_start;
+  wire unused_root = ^{root_retire, root_parity, walk_root_retire, walk_root_parity, walk_odd, walk_bound_found,
+      walk_level_start};
 
   mq_peeler_pass #(
       .D_MAX   (D_MAX),
@@ -857,20 +917,96 @@ module mq_peeler (
       .write_valid(pass_write_valid),
       .write_addr(pass_write_addr),
       .write_data(pass_write_data),
-      .rc_valid(rc_valid),
-      .rc_addr(rc_addr),
+      .rc_valid(pass_rc_valid),
+      .rc_addr(pass_rc_addr),
       .root_retire(root_retire),
       .root_parity(root_parity),
-      .ce_valid(ce_valid),
+      .ce_valid(pass_ce_valid),
       .ce_ready(ce_ready),
-      .ce_layer(ce_layer),
-      .ce_row(ce_row),
-      .ce_slot(ce_slot),
-      .ce_dir(ce_dir),
+      .ce_layer(pass_ce_layer),
+      .ce_row(pass_ce_row),
+      .ce_slot(pass_ce_slot),
+      .ce_dir(pass_ce_dir),
       .ce_idle(pass_ce_idle)
   );
 
-  // Union-find banks: pass write, claim write, pass read, stream read, start read
+  // Tree walk of a cluster whose frontier does not fit the list. It has the
+  // vertex words, the front, rc_* and ce_* to itself, because it starts only
+  // after the first run has drained and the pass before it has ended.
+  wire walk_word_valid;
+  wire walk_word_write;
+  wire [MQ_VADDR_W-1:0] walk_word_addr;
+  wire [MQ_UF_W-1:0] walk_word_wdata;
+  wire walk_busy;
+  wire walk_rc_valid;
+  wire [MQ_VADDR_W-1:0] walk_rc_addr;
+  wire walk_ce_valid;
+  wire [MQ_LAYER_W-1:0] walk_ce_layer;
+  wire [MQ_ROW_W-1:0] walk_ce_row;
+  wire [MQ_SLOT_W-1:0] walk_ce_slot;
+  wire [MQ_DIR_W-1:0] walk_ce_dir;
+  wire unused_walk_busy = walk_busy;
+
+  mq_peeler_walk #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_distance(cfg_distance),
+      .job_layers(job_layers),
+      .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
+      .start(walk_start),
+      .root_addr(root_addr_reg),
+      .root_layer(root_layer_reg),
+      .root_row(root_row_reg),
+      .root_slot(root_slot_reg),
+      .busy(walk_busy),
+      .done(walk_done),
+      .level_start(walk_level_start),
+      .issue_valid(walk_issue),
+      .issue_layer(walk_issue_layer),
+      .issue_row(walk_issue_row),
+      .issue_slot(walk_issue_slot),
+      .issue_parent_dir(walk_issue_parent_dir),
+      .eval_valid(eval_valid && eval_walk),
+      .eval_children(eval_children),
+      .eval_defect(eval_defect),
+      .eval_bound_dir(eval_bound_dir),
+      .word_valid(walk_word_valid),
+      .word_write(walk_word_write),
+      .word_addr(walk_word_addr),
+      .word_wdata(walk_word_wdata),
+      .ra_rdata(ra_rdata),
+      .claim(walk_claim),
+      .claim_addr(walk_claim_addr),
+      .rc_valid(walk_rc_valid),
+      .rc_addr(walk_rc_addr),
+      .root_retire(walk_root_retire),
+      .root_parity(walk_root_parity),
+      .cluster_odd(walk_odd),
+      .bound_found(walk_bound_found),
+      .ce_valid(walk_ce_valid),
+      .ce_ready(ce_ready),
+      .ce_layer(walk_ce_layer),
+      .ce_row(walk_ce_row),
+      .ce_slot(walk_ce_slot),
+      .ce_dir(walk_ce_dir)
+  );
+
+  assign rc_valid = pass_rc_valid || walk_rc_valid;
+  assign rc_addr  = walk_rc_valid ? walk_rc_addr : pass_rc_addr;
+  assign ce_valid = pass_ce_valid || walk_ce_valid;
+  assign {ce_layer, ce_row, ce_slot, ce_dir} = walk_ce_valid ? {walk_ce_layer, walk_ce_row, walk_ce_slot, walk_ce_dir} :
+      {pass_ce_layer, pass_ce_row, pass_ce_slot, pass_ce_dir};
+
+  // Union-find banks: pass write, claim write, pass read, stream read, start
+  // read. The walk runs while all of them are idle, so it takes no grant.
+  wire [BANKS-1:0] walk_bank = {BANKS{walk_word_valid}} & {walk_word_addr[0], !walk_word_addr[0]};
   wire [BANKS-1:0] pass_write_bank = {BANKS{pass_write_valid}} & {pass_write_addr[0], !pass_write_addr[0]};
   wire [BANKS-1:0] claim_bank = {BANKS{claim_write || root_write}} & {claim_write_addr[0], !claim_write_addr[0]};
   assign claim_grant = (claim_bank & pass_write_bank) == {BANKS{1'b0}};
@@ -888,13 +1024,14 @@ module mq_peeler (
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      assign ra_valid[bank] = pass_write_bank[bank] || claim_used[bank] || pass_read_used[bank] || stream_used[bank] ||
-          start_used[bank];
-      assign ra_write[bank] = pass_write_bank[bank] || claim_used[bank];
-      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = pass_write_bank[bank] ? pass_write_addr :
-          claim_used[bank] ? claim_write_addr : pass_read_used[bank] ? pass_read_addr :
-          stream_used[bank] ? stream_addr : staged_addr_reg;
-      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = pass_write_bank[bank] ? pass_write_data : claim_write_word;
+      assign ra_valid[bank] = walk_bank[bank] || pass_write_bank[bank] || claim_used[bank] || pass_read_used[bank] ||
+          stream_used[bank] || start_used[bank];
+      assign ra_write[bank] = walk_bank[bank] ? walk_word_write : pass_write_bank[bank] || claim_used[bank];
+      assign ra_addr[bank*MQ_VADDR_W+:MQ_VADDR_W] = walk_bank[bank] ? walk_word_addr :
+          pass_write_bank[bank] ? pass_write_addr : claim_used[bank] ? claim_write_addr :
+          pass_read_used[bank] ? pass_read_addr : stream_used[bank] ? stream_addr : staged_addr_reg;
+      assign ra_wdata[bank*MQ_UF_W+:MQ_UF_W] = walk_bank[bank] ? walk_word_wdata :
+          pass_write_bank[bank] ? pass_write_data : claim_write_word;
     end
   endgenerate
 

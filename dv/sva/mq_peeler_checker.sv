@@ -58,6 +58,14 @@ module mq_peeler_checker #(
     search_first_run,
     search_entries,
     frontier_wait,
+    walk_trigger,
+    walk_start,
+    walk_running,
+    walk_level_start,
+    walk_root_retire,
+    walk_odd,
+    walk_bound_found,
+    others_idle,
     ce_valid,
     ce_ready,
     ce_layer,
@@ -124,6 +132,14 @@ module mq_peeler_checker #(
   input logic search_first_run;
   input logic [MQ_VADDR_W-1:0] search_entries;
   input logic frontier_wait;
+  input logic walk_trigger;
+  input logic walk_start;
+  input logic walk_running;
+  input logic walk_level_start;
+  input logic walk_root_retire;
+  input logic walk_odd;
+  input logic walk_bound_found;
+  input logic others_idle;
   input logic ce_valid;
   input logic ce_ready;
   input logic [MQ_LAYER_W-1:0] ce_layer;
@@ -295,10 +311,48 @@ module mq_peeler_checker #(
   a_odd_has_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) pass_start && pass_odd |-> pass_bound_found);
 
-  // The circular list of the slow path holds the search frontier only up to
-  // its limit, and a search that waits there may never go on.
-  a_frontier_below_limit :
+  // The first run of a cluster hands over to the tree walk at the walk
+  // limit, and a later run, which could not, never waits on the frontier
+  // limit.
+  a_later_run_below_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !frontier_wait);
+
+  logic walk_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || peel_start) walk_pending <= 1'b0;
+    else if (walk_trigger) walk_pending <= 1'b1;
+    else if (walk_start) walk_pending <= 1'b0;
+  end
+
+  a_walk_takes_over :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> !walk_pending && !walk_running);
+
+  a_walk_runs_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_running |-> others_idle);
+
+  a_walk_odd_has_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_root_retire && walk_odd |-> walk_bound_found);
+
+  // Every level of the walk visits each detector claimed so far at most
+  // once, with a bounded number of cycles per visit, so the walk ends.
+  localparam int WalkVisitCycles = 64;
+  int unsigned walk_claims;
+  int unsigned walk_level_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || walk_start) begin
+      walk_claims <= 1;
+      walk_level_cycles <= 0;
+    end else if (walk_running) begin
+      if (claim_made) walk_claims <= walk_claims + 1;
+      walk_level_cycles <= walk_level_start ? 0 : walk_level_cycles + 1;
+    end
+  end
+
+  a_walk_level_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_running |-> walk_level_cycles <= WalkVisitCycles * (walk_claims + 1));
 
   // Cluster sizes, printed at the end of the run
   int unsigned clusters;

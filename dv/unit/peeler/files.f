@@ -5,6 +5,7 @@ rtl/mq_peeler_convert.v
 rtl/mq_peeler_front.v
 rtl/mq_peeler_claim.v
 rtl/mq_peeler_pass.v
+rtl/mq_peeler_walk.v
 rtl/mq_peeler.v
 dv/unit/peeler/waivers.vlt
 dv/sva/mq_peeler_checker.sv

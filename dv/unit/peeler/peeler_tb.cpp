@@ -38,6 +38,8 @@ constexpr int kClearFlight = 3;
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
 constexpr int kShortList = 128;
+// Lists up to this size put most large clusters into the tree walk.
+constexpr int kWalkList = 64;
 constexpr int kTimingJobs = 12;
 constexpr int kOverflowTimingJobs = 4;
 constexpr int kScanClusterSize = 40;
@@ -465,6 +467,37 @@ Job fully_grown_job(int number, int distance) {
   return job;
 }
 
+// The first run hands a cluster to the tree walk when its frontier reaches
+// the walk limit, 24 entries below the list size.
+int walk_limit(int list_depth) { return list_depth - 24; }
+
+// Cycles the tree walk may take for the clusters of a job that could reach
+// the walk limit: 128 cycles per detector and search level, for the search
+// and the pass, with each cluster's depth from its own breadth-first tree.
+uint64_t walk_allowance(const Job& job, int list_depth) {
+  constexpr uint64_t kCyclesPerVisit = 128;
+  const mq::Window& window = job.window;
+  const std::vector<int> cluster = clusters_of(job);
+  std::set<int> rooted;
+  uint64_t allowance = 0;
+  for (int x = 0; x < job.detectors(); ++x) {
+    if (cluster[x] < 0 || !(window.events[x] & 1) || rooted.count(cluster[x])) continue;
+    rooted.insert(cluster[x]);
+    std::vector<int> order;
+    std::vector<int> parent;
+    search_order(job, x, order, parent);
+    if (static_cast<int>(order.size()) <= walk_limit(list_depth)) continue;
+    std::vector<int> depth(order.size(), 0);
+    int deepest = 0;
+    for (size_t index = 1; index < order.size(); ++index) {
+      depth[index] = depth[parent[index]] + 1;
+      deepest = std::max(deepest, depth[index]);
+    }
+    allowance += kCyclesPerVisit * order.size() * static_cast<uint64_t>(deepest + 1);
+  }
+  return allowance;
+}
+
 // Edges between two detectors of the window, by canonical name
 int detector_edges(const mq::Window& window) {
   const mq::Geometry geometry = mq::window_geometry(window);
@@ -794,7 +827,8 @@ class Driver {
     for (int cycle = 0; cycle < 2; ++cycle) idle(random);
 
     std::set<mq::Edge> correction;
-    const uint64_t limit = 4000 + 400 * static_cast<uint64_t>(job.detectors());
+    const uint64_t limit =
+        4000 + 400 * static_cast<uint64_t>(job.detectors()) + walk_allowance(job, list_depth_);
     const uint64_t start = bench_.cycle();
     bool done = false;
     fallback = false;
@@ -847,6 +881,26 @@ class Driver {
         pass_fit_.add(pass_size_, static_cast<double>(bench_.cycle() - pass_from_ + 1));
         pass_size_ = 0;
       }
+      // Cycles of each tree walk against its cluster's size and depth
+      if (top.walk_start) {
+        walk_from_ = bench_.cycle();
+        walk_members_ = 1;
+        walk_depth_ = 0;
+      }
+      if (top.walk_claim) ++walk_members_;
+      if (top.walk_running) walk_depth_ = std::max(walk_depth_, static_cast<int>(top.walk_level));
+      if (top.walk_done) {
+        const uint64_t taken = bench_.cycle() - walk_from_ + 1;
+        ++walks_;
+        walk_cycles_ += taken;
+        walk_members_total_ += walk_members_;
+        walk_work_ += static_cast<uint64_t>(walk_members_) * (walk_depth_ + 1);
+        if (taken > walk_longest_) {
+          walk_longest_ = taken;
+          walk_longest_members_ = walk_members_;
+          walk_longest_depth_ = walk_depth_;
+        }
+      }
       if (top.claim_marked) ++claim_marks_;
       if (top.pass_marked) ++pass_marks_;
       bench_.step();
@@ -878,6 +932,17 @@ class Driver {
   }
 
   uint64_t cycles() const { return cycles_; }
+  void print_walks() const {
+    if (walks_ == 0) return;
+    std::printf("tree walks: %llu clusters of %.1f detectors on average, %.1f cycles a walk, "
+                "%.2f cycles per detector and level; longest %llu cycles for %d detectors of depth %d\n",
+                static_cast<unsigned long long>(walks_),
+                static_cast<double>(walk_members_total_) / walks_,
+                static_cast<double>(walk_cycles_) / walks_,
+                static_cast<double>(walk_cycles_) / walk_work_,
+                static_cast<unsigned long long>(walk_longest_), walk_longest_members_, walk_longest_depth_);
+  }
+  uint64_t walks() const { return walks_; }
   uint64_t claim_marks() const { return claim_marks_; }
   Fit& search_fit() { return search_fit_; }
   Fit& pass_fit() { return pass_fit_; }
@@ -1068,6 +1133,16 @@ class Driver {
   std::vector<int> read_erased_ = std::vector<int>(kVertices, 0);
   uint64_t cycles_ = 0;
   uint64_t claim_marks_ = 0;
+  uint64_t walk_from_ = 0;
+  int walk_members_ = 0;
+  int walk_depth_ = 0;
+  uint64_t walks_ = 0;
+  uint64_t walk_cycles_ = 0;
+  uint64_t walk_members_total_ = 0;
+  uint64_t walk_work_ = 0;
+  uint64_t walk_longest_ = 0;
+  int walk_longest_members_ = 0;
+  int walk_longest_depth_ = 0;
   Fit search_fit_;
   Fit pass_fit_;
   uint64_t search_from_ = 0;
@@ -1098,8 +1173,9 @@ void check(Peeler& bench, const Job& job, const std::vector<mq::Edge>& observed,
                  std::to_string(x) + ", observed " + edge_list(observed));
       return;
     }
-  // The search list holds every detector of a d = 7 window at full depth.
-  if (fallback && list_depth >= job.detectors())
+  // The search list holds every detector of a d = 7 window at full depth,
+  // and no frontier reaches the walk limit.
+  if (fallback && walk_limit(list_depth) >= job.detectors())
     bench.fail(job.describe() + ": peel_fallback with a " + std::to_string(list_depth) +
                "-word search list");
   if (!fallback && job.expect_fallback)
@@ -1348,7 +1424,7 @@ int main(int argc, char** argv) {
     // before its radius reaches the boundary weight. The search frontier
     // from there comes closest to the list size.
     for (const int distance : {7, 17}) {
-      if (bench.failed() || (distance == 17 && list_depth < 512)) break;
+      if (bench.failed() || (distance == 17 && list_depth < 512 && list_depth > kWalkList)) break;
       Job job = fully_grown_job(number++, distance);
       job.expect_fallback = list_depth < job.detectors();
       const mq::Geometry geometry(job.window.d);
@@ -1435,6 +1511,10 @@ int main(int argc, char** argv) {
   if (!bench.failed() && list_depth <= kShortList && fallbacks < 2)
     bench.fail("only " + std::to_string(fallbacks) + " peel_fallback pulses with a " +
                std::to_string(list_depth) + "-word search list");
+  if (!bench.failed() && list_depth <= kWalkList && driver.walks() < 20)
+    bench.fail("only " + std::to_string(driver.walks()) + " tree walks with a " +
+               std::to_string(list_depth) + "-word search list");
+  if (!bench.failed()) driver.print_walks();
 
   // The parent cache changes no result, only cycles, so its use is checked here.
   // Forwarding changes results only in rare cases, so its use is checked here.

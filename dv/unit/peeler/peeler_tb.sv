@@ -28,6 +28,11 @@ module peeler_tb #(
     output logic        pass_begin,
     output logic        pass_end,
     output logic        slow_cluster,
+    output logic        walk_start,
+    output logic        walk_running,
+    output logic        walk_claim,
+    output logic [12:0] walk_level,
+    output logic        walk_done,
     input  logic [10:0] dl_count,
     input  logic        dl_overflow,
     output logic        dl_valid,
@@ -124,6 +129,11 @@ module peeler_tb #(
   assign pass_begin = peeler.pass_start;
   assign pass_end = peeler.pass.chunk_end;
   assign slow_cluster = peeler.slow_reg;
+  assign walk_start = peeler.walk_start;
+  assign walk_running = peeler.walk_running_reg;
+  assign walk_claim = peeler.walk_claim;
+  assign walk_level = 13'(peeler.walk.level_reg);
+  assign walk_done = peeler.walk_done;
 
   // Far erased bits of the detector under evaluation, as the weights take them
   assign eval_valid = peeler.front.eval_valid;
