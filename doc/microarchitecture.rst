@@ -694,7 +694,7 @@ Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction
 
 Entry. The walk limit first shows in the first run of a cluster, before any chunk of it is passed. From that cycle the first run claims nothing more, and it drains its pipeline. The walk starts once the run is idle, the pass of the previous cluster has ended and its correction FIFO is empty, so the walk has the vertex words, the front, the weights, ``rc_*`` and ``ce_*`` to itself. The words of the first run are 0 and every other cluster's words are union-find words or 0, so a word that is not a walk word counts as unclaimed, in the same way as the later runs of the chunked slow path use their run bit E. The previous cluster's pass may still run alongside the first run, exactly as it does for any cluster, and the walk only waits for its end. No new cluster starts while the walk runs, and start points are not evaluated then. A start point that was evaluated before, and that the first run did not reach because it stopped early, is marked claimed by the walk's claim of its address, exactly as by any claim. A start point evaluated after the walk finds a retired word of 0 and a cleared defect bit. ``peel_fallback`` is set for the job.
 
-Cost. A level of the search or of the pass visits every detector of depth at most k. A visit of a detector above the level scans its ten directions with one word read per cycle, and a move down and back up takes about eight cycles more. An expansion takes the front's five cycles and about three cycles per grown edge. With N_k detectors of depth at most k, the walk takes about 14 cycles per visit and 2 x 14 x (N_0 + ... + N_D) cycles in all. For a cluster of N detectors and depth D this is at most 28 N (D + 1) cycles, and for a path-shaped cluster, the worst case, about 14 N^2 cycles. At d = 17 with N = 4,896 that bound is 3.4 x 10^8 cycles (0.63 s at 533 MHz). The fully grown window at d = 17 has a depth of about 40, for which the bound gives about 5.6 x 10^6 cycles. The measured figures are under `Cycles and area`_.
+Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and each move down and back up adds about seven cycles, with the reads that the move cut short. An expansion adds the front's six cycles and four per grown edge. The checker bounds every level at 64 cycles per detector claimed so far, so a walk of a cluster of N detectors and depth D takes at most 128 (N + 1)(D + 1) cycles. The depth of an arbitrary cluster can come close to N, for a path that winds through the whole window, so at d = 17 (N = 4,896) the bound is 3.1 x 10^9 cycles, 5.7 s at 533 MHz. On the peeler testbench a walk took 17.8 cycles per detector and level (`Cycles and area`_), which gives 4.3 x 10^8 cycles for that path and about 4.4 x 10^6 for a fully grown d = 17 window of depth 50. The peel phase has no watchdog, so such a job holds the engine for that long.
 
 Abort and reset
 ^^^^^^^^^^^^^^^
@@ -729,7 +729,7 @@ Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/u
 Checks
 ^^^^^^
 
-The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``.
+The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``. The tree walk counts as a search run of its own and its retires as those of a pass, so the same assertions cover it. For the slow path the checker also asserts that a later run of the chunked path never waits on the frontier limit (a_later_run_below_limit), that a cluster handed to the walk has been walked by ``peel_done`` (a_walk_takes_over), that no other requester of the vertex words, the list or ``ce_*`` is active while the walk runs (a_walk_runs_alone), that an odd walked cluster has a boundary detector, and that no level of the walk takes more than 64 cycles per detector claimed so far (a_walk_level_bounded).
 
 =============================  =========  ==============================================================
 port                           direction  meaning

@@ -37,6 +37,7 @@ constexpr int kClearFlight = 3;
 
 constexpr uint64_t kSeed = 0x5eed1;
 constexpr uint64_t kCycleLimit = 40000000;
+constexpr uint64_t kWalkCycleLimit = 400000000;
 constexpr int kShortList = 128;
 // Lists up to this size put most large clusters into the tree walk.
 constexpr int kWalkList = 64;
@@ -1380,7 +1381,9 @@ void lsx_suite(Peeler& bench, Driver& driver, std::mt19937_64& timing, int list_
 int main(int argc, char** argv) {
   const int list_depth = built_list_depth();
   const std::string name = std::string(kLsx ? "peeler_lsx_sl" : "peeler_sl") + std::to_string(list_depth);
-  Peeler bench(name.c_str(), argc, argv, kCycleLimit);
+  // The tree walk of a short list takes most large clusters, at tens of
+  // cycles per detector and level.
+  Peeler bench(name.c_str(), argc, argv, list_depth <= kWalkList ? kWalkCycleLimit : kCycleLimit);
   Vpeeler_tb& top = bench.top();
   top.clk = 0;
   top.eval();
