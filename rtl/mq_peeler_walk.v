@@ -153,7 +153,8 @@ module mq_peeler_walk (
   // Scan and claims
   reg [MQ_DIR_W-1:0] scan_dir_reg;
   reg [MQ_DIR_W-1:0] move_dir_reg;
-  reg [MQ_UF_W-1:0] child_word_reg;
+  reg child_toggle_reg;
+  reg child_defect_reg;
   reg [MQ_DIRS-1:0] children_reg;
   reg [MQ_VADDR_W-1:0] far_addr_reg;
 
@@ -195,16 +196,7 @@ module mq_peeler_walk (
   // the merge flag is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MQ_NBR_MODES_W-1:0] far = mq_neighbour_modes(
-      cfg_distance,
-      job_layers,
-      job_top_open,
-      job_bottom_open,
-      measured,
-      modes,
-      layer_reg,
-      row_reg,
-      slot_reg,
-      dir
+      cfg_distance, job_layers, job_top_open, job_bottom_open, measured, modes, layer_reg, row_reg, slot_reg, dir
   );
   /* verilator lint_on UNUSEDSIGNAL */
   wire far_exists = far[MQ_NBR_MODES_W-1];
@@ -252,7 +244,7 @@ module mq_peeler_walk (
   always @(*) begin
     word_valid = 1'b1;
     word_write = 1'b0;
-    word_addr = far_addr;
+    word_addr  = far_addr;
     word_wdata = {MQ_UF_W{1'b0}};
     if (expand_write) begin
       word_write = 1'b1;
@@ -339,8 +331,9 @@ module mq_peeler_walk (
       VISIT: scan_dir_reg <= {MQ_DIR_W{1'b0}};
       SCAN: begin
         if (scan_hit) begin
-          move_dir_reg   <= flight_dir_reg[1];
-          child_word_reg <= answer;
+          move_dir_reg <= flight_dir_reg[1];
+          child_toggle_reg <= answer[TOGGLE_BIT];
+          child_defect_reg <= answer[DEFECT_BIT];
         end else if (scan_left) begin
           scan_dir_reg <= scan_dir_reg + 1'b1;
         end
@@ -350,9 +343,9 @@ module mq_peeler_walk (
         layer_reg <= far_layer;
         row_reg <= far_row;
         slot_reg <= far_slot;
-        parent_dir_reg <= child_word_reg[MQ_DIR_W-1:0];
-        toggle_reg <= child_word_reg[TOGGLE_BIT];
-        defect_reg <= child_word_reg[DEFECT_BIT];
+        parent_dir_reg <= mq_reverse_dir(move_dir_reg);
+        toggle_reg <= child_toggle_reg;
+        defect_reg <= child_defect_reg;
         depth_reg <= depth_reg + 1'b1;
       end
       UP:
