@@ -545,3 +545,43 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
      - serious as reported, a gap in the text
      - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
      - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``
+
+Review of the peeler's tree walk
+--------------------------------
+
+The sections Peeler, Slow path and Tree walk of :doc:`microarchitecture` were read by a reviewer who had only the requirements and that text, while the walk was being built. Each finding was checked against the RTL. None is a fault of the RTL as built, and each showed a gap in the text, which was closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 74
+     - The last cluster of a job enters the walk after every other candidate has been dropped. The end-of-peel rule names no walk, so ``peel_done`` could rise while the walk still writes vertex words and edges. The same gap would sit between two runs of the chunked slow path.
+     - serious as reported, a gap in the text
+     - None in the RTL. The search flag of the cluster stays set through the walk and the restart flag between runs, and ``peel_done`` waits for both. The text now says so.
+     - ``a_walk_takes_over`` and ``a_done_words_clear`` in peeler_sl32 (167 walks) and peeler_lsx_sl64 (84 walks), and the chunked clusters of peeler_sl128
+   * - 75
+     - A later run of the chunked path meets a retired detector (word 0) before or at its stop. Read one way the claim waits forever, read another it claims the detector again, and a third reading ends the run before the defect bits of its frontier are rewritten.
+     - serious as reported, a gap in the text
+     - None in the RTL. From the stop on, a later run drops every far end without a claim write or an append and still issues every entry it appended. The text now states this rule with the case N = 513.
+     - ``a_retire_once``, ``a_claim_once_per_run`` and ``a_done_words_clear`` with the 33 chunked clusters of peeler_sl128 and the d = 17 cluster of 4,222 detectors in peeler_sl512, all bit-exact
+   * - 76
+     - A cluster enters the walk after its first run has counted an odd prefix of its defects. If the walk used those registers, an even cluster would emit a boundary edge it never found, or an odd one would end with an odd root.
+     - serious as reported, a gap in the text
+     - None in the RTL. The walk keeps its own parity and boundary registers, cleared when it starts. The text now says so.
+     - ``a_root_even`` and ``a_walk_odd_has_boundary`` on every walk of peeler_sl32 and peeler_lsx_sl64, with every correction against the model
+   * - 77
+     - The walk could start while the previous pass still has a retire clear in its write buffer, and the walk had no row in the bank priorities.
+     - minor
+     - None in the RTL. The walk waits for the pass to be idle, write buffer included. The text now says so and explains why the walk has no row.
+     - ``a_walk_runs_alone`` in peeler_sl32 and peeler_lsx_sl64
+   * - 78
+     - The cost figures did not follow from the text's own step costs (about 18 cycles per visit, not 14), and the worst case named a path-shaped cluster, which never enters the walk.
+     - minor
+     - The text now gives the measured 17.8 cycles per detector and level, the checked bound of 128 (N + 1)(D + 1) cycles, and the worst case for a cluster that enters the walk (D at most N - 244), with the wait it means for an abort.
+     - the walk figures of peeler_sl32 and peeler_lsx_sl64, ``a_walk_level_bounded``
