@@ -86,12 +86,12 @@ Weaknesses
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the peel
      - top_abort_peel_sweep sends ABORT headers at offsets swept over both peels of window 0 at d = 7, under traffic and backpressure, and passes: the records stop as specified, the frame holds only the records sent, and the next experiment decodes bit-exactly. A job peels about ten clusters at d = 7, and the search of one cluster overlaps the pass of the one before, so the test does not tell an abort in a search from one in a pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
-   * - search frontier of the peeler's slow path
-     - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
+   * - cost of the peeler's tree walk
+     - A cluster whose search frontier reaches 488 entries is peeled by the tree walk, which re-walks the tree above every level. It takes about 17.8 cycles per detector and level on the peeler testbench, at most 128 (N + 1)(D + 1) cycles by the checker's bound, so a fully grown d = 17 window of 4,222 detectors and depth 18 takes 1.27 x 10^6 cycles, and the deepest cluster that can enter the walk at d = 17 up to 4.1 x 10^8 cycles at the measured rate. No watchdog covers the peel phase, and an abort waits for ``peel_done``, so the engine is held that long. The walk adds 1,698 cells to a peeler already over its budget. A later run of the chunked path that issued 16 or more entries later than the first run at the same append would still wait on the frontier limit and hang. No test built such a run, and the checker's a_later_run_below_limit would fire. The top-level test of a d = 17 window whose frontier passes the limit is not part of this change.
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address.
+     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through its own mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule

@@ -730,6 +730,20 @@ The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so t
 
 Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
 
+The tree walk adds 1,698 cells and 173 flip-flops under the same script, for 13,136 cells with 2,227 flip-flops (11,438 with 2,054 without the walk, on the same sources otherwise). mq_peeler_walk alone maps to 1,416 cells with 158 flip-flops, which are the current detector, the depth and the level, the boundary detector and the output edge. The rest is the multiplexing of the front, the vertex-word ports, ``rc_*`` and ``ce_*`` in mq_peeler. The peeler is thus further over its budget of 4,500 cells. ``make synth`` was not run.
+
+The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
+
+=====================================================  =======  ============  ================  =====================
+run                                                    walks    detectors     cycles a walk     cycles per detector
+                                                                on average    on average        and level
+=====================================================  =======  ============  ================  =====================
+``dv/unit/peeler/run.sh 32``, d = 3 to 17              167      114.1         30,631.7          17.82
+``dv/unit/peeler/run.sh 64 lsx``, d = 3 to 11          84       754.9         558,873.7         18.17
+=====================================================  =======  ============  ================  =====================
+
+The longest walk of the first run is the fully grown d = 17 window, 4,222 detectors of depth 18 in 1,265,657 cycles, where the chunked slow path of the full list took 175,792 cycles for the whole peel. The longest of the second run took 2,610,871 cycles for 1,602 detectors of depth 76. With the full list of 512 entries, no cluster of the peeler testbench entered the walk, and the cycles of the normal path and of the chunked path are those given above.
+
 Checks
 ^^^^^^
 

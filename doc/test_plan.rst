@@ -541,6 +541,14 @@ peeler_sl512, peeler_sl128     random windows at d = 3, 5 and 7, a tenth of them
                                claim and some toggle must have been forwarded to a read in flight. The
                                second test has a search list of 128 entries, so the larger clusters take
                                the slow path, which the testbench requires at least twice
+peeler_sl32                    the windows of peeler_sl512 with a search list of 32 entries, whose walk
+                               limit of 8 entries sends 167 clusters into the tree walk, the fully grown
+                               d = 17 window of 4,222 detectors among them. Results as for peeler_sl512,
+                               and the walk's assertions must hold. The testbench requires at least 20
+                               walks and prints their cycles per detector and level
+peeler_lsx_sl64                the windows of peeler_lsx_sl512 with a search list of 64 entries (walk limit
+                               40), which sends 84 clusters of up to 1,602 detectors into the tree walk.
+                               Results and walk checks as for peeler_sl32
 peeler_lsx_sl512               the peeler of the lsx build (D_MAX = 11): one-patch windows at d = 3 to 11,
                                then for XX and ZZ at every d two-patch windows of a random role with t_m at
                                every layer of the window, on the commit line, below it and not yet seen,
