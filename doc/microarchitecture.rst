@@ -696,9 +696,9 @@ Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction
 
 Entry. The walk limit first shows in the first run of a cluster, before any chunk of it is passed. From that cycle the first run claims nothing more, and it drains its pipeline. The walk starts once the run is idle, the pass of the previous cluster has ended with its write buffer empty and its correction FIFO is empty, so the walk has the vertex words, the front, the weights, ``rc_*`` and ``ce_*`` to itself. The words of the first run are 0 and every other cluster's words are union-find words or 0, so a word that is not a walk word counts as unclaimed, in the same way as the later runs of the chunked slow path use their run bit E. The previous cluster's pass may still run alongside the first run, exactly as it does for any cluster, and the walk only waits for its end. No new cluster starts while the walk runs, and start points are not evaluated then. A start point that was evaluated before, and that the first run did not reach because it stopped early, is marked claimed by the walk's claim of its address, exactly as by any claim. A start point evaluated after the walk finds a retired word of 0 and a cleared defect bit. ``peel_fallback`` is set for the job.
 
-Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's six cycles and four per grown edge. On the peeler testbench a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
+Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's six cycles and four per grown edge. On the peeler testbench (``dv/unit/peeler/run.sh 32``) a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
 
-Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). Clusters grown from defects are far shallower. The fully grown window at d = 17 walked 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
+Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). With a list of 32 entries, the fully grown window at d = 17 walked its 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
 
 Abort and reset
 ^^^^^^^^^^^^^^^

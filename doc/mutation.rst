@@ -139,3 +139,20 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 ======  ============================  =======  ==========================================================
 
 All three were killed. The rest of the table was not run again with them.
+
+The tree walk of the peeler's slow path added lines to mq_peeler and a file of its own, mq_peeler_walk. The text of m24 now stands twice in mq_peeler, and the row keeps the line of the chunked path's overflow, the one it named before. Rows m24 and m44 follow their text to new lines, and m45's line did not move. Two rows were drawn over the new file with ``TABLE=<copy> FIRST_ID=46 UNITS=rtl/mq_peeler_walk.v dv/mutants/draw.sh 1 1``, which named peeler_sl512 for both. That test never enters the walk, so both rows name peeler_sl32, whose short list sends most large clusters into it. The five peeler rows were run on their own with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh``, with the clean runs of their four tests (262 s, every test passed on the unchanged RTL):
+
+======  ==============================  =======  ==================  ==========================================================
+row     line                            class    test                result
+======  ==============================  =======  ==================  ==========================================================
+m24     rtl/mq_peeler.v:758             control  peeler_sl128        killed: a cluster over the list without peel_fallback
+m44     rtl/mq_peeler.v:825             data     peeler_sl512        killed: a_later_run_below_limit in a later run of the
+                                                                     chunked path
+m45     rtl/mq_peeler_front.v:155       data     peeler_lsx_sl512    killed: a far erased bit differs from the model's edge
+m46     rtl/mq_peeler_walk.v:392        control  peeler_sl32         killed by the testbench's cycle watchdog, because the pass
+                                                                     levels count up and the walk never reaches the root
+m47     rtl/mq_peeler_walk.v:221        data     peeler_sl32         killed: a_walk_odd_has_boundary, because the scan never
+                                                                     finds a child and the walk stays at the root
+======  ==============================  =======  ==================  ==========================================================
+
+The rest of the table was not run again with them.
