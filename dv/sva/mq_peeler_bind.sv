@@ -60,6 +60,7 @@ bind mq_peeler mq_peeler_checker #(
     .frontier_wait(claim_wanted && later_run_reg && !(frontier < FRONTIER_LIMIT)),
     .walk_trigger (walk_trigger),
     .walk_start   (walk_start),
+    .walk_done    (walk_done),
     .walk_running (walk_running_reg),
     .walk_level_start(walk_level_start),
     .walk_root_retire(walk_root_retire),

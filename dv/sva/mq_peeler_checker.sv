@@ -60,6 +60,7 @@ module mq_peeler_checker #(
     frontier_wait,
     walk_trigger,
     walk_start,
+    walk_done,
     walk_running,
     walk_level_start,
     walk_root_retire,
@@ -134,6 +135,7 @@ module mq_peeler_checker #(
   input logic frontier_wait;
   input logic walk_trigger;
   input logic walk_start;
+  input logic walk_done;
   input logic walk_running;
   input logic walk_level_start;
   input logic walk_root_retire;
@@ -330,6 +332,14 @@ module mq_peeler_checker #(
 
   a_walk_runs_alone :
   assert property (@(posedge clk) disable iff (!rst_n) walk_running |-> others_idle);
+
+  // When the walk ends, every detector it claimed has been retired once and
+  // every vertex word of the peel is zero again, because nothing else ran.
+  a_walk_done_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> (claimed_in_run & ~retired) == '0);
+
+  a_walk_done_words_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> word_set == '0);
 
   a_walk_odd_has_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) walk_root_retire && walk_odd |-> walk_bound_found);
