@@ -620,7 +620,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it), so a waiting claim never keeps a bank from the pass.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -747,7 +747,7 @@ The longest walk of the first run is the fully grown d = 17 window, 4,222 detect
 Checks
 ^^^^^^
 
-The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``. The tree walk counts as a search run of its own and its retires as those of a pass, so the same assertions cover it. For the slow path the checker also asserts that a later run of the chunked path never waits on the frontier limit (a_later_run_below_limit), that a cluster handed to the walk has been walked by ``peel_done`` (a_walk_takes_over), that no other requester of the vertex words, the list or ``ce_*`` is active while the walk runs (a_walk_runs_alone), that an odd walked cluster has a boundary detector, and that no level of the walk takes more than 64 cycles per detector claimed so far (a_walk_level_bounded).
+The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``. The tree walk counts as a search run of its own and its retires as those of a pass, so the same assertions cover it. For the slow path the checker also asserts that a later run of the chunked path never waits on the frontier limit (a_later_run_below_limit), that a cluster handed to the walk has been walked by ``peel_done`` (a_walk_takes_over), that no other requester of the vertex words, the list or ``ce_*`` is active while the walk runs (a_walk_runs_alone), that an odd walked cluster has a boundary detector, that every detector the walk claimed is retired and every peel word is 0 when the walk ends (a_walk_done_retired, a_walk_done_words_clear), and that no level of the walk takes more than 64 cycles per detector claimed so far (a_walk_level_bounded).
 
 =============================  =========  ==============================================================
 port                           direction  meaning
