@@ -203,7 +203,17 @@ module mq_frame #(
 
   // Flip read-modify-write
   wire [BUFFER_ADDR_W-1:0] flip_round_base = fl_round * ROUND_STRIDE;
-  wire [BUFFER_ADDR_W-1:0] flip_word = {{(BUFFER_ADDR_W - QUBIT_WORD_W) {1'b0}}, fl_qubit[MQ_QADDR_W-1:6]};
+  wire [BUFFER_ADDR_W-1:0] flip_word;
+
+  // one payload word per round below 65 data qubits
+  generate
+    if (QUBIT_WORD_W > 0) begin : g_flip_word
+      assign flip_word = {{(BUFFER_ADDR_W - QUBIT_WORD_W) {1'b0}}, fl_qubit[MQ_QADDR_W-1:6]};
+    end else begin : g_flip_word_one
+      assign flip_word = {BUFFER_ADDR_W{1'b0}};
+    end
+  endgenerate
+
   wire [BUFFER_ADDR_W-1:0] flip_addr = flip_round_base + flip_word;
 
   always @(posedge clk) begin
