@@ -442,7 +442,7 @@ Job timing_job(std::mt19937_64& random, int number, bool overflow) {
 // Space-boundary edges at weight 15 and every other edge at 0, so one defect in
 // the middle layer spreads a hop per step and takes in the whole closed window
 // before any of its detectors reaches the boundary.
-Job fully_grown_job(int number, int distance) {
+Job fully_grown_job(int number, int distance, int row = -1, int slot = 1) {
   Job job;
   job.number = number;
   mq::Window& window = job.window;
@@ -453,7 +453,7 @@ Job fully_grown_job(int number, int distance) {
   window.events.assign(job.detectors(), 0);
   window.erasures.assign(job.detectors(), 0);
   const mq::Geometry geometry(distance);
-  window.events[geometry.address(distance, distance / 2, 1)] = 1;
+  window.events[geometry.address(distance, row < 0 ? distance / 2 : row, slot)] = 1;
 
   std::memset(job.weights.w, 0, sizeof job.weights.w);
   for (auto& type : job.weights.w)
@@ -497,6 +497,41 @@ uint64_t walk_allowance(const Job& job, int list_depth) {
     allowance += kCyclesPerVisit * order.size() * static_cast<uint64_t>(deepest + 1);
   }
   return allowance;
+}
+
+// Longest breadth-first queue of the specification's search from one root,
+// the entries appended and not yet taken
+int search_frontier(const Job& job, int root) {
+  std::vector<int> order;
+  std::vector<int> parent;
+  search_order(job, root, order, parent);
+  int widest = 0;
+  for (size_t next = 0, appended = 1; next < order.size(); ++next) {
+    while (appended < order.size() && parent[appended] <= static_cast<int>(next)) ++appended;
+    widest = std::max(widest, static_cast<int>(appended - next - 1));
+  }
+  return widest;
+}
+
+// The fully grown d = 17 window whose defect in the middle layer gives the
+// widest search, taken over the rows and the two outer slots, so the model
+// and not this code decides where the frontier passes the walk limit.
+Job widest_grown_job(int number) {
+  constexpr int kDistance = 17;
+  const mq::Geometry geometry(kDistance);
+  Job widest;
+  int best = -1;
+  for (int row = 0; row < geometry.rows; ++row)
+    for (const int slot : {0, geometry.slots - 1}) {
+      Job job = fully_grown_job(number, kDistance, row, slot);
+      const int frontier = search_frontier(job, geometry.address(kDistance, row, slot));
+      if (frontier > best) {
+        best = frontier;
+        widest = job;
+      }
+    }
+  widest.weight_mode += ", search frontier " + std::to_string(best);
+  return widest;
 }
 
 // Edges between two detectors of the window, by canonical name
@@ -1507,6 +1542,29 @@ int main(int argc, char** argv) {
                     "pass %.2f cycles per cluster detector and %.1f per cluster\n",
                     driver.search_fit().n, driver.search_fit().slope(), driver.search_fit().intercept(),
                     driver.pass_fit().slope(), driver.pass_fit().intercept());
+    }
+
+    // With the full list, the fully grown d = 17 window with the widest
+    // search must enter the tree walk, which the normal list size reaches
+    // nowhere else in this testbench.
+    if (!bench.failed() && list_depth == 512) {
+      const Job job = widest_grown_job(number++);
+      const uint64_t walks_before = driver.walks();
+      // its own answer timing, so the windows after it see the same as before
+      std::mt19937_64 walk_timing(kSeed + 5);
+      std::vector<mq::Edge> observed;
+      bool fallback = false;
+      if (driver.run(walk_timing, job, observed, fallback) == Driver::kDone) {
+        check(bench, job, observed, fallback, list_depth);
+        fallbacks += fallback;
+        edges += static_cast<int>(observed.size());
+        if (!bench.failed() && driver.walks() == walks_before)
+          bench.fail(job.describe() + ": no tree walk with a " + std::to_string(list_depth) +
+                     "-word search list");
+        if (!bench.failed())
+          std::printf("widest d=17 window (%s): %llu cycles from peel_start to peel_done\n",
+                      job.weight_mode.c_str(), static_cast<unsigned long long>(driver.last_cycles()));
+      }
     }
   }
 
