@@ -454,7 +454,7 @@ The organization of the pipelined peeler (:doc:`microarchitecture`, revised unit
      - A fully grown window at d = 17 with its root in layer 19 next to a space boundary. The breadth-first frontier reaches about 620 entries, above the 496 that the slow path's circular list can hold, so the append waits forever and the peel hangs.
      - serious
      - The frontier of a search cannot be stored outside the list within the SRAM budget. A cluster whose frontier reaches 488 entries in its first run is now peeled by the tree walk, which keeps the tree in the vertex words (rows 74 to 78). A later run of the chunked path still waits at 504 entries, and the checker asserts that it never does.
-     - peeler_sl32 and peeler_lsx_sl64, whose short lists send 167 and 84 clusters into the walk, the fully grown d = 17 window among them. The failing case itself, with the full list, is left to a top-level test at d = 17.
+     - peeler_sl512, where the fully grown d = 17 window with the model's widest search (514 entries) enters the walk with the full list, and peeler_sl32 and peeler_lsx_sl64, whose short lists send 167 and 84 clusters into the walk. A top-level test of the case is not part of this change.
    * - 59
      - A cluster of 400 entries followed by two of 2. The second's search ends while the first is still in its pass, a third search starts and overwrites the parity and boundary registers that the second's pass needs, and a fourth cluster can append into the second's entries.
      - serious as reported, not a fault of the RTL

@@ -87,7 +87,7 @@ Weaknesses
    * - abort during the peel
      - top_abort_peel_sweep sends ABORT headers at offsets swept over both peels of window 0 at d = 7, under traffic and backpressure, and passes: the records stop as specified, the frame holds only the records sent, and the next experiment decodes bit-exactly. A job peels about ten clusters at d = 7, and the search of one cluster overlaps the pass of the one before, so the test does not tell an abort in a search from one in a pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
    * - cost of the peeler's tree walk
-     - A cluster whose search frontier reaches 488 entries is peeled by the tree walk, which re-walks the tree above every level. It takes about 17.8 cycles per detector and level on the peeler testbench, at most 128 (N + 1)(D + 1) cycles by the checker's bound, so a fully grown d = 17 window of 4,222 detectors and depth 18 takes 1.27 x 10^6 cycles, and the deepest cluster that can enter the walk at d = 17 up to 4.1 x 10^8 cycles at the measured rate. No watchdog covers the peel phase, and an abort waits for ``peel_done``, so the engine is held that long. The walk adds 1,698 cells to a peeler already over its budget. A later run of the chunked path that issued 16 or more entries later than the first run at the same append would still wait on the frontier limit and hang. No test built such a run, and the checker's a_later_run_below_limit would fire. The top-level test of a d = 17 window whose frontier passes the limit is not part of this change.
+     - A cluster whose search frontier reaches 488 entries is peeled by the tree walk, which re-walks the tree above every level. It takes about 17.8 cycles per detector and level on the peeler testbench, at most 128 (N + 1)(D + 1) cycles by the checker's bound, so a fully grown d = 17 window whose frontier passes the limit with the full list takes 5.5 x 10^5 cycles (3,046 detectors of depth 15), one of 4,222 detectors and depth 18 takes 1.27 x 10^6 cycles, and the deepest cluster that can enter the walk at d = 17 up to 4.1 x 10^8 cycles at the measured rate. No watchdog covers the peel phase, and an abort waits for ``peel_done``, so the engine is held that long. The walk adds 1,698 cells to a peeler already over its budget. A later run of the chunked path that issued 16 or more entries later than the first run at the same append would still wait on the frontier limit and hang. No test built such a run, and the checker's a_later_run_below_limit would fire. Only the peeler testbench runs a window whose frontier passes the limit of the full list, and a top-level test of that case is not part of this change.
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler

@@ -698,7 +698,7 @@ Entry. The walk limit first shows in the first run of a cluster, before any chun
 
 Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's six cycles and four per grown edge. On the peeler testbench (``dv/unit/peeler/run.sh 32``) a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
 
-Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). With a list of 32 entries, the fully grown window at d = 17 walked its 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
+Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). With the full list, a fully grown d = 17 window whose frontier passed the limit walked 3,046 detectors of depth 15 in 5.5 x 10^5 cycles, and with a list of 32 entries the fully grown window with its defect in the middle walked 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
 
 Abort and reset
 ^^^^^^^^^^^^^^^
@@ -742,7 +742,7 @@ run                                                    walks    detectors     cy
 ``dv/unit/peeler/run.sh 64 lsx``, d = 3 to 11          84       754.9         558,873.7         18.17
 =====================================================  =======  ============  ================  =====================
 
-The longest walk of the first run is the fully grown d = 17 window, 4,222 detectors of depth 18 in 1,265,657 cycles, where the chunked slow path of the full list took 175,792 cycles for the whole peel. The longest of the second run took 2,610,871 cycles for 1,602 detectors of depth 76. With the full list of 512 entries, no cluster of the peeler testbench entered the walk, and the cycles of the normal path and of the chunked path are those given above.
+The longest walk of the first run is the fully grown d = 17 window, 4,222 detectors of depth 18 in 1,265,657 cycles, where the chunked slow path of the full list took 175,792 cycles for the whole peel. The longest of the second run took 2,610,871 cycles for 1,602 detectors of depth 76. With the full list of 512 entries (``dv/unit/peeler/run.sh 512``), one window enters the walk. It is the fully grown d = 17 window whose defect in the middle layer, next to a space boundary, gives the model's search its widest frontier (514 entries), and its cluster of 3,046 detectors and depth 15 took 545,821 cycles in the walk (11.2 per detector and level) and 568,973 cycles for the whole peel. No other cluster of that testbench entered the walk, and the cycles of the normal path and of the chunked path are those given above.
 
 Checks
 ^^^^^^

@@ -527,7 +527,7 @@ growth_recheck_hold            the same block and two dense random windows with 
                                entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl128     random windows at d = 3, 5 and 7, a tenth of them after a touched-list
                                overflow, the fully grown window of d = 7 and, with the full list, a d = 17
-                               window whose middle defect grows into one cluster of 4,222 detectors. Directed windows at d = 5 and 17: a lone defect that reaches a space
+                               window whose middle defect grows into one cluster of 4,222 detectors, and the fully grown d = 17 window whose defect in the middle layer gives the model's widest search, which must enter the tree walk with the full list. Directed windows at d = 5 and 17: a lone defect that reaches a space
                                boundary through two or more detectors, one that reaches the open top, a
                                two-defect cluster with another cluster's defect between its two, the
                                search list r, a, b, c with parents -, r, r, a and defects r and c (taken
