@@ -520,7 +520,7 @@ Settling marks and the end of the pass
 
 Marks settle in the drain. The drain begins only when the grow stream is empty, so every mark visit issued in the drain comes after the last grow visit of the pass, and it reads the final radii of its neighbours through the far-end adjustment and the write merge, exactly as a settle visit does. Such a mark carries a settle bit to its lane, and the lane then does the settle visit's work in the same visit: it checks the detector against its edges, writes the active flag set or, when every edge is grown already, clear, and offers the detector's shares. A mark that finds its detector complete counts as a retirement, because its entry is on the frontier and the next status part must drop it. The settle runs of the drain cover only the joins whose marks were issued before the drain. The frontier counts those marks, and a run walks the list from the last settled entry up to that count, so a settle run no longer waits until the issue has taken every listed mark. The drain ends only once the last of these runs has been issued.
 
-Two marks in a row are held apart. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed, and the far-end adjustment only covers a grow visit. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. In the drain the issue therefore takes no join in the cycle after a mark. One of two such neighbours always sees the other, and the smaller share it offers is the one that counts. A settle visit behind a mark is no hazard for the same reason, because the mark saw the settle visit's detector set.
+Marks issued back to back. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. The issue already covers the same gap for a grow visit, whose step it adds to the matching far end of the next visit. A settling mark now takes that path as well, with a bit that tells the lane to set the far end's flag and add no step. A settle visit right behind a mark needs nothing, because the mark saw the settle visit's detector set and offers the smaller share itself.
 
 The pass ends in the drain. When the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. The tracker's verdict is combinational and the union-find unit is idle by then. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
 
