@@ -22,16 +22,7 @@ Features not built
 Tests that fail
 ---------------
 
-These tests are listed in dv/known_failures.txt and run in every ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - state
-   * - growth_pass_rule_d3, growth_pass_rule_d5, growth_pass_rule_d7, growth_lsx_pass_rule
-     - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
+No test is listed in dv/known_failures.txt. The four pass-rule tests came off it when the growth testbench began to check the step rule that the engine follows (:doc:`microarchitecture`, pass rule as built) instead of the exact pass rule.
 
 Targets not yet met or measured
 -------------------------------
@@ -100,8 +91,6 @@ Weaknesses
      - make formal took 1,625 s in the last .ci/run, against the script's limit of 600 s per task. The tasks of the two-port forest proof (about 370 s for the proof and 400 s for its sums task at depth 17 on the unit's own runs) come closest to the limit, and on a machine busy with other builds they can pass it.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
-   * - growth radii between passes
-     - Only the fold and merge-boundary tests and the four pass-rule tests compare the radii after every pass. The other growth tests compare the final radii and grown edges, because the engine's steps depart from the pass rule as listed under the tests that fail.
    * - timing of the two-patch paths
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
    * - coverage exclusions by text

@@ -486,6 +486,8 @@ Unit testbenches
 
 The union-find unit, the growth engine and the peeler have testbenches of their own, in ``dv/unit``. The RAM wrappers, the FIFO and the bound checkers have small testbenches too (ram, fifo, sva_checkers), and the reference model and the sampler have self-tests (model_* in ``dv/tests.list``), which :doc:`verification` describes. Each compares against a software union-find or the reference model's window decoder, with the unit's bound checkers on.
 
+Every job of every growth test also has each of its passes checked against the step rule of :doc:`microarchitecture` (pass rule as built). The radii after a pass must be those before it plus one step on exactly the detectors that the rule grows, and the step must lie between 1 and the rule's smallest share. The fold and merge-boundary tests compare the radii after every pass with the exact rule as well.
+
 =============================  ===============================================================================
 test                           stimulus and check
 =============================  ===============================================================================
@@ -496,9 +498,9 @@ uf_d17, uf_d11                 random colliding unions on both ports (same free 
                                sums, init sweeps
 growth_random_d3, _d5, _d7     random windows with erasures, uniform and random weights, open and closed
                                tops; every radius and the grown-edge set against the model's unit steps
-growth_pass_rule_d3, _d5, _d7  the random windows of growth_random_d3, _d5 and _d7 with every radius after
-                               every pass compared with the testbench's copy of the pass rule; known to fail
-                               (:doc:`known_issues`). growth_lsx_pass_rule does the same on the one-patch
+growth_pass_rule_d3, _d5, _d7  the random windows of growth_random_d3, _d5 and _d7, with the count of
+                               passes against those of the exact pass rule and of steps equal to the
+                               rule's smallest share. growth_lsx_pass_rule does the same on the one-patch
                                jobs of growth_lsx_one_patch
 growth_example                 the growth example of :doc:`decoder` in the lattice
 growth_dense                   full-height windows with high event rates, which overflow the lists and take
@@ -523,7 +525,7 @@ growth_retire                  a lone defect inside a closed d = 7 window, unifo
                                types: it grows all ten edges in one pass and retires while its neighbours
                                join with a delta of 0, so the next status part must run; radii and grown
                                edges against the model
-growth_recheck_hold            the same block and two dense random windows with a recheck queue of two
+growth_recheck_hold            the same block and four dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
 peeler_sl512, peeler_sl128     random windows at d = 3, 5 and 7, a tenth of them after a touched-list
                                overflow, the fully grown window of d = 7 and, with the full list, a d = 17

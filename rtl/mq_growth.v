@@ -113,9 +113,8 @@ module mq_growth (
   localparam LIST_W = 2 * MQ_VADDR_W;
   localparam TOUCH_INDEX_W = 10;
 
-  // engine states, shared with mq_growth_frontier
+  // engine states of mq_growth_sequence, also used by mq_growth_frontier
   localparam STATE_W = 5;
-  localparam [STATE_W-1:0] S_IDLE = 5'd0;
   localparam [STATE_W-1:0] S_INIT = 5'd1;
   localparam [STATE_W-1:0] S_LOAD = 5'd2;
   localparam [STATE_W-1:0] S_STATUS = 5'd3;
@@ -123,11 +122,9 @@ module mq_growth (
   localparam [STATE_W-1:0] S_DRAIN = 5'd5;
   localparam [STATE_W-1:0] S_REWAKE = 5'd6;
   localparam [STATE_W-1:0] S_SETTLE = 5'd7;
-  localparam [STATE_W-1:0] S_VERDICT = 5'd8;
   localparam [STATE_W-1:0] S_FLUSH = 5'd9;
   localparam [STATE_W-1:0] S_SCAN_GROW = 5'd10;
   localparam [STATE_W-1:0] S_SCAN_REPORT = 5'd11;
-  localparam [STATE_W-1:0] S_SCAN_DRAIN = 5'd12;
   localparam [STATE_W-1:0] S_SCAN_SETTLE = 5'd13;
   localparam [STATE_W-1:0] S_CLEAR = 5'd14;
 
@@ -148,18 +145,18 @@ module mq_growth (
   input wire job_final;
 
   input wire init_start;
-  output reg init_done;
+  output wire init_done;
   input wire load_start;
-  output reg load_done;
+  output wire load_done;
   input wire grow_start;
   input wire grow_abandon;
-  output reg grow_done;
-  output reg grow_error;
+  output wire grow_done;
+  output wire grow_error;
   input wire peel_start;
   input wire peel_done;
   input wire clear_start;
-  output reg clear_done;
-  output reg fallback;
+  output wire clear_done;
+  output wire fallback;
 
   output wire hrd_valid;
   output wire hrd_type;
@@ -240,28 +237,19 @@ module mq_growth (
   // and O has 2d + 2 rows of (d - 1) / 2 slots.
   wire measured = (LSX != 0) && job_measured;
   wire other = (LSX != 0) && cfg_two_patches && !job_measured;
-  wire [MQ_SLOT_W-1:0] last_slot = measured ? cfg_distance[MQ_SLOT_W-1:0] - 1'b1 :
-      cfg_distance[MQ_SLOT_W:1] - 1'b1;
-  wire [MQ_ROW_W-1:0] last_row = other ? {cfg_distance[MQ_ROW_W-2:0], 1'b1} :
-      cfg_distance[MQ_ROW_W-1:0];
+  wire [MQ_SLOT_W-1:0] last_slot = measured ? cfg_distance[MQ_SLOT_W-1:0] - 1'b1 : cfg_distance[MQ_SLOT_W:1] - 1'b1;
+  wire [MQ_ROW_W-1:0] last_row = other ? {cfg_distance[MQ_ROW_W-2:0], 1'b1} : cfg_distance[MQ_ROW_W-1:0];
   wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   // Engine state
-  reg [STATE_W-1:0] state_reg;
-  reg [STATE_W-1:0] state_next;
-  reg [STATE_W-1:0] flush_target_reg;
-  reg peel_active_reg;
-  reg peeled_reg;
-  reg scan_mode_reg;
-  reg wake_seen_reg;
-  reg abandon_reg;
-  reg drain_seen_reg;
-  reg stop_seen_reg;
-  reg retire_seen_reg;
-  reg [MQ_RADIUS_W-1:0] step_reg;
-  reg entering;
-  reg pass_begin;
-  reg pass_finish;
+  wire [STATE_W-1:0] state;
+  wire [STATE_W-1:0] state_next;
+  wire pass_begin;
+  wire pass_finish;
+  wire scan_mode;
+  wire peel_active;
+  wire peeled;
+  wire [MQ_RADIUS_W-1:0] step;
 
   // Sub-unit wiring
   wire stream_valid;
@@ -269,6 +257,7 @@ module mq_growth (
   wire [MQ_VADDR_W-1:0] stream_addr;
   wire [MQ_VADDR_W-1:0] stream_root;
   wire stream_idle;
+  wire settle_caught_up;
   wire overflow;
   wire frontier_room;
   wire touched_full;
@@ -318,7 +307,7 @@ module mq_growth (
   wire issue_busy;
   wire issue_idle;
   wire issue_retire;
-  wire marks_issued;
+  wire mark_taken;
   wire join_touch_valid;
   wire [MQ_VADDR_W-1:0] join_touch_addr;
 
@@ -343,7 +332,7 @@ module mq_growth (
   wire join_take = jn_valid && jn_ready;
 
   // Status and rewake finds take the probed entries, scan finds the raw stream
-  wire find_from_stream = (state_reg == S_SCAN_GROW);
+  wire find_from_stream = (state == S_SCAN_GROW);
   wire probe_valid;
   wire [MQ_VADDR_W-1:0] probe_addr;
   wire [MQ_VADDR_W-1:0] probe_root;
@@ -361,13 +350,13 @@ module mq_growth (
       .last_slot(last_slot),
       .last_row(last_row),
       .top_layer(top_layer),
-      .state(state_reg),
+      .state(state),
       .state_next(state_next),
       .pass_finish(pass_finish),
-      .marks_issued(marks_issued),
+      .mark_taken(mark_taken),
       .load_start(load_start),
-      .peel_active(peel_active_reg),
-      .scan_mode(scan_mode_reg),
+      .peel_active(peel_active),
+      .scan_mode(scan_mode),
       .load_defect(load_defect),
       .load_touch(load_touch),
       .pending_addr(pending_addr),
@@ -396,10 +385,11 @@ module mq_growth (
       .m_addr(stream_addr),
       .m_root(stream_root),
       .stream_idle(stream_idle),
+      .settle_caught_up(settle_caught_up),
       .overflow(overflow),
       .frontier_room(frontier_room),
       .touched_full(touched_full),
-      .short_clear(peeled_reg),
+      .short_clear(peeled),
       .dl_valid(dl_valid),
       .dl_index(dl_index),
       .dl_rvalid(dl_rvalid),
@@ -415,7 +405,7 @@ module mq_growth (
   ) status (
       .clk(clk),
       .rst_n(rst_n),
-      .find_enable((state_reg == S_STATUS) || (state_reg == S_REWAKE) || (state_reg == S_SCAN_GROW)),
+      .find_enable((state == S_STATUS) || (state == S_REWAKE) || (state == S_SCAN_GROW)),
       .stream_valid(find_from_stream ? stream_valid : probe_valid),
       .stream_addr(find_from_stream ? stream_addr : probe_addr),
       .stream_root(find_from_stream ? stream_root : probe_root),
@@ -455,14 +445,14 @@ module mq_growth (
       .job_bottom_open(job_bottom_open),
       .job_first(job_first),
       .job_final(job_final),
-      .step(step_reg),
-      .part_grow(state_reg == S_GROW),
-      .part_settle((state_reg == S_SETTLE) || (state_reg == S_SCAN_SETTLE) || ((state_reg == S_DRAIN) && !scan_mode_reg)),
-      .part_report(state_reg == S_SCAN_REPORT),
-      .part_clear(state_reg == S_CLEAR),
-      .part_scan_grow(state_reg == S_SCAN_GROW),
-      .part_flush(state_reg == S_FLUSH),
-      .part_probe((state_reg == S_STATUS) || (state_reg == S_REWAKE)),
+      .step(step),
+      .part_grow(state == S_GROW),
+      .part_settle((state == S_SETTLE) || (state == S_SCAN_SETTLE) || ((state == S_DRAIN) && !scan_mode)),
+      .part_report(state == S_SCAN_REPORT),
+      .part_clear(state == S_CLEAR),
+      .part_scan_grow(state == S_SCAN_GROW),
+      .part_flush(state == S_FLUSH),
+      .part_probe((state == S_STATUS) || (state == S_REWAKE)),
       .stream_valid(stream_valid),
       .stream_addr(stream_addr),
       .stream_root(stream_root),
@@ -524,7 +514,7 @@ module mq_growth (
       .un_boundary(un_boundary),
       .busy(issue_busy),
       .idle(issue_idle),
-      .marks_issued(marks_issued),
+      .mark_taken(mark_taken),
       .probes_idle(probes_idle),
       .retire(issue_retire)
   );
@@ -543,10 +533,10 @@ module mq_growth (
       .top_layer(top_layer),
       .job_type(job_type),
       .init_start(init_start),
-      .init_active(state_reg == S_INIT),
+      .init_active(state == S_INIT),
       .init_last(init_last),
       .load_start(load_start),
-      .load_active(state_reg == S_LOAD),
+      .load_active(state == S_LOAD),
       .load_finished(load_finished),
       .load_defect(load_defect),
       .load_touch(load_touch),
@@ -583,8 +573,8 @@ module mq_growth (
       .job_layers(job_layers),
       .job_top_open(job_top_open),
       .job_bottom_open(job_bottom_open),
-      .peel_active(peel_active_reg),
-      .fill_select((state_reg == S_INIT) || (state_reg == S_LOAD)),
+      .peel_active(peel_active),
+      .fill_select((state == S_INIT) || (state == S_LOAD)),
       .fill_valid(fill_valid),
       .fill_layer_quotient(fill_layer_quotient),
       .fill_layer_remainder(fill_layer_remainder),
@@ -592,7 +582,7 @@ module mq_growth (
       .fill_row_remainder(fill_row_remainder),
       .fill_mask(fill_mask),
       .fill_data(fill_data),
-      .clear_select(state_reg == S_CLEAR),
+      .clear_select(state == S_CLEAR),
       .clear_valid(clear_valid),
       .clear_layer_quotient(clear_layer_quotient),
       .clear_layer_remainder(clear_layer_remainder),
@@ -676,178 +666,61 @@ module mq_growth (
     mem_wr_data
   };
 
-  // Phase and part sequencing
+  // Parts of a pass
   wire drained = issue_idle && stream_idle && finds_idle && uf_idle && !jn_valid && !cd_valid;
-
-  // The pass ends with its settle part, and the verdict is taken in that cycle
-  // when the union-find unit is idle by then.
-  wire settle_finished = ((state_reg == S_SETTLE) || (state_reg == S_SCAN_SETTLE)) && stream_idle && issue_idle;
-  wire verdict_take = tracker_verdict_valid && (settle_finished || (state_reg == S_VERDICT));
-  reg [STATE_W-1:0] verdict_target;
-
-  // A status part only drops detectors whose flag a lane cleared and moves
-  // clusters that stopped growing, and every stop lowers the growing count.
-  // After a pass with neither, the next pass starts with its grow part.
-  wire stop_now = cd_valid && cd_delta[1];
-  wire status_needed = stop_seen_reg || retire_seen_reg || stop_now || issue_retire;
-
-  always @(*) begin
-    pass_finish = settle_finished;
-    verdict_target = S_VERDICT;
-    if (verdict_take) begin
-      if (tracker_verdict_stop || abandon_reg) verdict_target = S_IDLE;
-      else if (scan_mode_reg) verdict_target = S_SCAN_GROW;
-      else verdict_target = status_needed ? S_STATUS : S_GROW;
-    end
-  end
-
-  // Go to the flush only in a cycle where no status find waits for sf_ready.
-  // The flush drops the stream, and a find must stay up until it is taken.
   wire find_waiting = |(sf_valid & ~sf_ready);
 
-  always @(*) begin
-    state_next = state_reg;
-    case (state_reg)
-      S_IDLE: begin
-        if (init_start) state_next = S_INIT;
-        else if (load_start) state_next = S_LOAD;
-        else if (grow_start) state_next = scan_mode_reg ? S_SCAN_GROW : S_GROW;
-        else if (clear_start) state_next = S_CLEAR;
-      end
-      S_INIT: if (init_last) state_next = S_IDLE;
-      S_LOAD: if (load_finished) state_next = S_IDLE;
-      S_STATUS: begin
-        if (overflow) begin
-          if (!find_waiting) state_next = S_FLUSH;
-        end else if (stream_idle && probes_idle && finds_idle) begin
-          state_next = S_GROW;
-        end
-      end
-      S_GROW: if (stream_idle) state_next = S_DRAIN;
-      S_DRAIN:
-      if (drained && drain_seen_reg)
-        state_next = (overflow || scan_mode_reg) ? S_SCAN_SETTLE : (wake_seen_reg ? S_REWAKE : S_SETTLE);
-      S_REWAKE: begin
-        if (overflow) begin
-          if (!find_waiting) state_next = S_FLUSH;
-        end else if (stream_idle && probes_idle && finds_idle) begin
-          state_next = S_SETTLE;
-        end
-      end
-      S_SETTLE: if (stream_idle && issue_idle) state_next = verdict_target;
-      S_FLUSH: if (stream_idle && finds_idle && issue_idle) state_next = flush_target_reg;
-      S_SCAN_GROW: if (stream_idle && finds_idle && issue_idle) state_next = S_SCAN_REPORT;
-      S_SCAN_REPORT: if (stream_idle && issue_idle) state_next = S_SCAN_DRAIN;
-      S_SCAN_DRAIN: if (drained && drain_seen_reg) state_next = S_SCAN_SETTLE;
-      S_SCAN_SETTLE: if (stream_idle && issue_idle) state_next = verdict_target;
-      S_VERDICT: state_next = verdict_target;
-      S_CLEAR: if (stream_idle && !issue_busy && rc_idle) state_next = S_IDLE;
-      default: state_next = S_IDLE;
-    endcase
-  end
-
-  // A pass starts with its first status or scan grow part, or with its grow
-  // part after the status part was skipped. The first pass of a job has only
-  // singleton defects on the frontier, which all grow, so it starts with the
-  // grow part.
-  always @(*) begin
-    entering = (state_next != state_reg);
-    pass_begin = entering && ((state_next == S_STATUS) || (state_next == S_SCAN_GROW) ||
-                              ((state_next == S_GROW) && (state_reg != S_STATUS)));
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= S_IDLE;
-      peel_active_reg <= 1'b0;
-      peeled_reg <= 1'b0;
-      scan_mode_reg <= 1'b0;
-      wake_seen_reg <= 1'b0;
-      abandon_reg <= 1'b0;
-      step_reg <= {MQ_RADIUS_W{1'b0}};
-      flush_target_reg <= S_SCAN_GROW;
-      drain_seen_reg <= 1'b0;
-      stop_seen_reg <= 1'b0;
-      retire_seen_reg <= 1'b0;
-      init_done <= 1'b0;
-      load_done <= 1'b0;
-      grow_done <= 1'b0;
-      grow_error <= 1'b0;
-      clear_done <= 1'b0;
-      fallback <= 1'b0;
-    end else begin
-      state_reg <= state_next;
-      init_done <= (state_reg == S_INIT) && init_last;
-      load_done <= load_finished;
-      clear_done <= (state_reg == S_CLEAR) && (state_next == S_IDLE);
-      grow_done <= 1'b0;
-      grow_error <= 1'b0;
-      fallback <= 1'b0;
-      drain_seen_reg <= drained;
-
-      // events of the pass in flight
-      if (pass_begin) begin
-        stop_seen_reg   <= 1'b0;
-        retire_seen_reg <= 1'b0;
-      end else begin
-        if (stop_now) stop_seen_reg <= 1'b1;
-        if (issue_retire) retire_seen_reg <= 1'b1;
-      end
-
-      if (peel_start) peel_active_reg <= 1'b1;
-      if (peel_done) peel_active_reg <= 1'b0;
-
-      // the peeler retires every cluster, so the clear only has the defect list left
-      if (peel_done) peeled_reg <= (PEEL_RETIRES != 0);
-      if (load_start) peeled_reg <= 1'b0;
-      if (grow_abandon) abandon_reg <= 1'b1;
-      if (cd_valid && cd_wake) wake_seen_reg <= 1'b1;
-
-      // a job starts clean
-      if (load_start) begin
-        scan_mode_reg <= 1'b0;
-        abandon_reg <= grow_abandon;
-        step_reg <= {MQ_RADIUS_W{1'b0}};
-      end
-
-      // a loaded defect that misses the frontier sends the job to scan mode
-      if ((state_reg == S_LOAD) && load_defect && !scan_mode_reg && !frontier_room) begin
-        scan_mode_reg <= 1'b1;
-        fallback <= 1'b1;
-      end
-
-      if (touched_full) fallback <= 1'b1;
-
-      if (entering) begin
-        case (state_next)
-          S_STATUS, S_GROW: begin
-            wake_seen_reg  <= 1'b0;
-            drain_seen_reg <= 1'b0;
-          end
-          S_DRAIN, S_SCAN_DRAIN: drain_seen_reg <= 1'b0;
-          S_SCAN_GROW: wake_seen_reg <= 1'b0;
-          S_FLUSH: begin
-            flush_target_reg <= (state_reg == S_STATUS) ? S_SCAN_GROW : S_SCAN_SETTLE;
-            scan_mode_reg <= 1'b1;
-            fallback <= !scan_mode_reg;
-          end
-          S_SCAN_SETTLE: begin
-            if (!scan_mode_reg) fallback <= 1'b1;
-            scan_mode_reg <= 1'b1;
-          end
-          default: ;
-        endcase
-      end
-
-      if (verdict_take) begin
-        step_reg <= tracker_next_step;
-        if (tracker_verdict_stop || abandon_reg) begin
-          grow_done   <= 1'b1;
-          grow_error  <= tracker_verdict_error;
-          abandon_reg <= 1'b0;
-        end
-      end
-    end
-  end
+  mq_growth_sequence #(
+      .D_MAX(D_MAX),
+      .LSX(LSX),
+      .PEEL_RETIRES(PEEL_RETIRES)
+  ) sequencer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(init_start),
+      .init_done(init_done),
+      .load_start(load_start),
+      .load_done(load_done),
+      .grow_start(grow_start),
+      .grow_abandon(grow_abandon),
+      .grow_done(grow_done),
+      .grow_error(grow_error),
+      .peel_start(peel_start),
+      .peel_done(peel_done),
+      .clear_start(clear_start),
+      .clear_done(clear_done),
+      .fallback(fallback),
+      .init_last(init_last),
+      .load_finished(load_finished),
+      .load_defect(load_defect),
+      .frontier_room(frontier_room),
+      .touched_full(touched_full),
+      .overflow(overflow),
+      .drained(drained),
+      .stream_idle(stream_idle),
+      .settle_caught_up(settle_caught_up),
+      .probes_idle(probes_idle),
+      .finds_idle(finds_idle),
+      .find_waiting(find_waiting),
+      .issue_idle(issue_idle),
+      .issue_busy(issue_busy),
+      .issue_retire(issue_retire),
+      .cd_valid(cd_valid),
+      .cd_stop(cd_delta[1]),
+      .cd_wake(cd_wake),
+      .rc_idle(rc_idle),
+      .verdict_valid(tracker_verdict_valid),
+      .verdict_stop(tracker_verdict_stop),
+      .verdict_error(tracker_verdict_error),
+      .next_step(tracker_next_step),
+      .state(state),
+      .state_next(state_next),
+      .pass_begin(pass_begin),
+      .pass_finish(pass_finish),
+      .scan_mode(scan_mode),
+      .peel_active(peel_active),
+      .peeled(peeled),
+      .step(step)
+  );
 
 endmodule

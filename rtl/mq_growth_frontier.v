@@ -14,7 +14,7 @@ module mq_growth_frontier (
     state,
     state_next,
     pass_finish,
-    marks_issued,
+    mark_taken,
     load_start,
     peel_active,
     scan_mode,
@@ -46,6 +46,7 @@ module mq_growth_frontier (
     m_addr,
     m_root,
     stream_idle,
+    settle_caught_up,
     overflow,
     frontier_room,
     touched_full,
@@ -71,7 +72,7 @@ module mq_growth_frontier (
 
   localparam [LIST_INDEX_W:0] LIST_END = LIST_DEPTH;
 
-  // engine states, shared with mq_growth
+  // engine states of mq_growth_sequence
   localparam STATE_W = 5;
   localparam [STATE_W-1:0] S_LOAD = 5'd2;
   localparam [STATE_W-1:0] S_STATUS = 5'd3;
@@ -101,7 +102,7 @@ module mq_growth_frontier (
   input wire [STATE_W-1:0] state;
   input wire [STATE_W-1:0] state_next;
   input wire pass_finish;
-  input wire marks_issued;
+  input wire mark_taken;
   input wire load_start;
   input wire peel_active;
   input wire scan_mode;
@@ -138,6 +139,7 @@ module mq_growth_frontier (
   output wire [MQ_VADDR_W-1:0] m_addr;
   output wire [MQ_VADDR_W-1:0] m_root;
   output wire stream_idle;
+  output wire settle_caught_up;
 
   output wire overflow;
   output wire frontier_room;
@@ -160,6 +162,7 @@ module mq_growth_frontier (
   reg [LIST_INDEX_W:0] dormant_write_reg;
   reg [LIST_INDEX_W:0] keep_write_reg;
   reg [LIST_INDEX_W:0] settle_next_reg;
+  reg [LIST_INDEX_W:0] settle_stop_reg;
   reg touched_clear_reg;
 
   wire list_rd_valid;
@@ -352,12 +355,14 @@ module mq_growth_frontier (
   endtask
 
   // While the union-find unit drains, the settle part already runs on the
-  // joins listed so far. We start a run only when the issue has taken the mark
-  // visits of all of them. The stream needs three cycles to its first entry,
-  // so a settle visit always reads the memory after the mark visit of the same
-  // detector has written its flag.
-  wire settle_follow = (state == S_DRAIN) && (state_next == S_DRAIN) && !scan_mode && stream_idle && marks_issued &&
-                       (settle_next_reg != frontier_tail_reg);
+  // joins whose marks were taken in the grow part. Marks taken in the drain
+  // settle their own detectors. The stream needs three cycles to its first
+  // entry, so a settle visit always reads the memory after the mark visit of
+  // the same detector has written its flag.
+  wire settle_follow = (state == S_DRAIN) && (state_next == S_DRAIN) && !scan_mode && stream_idle &&
+                       (settle_next_reg != settle_stop_reg);
+
+  assign settle_caught_up = (settle_next_reg == settle_stop_reg);
 
   always @(*) begin
     stream_start = 1'b0;
@@ -414,9 +419,15 @@ module mq_growth_frontier (
       dormant_write_reg <= LIST_END;
       keep_write_reg <= LIST_END;
       settle_next_reg <= {(LIST_INDEX_W + 1) {1'b0}};
+      settle_stop_reg <= {(LIST_INDEX_W + 1) {1'b0}};
       touched_clear_reg <= 1'b0;
     end else begin
-      if (settle_follow) settle_next_reg <= frontier_tail_reg;
+      if (settle_follow) settle_next_reg <= settle_stop_reg;
+      // a join listed after an overflow has no entry, and its mark is not counted
+      if ((state == S_GROW) && mark_taken && !overflow_reg) settle_stop_reg <= settle_stop_reg + 1'b1;
+
+      // every join marked in the drain has settled itself
+      if ((state == S_DRAIN) && entering) settle_next_reg <= frontier_tail_reg;
 
       touched_clear_reg <= 1'b0;
 
@@ -475,10 +486,12 @@ module mq_growth_frontier (
               frontier_end_reg  <= grow_write_reg;
               frontier_tail_reg <= grow_write_reg;
               settle_next_reg   <= grow_write_reg;
+              settle_stop_reg   <= grow_write_reg;
               dormant_low_reg   <= dormant_write_reg;
             end else begin
               frontier_end_reg <= frontier_tail_reg;
               settle_next_reg  <= frontier_tail_reg;
+              settle_stop_reg  <= frontier_tail_reg;
             end
           end
           S_REWAKE: keep_write_reg <= LIST_END;

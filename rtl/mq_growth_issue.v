@@ -87,7 +87,7 @@ module mq_growth_issue (
     un_boundary,
     busy,
     idle,
-    marks_issued,
+    mark_taken,
     probes_idle,
     retire
 );
@@ -209,7 +209,7 @@ module mq_growth_issue (
 
   output wire busy;
   output wire idle;
-  output wire marks_issued;
+  output wire mark_taken;
   output wire probes_idle;
   output wire retire;
 
@@ -235,6 +235,7 @@ module mq_growth_issue (
   wire probe_credit;
 
   reg p1_valid_reg;
+  reg p1_settle_reg;
   reg [KIND_W-1:0] p1_kind_reg;
   reg [MQ_VADDR_W-1:0] p1_addr_reg;
   reg [MQ_VADDR_W-1:0] p1_root_reg;
@@ -247,6 +248,7 @@ module mq_growth_issue (
   reg [MQ_SLOT_W-1:0] p1_slot_reg;
 
   reg p2_valid_reg;
+  reg p2_settle_reg;
   reg [KIND_W-1:0] p2_kind_reg;
   reg [MQ_VADDR_W-1:0] p2_addr_reg;
   reg [MQ_VADDR_W-1:0] p2_root_reg;
@@ -395,6 +397,7 @@ module mq_growth_issue (
 
   always @(posedge clk) begin
     begin
+      p1_settle_reg <= part_settle && (source_kind == KIND_MARK);
       p1_lane_reg <= lane_target;
       p1_kind_reg <= source_kind;
       p1_addr_reg <= source_addr;
@@ -464,6 +467,7 @@ module mq_growth_issue (
 
   always @(posedge clk) begin
     begin
+      p2_settle_reg <= p1_settle_reg;
       p2_lane_reg <= p1_lane_reg;
       p2_kind_reg <= p1_kind_reg;
       p2_addr_reg <= p1_addr_reg;
@@ -483,8 +487,12 @@ module mq_growth_issue (
   end
 
   // The visit issued one cycle earlier writes its radius after this visit has
-  // read the memory, so a grown far end there is added in by the lane.
+  // read the memory, so a grown far end there is added in by the lane. A mark
+  // that settles in the drain is passed on in the same way, with its flag set
+  // and no step, because two neighbours marked back to back would otherwise
+  // each see the other free and offer the whole weight as a share.
   reg previous_grow_reg;
+  reg previous_mark_reg;
   reg [MQ_VADDR_W-1:0] previous_addr_reg;
   reg [MQ_DIRS-1:0] adjust_next;
 
@@ -501,17 +509,19 @@ module mq_growth_issue (
 
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
-      adjust_next[direction] = previous_grow_reg && p2_exists_reg[direction] && !p2_boundary_reg[direction] &&
-                               (previous_offset == far_offset(measured, p2_row_reg[0],
-                                                              direction[MQ_DIR_W-1:0]));
+      adjust_next[direction] = (previous_grow_reg || previous_mark_reg) && p2_exists_reg[direction] &&
+                               !p2_boundary_reg[direction] &&
+                               (previous_offset == far_offset(measured, p2_row_reg[0], direction[MQ_DIR_W-1:0]));
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       previous_grow_reg <= 1'b0;
+      previous_mark_reg <= 1'b0;
     end else begin
       previous_grow_reg <= lane_issue && (p2_kind_reg == KIND_GROW);
+      previous_mark_reg <= lane_issue && (p2_kind_reg == KIND_MARK) && p2_settle_reg;
     end
   end
 
@@ -544,6 +554,8 @@ module mq_growth_issue (
   // Delay to the lane, matching the three-cycle memory read
   localparam VISIT_W = 1 + KIND_W + MQ_VADDR_W + 1 + MQ_LAYER_W + 2 + MQ_ROW_W + 2 + MQ_SLOT_W + 4 * MQ_DIRS;
   reg [2:0] visit_valid_reg;
+  reg [2:0] visit_settle_reg;
+  reg [2:0] visit_flag_only_reg;
   reg [VISIT_W-1:0] visit_reg[0:2];
   reg [MQ_DIRS*MQ_WEIGHT_W-1:0] weights_reg;
   reg [MQ_VADDR_W-1:0] visit_root_reg[0:2];
@@ -572,6 +584,8 @@ module mq_growth_issue (
   end
 
   always @(posedge clk) begin
+    visit_settle_reg <= {visit_settle_reg[1:0], p2_settle_reg};
+    visit_flag_only_reg <= {visit_flag_only_reg[1:0], previous_mark_reg};
     visit_reg[0] <= visit_next;
     visit_reg[1] <= visit_reg[0];
     visit_reg[2] <= visit_reg[1];
@@ -618,6 +632,7 @@ module mq_growth_issue (
           .idle(lane_idle[lane_index]),
           .in_valid(visit_valid_reg[2] && (visit_lane == lane_index) && (visit_kind != KIND_PROBE)),
           .in_kind(visit_kind),
+          .in_settle(visit_settle_reg[2]),
           .in_addr(visit_addr),
           .in_row_odd(visit_odd),
           .in_layer_quotient(visit_layer_quotient),
@@ -631,6 +646,7 @@ module mq_growth_issue (
           .in_far_erased(visit_far_erased),
           .in_measured(job_measured),
           .in_adjust(visit_adjust),
+          .in_adjust_flag_only(visit_flag_only_reg[2]),
           .in_self(mem_self),
           .in_near(mem_near),
           .in_weights(weights_reg),
@@ -717,7 +733,7 @@ module mq_growth_issue (
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
                 !join_touch_valid && !probe_valid;
   assign busy = p1_valid_reg || p2_valid_reg;
-  assign marks_issued = !join_valid;
+  assign mark_taken = source_admit && (source_kind == KIND_MARK);
 
   // Joins
   wire join_space;

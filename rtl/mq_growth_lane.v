@@ -13,6 +13,7 @@ module mq_growth_lane (
     idle,
     in_valid,
     in_kind,
+    in_settle,
     in_addr,
     in_row_odd,
     in_layer_quotient,
@@ -26,6 +27,7 @@ module mq_growth_lane (
     in_far_erased,
     in_measured,
     in_adjust,
+    in_adjust_flag_only,
     in_self,
     in_near,
     in_weights,
@@ -84,6 +86,7 @@ module mq_growth_lane (
 
   input wire in_valid;
   input wire [KIND_W-1:0] in_kind;
+  input wire in_settle;
   input wire [MQ_VADDR_W-1:0] in_addr;
   input wire in_row_odd;
   input wire [MQ_LAYER_W-1:0] in_layer_quotient;
@@ -97,6 +100,7 @@ module mq_growth_lane (
   input wire [MQ_DIRS-1:0] in_far_erased;
   input wire in_measured;
   input wire [MQ_DIRS-1:0] in_adjust;
+  input wire in_adjust_flag_only;
   input wire [ENTRY_W-1:0] in_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] in_near;
   input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] in_weights;
@@ -155,6 +159,7 @@ module mq_growth_lane (
   // Stage A, effective radii and thresholds
   reg a_valid_reg;
   reg [KIND_W-1:0] a_kind_reg;
+  reg a_mark_settle_reg;
   reg [MQ_VADDR_W-1:0] a_addr_reg;
   reg a_row_odd_reg;
   reg [MQ_LAYER_W-1:0] a_layer_quotient_reg;
@@ -183,12 +188,11 @@ module mq_growth_lane (
 
   always @(*) begin
     step_used = {MQ_RADIUS_W{1'b0}};
-    if ((in_kind == KIND_GROW) || ((in_kind == KIND_SILENT) && in_self[FLAG_BIT]))
-      step_used = in_step;
+    if ((in_kind == KIND_GROW) || ((in_kind == KIND_SILENT) && in_self[FLAG_BIT])) step_used = in_step;
     radius_new = saturated_sum(in_self[MQ_RADIUS_W-1:0], step_used);
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       far_radius = in_near[direction*ENTRY_W+:MQ_RADIUS_W];
-      if (in_adjust[direction]) far_radius = saturated_sum(far_radius, in_step);
+      if (in_adjust[direction] && !in_adjust_flag_only) far_radius = saturated_sum(far_radius, in_step);
       far_radius_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = far_radius;
       far_flag_next[direction] = in_near[direction*ENTRY_W+FLAG_BIT] || in_adjust[direction];
       // Erasure puts the weight to 0, which grows at the first unit of radius. A
@@ -213,6 +217,7 @@ module mq_growth_lane (
 
   always @(posedge clk) begin
     a_kind_reg <= in_kind;
+    a_mark_settle_reg <= in_settle && (in_kind == KIND_MARK);
     a_addr_reg <= in_addr;
     a_row_odd_reg <= in_row_odd;
     a_layer_quotient_reg <= in_layer_quotient;
@@ -232,12 +237,14 @@ module mq_growth_lane (
   end
 
   // Entry write. Grow visits always write, because a recheck may already have
-  // cleared the flag of a detector that still has to take this step.
+  // cleared the flag of a detector that still has to take this step. A mark
+  // that settles leaves the flag clear when its detector is complete already,
+  // and that counts as a retirement, because the entry is on the frontier.
   reg [ENTRY_W-1:0] entry_new;
   reg complete;
   wire check_kind = (a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT) || (a_kind_reg == KIND_SETTLE) ||
                     (a_kind_reg == KIND_RECHECK);
-  wire retire = check_kind && a_active_reg && complete;
+  wire retire = ((check_kind && a_active_reg) || a_mark_settle_reg) && complete;
   assign retired = a_valid_reg && retire;
 
   // a folded O row keeps its entries in the upper half of the word
@@ -287,7 +294,8 @@ module mq_growth_lane (
   reg [MQ_RADIUS_W-1:0] far_radius_b;
   reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] share_next;
   reg [MQ_DIRS-1:0] recheck_next;
-  wire offer = !complete && ((a_kind_reg == KIND_GROW) || ((a_kind_reg == KIND_SETTLE) && a_active_reg));
+  wire offer = !complete && ((a_kind_reg == KIND_GROW) || ((a_kind_reg == KIND_SETTLE) && a_active_reg) ||
+                             a_mark_settle_reg);
 
   always @(*) begin
     gap = {(MQ_RADIUS_W + 2) {1'b0}};
@@ -328,8 +336,7 @@ module mq_growth_lane (
       end
     end
     share_next[MQ_DIRS*MQ_RADIUS_W+:MQ_RADIUS_W] = NO_SHARE - a_radius_new_reg;
-    if (a_radius_new_reg == MQ_RADIUS_MAX[MQ_RADIUS_W-1:0])
-      share_next[MQ_DIRS*MQ_RADIUS_W+:MQ_RADIUS_W] = NO_SHARE;
+    if (a_radius_new_reg == MQ_RADIUS_MAX[MQ_RADIUS_W-1:0]) share_next[MQ_DIRS*MQ_RADIUS_W+:MQ_RADIUS_W] = NO_SHARE;
   end
 
   always @(posedge clk) begin
@@ -390,8 +397,7 @@ module mq_growth_lane (
 
   always @(*) begin
     share_minimum = c_share_reg[0+:MQ_RADIUS_W];
-    if (c_share_reg[MQ_RADIUS_W+:MQ_RADIUS_W] < share_minimum)
-      share_minimum = c_share_reg[MQ_RADIUS_W+:MQ_RADIUS_W];
+    if (c_share_reg[MQ_RADIUS_W+:MQ_RADIUS_W] < share_minimum) share_minimum = c_share_reg[MQ_RADIUS_W+:MQ_RADIUS_W];
     if (c_share_reg[2*MQ_RADIUS_W+:MQ_RADIUS_W] < share_minimum)
       share_minimum = c_share_reg[2*MQ_RADIUS_W+:MQ_RADIUS_W];
   end

@@ -21,6 +21,7 @@ rtl/mq_growth_status.v
 rtl/mq_growth_issue.v
 rtl/mq_growth_load.v
 rtl/mq_growth_radius.v
+rtl/mq_growth_sequence.v
 rtl/mq_growth.v
 rtl/mq_uf_lane.v
 rtl/mq_uf_status.v

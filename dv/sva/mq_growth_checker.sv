@@ -280,7 +280,8 @@ module mq_growth_checker (
 
   // Skipped status parts
   // A pass may go from its verdict straight to the grow part only when the
-  // pass before it cleared no flag and stopped no cluster.
+  // pass before it cleared no flag and stopped no cluster. The verdict is taken
+  // in the settle part, in its own state or at the end of the drain.
   localparam [4:0] STATE_SETTLE = 5'd7;
   localparam [4:0] STATE_VERDICT = 5'd8;
   logic status_event;
@@ -303,7 +304,8 @@ module mq_growth_checker (
 
   a_status_skip_safe :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_state == STATE_GROW && (engine_state_last == STATE_SETTLE || engine_state_last == STATE_VERDICT) |->
+    engine_state == STATE_GROW &&
+      (engine_state_last == STATE_SETTLE || engine_state_last == STATE_VERDICT || engine_state_last == STATE_DRAIN) |->
       !status_owed_last);
 
   // Handshakes

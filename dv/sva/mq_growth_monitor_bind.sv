@@ -4,7 +4,7 @@ bind mq_growth mq_growth_monitor growth_monitor (
     .rst_n        (rst_n),
     .grow_start   (grow_start),
     .grow_done    (grow_done),
-    .engine_state (state_reg),
+    .engine_state (state),
     .pass_begin   (pass_begin),
     .visit_read   (visit_rd_valid),
     .frontier_size(frontier.frontier_tail_reg)

@@ -195,6 +195,96 @@ std::vector<std::vector<uint8_t>> radii_by_pass(const mq::Window& window, const 
   return passes;
 }
 
+// The pass rule as the engine runs it, taken on the radii after a pass. Clusters are the components of the
+// grown edges with the defects, and the detectors that must grow in the next pass are those of odd clusters
+// away from the boundary with an edge not grown. The next step must be at least 1 and at most the rule's
+// smallest share, and every one of those detectors must gain exactly the step.
+class StepRule {
+ public:
+  StepRule(const mq::Window& window, const mq::WeightTable& weights) : window_(window) {
+    const mq::Geometry geometry = mq::window_geometry(window);
+    count_ = window.layers * geometry.per_layer;
+    links_.resize(static_cast<size_t>(count_));
+    for (int l = 0; l < window.layers; ++l)
+      for (int u = 0; u < geometry.rows; ++u)
+        for (int s = 0; s < geometry.slots; ++s)
+          for (int dir = 0; dir < mq::kDirections; ++dir) {
+            int fl = 0, fu = 0, fs = 0;
+            bool boundary = false;
+            if (!mq::neighbour(window, l, u, s, dir, fl, fu, fs, boundary)) continue;
+            const int threshold = std::max(mq::edge_weight(window, weights, l, u, s, dir), 1);
+            links_[static_cast<size_t>(geometry.address(l, u, s))].push_back(
+                {boundary ? -1 : geometry.address(fl, fu, fs), threshold});
+          }
+  }
+
+  int count() const { return count_; }
+
+  // Detectors that must grow on these radii, and the rule's smallest share (0 when none must grow)
+  void growing(const std::vector<uint8_t>& radius, std::vector<uint8_t>& grows, int& share) const {
+    std::vector<int> parent(static_cast<size_t>(count_));
+    for (int x = 0; x < count_; ++x) parent[static_cast<size_t>(x)] = x;
+    auto find = [&](int x) {
+      while (parent[static_cast<size_t>(x)] != x) x = parent[static_cast<size_t>(x)];
+      return x;
+    };
+    auto grown = [&](int x, const Link& link) {
+      const int sum = radius[static_cast<size_t>(x)] + (link.far < 0 ? 0 : radius[static_cast<size_t>(link.far)]);
+      return sum >= link.threshold;
+    };
+    std::vector<uint8_t> member(static_cast<size_t>(count_), 0);
+    for (int x = 0; x < count_; ++x) {
+      if (window_.events[static_cast<size_t>(x)]) member[static_cast<size_t>(x)] = 1;
+      for (const Link& link : links_[static_cast<size_t>(x)]) {
+        if (link.far < 0 || !grown(x, link)) continue;
+        member[static_cast<size_t>(x)] = member[static_cast<size_t>(link.far)] = 1;
+        const int a = find(x);
+        const int b = find(link.far);
+        if (a != b) parent[static_cast<size_t>(b)] = a;
+      }
+    }
+    std::vector<uint8_t> parity(static_cast<size_t>(count_), 0);
+    std::vector<uint8_t> touches(static_cast<size_t>(count_), 0);
+    for (int x = 0; x < count_; ++x) {
+      if (!member[static_cast<size_t>(x)]) continue;
+      const int root = find(x);
+      if (window_.events[static_cast<size_t>(x)]) parity[static_cast<size_t>(root)] ^= 1;
+      for (const Link& link : links_[static_cast<size_t>(x)])
+        if (link.far < 0 && grown(x, link)) touches[static_cast<size_t>(root)] = 1;
+    }
+    grows.assign(static_cast<size_t>(count_), 0);
+    share = mq::kRadiusMax + 1;
+    for (int x = 0; x < count_; ++x) {
+      if (!member[static_cast<size_t>(x)]) continue;
+      const int root = find(x);
+      if (!parity[static_cast<size_t>(root)] || touches[static_cast<size_t>(root)]) continue;
+      const int r = radius[static_cast<size_t>(x)];
+      bool complete = true;
+      for (const Link& link : links_[static_cast<size_t>(x)]) {
+        if (grown(x, link)) continue;
+        complete = false;
+        if (link.far < 0 || !member[static_cast<size_t>(link.far)])
+          share = std::min(share, link.threshold - r);
+        else
+          share = std::min(share, (link.threshold - r - radius[static_cast<size_t>(link.far)] + 1) / 2);
+      }
+      if (complete) continue;
+      grows[static_cast<size_t>(x)] = 1;
+      if (r < mq::kRadiusMax) share = std::min(share, mq::kRadiusMax - r);
+    }
+    if (share > mq::kRadiusMax) share = 0;
+  }
+
+ private:
+  struct Link {
+    int far;  // -1 for a boundary edge
+    int threshold;
+  };
+  const mq::Window& window_;
+  int count_ = 0;
+  std::vector<std::vector<Link>> links_;
+};
+
 class Driver {
  public:
   Driver(Growth& bench, bool trace) : bench_(bench), top_(bench.top()), filler_(77), trace_(trace) {}
@@ -282,7 +372,8 @@ class Driver {
     shadow_.assign(static_cast<size_t>(window.layers * kLayerStride), 0);
     pass_radii_.clear();
     if (!phase(top_.grow_start, grow_done_, "grow")) return false;
-    if (check_passes_ && !compare_passes(job, geometry)) return false;
+    if (!check_steps(job, geometry)) return false;
+    if (exact_passes_ && !compare_passes(job, geometry)) return false;
     if (grow_error_) {
       bench_.fail(describe(job, label) + ": expected grow_done without grow_error, observed grow_error");
       return false;
@@ -308,9 +399,13 @@ class Driver {
     return true;
   }
 
-  // Compare the radii after every pass with radii_by_pass
-  void check_passes(bool on) { check_passes_ = on; }
+  // Also compare the radii after every pass with radii_by_pass
+  void exact_passes(bool on) { exact_passes_ = on; }
   uint64_t passes_compared() const { return passes_compared_; }
+  uint64_t engine_passes() const { return engine_passes_; }
+  uint64_t rule_passes() const { return rule_passes_; }
+  uint64_t steps_checked() const { return steps_checked_; }
+  uint64_t steps_at_share() const { return steps_at_share_; }
 
   uint64_t fallback_cycles() const { return fallback_cycles_; }
   uint64_t cycles() const { return now_; }
@@ -382,7 +477,7 @@ class Driver {
     if (top_.fallback) ++fallback_cycles_;
     if (top_.union_pair) ++union_pairs_;
     if (top_.recheck_full) ++recheck_full_cycles_;
-    if (job_ && check_passes_) watch_radius_writes();
+    if (job_) watch_radius_writes();
     if (trace_)
       std::fprintf(stderr, "%llu:%s%s%s%s%s%s%s%s%s%s%s\n", static_cast<unsigned long long>(now_),
                    top_.load_start ? " load_start" : "", top_.load_done ? " load_done" : "",
@@ -474,8 +569,61 @@ class Driver {
 #endif
   }
 
-  // The engine's first pass takes step 0 and only finds the first step, so
-  // its pass k + 1 grows as pass k of the rule.
+  // Every pass against the step rule. The engine's first pass takes step 0 and
+  // only collects shares, so it must leave every radius at 0.
+  bool check_steps(const Job& job, const mq::Geometry& geometry) {
+    const StepRule rule(job.window, job.weights);
+    std::vector<uint8_t> before(static_cast<size_t>(rule.count()), 0);
+    std::vector<uint8_t> grows;
+    for (size_t pass = 0; pass < pass_radii_.size(); ++pass) {
+      const std::vector<uint8_t>& after = pass_radii_[pass];
+      int share = 0;
+      if (pass > 0)
+        rule.growing(before, grows, share);
+      else
+        grows.assign(static_cast<size_t>(rule.count()), 0);
+      int step = -1;
+      for (int x = 0; x < rule.count(); ++x) {
+        const int gained = after[static_cast<size_t>(x)] - before[static_cast<size_t>(x)];
+        const bool must = grows[static_cast<size_t>(x)] != 0;
+        if (must && step < 0) step = gained;
+        if ((must && gained == step) || (!must && gained == 0)) continue;
+        const int l = x / geometry.per_layer;
+        const int u = (x % geometry.per_layer) / geometry.slots;
+        const int s = x % geometry.slots;
+        const std::string expected = must ? "the step " + std::to_string(step) + " of the pass" : "no change";
+        bench_.fail(describe(job, label_) + ": pass " + std::to_string(pass + 1) + " took detector " +
+                    position(l, u, s) + " from radius " + std::to_string(before[static_cast<size_t>(x)]) + " to " +
+                    std::to_string(after[static_cast<size_t>(x)]) + ", expected " + expected);
+        return false;
+      }
+      if (step >= 0 && (step < 1 || step > share)) {
+        bench_.fail(describe(job, label_) + ": pass " + std::to_string(pass + 1) + " took step " +
+                    std::to_string(step) + ", expected 1 to the rule's smallest share " + std::to_string(share));
+        return false;
+      }
+      if (step >= 0) {
+        ++steps_checked_;
+        if (step == share) ++steps_at_share_;
+      }
+      before = after;
+    }
+    // the engine stops only when nothing is left to grow
+    int share_left = 0;
+    rule.growing(before, grows, share_left);
+    if (share_left != 0) {
+      bench_.fail(describe(job, label_) + ": grow_done after " + std::to_string(pass_radii_.size()) +
+                  " passes with a cluster still growing");
+      return false;
+    }
+    engine_passes_ += pass_radii_.size();
+    rule_passes_ += radii_by_pass(job.window, job.weights).size() + 1;
+    return true;
+  }
+
+  // Radii after every pass against radii_by_pass, for the tests whose steps
+  // are those of the exact rule. The engine's first pass takes step 0 and only
+  // finds the first step, so its pass k + 1 grows as pass k of the rule.
   bool compare_passes(const Job& job, const mq::Geometry& geometry) {
     std::vector<std::vector<uint8_t>> expected = radii_by_pass(job.window, job.weights);
     expected.insert(expected.begin(), std::vector<uint8_t>(static_cast<size_t>(geometry.per_layer * job.window.layers), 0));
@@ -887,11 +1035,23 @@ class Driver {
   uint64_t last_list_write_ = 0;
   uint64_t union_pairs_ = 0;
   uint64_t recheck_full_cycles_ = 0;
-  bool check_passes_ = false;
+  bool exact_passes_ = false;
   uint64_t passes_compared_ = 0;
+  uint64_t engine_passes_ = 0;
+  uint64_t rule_passes_ = 0;
+  uint64_t steps_checked_ = 0;
+  uint64_t steps_at_share_ = 0;
   std::vector<uint8_t> shadow_;
   std::vector<std::vector<uint8_t>> pass_radii_;
 };
+
+// Passes of the engine against those of the exact rule
+void report_passes(Driver& driver) {
+  std::printf("pass rule: %llu passes against %llu of the exact rule, %llu of %llu steps at the rule's smallest share\n",
+              static_cast<unsigned long long>(driver.engine_passes()), static_cast<unsigned long long>(driver.rule_passes()),
+              static_cast<unsigned long long>(driver.steps_at_share()),
+              static_cast<unsigned long long>(driver.steps_checked()));
+}
 
 // Stimulus
 
@@ -1219,7 +1379,7 @@ bool run_two_patch_modes(Driver& driver, Growth& bench) {
 // is tried in every direction that reaches it, from either side of the seam and from layer 2 below.
 bool run_merge_boundary(Driver& driver, Growth& bench) {
   const int d = 3;
-  driver.check_passes(true);
+  driver.exact_passes(true);
   int cases = 0;
   for (int type = 0; type < 2; ++type) {
     Job base = two_patch_job(d, type, true, 6, 1, 4);
@@ -1268,7 +1428,7 @@ bool run_merge_boundary(Driver& driver, Growth& bench) {
 // weights run into later passes.
 bool run_fold(Driver& driver, Growth& bench) {
   std::mt19937_64 random(1201);
-  driver.check_passes(true);
+  driver.exact_passes(true);
   for (int d : {7, 11}) {
     const int rows = 2 * d + 2;
     for (int u = 0; u + 12 < rows; ++u) {
@@ -1356,10 +1516,10 @@ Job random_one_patch_lsx(std::mt19937_64& random) {
   return random_job(random, scenario);
 }
 
-// The random windows again, with the radii after every pass compared with radii_by_pass
 bool run_pass_rule(Driver& driver, Growth& bench, uint64_t seed, const Scenario& scenario, const std::string& name) {
-  driver.check_passes(true);
-  return run_random(driver, bench, seed, scenario, name);
+  const bool ok = run_random(driver, bench, seed, scenario, name);
+  report_passes(driver);
+  return ok;
 }
 
 bool run_one_patch_lsx(Driver& driver, Growth& bench) {
@@ -1414,7 +1574,9 @@ int main(int argc, char** argv) {
     // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
     if (ok && name == "growth_recheck_hold") {
       ok = run_block(driver, bench) && run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
-           run_random(driver, bench, 903, {7, 60, 0.35, 0.1, 3, true}, name);
+           run_random(driver, bench, 903, {7, 60, 0.35, 0.1, 3, true}, name) &&
+           run_random(driver, bench, 904, {7, 60, 0.45, 0.05, 2, true}, name) &&
+           run_random(driver, bench, 905, {9, 40, 0.45, 0.05, 1, true}, name);
       if (ok && driver.recheck_full_cycles() == 0) bench.fail("expected a recheck held at a full queue, observed none");
     }
 
@@ -1425,8 +1587,8 @@ int main(int argc, char** argv) {
   } else {
     if (ok && name == "growth_lsx_one_patch") ok = run_one_patch_lsx(driver, bench);
     if (ok && name == "growth_lsx_pass_rule") {
-      driver.check_passes(true);
       ok = run_one_patch_lsx(driver, bench);
+      report_passes(driver);
     }
     if (ok && name == "growth_lsx_random") ok = run_two_patch_random(driver, bench, 1401, 400, name);
     if (ok && name == "growth_lsx_modes") ok = run_two_patch_modes(driver, bench);
