@@ -461,13 +461,13 @@ With both changes ``make perf`` (10,011 rounds) measured 5.9 passes per job and 
 
 Pass rule as built. The engine does not take the step of the pass rule above, and the rule it does follow is this. The first pass of a job takes step 0 and only collects shares. In every later pass the step s is at least 1 and at most the smallest share of the rule, taken on the radii and clusters at the start of the pass, and its application is exact: every detector of a growing cluster that has an edge not grown gains exactly s, and every other radius stays as it is. Because s never exceeds the rule's smallest share, no pass goes past the next event of the unit steps, so the final radii and grown edges equal those of unit steps.
 
-The step falls short of the rule's because a grow visit offers its shares right after its own step, with the radii it reads. A far end of the same growing cluster, or of another growing cluster, that is visited later in the pass still has its old radius then, so the visit offers a smaller share toward it than the radii after the pass would give, or a share for an edge that the later visit grows. A visit also offers shares for its cluster even when a later union of the pass stops that cluster. Both only make the step smaller.
+The step can fall short of the rule's because a grow visit offers its shares right after its own step, with the radii it reads. A far end that is visited later in the pass still has its old radius then, and the visit's share toward it can be larger or smaller than the rule's. It is larger when the far end is growing too (two singletons u and v across an edge of weight 8 after a step of 2: u, visited first, offers (8 - 2 - 0) / 2 = 3 where the rule gives 2). It is smaller when the far end stops in this pass or the later visit grows the edge. What keeps the step within the rule is the later of the two visits of an edge. It reads both ends as they stand after the pass, through the write merge and the far-end adjustment, and offers the rule's share or a smaller one, and since the tracker keeps the smallest share, a larger share from the earlier end never counts. For an edge between a grown detector and one that joined in the pass, the later visit is the joined detector's settle visit or settling mark. The visits that offer a smaller share than the rule, and a visit that offers shares for its cluster although a later union of the pass stops that cluster, are what make the engine's step smaller.
 
 Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). Pass 2 grows all four by 2. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule would take them to 4 in pass 3. The engine visits (2, 0, 0) before (2, 1, 0). That visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so pass 3 takes the lone defects to 3 only, which is within the bounds above.
 
 We kept the engine as it is because exact shares need another walk of the frontier in every pass. The shares would have to be taken after the unions of the pass, with the final radii, for example by a visit of every growing frontier entry in the next status part, and that is the part the skipped status parts leave out. A walk costs about one cycle per frontier entry, which is 42.5 grow visits per pass in ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``, while the random windows of the growth testbench take only a few more passes than the rule (the counts are printed by the tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5`` and ``growth_pass_rule_d7``, see :doc:`verification`).
 
-The growth testbench checks this rule after every pass of every job in every growth unit test. From the radii after the previous pass it forms the clusters, finds the detectors that must grow and the rule's smallest share, and requires the radii after the pass to be those radii plus one common step s on exactly those detectors, with s from 1 to that share. The final radii and grown edges are compared with the model as before. The four tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows and the one-patch jobs of the two-patch testbench with this check and report how many passes the engine took against the rule.
+The growth testbench checks this rule after every pass of every job in every growth unit test. After the first pass every radius must still be 0. For every later pass it forms the clusters from the radii after the previous pass, finds the detectors that must grow and the rule's smallest share, and requires the radii after the pass to be those radii plus one common step s on exactly those detectors, with s from 1 to that share. After the last pass no detector may be left to grow. The final radii and grown edges are compared with the model as before. The four tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows and the one-patch jobs of the two-patch testbench with this check and report how many passes the engine took against the rule.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -522,7 +522,9 @@ Marks settle in the drain. The drain begins only when the grow stream is empty, 
 
 Marks issued back to back. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. The issue already covers the same gap for a grow visit, whose step it adds to the matching far end of the next visit. A settling mark now takes that path as well, with a bit that tells the lane to set the far end's flag and add no step. A settle visit right behind a mark needs nothing, because the mark saw the settle visit's detector set and offers the smaller share itself.
 
-The pass ends in the drain. When the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. The tracker's verdict is combinational and the union-find unit is idle by then. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
+The pass ends in the drain. Outside scan mode, when the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. In scan mode, and after an overflow in the pass, the drain still goes to the scan settle part, which visits every touched detector with the final radii and is the only part that sets the flags exactly there.
+
+No event of the pass can arrive after the verdict. The drain ends only after two cycles in a row in which the union-find unit is idle and no delta and no join is presented, and the unit keeps ``uf_idle`` low in every cycle in which it presents a delta. The last delta or wake of the pass is therefore at least two cycles old in the verdict cycle, and the wake flag, the skip rule's event flag and the tracker's growing-cluster count have all taken it. The tracker's verdict is combinational on that count. The growth checker asserts that a pass which ends in its drain saw no wake (``a_drain_end_no_wake``) and no delta in its last two cycles (``a_drain_end_quiet``). The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
 
 
 

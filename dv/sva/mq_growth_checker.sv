@@ -278,6 +278,19 @@ module mq_growth_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     engine_state == STATE_REWAKE && engine_state_last == STATE_DRAIN |-> wake_seen);
 
+  // A pass that ends in its drain saw no wake, and no delta arrived in its last
+  // two cycles, so the verdict and the skip rule have counted every event.
+  logic cd_valid_last;
+
+  always_ff @(posedge clk) cd_valid_last <= rst_n && cd_valid;
+
+  a_drain_end_no_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end && engine_state == STATE_DRAIN |-> !wake_seen);
+
+  a_drain_end_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_end && engine_state == STATE_DRAIN |-> !cd_valid && !cd_valid_last);
+
   // Skipped status parts
   // A pass may go from its verdict straight to the grow part only when the
   // pass before it cleared no flag and stopped no cluster. The verdict is taken
