@@ -545,3 +545,43 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
      - serious as reported, a gap in the text
      - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
      - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``
+
+Review of the pass sequencing
+-----------------------------
+
+The text on the step rule of the growth engine (pass rule as built) and on the settling marks and the end of the pass in :doc:`microarchitecture` was read by a reviewer who had only the requirements and that text, while the RTL was being built. Each finding was checked against the RTL and the growth testbench. None showed a fault of the RTL, two showed gaps in the text, one corrected an argument, and one is a budget that stays missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 90
+     - The last union of a pass reports a delta of -2, or a wake, in the last cycle of the drain. The verdict taken in that cycle would miss it, so the next pass would skip its status part or its rewake part.
+     - serious as reported, a gap in the text
+     - None in the RTL. The drain ends only after two cycles in a row with the union-find unit idle and no delta or join presented, and the unit holds ``uf_idle`` low while it presents a delta, so every event of the pass is registered before the verdict. The text now says so, and two assertions check it.
+     - ``a_drain_end_no_wake`` and ``a_drain_end_quiet`` in every growth test and top-level test, and ``a_status_skip_safe``, which now also covers a pass that goes from its drain to the next grow part
+   * - 91
+     - In scan mode the pass would end in the drain without the scan settle part, so a detector completed by a later scan grow visit keeps its flag and grows again in the next pass.
+     - serious as reported, a gap in the text
+     - None in the RTL. In scan mode, and after an overflow in the pass, the drain goes to the scan settle part as before. The text now says that only a pass outside scan mode ends in the drain.
+     - The step rule check after every pass in growth_dense, growth_frontier_full and growth_lsx_scan, which take the slow path, and top_touched_overflow_d17
+   * - 92
+     - The grow budget of 700 cycles per job on average and 1,200 at the 99th percentile is still missed, and the text gave no figure after the change.
+     - serious, not fixed
+     - ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 793.1 cycles on average and 1,570 at the 99th percentile after the change (811.0 and 1,593 before), and the drain, rewake and settle parts take 48.8 cycles per pass (51.9 before). The text and :doc:`known_issues` give the figures and the miss. The faster options the reviewer lists were not built.
+     - ``make perf``
+   * - 93
+     - The text said that a grow visit which sees a later-visited far end's old radius offers a smaller share, but with a growing far end it offers a larger one (u and v across a weight of 8 after a step of 2, 3 offered where the rule gives 2).
+     - minor
+     - The text now states what holds: the later visit of an edge sees both ends as they stand after the pass and offers at most the rule's share, and the tracker keeps the smallest share. No check per edge was added.
+     - The step rule check after every pass of every growth test, which fails when a step exceeds the rule's smallest share
+   * - 94
+     - The testbench check as written would fail the first pass of every job, whose step is 0.
+     - minor, a gap in the text
+     - None in the testbench, which already requires every radius to stay 0 after the first pass. The text now says so.
+     - Every growth test

@@ -168,7 +168,8 @@ The units are split into sub-modules, each in its own file:
 =====================  ==========================================================================
 unit                   files
 =====================  ==========================================================================
-growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_growth_status,
+growth engine          mq_growth (sub-unit wiring, tracker instance), mq_growth_sequence (phases
+                       and parts of a pass), mq_growth_load, mq_growth_status,
                        mq_growth_issue (the two mq_growth_lane instances), mq_growth_frontier
                        (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
                        mq_growth_locate, mq_cluster_tracker
@@ -525,6 +526,8 @@ Marks issued back to back. A visit cannot see the flag written by the visit issu
 The pass ends in the drain. Outside scan mode, when the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. In scan mode, and after an overflow in the pass, the drain still goes to the scan settle part, which visits every touched detector with the final radii and is the only part that sets the flags exactly there.
 
 No event of the pass can arrive after the verdict. The drain ends only after two cycles in a row in which the union-find unit is idle and no delta and no join is presented, and the unit keeps ``uf_idle`` low in every cycle in which it presents a delta. The last delta or wake of the pass is therefore at least two cycles old in the verdict cycle, and the wake flag, the skip rule's event flag and the tracker's growing-cluster count have all taken it. The tracker's verdict is combinational on that count. The growth checker asserts that a pass which ends in its drain saw no wake (``a_drain_end_no_wake``) and no delta in its last two cycles (``a_drain_end_quiet``). The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
+
+The same run after this change gives a pass of 134.3 cycles: status 37.7, grow 47.5, drain 39.8, rewake 8.1 and settle 0.9 cycles, for the same 361 passes and 42.5 grow visits per pass. The drain, rewake and settle parts came down from 51.9 to 48.8 cycles per pass, and the grow phase from 811.0 to 793.1 cycles per job on average and from 1,593 to 1,570 at the 99th percentile, against budgets of 700 and 1,200 (`Cycle budgets and area`_). That is far from the 20 cycles of sequencing per pass that the budget assumes. A pass that skips its status part still spends about five cycles from its verdict to its first radius read (the stream's list read and the two issue stages) and eight from its last radius read to the verdict (the lane's share stages and one cycle to confirm the drain), the drain waits for the union-find unit, and the rewake part walks the whole dormant list after any wake. Taking the verdict before the last shares arrive, and loading the step only before the first grow visit of the next pass reaches its lane, would save about four cycles per pass. It was not built.
 
 
 
