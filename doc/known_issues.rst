@@ -34,9 +34,9 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,345 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (821 cycles per job on average and 1,539 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
+     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,293 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (803 cycles per job on average and 1,514 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed by 98 cycles. The same run measured 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,631 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take about 50 cycles against the 20 of the budget, and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed by 63 cycles. The same run measured 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,596 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 48.0 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7

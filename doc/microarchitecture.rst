@@ -466,7 +466,18 @@ The step can fall short of the rule's because a grow visit offers its shares rig
 
 Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). Pass 2 grows all four by 2. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule would take them to 4 in pass 3. The engine visits (2, 0, 0) before (2, 1, 0). That visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so pass 3 takes the lone defects to 3 only, which is within the bounds above.
 
-We kept the engine as it is because exact shares need another walk of the frontier in every pass. The shares would have to be taken after the unions of the pass, with the final radii, for example by a visit of every growing frontier entry in the next status part, and that is the part the skipped status parts leave out. A walk costs about one cycle per frontier entry, which is 42.5 grow visits per pass in ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``, while the random windows of the growth testbench take only a few more passes than the rule (the counts are printed by the tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5`` and ``growth_pass_rule_d7``, see :doc:`verification`).
+We kept the engine as it is because exact shares need another walk of the frontier in every pass. The shares would have to be taken after the unions of the pass, with the final radii, for example by a visit of every growing frontier entry in the next status part, and that is the part the skipped status parts leave out. A walk costs about one cycle per frontier entry, which is 42.5 grow visits in a pass of 134 cycles in ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``. Against that, the engine takes only 2 to 3 % more passes than the exact rule. The pass-rule tests count them on their random windows:
+
+====================  =============  ===========  ========================================
+test                  engine passes  rule passes  steps equal to the rule's smallest share
+====================  =============  ===========  ========================================
+growth_pass_rule_d3   1,004          982          582 of 604
+growth_pass_rule_d5   1,165          1,130        830 of 865
+growth_pass_rule_d7   1,258          1,229        1,028 of 1,058
+growth_lsx_pass_rule  581            579          428 of 431
+====================  =============  ===========  ========================================
+
+The pass counts include the engine's first pass, and the steps counted are those of the passes that grew a detector. An exact rule would save about one pass in forty and cost about a third of every pass, so we keep the engine's shares.
 
 The growth testbench checks this rule after every pass of every job in every growth unit test. After the first pass every radius must still be 0. For every later pass it forms the clusters from the radii after the previous pass, finds the detectors that must grow and the rule's smallest share, and requires the radii after the pass to be those radii plus one common step s on exactly those detectors, with s from 1 to that share. After the last pass no detector may be left to grow. The final radii and grown edges are compared with the model as before. The four tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows and the one-patch jobs of the two-patch testbench with this check and report how many passes the engine took against the rule.
 
@@ -1071,39 +1082,39 @@ Cycle budgets and area
 
 The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler and the union-find unit of one lane.
+The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler, the union-find unit of one lane and the settling marks.
 
 =======  ============  =====  ===============  =====================================================
 phase    budget        mean   99th percentile  what sets it
 =======  ============  =====  ===============  =====================================================
 load     150 / 150     104    133              one layer word per read, one flagged detector per
                                                cycle
-grow     700 / 1,200   821    1,539            6.0 passes per job at 138.1 cycles each, of which
-                                               43.5 are grow visits, and a status part in 3,241 of
-                                               the 5,385 passes after a first pass
+grow     700 / 1,200   803    1,514            6.0 passes per job at 135.1 cycles each, of which
+                                               43.5 are grow visits, and a status part in 3,242 of
+                                               the 5,387 passes after a first pass
 peel     400 / 750     661    994              about 38 clusters of 3 detectors per job, searched one
                                                after another at about 17 cycles each
 clear    100 / 150     84     118              the defect list after a peel
 =======  ============  =====  ===============  =====================================================
 
-The same run measured a worst window of 7,345 cycles (mean 3,651), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 98 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
+The same run measured a worst window of 7,293 cycles (mean 3,612), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 63 cycles. Before the settling marks the same run gave a grow phase of 821 cycles (1,539 at the 99th percentile), passes of 138.1 cycles and reaction times of 1,478, 2,763 and 3,015 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
 
-The slowest grow phase of the run took 2,143 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,568 to 2,143 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (about 50 cycles per pass together).
+The slowest grow phase of the run took 2,116 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,531 to 2,116 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (48.0 cycles per pass together: drain 39.6, rewake 7.4 and settle 1.0).
 
 Reaction time. ``make perf`` splits every reaction time at the phases of the basis type's last job: the wait for the jobs ahead of it, its load, its grow phase (from load done), its peel (from grow done), and the time from its peel to the LOGICAL record.
 
 ==========================  =====  ===============  ============================
 part                        mean   99th percentile  in the 99th-percentile shot
 ==========================  =====  ===============  ============================
-wait for the jobs ahead     238    1,557            51
+wait for the jobs ahead     232    1,540            51
 load                        83     120              127
-grow                        670    1,569            1,631
+grow                        653    1,532            1,596
 peel                        522    896              947
 to the LOGICAL record       7      7                7
-reaction                                            2,763
+reaction                                            2,728
 ==========================  =====  ===============  ============================
 
-With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,631 cycles in the grow phase of its last job, so the grow phase now sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
+With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,596 cycles in the grow phase of its last job (1,631 before the settling marks), so the grow phase sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 

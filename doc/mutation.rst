@@ -139,3 +139,21 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 ======  ============================  =======  ==========================================================
 
 All three were killed. The rest of the table was not run again with them.
+
+The settling marks and the split of the part sequencing out of mq_growth moved the lines of seven rows without changing their text, so each follows its text to its new line. Row m17 now names ``rtl/mq_growth_sequence.v``, where its line went with the sequencing. Where the text of m20 stands twice in the frontier, the row keeps the status part's list write, as before. The seven rows were run one at a time, each with a table of its own row as ``TABLE`` for ``dv/mutants/run.sh``, and the test each names passed on the unchanged RTL in the same run:
+
+======  ==============================  ====================  ==========================================================
+row     line                            test                  result
+======  ==============================  ====================  ==========================================================
+m03     rtl/mq_growth_lane.v:381        growth_random_d3      survived, waived as proved equivalent
+m16     rtl/mq_growth_issue.v:464       growth_random_d3      killed by the step rule check (a radius grown in a pass
+                                                              where the rule grows none)
+m17     rtl/mq_growth_sequence.v:270    growth_random_d3      killed by an assertion
+m20     rtl/mq_growth_frontier.v:303    growth_random_d3      killed by the step rule check (a detector left out of a
+                                                              pass's step)
+m23     rtl/mq_growth_frontier.v:286    growth_frontier_full  killed by the step rule check
+m31     rtl/mq_cluster_tracker.v:136    growth_random_d3      killed by an assertion
+m43     rtl/mq_growth_issue.v:566       growth_random_d3      killed by the step rule check
+======  ==============================  ====================  ==========================================================
+
+No row names a line of the settling marks or of the end of the pass in the drain, and no row was drawn for them. The rest of the table was not run again with them.
