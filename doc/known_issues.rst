@@ -102,8 +102,8 @@ Weaknesses
    * - one-patch geometry functions
      - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The growth issue, the growth radius, the peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
    * - back-to-back settling marks
-     - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7 and growth_dense still pass, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
+     - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7, growth_dense and growth_mark_pairs still pass, and growth_mark_pairs runs the same number of cycles, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
    * - recheck hold coverage
-     - growth_recheck_hold must see a recheck held at a full queue of two entries. After the settling marks its two dense scenarios held none, so two more were added, and the test now holds one in 3 cycles of about 1.1 million. A small change of issue timing can take that to 0 and fail the test without a fault.
+     - growth_recheck_hold must see a recheck held at a full queue of two entries. After the settling marks its two dense scenarios held none, so two more were added, and a recheck is now held in 3 of the test's 1.1 million cycles. A small change of issue timing can take that to 0 and fail the test without a fault.
    * - step rule check
      - The growth testbench checks after every pass that the step is between 1 and the rule's smallest share and is applied exactly, not which visit offered the smallest share. A share offered too large on one end of an edge is harmless while the other end offers the right one, and the check cannot tell these apart.

@@ -527,6 +527,9 @@ growth_retire                  a lone defect inside a closed d = 7 window, unifo
                                edges against the model
 growth_recheck_hold            the same block and four dense random windows with a recheck queue of two
                                entries, which must hold a recheck at least once
+growth_mark_pairs              every pair of defects in layers 2 and 3 of a d = 7 window, uniform weights
+                               3 and 4 (2,256 jobs), whose clusters join their neighbours in the same
+                               drain; radii and grown edges against the model
 peeler_sl512, peeler_sl128     random windows at d = 3, 5 and 7, a tenth of them after a touched-list
                                overflow, the fully grown window of d = 7 and, with the full list, a d = 17
                                window whose middle defect grows into one cluster of 4,222 detectors. Directed windows at d = 5 and 17: a lone defect that reaches a space

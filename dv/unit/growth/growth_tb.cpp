@@ -1153,6 +1153,28 @@ bool run_block(Driver& driver, Growth& bench) {
   return !bench.failed();
 }
 
+// Every pair of defects in layers 2 and 3 of a d = 7 window, uniform weights 3 and 4. Two lone defects a few
+// edges apart join their neighbours in the same drain, so settling marks of both clusters follow each other.
+// It passes without the far-end flag of a settling mark as well, because two joined neighbours inside one
+// cluster usually offer the half share that two marks issued back to back miss.
+bool run_mark_pairs(Driver& driver, Growth& bench) {
+  const mq::Geometry geometry(7);
+  int jobs = 0;
+  for (int weight : {3, 4})
+    for (int first = 0; first < 2 * geometry.per_layer; ++first)
+      for (int second = first + 1; second < 2 * geometry.per_layer; ++second) {
+        Job job = empty_job(7, weight & 1, 6);
+        job.window.events[static_cast<size_t>(2 * geometry.per_layer + first)] = 1;
+        job.window.events[static_cast<size_t>(2 * geometry.per_layer + second)] = 1;
+        std::memset(job.weights.w, weight, sizeof job.weights.w);
+        job.weights_label = "uniform " + std::to_string(weight);
+        if (!driver.run(job, "defect pair " + std::to_string(first) + " " + std::to_string(second))) return false;
+        ++jobs;
+      }
+  std::printf("mark pairs: %d jobs\n", jobs);
+  return !bench.failed();
+}
+
 // A lone defect inside a closed d = 7 window with uniform weights grows all ten of its edges in one pass. Its
 // neighbours join with a delta of 0 and it retires, so the next pass must run its status part to drop it.
 Job retire_job(int type, int weight) {
@@ -1571,6 +1593,7 @@ int main(int argc, char** argv) {
     if (ok && (all || name == "growth_block")) ok = run_block(driver, bench);
     if (ok && (all || name == "growth_retire")) ok = run_retire(driver, bench);
     if (ok && (all || name == "growth_frontier_full")) ok = run_frontier_full(driver, bench);
+    if (ok && (all || name == "growth_mark_pairs")) ok = run_mark_pairs(driver, bench);
     // run.sh builds this test with a recheck queue of two entries, so that joins at the issue fill it
     if (ok && name == "growth_recheck_hold") {
       ok = run_block(driver, bench) && run_random(driver, bench, 901, {5, 80, 0.45, 0.05, 2, true}, name) &&
@@ -1582,7 +1605,7 @@ int main(int argc, char** argv) {
 
     known = {"growth",         "growth_random_d3", "growth_random_d5", "growth_random_d7",
                                             "growth_example", "growth_dense",     "growth_clear",
-                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full", "growth_retire",
+                                            "growth_block",   "growth_recheck_hold", "growth_frontier_full", "growth_retire", "growth_mark_pairs",
              "growth_pass_rule_d3", "growth_pass_rule_d5", "growth_pass_rule_d7"};
   } else {
     if (ok && name == "growth_lsx_one_patch") ok = run_one_patch_lsx(driver, bench);
