@@ -435,7 +435,7 @@ In scan mode the touched list is walked instead. The scan grow visit grows only 
 
 The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane gets its neighbourhood three cycles after issue and writes its own radius entry one cycle after the data arrives. The radius memory merges writes into reads in flight (see `Radius memory and lanes`_), and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
-A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
+A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends. Marks issued in the drain now settle their own detectors, and a pass without a wake ends in the drain (`Settling marks and the end of the pass`_).
 
 The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
 
