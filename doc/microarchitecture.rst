@@ -168,7 +168,8 @@ The units are split into sub-modules, each in its own file:
 =====================  ==========================================================================
 unit                   files
 =====================  ==========================================================================
-growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_growth_status,
+growth engine          mq_growth (sub-unit wiring, tracker instance), mq_growth_sequence (phases
+                       and parts of a pass), mq_growth_load, mq_growth_status,
                        mq_growth_issue (the two mq_growth_lane instances), mq_growth_frontier
                        (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
                        mq_growth_locate, mq_cluster_tracker
@@ -426,7 +427,7 @@ The first build kept every detector of a growing cluster on the frontier. We now
 
 A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
 
-The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that a queue of eight never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that a queue of eight never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and four dense random scenarios. That test fails unless a recheck is held at least once. With the settling marks described below it held one in 3 cycles, and the two scenarios it ran before held none, so two more were added (d = 7 and d = 9, event rate 0.45). The hold is therefore rare, and the test only just covers it. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
 The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
 
@@ -434,7 +435,7 @@ In scan mode the touched list is walked instead. The scan grow visit grows only 
 
 The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane gets its neighbourhood three cycles after issue and writes its own radius entry one cycle after the data arrives. The radius memory merges writes into reads in flight (see `Radius memory and lanes`_), and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
-A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
+A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends. Marks issued in the drain now settle their own detectors, and a pass without a wake ends in the drain (`Settling marks and the end of the pass`_).
 
 The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
 
@@ -459,11 +460,26 @@ Sequencing. The same run splits a pass of 152.5 cycles into status 55.9 (for 38.
 
 With both changes ``make perf`` (10,011 rounds) measured 5.9 passes per job and a pass of 129.9 cycles: status 38.2, grow 49.2, drain 33.0, rewake 7.6 and settle 1.8 cycles, for 44.2 grow visits. Status parts ran in 3,230 of the 5,365 passes after a first pass, so 40 % were skipped. The grow phase came down from 929 to 773 cycles on average and from 1,683 to 1,460 at the 99th percentile, against budgets of 700 and 1,200. The drain now also holds the tail of the grow visits that used to end the grow part, and the drain, rewake and settle parts alone still take 42.4 cycles per pass, twice the 20 cycles of sequencing that the budget assumes.
 
-Pass rule as built. The engine departs from the pass rule above in how it finds the next step, and the growth testbench's own copy of the rule (``radii_by_pass``) follows the text. A grow visit offers its shares right after its own step, with the radii it reads. A far end of the same growing cluster, or of another growing cluster, that is visited later in the pass still has its old radius then, so the visit offers a smaller share toward it than the rule's radii after the pass would give, or a share for an edge that the later visit grows. A visit also offers shares for its cluster even when a later union of the pass stops that cluster. Both only make the step smaller, never larger, so every pass still stops at or before the next event of the unit steps, and the final radii and grown edges equal those of unit steps (every growth test and top-level test compares them with the model). The engine takes more passes with smaller steps than the rule would.
+Pass rule as built. The engine does not take the step of the pass rule above, and the rule it does follow is this. The first pass of a job takes step 0 and only collects shares. In every later pass the step s is at least 1 and at most the smallest share of the rule, taken on the radii and clusters at the start of the pass, and its application is exact: every detector of a growing cluster that has an edge not grown gains exactly s, and every other radius stays as it is. Because s never exceeds the rule's smallest share, no pass goes past the next event of the unit steps, so the final radii and grown edges equal those of unit steps.
 
-Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). The rule grows all four by 2 in its first pass. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule's second pass takes them to 4. The engine visits (2, 0, 0) before (2, 1, 0). Its visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so the engine's second pass takes the lone defects to 3 only. The listed case of the two-patch testbench (a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2) is the same departure, and ``growth_lsx_pass_rule`` reproduces it as job 11.
+The step can fall short of the rule's because a grow visit offers its shares right after its own step, with the radii it reads. A far end that is visited later in the pass still has its old radius then, and the visit's share toward it can be larger or smaller than the rule's. It is larger when the far end is growing too (two singletons u and v across an edge of weight 8 after a step of 2: u, visited first, offers (8 - 2 - 0) / 2 = 3 where the rule gives 2). It is smaller when the far end stops in this pass or the later visit grows the edge. What keeps the step within the rule is the later of the two visits of an edge. It reads both ends as they stand after the pass, through the write merge and the far-end adjustment, and offers the rule's share or a smaller one, and since the tracker keeps the smallest share, a larger share from the earlier end never counts. For an edge between a grown detector and one that joined in the pass, the later visit is the joined detector's settle visit or settling mark. The visits that offer a smaller share than the rule, and a visit that offers shares for its cluster although a later union of the pass stops that cluster, are what make the engine's step smaller.
 
-Offering exact shares would need the shares taken after the unions of a pass, for example by a visit of every growing frontier entry in the next status part, which the skipped status parts above rule out. We have not changed the engine. The tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows with the radii compared after every pass and fail on this departure, so they are listed in :doc:`known_issues`. The other growth tests compare the radii after every pass only in the fold and merge-boundary tests, as before.
+Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). Pass 2 grows all four by 2. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule would take them to 4 in pass 3. The engine visits (2, 0, 0) before (2, 1, 0). That visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so pass 3 takes the lone defects to 3 only, which is within the bounds above.
+
+We kept the engine as it is because exact shares need another walk of the frontier in every pass. The shares would have to be taken after the unions of the pass, with the final radii, for example by a visit of every growing frontier entry in the next status part, and that is the part the skipped status parts leave out. A walk costs about one cycle per frontier entry, which is 42.5 grow visits in a pass of 134 cycles in ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``. Against that, the engine takes only 2 to 3 % more passes than the exact rule. The pass-rule tests count them on their random windows:
+
+====================  =============  ===========  ========================================
+test                  engine passes  rule passes  steps equal to the rule's smallest share
+====================  =============  ===========  ========================================
+growth_pass_rule_d3   1,004          982          582 of 604
+growth_pass_rule_d5   1,165          1,130        830 of 865
+growth_pass_rule_d7   1,258          1,229        1,028 of 1,058
+growth_lsx_pass_rule  581            579          428 of 431
+====================  =============  ===========  ========================================
+
+The pass counts include the engine's first pass, and the steps counted are those of the passes that grew a detector. An exact rule would save about one pass in forty and cost about a third of every pass, so we keep the engine's shares.
+
+The growth testbench checks this rule after every pass of every job in every growth unit test. After the first pass every radius must still be 0. For every later pass it forms the clusters from the radii after the previous pass, finds the detectors that must grow and the rule's smallest share, and requires the radii after the pass to be those radii plus one common step s on exactly those detectors, with s from 1 to that share. After the last pass no detector may be left to grow. The final radii and grown edges are compared with the model as before. The four tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows and the one-patch jobs of the two-patch testbench with this check and report how many passes the engine took against the rule.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -507,6 +523,23 @@ total                                   6,998        4,975
 ======================================  ===========  =====
 
 ``make perf PERF_ARGS="--total-rounds 1000"`` gave a mean load of 101.3 cycles (100.9 with the previous design), a mean grow phase of 866.9 cycles (865.5) and a worst grow phase of 1,676 cycles (1,671). A tag now stays busy until its answer is taken, which costs the status parts little. Giving each bank four tags of its own would have removed the answer multiplexers of the tag registers, but it raised the mean grow phase to 911.9 cycles in the same run, so the eight tags stay shared.
+
+
+Settling marks and the end of the pass
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` splits a pass of 137.3 cycles into status 37.7, grow 47.5, drain 42.1, rewake 8.1 and settle 1.7 cycles. Most of the drain is the tail of the grow visits and the union-find unit's work on the unions of the pass. What follows the last join is pure latency: the join waits in the issue, its mark visit runs, a settle run starts three cycles after it, and its settle visit takes another seven cycles to offer its shares. Then the pass spends one cycle in the settle part even when there is nothing left to settle. This change removes both.
+
+Marks settle in the drain. The drain begins only when the grow stream is empty, so every mark visit issued in the drain comes after the last grow visit of the pass, and it reads the final radii of its neighbours through the far-end adjustment and the write merge, exactly as a settle visit does. Such a mark carries a settle bit to its lane, and the lane then does the settle visit's work in the same visit: it checks the detector against its edges, writes the active flag set or, when every edge is grown already, clear, and offers the detector's shares. A mark that finds its detector complete counts as a retirement, because its entry is on the frontier and the next status part must drop it. The settle runs of the drain cover only the joins whose marks were issued before the drain. The frontier counts those marks, and a run walks the list from the last settled entry up to that count, so a settle run no longer waits until the issue has taken every listed mark. The drain ends only once the last of these runs has been issued.
+
+Marks issued back to back. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. The issue already covers the same gap for a grow visit, whose step it adds to the matching far end of the next visit. A settling mark now takes that path as well, with a bit that tells the lane to set the far end's flag and add no step. A settle visit right behind a mark needs nothing, because the mark saw the settle visit's detector set and offers the smaller share itself.
+
+The pass ends in the drain. Outside scan mode, when the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. In scan mode, and after an overflow in the pass, the drain still goes to the scan settle part, which visits every touched detector with the final radii and is the only part that sets the flags exactly there.
+
+No event of the pass can arrive after the verdict. The drain ends only after two cycles in a row in which the union-find unit is idle and no delta and no join is presented, and the unit keeps ``uf_idle`` low in every cycle in which it presents a delta. The last delta or wake of the pass is therefore at least two cycles old in the verdict cycle, and the wake flag, the skip rule's event flag and the tracker's growing-cluster count have all taken it. The tracker's verdict is combinational on that count. The growth checker asserts that a pass which ends in its drain saw no wake (``a_drain_end_no_wake``) and no delta in its last two cycles (``a_drain_end_quiet``). The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
+
+The same run after this change gives a pass of 134.3 cycles: status 37.7, grow 47.5, drain 39.8, rewake 8.1 and settle 0.9 cycles, for the same 361 passes and 42.5 grow visits per pass. The drain, rewake and settle parts came down from 51.9 to 48.8 cycles per pass, and the grow phase from 811.0 to 793.1 cycles per job on average and from 1,593 to 1,570 at the 99th percentile, against budgets of 700 and 1,200 (`Cycle budgets and area`_). That is far from the 20 cycles of sequencing per pass that the budget assumes. A pass that skips its status part still spends about five cycles from its verdict to its first radius read (the stream's list read and the two issue stages) and eight from its last radius read to the verdict (the lane's share stages and one cycle to confirm the drain), the drain waits for the union-find unit, and the rewake part walks the whole dormant list after any wake. Taking the verdict before the last shares arrive, and loading the step only before the first grow visit of the next pass reaches its lane, would save about four cycles per pass. It was not built.
+
 
 
 Radius memory and lanes
@@ -1082,39 +1115,39 @@ Cycle budgets and area
 
 The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler and the union-find unit of one lane.
+The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler, the union-find unit of one lane and the settling marks.
 
 =======  ============  =====  ===============  =====================================================
 phase    budget        mean   99th percentile  what sets it
 =======  ============  =====  ===============  =====================================================
 load     150 / 150     104    133              one layer word per read, one flagged detector per
                                                cycle
-grow     700 / 1,200   821    1,539            6.0 passes per job at 138.1 cycles each, of which
-                                               43.5 are grow visits, and a status part in 3,241 of
-                                               the 5,385 passes after a first pass
+grow     700 / 1,200   803    1,514            6.0 passes per job at 135.1 cycles each, of which
+                                               43.5 are grow visits, and a status part in 3,242 of
+                                               the 5,387 passes after a first pass
 peel     400 / 750     661    994              about 38 clusters of 3 detectors per job, searched one
                                                after another at about 17 cycles each
 clear    100 / 150     84     118              the defect list after a peel
 =======  ============  =====  ===============  =====================================================
 
-The same run measured a worst window of 7,345 cycles (mean 3,651), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 98 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
+The same run measured a worst window of 7,293 cycles (mean 3,612), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 63 cycles. Before the settling marks the same run gave a grow phase of 821 cycles (1,539 at the 99th percentile), passes of 138.1 cycles and reaction times of 1,478, 2,763 and 3,015 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
 
-The slowest grow phase of the run took 2,143 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,568 to 2,143 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (about 50 cycles per pass together).
+The slowest grow phase of the run took 2,116 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,531 to 2,116 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (48.0 cycles per pass together: drain 39.6, rewake 7.4 and settle 1.0).
 
 Reaction time. ``make perf`` splits every reaction time at the phases of the basis type's last job: the wait for the jobs ahead of it, its load, its grow phase (from load done), its peel (from grow done), and the time from its peel to the LOGICAL record.
 
 ==========================  =====  ===============  ============================
 part                        mean   99th percentile  in the 99th-percentile shot
 ==========================  =====  ===============  ============================
-wait for the jobs ahead     238    1,557            51
+wait for the jobs ahead     232    1,540            51
 load                        83     120              127
-grow                        670    1,569            1,631
+grow                        653    1,532            1,596
 peel                        522    896              947
 to the LOGICAL record       7      7                7
-reaction                                            2,763
+reaction                                            2,728
 ==========================  =====  ===============  ============================
 
-With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,631 cycles in the grow phase of its last job, so the grow phase now sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
+With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,596 cycles in the grow phase of its last job (1,631 before the settling marks), so the grow phase sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 
