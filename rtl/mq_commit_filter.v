@@ -149,96 +149,75 @@ module mq_commit_filter #(
   wire make_flip = (is_space || is_diagonal) && lower_committed;
   wire make_toggle = (is_time || is_diagonal) && !toggle_blocked && upper_at_line;
 
-  generate
-    if (LSX != 0) begin : g_two_patches
-      reg [MQ_QADDR_W-1:0] square_reg;
+  // Role and layer modes. The mem build has one patch, in which every layer
+  // is split and the rules below reduce to those of one patch.
+  wire two_patches = (LSX != 0) && cfg_two_patches;
+  wire measured = (LSX != 0) && job_measured;
+  wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
+      edge_layer_reg, job_merge_layer, job_split_layer
+  ) : {3{MQ_MODE_SPLIT}};
+  // The column of a one-patch qubit is always below d, so the mem build
+  // never adds d^2 and keeps no square.
+  reg [MQ_QADDR_W-1:0] square_reg;
 
-      always @(posedge clk) begin
-        square_reg <= cfg_distance * cfg_distance;
-      end
+  always @(posedge clk) begin
+    square_reg <= (LSX != 0) ? cfg_distance * cfg_distance : {MQ_QADDR_W{1'b0}};
+  end
 
-      wire [MQ_MODES_W-1:0] modes = mq_layer_modes(edge_layer_reg, job_merge_layer, job_split_layer);
-      wire [MQ_NBR_MODES_W-1:0] neighbour = mq_neighbour_modes(
-          cfg_distance,
-          job_layers,
-          job_top_open,
-          job_bottom_open,
-          job_measured,
-          modes,
-          edge_layer_reg,
-          edge_row_reg,
-          edge_slot_reg,
-          edge_dir_reg
-      );
+  wire [MQ_NBR_MODES_W-1:0] neighbour = mq_neighbour_modes(
+      cfg_distance,
+      job_layers,
+      job_top_open,
+      job_bottom_open,
+      measured,
+      modes,
+      edge_layer_reg,
+      edge_row_reg,
+      edge_slot_reg,
+      edge_dir_reg
+  );
 
-      assign neighbour_boundary = neighbour[MQ_NBR_MODES_W-2];
-      assign neighbour_merge = neighbour[MQ_NBR_MODES_W-3];
-      assign far_row = neighbour[MQ_SLOT_W+:MQ_ROW_W];
-      assign far_slot = neighbour[MQ_SLOT_W-1:0];
-      assign qubit = mq_data_qubit_role(
-          cfg_distance, square_reg, cfg_two_patches, job_type, job_measured, edge_row_reg, edge_slot_reg, edge_dir_reg
-      );
+  assign neighbour_boundary = neighbour[MQ_NBR_MODES_W-2];
+  assign neighbour_merge = neighbour[MQ_NBR_MODES_W-3];
+  assign far_row = neighbour[MQ_SLOT_W+:MQ_ROW_W];
+  assign far_slot = neighbour[MQ_SLOT_W-1:0];
+  assign qubit = mq_data_qubit_role(
+      cfg_distance, square_reg, two_patches, job_type, measured, edge_row_reg, edge_slot_reg, edge_dir_reg
+  );
 
-      // A merge-boundary DN toggles its own detector like a diagonal, while
-      // the seam time boundary and the seam-end diagonals toggle nothing.
-      assign toggle_blocked = neighbour_boundary && !neighbour_merge && (is_time || !is_down);
+  // A merge-boundary DN toggles its own detector like a diagonal, while
+  // the seam time boundary and the seam-end diagonals toggle nothing.
+  assign toggle_blocked = neighbour_boundary && !neighbour_merge && (is_time || !is_down);
 
-      // local (a, b) of the data qubit
-      wire is_north = (edge_dir_reg == MQ_DIR_NW) || (edge_dir_reg == MQ_DIR_NE) ||
-          (edge_dir_reg == MQ_DIR_DNW) || (edge_dir_reg == MQ_DIR_DNE);
-      wire [MQ_D_W:0] distance = {1'b0, cfg_distance};
-      wire [MQ_D_W:0] column = {{(MQ_D_W - MQ_SLOT_W) {1'b0}}, edge_slot_reg, 1'b0} +
-          (edge_row_reg[0] ? 7'd1 : 7'd2) - (is_west ? 7'd1 : 7'd0);
-      wire [MQ_D_W:0] row = {{(MQ_D_W + 1 - MQ_ROW_W) {1'b0}}, edge_row_reg} - (is_north ? 7'd1 : 7'd0);
+  // local (a, b) of the data qubit
+  wire is_north = (edge_dir_reg == MQ_DIR_NW) || (edge_dir_reg == MQ_DIR_NE) ||
+      (edge_dir_reg == MQ_DIR_DNW) || (edge_dir_reg == MQ_DIR_DNE);
+  wire [MQ_D_W:0] distance = {1'b0, cfg_distance};
+  wire [MQ_D_W:0] column = {{(MQ_D_W - MQ_SLOT_W) {1'b0}}, edge_slot_reg, 1'b0} +
+      (edge_row_reg[0] ? 7'd1 : 7'd2) - (is_west ? 7'd1 : 7'd0);
+  wire [MQ_D_W:0] row = {{(MQ_D_W + 1 - MQ_ROW_W) {1'b0}}, edge_row_reg} - (is_north ? 7'd1 : 7'd0);
 
-      // logical cuts of A and B
-      wire basis_job = (job_type == cfg_basis);
-      wire column_zero = (column == {(MQ_D_W + 1) {1'b0}});
-      wire column_past = (column == distance + 1'b1);
-      wire row_in_a = (row < distance);
-      assign cut[0] = basis_job && column_zero && (!cfg_two_patches || job_measured || row_in_a);
-      assign cut[1] = basis_job && cfg_two_patches && (job_measured ? column_past : (column_zero && !row_in_a));
+  // logical cuts of A and B
+  wire basis_job = (job_type == cfg_basis);
+  wire column_zero = (column == {(MQ_D_W + 1) {1'b0}});
+  wire column_past = (column == distance + 1'b1);
+  wire row_in_a = (row < distance);
+  assign cut[0] = basis_job && column_zero && (!two_patches || measured || row_in_a);
+  assign cut[1] = basis_job && two_patches && (measured ? column_past : (column_zero && !row_in_a));
 
-      // CORR terms of the M job
-      wire seam_column = (column == distance - 1'b1) || column_past;
-      wire signed [MQ_MLAYER_W-1:0] lower_signed = {1'b0, lower_layer};
-      wire before_merge = (lower_signed < $signed(job_merge_layer));
-      wire merge_committed = neighbour_boundary && neighbour_merge && lower_committed;
-      wire seam_flip = make_flip && seam_column && before_merge;
-      assign corr_edge = cfg_two_patches && job_measured && (merge_committed || seam_flip);
+  // CORR terms of the M job
+  wire seam_column = (column == distance - 1'b1) || column_past;
+  wire signed [MQ_MLAYER_W-1:0] lower_signed = {1'b0, lower_layer};
+  wire before_merge = (lower_signed < $signed(job_merge_layer));
+  wire merge_committed = neighbour_boundary && neighbour_merge && lower_committed;
+  wire seam_flip = make_flip && seam_column && before_merge;
+  assign corr_edge = two_patches && measured && (merge_committed || seam_flip);
 
-      wire unused_neighbour = ^neighbour[MQ_NBR_MODES_W-1];
-    end else begin : g_one_patch
-      wire [MQ_NBR_W-1:0] neighbour = mq_neighbour(
-          cfg_distance,
-          job_layers,
-          job_top_open,
-          job_bottom_open,
-          edge_layer_reg,
-          edge_row_reg,
-          edge_slot_reg,
-          edge_dir_reg
-      );
-
-      assign neighbour_boundary = neighbour[MQ_NBR_W-2];
-      assign neighbour_merge = 1'b0;
-      assign far_row = neighbour[MQ_SLOT_W+:MQ_ROW_W];
-      assign far_slot = neighbour[MQ_SLOT_W-1:0];
-      assign qubit = mq_data_qubit(cfg_distance, job_type, edge_row_reg, edge_slot_reg, edge_dir_reg);
-      assign toggle_blocked = is_time && neighbour_boundary;
-
-      // local b = 0 holds only for a western edge from slot 0 of an odd row
-      assign cut = {1'b0, (job_type == cfg_basis) && edge_row_reg[0] && (edge_slot_reg == 0) && is_west};
-      assign corr_edge = 1'b0;
-
-      wire unused_neighbour = ^{neighbour[MQ_NBR_W-1], neighbour[MQ_NBR_W-3:MQ_NBR_W-4]};
-      wire unused_two_patches = ^{cfg_two_patches, job_measured, job_merge_layer, job_split_layer, neighbour_merge};
-    end
-  endgenerate
+  wire unused_neighbour = ^neighbour[MQ_NBR_MODES_W-1];
 
   // The toggled detector is the upper end: the edge's own detector for the
   // downward directions and its far end for the upward ones.
-  wire [ MQ_ROW_W-1:0] toggle_row = is_down ? edge_row_reg : far_row;
+  wire [MQ_ROW_W-1:0] toggle_row = is_down ? edge_row_reg : far_row;
   wire [MQ_SLOT_W-1:0] toggle_slot = is_down ? edge_slot_reg : far_slot;
 
   // Output registers

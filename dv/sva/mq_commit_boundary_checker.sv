@@ -88,17 +88,16 @@ module mq_commit_boundary_checker (
     flip_index = FLIP_W'(int'(round) * MQ_QUBITS + int'(qubit));
   endfunction
 
-  // Edge taken from the peeler, its far end and whether it is committed
-  // The lsx build takes the two-patch rules, which reduce to the one-patch
-  // rules while every layer is split.
+  // Edge taken from the peeler, its far end and whether it is committed.
+  // Both builds take the two-patch rules, which reduce to the one-patch rules
+  // while every layer is split.
   wire edge_taken = ce_valid && ce_ready;
-  wire [MQ_NBR_W-1:0] far_fields;
   wire [MQ_NBR_MODES_W-1:0] far_modes;
-  wire far_exists = (LSX != 0) ? far_modes[MQ_NBR_MODES_W-1] : far_fields[MQ_NBR_W-1];
-  wire far_boundary = (LSX != 0) ? far_modes[MQ_NBR_MODES_W-2] : far_fields[MQ_NBR_W-2];
-  wire [1:0] far_step = far_fields[MQ_SLOT_W+MQ_ROW_W+:2];
-  wire [MQ_ROW_W-1:0] far_row = far_fields[MQ_SLOT_W+:MQ_ROW_W];
-  wire [MQ_SLOT_W-1:0] far_slot = far_fields[MQ_SLOT_W-1:0];
+  wire far_exists = far_modes[MQ_NBR_MODES_W-1];
+  wire far_boundary = far_modes[MQ_NBR_MODES_W-2];
+  wire [1:0] far_step = far_modes[MQ_SLOT_W+MQ_ROW_W+:2];
+  wire [MQ_ROW_W-1:0] far_row = far_modes[MQ_SLOT_W+:MQ_ROW_W];
+  wire [MQ_SLOT_W-1:0] far_slot = far_modes[MQ_SLOT_W-1:0];
   wire [MQ_QADDR_W-1:0] square = MQ_QADDR_W'(int'(cfg_distance) * int'(cfg_distance));
   wire [MQ_LAYER_W-1:0] far_layer = far_step == MQ_STEP_DOWN ? ce_layer - 1'b1 :
       far_step == MQ_STEP_UP ? ce_layer + 1'b1 : ce_layer;
@@ -112,16 +111,12 @@ module mq_commit_boundary_checker (
   wire [FLIP_W-1:0] edge_flip = flip_index(lower_layer, edge_qubit);
   wire [FLIP_W-1:0] frame_flip = flip_index(fl_round, fl_qubit);
 
-  assign far_fields = (LSX != 0) ? far_modes[MQ_NBR_W-1:0] : mq_neighbour(
-      cfg_distance, job_layers, job_top_open, job_bottom_open, ce_layer, ce_row, ce_slot, ce_dir
-  );
   assign far_modes = mq_neighbour_modes(
       cfg_distance, job_layers, job_top_open, job_bottom_open, job_measured,
       mq_layer_modes(ce_layer, job_merge_layer, job_split_layer), ce_layer, ce_row, ce_slot, ce_dir
   );
-  assign edge_qubit = (LSX != 0) ?
-      mq_data_qubit_role(cfg_distance, square, cfg_two_patches, job_type, job_measured, ce_row, ce_slot, ce_dir) :
-      mq_data_qubit(cfg_distance, job_type, ce_row, ce_slot, ce_dir);
+  assign edge_qubit =
+      mq_data_qubit_role(cfg_distance, square, cfg_two_patches, job_type, job_measured, ce_row, ce_slot, ce_dir);
 
   // Parities per detector and per flip of the job
   logic defect[MQ_VERTS];
