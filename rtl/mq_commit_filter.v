@@ -156,12 +156,10 @@ module mq_commit_filter #(
   wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
       edge_layer_reg, job_merge_layer, job_split_layer
   ) : {3{MQ_MODE_SPLIT}};
-  // The column of a one-patch qubit is always below d, so the mem build
-  // never adds d^2 and keeps no square.
   reg [MQ_QADDR_W-1:0] square_reg;
 
   always @(posedge clk) begin
-    square_reg <= (LSX != 0) ? cfg_distance * cfg_distance : {MQ_QADDR_W{1'b0}};
+    square_reg <= cfg_distance * cfg_distance;
   end
 
   wire [MQ_NBR_MODES_W-1:0] neighbour = mq_neighbour_modes(

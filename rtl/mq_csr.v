@@ -335,34 +335,62 @@ module mq_csr #(
     endcase
   end
 
-  // Read multiplexer
+  // Read multiplexer, by group of eight words and then by word
+  reg [31:0] control_word;
+  reg [31:0] config_word;
+  reg [31:0] access_word;
+  reg [31:0] counter_word;
+
   always @(*) begin
-    read_data = 32'd0;
-    case (setup_index)
-      REG_ID: read_data = ID_VALUE;
-      REG_BUILD: read_data[8:0] = {BUILD_LSX, BUILD_D_MAX};
-      REG_CTRL: read_data[0] = soft_reset_reg;
-      REG_STATUS:
-      read_data[5:0] = {
+    control_word = 32'd0;
+    case (setup_index[2:0])
+      3'd0: control_word = ID_VALUE;
+      3'd1: control_word[8:0] = {BUILD_LSX, BUILD_D_MAX};
+      3'd2: control_word[0] = soft_reset_reg;
+      3'd3:
+      control_word[5:0] = {
         soft_reset_reg, st_aborting, st_init_busy || wt_init_busy, st_backlog_high, st_hist_full, st_busy
       };
-      REG_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
-      REG_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
-      REG_DISTANCE: read_data[MQ_D_W-1:0] = distance_reg;
-      REG_ROUNDS: read_data[MQ_ROUND_W-1:0] = rounds_reg;
-      REG_BASIS: read_data[0] = basis_reg;
-      REG_BACKLOG_LIMIT: read_data[MQ_D_W-1:0] = backlog_limit_reg;
-      REG_MERGE_CFG: read_data[0] = merge_xx_reg;
-      REG_WATCHDOG: read_data[MQ_CYCLE_W-1:0] = watchdog_reg;
-      REG_WEIGHT_ADDR: read_data[WT_ADDR_W-1:0] = weight_addr_reg;
-      REG_FRAME_SELECT: read_data[GROUP_W-1:0] = frame_select_reg;
-      REG_CNT_ROUNDS: read_data = cnt_rounds_reg;
-      REG_CNT_DEFECTS: read_data = cnt_defects_reg;
-      REG_CNT_WINDOWS: read_data = cnt_windows_reg;
-      REG_MAX_WINDOW_CYCLES: read_data = max_window_cycles_reg;
-      REG_CNT_ERRORS: read_data = cnt_errors_reg;
-      REG_CNT_FALLBACK: read_data = cnt_fallback_reg;
-      REG_CNT_ABORTS: read_data = cnt_aborts_reg;
+      3'd4: control_word[IRQ_W-1:0] = irq_enable_reg;
+      3'd5: control_word[IRQ_W-1:0] = irq_status_reg;
+      default: ;
+    endcase
+
+    config_word = 32'd0;
+    case (setup_index[2:0])
+      3'd0: config_word[MQ_D_W-1:0] = distance_reg;
+      3'd1: config_word[MQ_ROUND_W-1:0] = rounds_reg;
+      3'd2: config_word[0] = basis_reg;
+      3'd3: config_word[MQ_D_W-1:0] = backlog_limit_reg;
+      3'd4: config_word[0] = merge_xx_reg;
+      3'd5: config_word[MQ_CYCLE_W-1:0] = watchdog_reg;
+      default: ;
+    endcase
+
+    access_word = 32'd0;
+    case (setup_index[2:0])
+      3'd0: access_word[WT_ADDR_W-1:0] = weight_addr_reg;
+      3'd2: access_word[GROUP_W-1:0] = frame_select_reg;
+      default: ;
+    endcase
+
+    counter_word = 32'd0;
+    case (setup_index[2:0])
+      3'd0: counter_word = cnt_rounds_reg;
+      3'd1: counter_word = cnt_defects_reg;
+      3'd2: counter_word = cnt_windows_reg;
+      3'd3: counter_word = max_window_cycles_reg;
+      3'd4: counter_word = cnt_errors_reg;
+      3'd5: counter_word = cnt_fallback_reg;
+      3'd6: counter_word = cnt_aborts_reg;
+      default: ;
+    endcase
+
+    case (setup_index[9:3])
+      7'h00:   read_data = control_word;
+      7'h01:   read_data = config_word;
+      7'h02:   read_data = access_word;
+      7'h04:   read_data = counter_word;
       default: read_data = 32'd0;
     endcase
   end

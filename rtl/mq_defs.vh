@@ -637,7 +637,8 @@ function automatic [MQ_QADDR_W-1:0] mq_data_qubit_role;
     f_r = f_r_wide[MQ_QADDR_W-1:0];
     f_c = f_c_wide[MQ_QADDR_W-1:0];
     f_row_base = f_r * f_wide_d;
-    if (f_c < f_wide_d) mq_data_qubit_role = f_row_base + f_c;
+    // One patch has no column at or past d, so it takes the first form alone.
+    if (!f_two_patches || (f_c < f_wide_d)) mq_data_qubit_role = f_row_base + f_c;
     else if (f_c > f_wide_d) mq_data_qubit_role = f_square + f_row_base + f_c - f_wide_d - 1'b1;
     else mq_data_qubit_role = {f_square[MQ_QADDR_W-2:0], 1'b0} + f_r;
   end

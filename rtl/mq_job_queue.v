@@ -42,10 +42,12 @@ module mq_job_queue #(
 );
 
   `include "mq_defs.vh"
+  `include "mq_ripple.vh"
 
   localparam LINE_W = MQ_ROUND_W + 1;
   localparam PENDING_W = 3;
   localparam HELD_W = MQ_HLAYER_W + 1;
+  localparam LINE_PAD = 32 - LINE_W;
   localparam BACKLOG_W = MQ_D_W + 2;
   localparam STAMP_DEPTH = 4;
   localparam STAMP_W = 32;
@@ -86,26 +88,27 @@ module mq_job_queue #(
   reg                   final_seen_reg;
   reg                   raw_parity_reg;
   reg  [MQ_ROUND_W-1:0] rounds_in_reg;
-  reg  [    LINE_W-1:0] next_ready_reg;
+  reg  [MQ_LAYER_W-1:0] until_ready_reg;
   reg  [    LINE_W-1:0] line_x_reg;
   reg  [    LINE_W-1:0] line_z_reg;
   reg  [ PENDING_W-1:0] pending_x_reg;
   reg  [ PENDING_W-1:0] pending_z_reg;
   reg                   last_x_reg;
   reg                   last_z_reg;
-  reg  [    HELD_W-1:0] held_x_reg;
-  reg  [    HELD_W-1:0] held_z_reg;
 
   wire                  basis = cfg_basis;
   wire                  clear = !rst_n || restart || ing_first;
 
   // Window readiness
-  wire [    LINE_W-1:0] distance_line = {{(LINE_W - MQ_D_W) {1'b0}}, cfg_distance};
-  wire [    LINE_W-1:0] two_distance_line = {distance_line[LINE_W-2:0], 1'b0};
   wire [MQ_LAYER_W-1:0] window_layers = {cfg_distance[MQ_LAYER_W-2:0], 1'b0};
   wire [    LINE_W-1:0] rounds_line = {1'b0, cfg_rounds};
-  wire [    LINE_W-1:0] rounds_in_next = {1'b0, rounds_in_reg} + 1'b1;
-  wire                  window_ready = ing_round_done && (rounds_in_next == next_ready_reg);
+  wire [          31:0] rounds_in_sum = mq_ripple_step({{(LINE_PAD + 1) {1'b0}}, rounds_in_reg}, 1'b1);
+
+  // The first window is ready after 2d rounds and every later one d rounds
+  // after the one before, so a count of the rounds still missing will do.
+  wire [MQ_LAYER_W-1:0] distance_layers = cfg_distance[MQ_LAYER_W-1:0];
+  wire [MQ_LAYER_W-1:0] until_ready_less = until_ready_reg - 1'b1;
+  wire                  window_ready = ing_round_done && (until_ready_reg == {{(MQ_LAYER_W - 1) {1'b0}}, 1'b1});
 
   // Job choice, basis type first
   wire [ PENDING_W-1:0] pending_basis = basis ? pending_z_reg : pending_x_reg;
@@ -114,8 +117,8 @@ module mq_job_queue #(
   wire                  last_other = basis ? last_x_reg : last_z_reg;
   wire                  work_basis = (pending_basis != 0) || last_basis;
   wire                  work_other = (pending_other != 0) || last_other;
-  wire [    LINE_W-1:0] last_top = choose_final ? rounds_line + 1'b1 : rounds_line;
-  wire [    LINE_W-1:0] last_height = last_top - choose_line;
+  wire [          31:0] last_top = mq_ripple_step({{LINE_PAD{1'b0}}, rounds_line}, choose_final);
+  wire [          32:0] last_height = mq_ripple_sub(last_top, {{LINE_PAD{1'b0}}, choose_line});
 
   assign choose_type = work_basis ? basis : !basis;
   assign choose_last = work_basis ? (pending_basis == 0) : (pending_other == 0);
@@ -129,32 +132,29 @@ module mq_job_queue #(
   // Rounds in, windows ready, windows committed
   wire commit_x = commit_valid && (commit_type == MQ_TYPE_X);
   wire commit_z = commit_valid && (commit_type == MQ_TYPE_Z);
-  wire [HELD_W-1:0] commit_held = {{(HELD_W - MQ_LAYER_W) {1'b0}}, commit_layers};
-  wire [LINE_W-1:0] commit_line = {{(LINE_W - MQ_LAYER_W) {1'b0}}, commit_layers};
-  wire [HELD_W-1:0] round_in = {{(HELD_W - 1) {1'b0}}, ing_round_done};
-  wire [HELD_W-1:0] final_in_x = {{(HELD_W - 1) {1'b0}}, ing_final_done && (basis == MQ_TYPE_X)};
-  wire [HELD_W-1:0] final_in_z = {{(HELD_W - 1) {1'b0}}, ing_final_done && (basis == MQ_TYPE_Z)};
+  wire [31:0] commit_line = {{(32 - MQ_LAYER_W) {1'b0}}, commit_layers};
+  wire [32:0] line_x_sum = mq_ripple_add({{LINE_PAD{1'b0}}, line_x_reg}, commit_line, 1'b0);
+  wire [32:0] line_z_sum = mq_ripple_add({{LINE_PAD{1'b0}}, line_z_reg}, commit_line, 1'b0);
   wire [PENDING_W-1:0] ready_step = {{(PENDING_W - 1) {1'b0}}, window_ready};
   wire [PENDING_W-1:0] done_x = {{(PENDING_W - 1) {1'b0}}, commit_x && !commit_last};
   wire [PENDING_W-1:0] done_z = {{(PENDING_W - 1) {1'b0}}, commit_z && !commit_last};
 
   always @(posedge clk) begin
     if (clear) begin
-      final_seen_reg <= 1'b0;
-      raw_parity_reg <= 1'b0;
-      rounds_in_reg  <= {MQ_ROUND_W{1'b0}};
-      next_ready_reg <= two_distance_line;
-      line_x_reg     <= {LINE_W{1'b0}};
-      line_z_reg     <= {LINE_W{1'b0}};
-      pending_x_reg  <= {PENDING_W{1'b0}};
-      pending_z_reg  <= {PENDING_W{1'b0}};
-      last_x_reg     <= 1'b0;
-      last_z_reg     <= 1'b0;
-      held_x_reg     <= {HELD_W{1'b0}};
-      held_z_reg     <= {HELD_W{1'b0}};
+      final_seen_reg  <= 1'b0;
+      raw_parity_reg  <= 1'b0;
+      rounds_in_reg   <= {MQ_ROUND_W{1'b0}};
+      until_ready_reg <= window_layers;
+      line_x_reg      <= {LINE_W{1'b0}};
+      line_z_reg      <= {LINE_W{1'b0}};
+      pending_x_reg   <= {PENDING_W{1'b0}};
+      pending_z_reg   <= {PENDING_W{1'b0}};
+      last_x_reg      <= 1'b0;
+      last_z_reg      <= 1'b0;
     end else begin
-      if (ing_round_done) rounds_in_reg <= rounds_in_next[MQ_ROUND_W-1:0];
-      if (window_ready) next_ready_reg <= next_ready_reg + distance_line;
+      if (ing_round_done) rounds_in_reg <= rounds_in_sum[MQ_ROUND_W-1:0];
+      if (window_ready) until_ready_reg <= distance_layers;
+      else if (ing_round_done) until_ready_reg <= until_ready_less;
       if (ing_final_done) begin
         final_seen_reg <= 1'b1;
         raw_parity_reg <= ing_raw_parity[0];
@@ -165,10 +165,8 @@ module mq_job_queue #(
       pending_z_reg <= pending_z_reg + ready_step - done_z;
       if (commit_x && commit_last) last_x_reg <= 1'b0;
       if (commit_z && commit_last) last_z_reg <= 1'b0;
-      if (commit_x) line_x_reg <= line_x_reg + commit_line;
-      if (commit_z) line_z_reg <= line_z_reg + commit_line;
-      held_x_reg <= held_x_reg + round_in + final_in_x - (commit_x ? commit_held : {HELD_W{1'b0}});
-      held_z_reg <= held_z_reg + round_in + final_in_z - (commit_z ? commit_held : {HELD_W{1'b0}});
+      if (commit_x) line_x_reg <= line_x_sum[LINE_W-1:0];
+      if (commit_z) line_z_reg <= line_z_sum[LINE_W-1:0];
     end
   end
 
@@ -194,10 +192,16 @@ module mq_job_queue #(
       wire unused_raw_parity_b = ing_raw_parity[1];
     end
   endgenerate
-  assign rounds_accepted = rounds_in_reg + {{(MQ_ROUND_W - 1) {1'b0}}, final_seen_reg};
+  wire [31:0] accepted_sum = mq_ripple_step({{(LINE_PAD + 1) {1'b0}}, rounds_in_reg}, final_seen_reg);
+  assign rounds_accepted = accepted_sum[MQ_ROUND_W-1:0];
 
-  // Backlog of the basis type above its oldest open window
-  wire [HELD_W-1:0] held_basis = basis ? held_z_reg : held_x_reg;
+  // Backlog of the basis type above its oldest open window. The layers held
+  // are the rounds accepted less the commit line, both counted from the same
+  // clear, so no count of its own is kept. Only the low bits are needed,
+  // because at most 3d + 1 layers are held.
+  wire [LINE_W-1:0] line_basis = basis ? line_z_reg : line_x_reg;
+  wire [32:0] held_sum = mq_ripple_sub(accepted_sum, {{LINE_PAD{1'b0}}, line_basis});
+  wire [HELD_W-1:0] held_basis = held_sum[HELD_W-1:0];
   wire [BACKLOG_W-1:0] held_wide = {{(BACKLOG_W - HELD_W) {1'b0}}, held_basis};
   wire [BACKLOG_W-1:0] backlog_line = {1'b0, cfg_distance, 1'b0} + {2'b00, cfg_backlog_limit};
   wire backlog_now = running && (held_wide >= backlog_line);
@@ -233,14 +237,17 @@ module mq_job_queue #(
 
   // the other type has already committed this window when it leads by 1 to 3
   wire second_commit = (stamp_lead != 3'd0) && !stamp_lead[2];
+  wire [32:0] cycles_sum = mq_ripple_sub(now_reg, stamp_reg[stamp_read[1:0]]);
 
   always @(posedge clk) begin
     if (!rst_n) now_reg <= {STAMP_W{1'b0}};
-    else now_reg <= now_reg + 1'b1;
+    else now_reg <= mq_ripple_step(now_reg, 1'b1);
   end
 
+  // no reset, the value counts only with cycles_valid_reg
   always @(posedge clk) begin
     if (stamp_push) stamp_reg[stamp_write_reg[1:0]] <= now_reg;
+    cycles_reg <= cycles_sum[STAMP_W-1:0];
   end
 
   always @(posedge clk) begin
@@ -249,19 +256,18 @@ module mq_job_queue #(
       stamp_read_x_reg <= 3'd0;
       stamp_read_z_reg <= 3'd0;
       cycles_valid_reg <= 1'b0;
-      cycles_reg       <= {STAMP_W{1'b0}};
     end else begin
       if (stamp_push) stamp_write_reg <= stamp_write_reg + 1'b1;
       if (commit_x) stamp_read_x_reg <= stamp_read_x_reg + 1'b1;
       if (commit_z) stamp_read_z_reg <= stamp_read_z_reg + 1'b1;
       cycles_valid_reg <= commit_valid && second_commit;
-      cycles_reg       <= now_reg - stamp_reg[stamp_read[1:0]];
     end
   end
 
   assign ev_window_cycles       = cycles_valid_reg;
   assign ev_window_cycles_value = cycles_reg;
 
-  wire unused_height = ^last_height[LINE_W-1:MQ_LAYER_W];
+  wire unused_sums = ^{rounds_in_sum[31:MQ_ROUND_W], last_height[32:MQ_LAYER_W], line_x_sum[32:LINE_W],
+      line_z_sum[32:LINE_W], accepted_sum[31:MQ_ROUND_W], held_sum[32:HELD_W], cycles_sum[32]};
 
 endmodule

@@ -116,6 +116,7 @@ module mq_window_manager #(
 );
 
   `include "mq_defs.vh"
+  `include "mq_ripple.vh"
 
   input wire clk;
   input wire rst_n;
@@ -513,17 +514,20 @@ module mq_window_manager #(
     end
   end
 
-  // Watchdog
+  // Watchdog. The job's cycles count down from WATCHDOG, which cannot change
+  // while a job runs, so the job expires when the count has reached zero.
+  wire [32:0] job_cycles_less = mq_ripple_add({{(32 - MQ_CYCLE_W) {1'b0}}, job_cycles_reg}, 32'hFFFF_FFFF, 1'b0);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_cycles_reg  <= {MQ_CYCLE_W{1'b0}};
       job_expired_reg <= 1'b0;
     end else if (load_start_reg) begin
-      job_cycles_reg  <= {MQ_CYCLE_W{1'b0}};
+      job_cycles_reg  <= cfg_watchdog;
       job_expired_reg <= 1'b0;
     end else if (in_job) begin
-      if (!job_expired_reg) job_cycles_reg <= job_cycles_reg + 1'b1;
-      if (job_cycles_reg >= cfg_watchdog) job_expired_reg <= 1'b1;
+      if (!job_expired_reg) job_cycles_reg <= job_cycles_less[MQ_CYCLE_W-1:0];
+      if (job_cycles_reg == {MQ_CYCLE_W{1'b0}}) job_expired_reg <= 1'b1;
     end
   end
 
@@ -555,6 +559,7 @@ module mq_window_manager #(
   end
 
   // Experiment
+  wire [31:0] seq_sum = mq_ripple_step({{(32 - MQ_SEQ_W) {1'b0}}, seq_next_reg}, 1'b1);
   wire commit_valid = commit_now && !stopping;
   wire experiment_end = (state_reg == STATE_IDLE) && experiment_complete && fr_idle && !stopping;
 
@@ -568,7 +573,7 @@ module mq_window_manager #(
     end else if (ing_first) begin
       running_reg  <= 1'b1;
       seq_reg      <= seq_next_reg;
-      seq_next_reg <= seq_next_reg + 1'b1;
+      seq_next_reg <= seq_sum[MQ_SEQ_W-1:0];
     end else if (experiment_end || abort_finish) begin
       running_reg <= 1'b0;
     end
@@ -749,7 +754,7 @@ module mq_window_manager #(
   assign ev_error          = ev_error_reg;
   assign ev_abort          = ev_abort_reg;
 
-  wire unused_bits = ^{job_line_reg[LINE_W-1]};
+  wire unused_bits = ^{job_line_reg[LINE_W-1], job_cycles_less[32:MQ_CYCLE_W], seq_sum[31:MQ_SEQ_W]};
 
 
   // Two-patch job descriptor, records and commit lines
