@@ -23,7 +23,7 @@ FLOW_CONFIG_mem := syn/config.mk
 FLOW_CONFIG_lsx := syn/config_lsx.mk
 FLOW_ARGS ?=
 
-.PHONY: lint test coverage mutants formal elab sram synth timing floorplan pnr gate gate-reset gate-test perf accuracy clean
+.PHONY: lint test coverage mutants formal elab sram synth synth-unit timing floorplan pnr gate gate-reset gate-test perf accuracy clean
 
 # A build whose top module is not in its file list cannot be checked, so it fails.
 define require_top
@@ -141,6 +141,19 @@ synth-%:
 	$(call run_flow,$*,run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/units.tcl") > $(FLOW_DIR_$*)/units.log || \
 		{ cat $(FLOW_DIR_$*)/units.log; echo "synth $*: the unit table failed, log in $(FLOW_DIR_$*)/units.log"; exit 1; }
 	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
+
+# Standard cells of one instance of mq_decoder (UNIT=csr, for example), mapped as syn/units.tcl maps
+# them but without the flow's full synthesis. SYNTH_BUILD picks the build, and UNIT_FLAT=0 keeps the
+# unit's own instances apart for a breakdown.
+UNIT ?=
+SYNTH_BUILD ?= mem
+UNIT_FLAT ?= 1
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT to an instance name of mq_decoder"; exit 1; }
+	$(call run_flow,$(SYNTH_BUILD),do-yosys-canonicalize) > $(FLOW_DIR_$(SYNTH_BUILD))/unit_read.log 2>&1 || \
+		{ tail -n 20 $(FLOW_DIR_$(SYNTH_BUILD))/unit_read.log; echo "synth-unit: FAILED to read the design"; exit 1; }
+	$(call run_flow,$(SYNTH_BUILD),run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/unit.tcl" MQ_UNIT=$(UNIT) MQ_UNIT_FLAT=$(UNIT_FLAT))
 
 # Setup timing of each build's full-size synthesis result before placement, at the WC corner
 # with rst_n left out (syn/timing.tcl). It needs make synth first and fails on negative slack.
