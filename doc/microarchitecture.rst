@@ -252,7 +252,7 @@ DNE    19:16 / 43:40  diagonal edge to (u - 1, east slot), layer below
 SB     23:20 / 47:44  space edge to the boundary on the south side
 =====  =============  ================================================
 
-The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
+The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity. When the even-slot and the odd-slot banks are equally deep, as in the mem build, the word of (u, s) is at address ``(u >> 1) * ceil(MQ_SLOTS / 2) + (s >> 1)`` of its bank. At d = 17 that is four slots per row, so the address is ``{u >> 1, s >> 1}`` and needs no adder. The lsx build, whose odd-slot banks are shorter, keeps ``(s >> 1) * HALF_ROWS + (u >> 1)``, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
 A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
 
@@ -272,7 +272,7 @@ USE        c', (u + 1, w + 1)  DNW
 
 The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. Every RAM output is first cut to the half of the lane's type, and the own word and each of the five south and upper fields are then selected from these twelve halves, so the type multiplexers serve both selects. Cycle 2 registers the ten weights.
 
-An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. A read answers with its field of that half. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. Only the access's field of that half is registered, and a read answers with it. Because an access reads only without a lane request, every bank takes the lane's address whenever a lane request is present, read or not, and the access's address otherwise. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
 
 The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
@@ -296,7 +296,22 @@ The record side has two beat registers and no FIFO. A beat is issued into the be
 Register block
 ~~~~~~~~~~~~~~
 
-Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
+Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. The read multiplexer first picks a word within each group of eight addresses (control, configuration, weight and frame access, counters) and then the group. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
+
+Window manager
+~~~~~~~~~~~~~~
+
+The sequencer in mq_window_manager runs one job at a time. mq_job_queue counts the rounds in, keeps per type the commit line, the number of ready windows and the last-window flag, and offers the next job. mq_commit_filter classes the peeler's edges. Most of the unit's area is in a few counters, and we keep them small as follows.
+
+* Window readiness is a count of the rounds still missing, loaded with 2d at FIRST and with d at every ready window, instead of the round number of the next window and a 17-bit compare.
+* The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, both counted from the same clear, so no count of its own is kept. At most 3d + 1 layers are held, so the low seven bits of the difference are enough.
+* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job expires when the count has reached zero. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused.
+* The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error, and ``ing_hold`` keeps every header out while the abort runs, so they hold until the records are sent. The window manager's checker asserts this.
+* The sums and compares of these counters are ripple chains (``mq_ripple.vh``), like those of the registers.
+
+MAX_WINDOW_CYCLES needs the cycle in which each window became ready. The job queue keeps a free-running 32-bit cycle count, four stamps and the difference taken at the second type's commit. These 194 flip-flops and their adders are about 950 cells, a quarter of the unit, and the 32-bit register of :doc:`interface` fixes their width. The difference register has no reset, because mq_csr reads it only with its valid bit.
+
+The commit filter takes the two-patch forms ``mq_neighbour_modes`` and ``mq_data_qubit_role`` in both builds. The mem build passes SPLIT modes and no measured role, which give the one-patch results. In one patch a data qubit's column is always below d, so ``mq_data_qubit_role`` then takes ``r * d + c`` alone and the mem build keeps no other term.
 
 History and load
 ~~~~~~~~~~~~~~~~
@@ -938,7 +953,7 @@ The neighbour table keeps a third flag per direction in the lsx build, set for a
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
+Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. ``mq_data_qubit_role`` takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
 
 ========================  ===============================  ===================================
 basis role                A's cut                          B's cut

@@ -119,12 +119,21 @@ module mq_weight_table (
   genvar lane_field;
   genvar position;
 
-  // Word address of (row, slot) inside its bank
+  // Word address of (row, slot) inside its bank. Banks of equal depth take
+  // the words row by row, which is a plain concatenation when the slots of a
+  // row are a power of two (d = 17), and the lsx build's banks slot by slot.
+  localparam ROW_MAJOR = EVEN_SLOTS == ODD_SLOTS;
+  localparam [ADDR_W-1:0] ROW_STRIDE = EVEN_SLOTS[ADDR_W-1:0];
+
   function [ADDR_W-1:0] word_address;
     input [MQ_ROW_W-1:0] row_half;
     input [MQ_SLOT_W-1:0] slot_half;
     begin
-      word_address = {{(ADDR_W - MQ_SLOT_W) {1'b0}}, slot_half} * HALF_ROWS_WIDE + {{(ADDR_W - MQ_ROW_W) {1'b0}}, row_half};
+      if (ROW_MAJOR) begin
+        word_address = {{(ADDR_W - MQ_ROW_W) {1'b0}}, row_half} * ROW_STRIDE + {{(ADDR_W - MQ_SLOT_W) {1'b0}}, slot_half};
+      end else begin
+        word_address = {{(ADDR_W - MQ_SLOT_W) {1'b0}}, slot_half} * HALF_ROWS_WIDE + {{(ADDR_W - MQ_ROW_W) {1'b0}}, row_half};
+      end
     end
   endfunction
 
@@ -389,7 +398,7 @@ module mq_weight_table (
   reg [FIELD_W-1:0] access_half_field_reg;
   reg [ADDR_W-1:0] access_word_reg;
   reg [FIELD_W:0] access_field_reg;
-  reg [HALF_W-1:0] access_hold_reg;
+  reg [MQ_WEIGHT_W-1:0] access_hold_reg;
   reg wt_rsp_valid_reg;
   reg [MQ_WEIGHT_W-1:0] wt_rsp_data_reg;
   // fold of an O entry
@@ -398,15 +407,14 @@ module mq_weight_table (
   wire [WT_INDEX_W:0] place_row = decode_fold ? decode_row - FOLD_ENTRY_ROW : decode_row;
   wire [MQ_SLOT_W:0] place_slot = decode_fold ? decode_slot + FOLD_SLOT : decode_slot;
   wire [ADDR_W-1:0] decode_word = word_address(place_row[MQ_ROW_W:1], place_slot[MQ_SLOT_W:1]);
-  wire [MQ_WEIGHT_W-1:0] hold_fields[0:FIELDS-1];
+  wire [MQ_WEIGHT_W-1:0] own_fields[0:FIELDS-1];
 
   generate
-    for (lane_field = 0; lane_field < FIELDS; lane_field = lane_field + 1) begin : g_hold_field
-      assign hold_fields[lane_field] = access_hold_reg[lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W];
+    for (lane_field = 0; lane_field < FIELDS; lane_field = lane_field + 1) begin : g_own_field
+      assign own_fields[lane_field] = own_half[lane_field*MQ_WEIGHT_W+:MQ_WEIGHT_W];
     end
   endgenerate
 
-  wire [MQ_WEIGHT_W-1:0] access_field_value = hold_fields[access_half_field_reg];
   wire access_issue = (access_state_reg == ACCESS_ISSUE) && access_ok_reg && !wrd_valid;
 
   always @(posedge clk) begin
@@ -449,11 +457,11 @@ module mq_weight_table (
       access_field_reg <= decode_field + (access_type ? FIELDS_WIDE : {(FIELD_W + 1) {1'b0}});
       access_half_field_reg <= decode_field;
     end
-    if (access_state_reg == ACCESS_READ) access_hold_reg <= own_half;
+    if (access_state_reg == ACCESS_READ) access_hold_reg <= own_fields[access_half_field_reg];
     if (access_state_reg == ACCESS_ISSUE && !access_ok_reg) wt_rsp_data_reg <= {MQ_WEIGHT_W{1'b0}};
     if (access_state_reg == ACCESS_MODIFY) begin
       if (access_write_reg) wt_rsp_data_reg <= access_data_reg;
-      else wt_rsp_data_reg <= access_field_value;
+      else wt_rsp_data_reg <= access_hold_reg;
     end
   end
 
@@ -483,11 +491,14 @@ module mq_weight_table (
       wire south_read = !own_row && south_in_range && ((BANK_SLOT_ODD == east_odd) ? east_in_range : west_in_range);
       wire [ADDR_W-1:0] lane_addr = own_row ? own_addr : (BANK_SLOT_ODD ? south_odd_addr : south_even_addr);
 
+      // An APB access reads only without a lane request, so the lane address
+      // can take every bank of a parity pair whether or not it is read.
+
       assign lane_rd_en[bank] = wrd_valid && class_read && (own_read || south_read);
 
       always @(*) begin
         ram_rd_en[bank]   = lane_rd_en[bank] || (access_issue && (access_bank_reg == BANK_SEL));
-        ram_rd_addr[bank] = lane_rd_en[bank] ? lane_addr : access_word_reg;
+        ram_rd_addr[bank] = wrd_valid ? lane_addr : access_word_reg;
         // the sweep runs to the depth of the even-slot banks
         if (init_busy_reg) ram_wr_en[bank] = {1'b0, init_addr_reg} < BANK_END;
         else ram_wr_en[bank] = (access_state_reg == ACCESS_MODIFY) && access_write_reg && (access_bank_reg == BANK_SEL);

@@ -246,7 +246,7 @@ module mq_window_manager #(
 
   // experiment
   reg                   running_reg;
-  reg  [  MQ_SEQ_W-1:0] seq_next_reg;
+  reg                   seq_seen_reg;
   reg  [  MQ_SEQ_W-1:0] seq_reg;
 
   // current job
@@ -267,8 +267,6 @@ module mq_window_manager #(
   // abort and soft reset
   reg                   abort_reg;
   reg                   soft_reg;
-  reg  [           7:0] abort_code_reg;
-  reg  [MQ_ROUND_W-1:0] abort_round_reg;
   reg                   init_seen_reg;
   reg                   uf_init_seen_reg;
 
@@ -484,7 +482,7 @@ module mq_window_manager #(
             init_start_reg <= 1'b1;
             state_reg      <= STATE_INIT;
           end else if (abort_reg) begin
-            state_reg <= (abort_code_reg != 0) ? STATE_ABORT_ERROR : STATE_ABORT_RECORD;
+            state_reg <= (ing_error_code != 0) ? STATE_ABORT_ERROR : STATE_ABORT_RECORD;
           end else begin
             state_reg <= STATE_IDLE;
           end
@@ -531,25 +529,23 @@ module mq_window_manager #(
     end
   end
 
-  // Abort and soft reset
+  // Abort and soft reset. The ERROR record takes its code and round from the
+  // ingress, which holds them until the abort is over, because ing_hold keeps
+  // every header out while stopping is high.
   wire abort_finish = (state_reg == STATE_ABORT_WAIT) && fr_idle && !soft_reg;
   wire soft_finish = soft_reset_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      abort_reg       <= 1'b0;
-      soft_reg        <= 1'b0;
-      abort_code_reg  <= 8'd0;
-      abort_round_reg <= {MQ_ROUND_W{1'b0}};
-      fr_drop_reg     <= 1'b0;
-      ev_abort_reg    <= 1'b0;
+      abort_reg    <= 1'b0;
+      soft_reg     <= 1'b0;
+      fr_drop_reg  <= 1'b0;
+      ev_abort_reg <= 1'b0;
     end else begin
       fr_drop_reg  <= start_abort || start_soft;
       ev_abort_reg <= start_abort;
       if (start_abort) begin
-        abort_reg       <= 1'b1;
-        abort_code_reg  <= ing_error_code;
-        abort_round_reg <= ing_error_round;
+        abort_reg <= 1'b1;
       end else if (abort_finish || soft_finish) begin
         abort_reg <= 1'b0;
       end
@@ -558,22 +554,24 @@ module mq_window_manager #(
     end
   end
 
-  // Experiment
-  wire [31:0] seq_sum = mq_ripple_step({{(32 - MQ_SEQ_W) {1'b0}}, seq_next_reg}, 1'b1);
+  // Experiment. SEQ counts FIRST headers, and the next one is the running
+  // one's plus one, or 0 before the first.
+  wire [31:0] seq_sum = mq_ripple_step({{(32 - MQ_SEQ_W) {1'b0}}, seq_reg}, seq_seen_reg);
+  wire [MQ_SEQ_W-1:0] seq_next = seq_sum[MQ_SEQ_W-1:0];
   wire commit_valid = commit_now && !stopping;
   wire experiment_end = (state_reg == STATE_IDLE) && experiment_complete && fr_idle && !stopping;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg  <= 1'b0;
-      seq_next_reg <= {MQ_SEQ_W{1'b0}};
+      seq_seen_reg <= 1'b0;
       seq_reg      <= {MQ_SEQ_W{1'b0}};
     end else if (soft_finish) begin
       running_reg <= 1'b0;
     end else if (ing_first) begin
       running_reg  <= 1'b1;
-      seq_reg      <= seq_next_reg;
-      seq_next_reg <= seq_sum[MQ_SEQ_W-1:0];
+      seq_seen_reg <= 1'b1;
+      seq_reg      <= seq_next;
     end else if (experiment_end || abort_finish) begin
       running_reg <= 1'b0;
     end
@@ -623,8 +621,8 @@ module mq_window_manager #(
       STATE_ABORT_ERROR: begin
         request_valid = !soft_reg;
         request_kind  = MQ_REC_ERROR;
-        request_round = abort_round_reg;
-        request_code  = abort_code_reg;
+        request_round = ing_error_round;
+        request_code  = ing_error_code;
       end
       STATE_ABORT_RECORD: begin
         request_valid = !soft_reg;
@@ -642,7 +640,7 @@ module mq_window_manager #(
   assign rq_count      = job_commit_layers_reg;
   assign rq_code       = request_code;
   assign rq_raw_parity = request_raw;
-  assign rq_seq        = running_reg ? seq_reg : seq_next_reg;
+  assign rq_seq        = running_reg ? seq_reg : seq_next;
 
   // Job queue
   mq_job_queue #(

@@ -38,5 +38,8 @@ bind mq_window_manager mq_window_manager_checker #(
     .cfg_two_patches  (cfg_two_patches),
     .job_measured     (job_measured),
     .rq_patch         (rq_patch),
-    .mc_merged_taken  (mc_merged_taken)
+    .mc_merged_taken  (mc_merged_taken),
+    .st_aborting      (st_aborting),
+    .ing_error_code   (ing_error_code),
+    .ing_error_round  (ing_error_round)
 );

@@ -38,7 +38,10 @@ module mq_window_manager_checker #(
     cfg_two_patches,
     job_measured,
     rq_patch,
-    mc_merged_taken
+    mc_merged_taken,
+    st_aborting,
+    ing_error_code,
+    ing_error_round
 );
 
   `include "mq_defs.vh"
@@ -91,6 +94,9 @@ module mq_window_manager_checker #(
   input logic job_measured;
   input logic rq_patch;
   input logic mc_merged_taken;
+  input logic st_aborting;
+  input logic [7:0] ing_error_code;
+  input logic [MQ_ROUND_W-1:0] ing_error_round;
 
   logic [2:0] phase;
   logic [LINE_W-1:0] line[0:1];
@@ -237,6 +243,11 @@ module mq_window_manager_checker #(
 
   a_logical_b_before_frame :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_take || merged_take) || !logical_b_owed);
+
+  // The ERROR record of an abort reads the ingress's code and round, which
+  // must hold until the abort is over
+  a_abort_error_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !st_aborting || $stable({ing_error_code, ing_error_round}));
 
   a_soft_reset_done_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) !soft_reset_done || soft_reset_req);
