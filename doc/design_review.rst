@@ -545,3 +545,48 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
      - serious as reported, a gap in the text
      - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
      - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``
+
+Review of the control units' area
+---------------------------------
+
+The text on the area work of the window manager, the weight table and the register block (:doc:`microarchitecture`, window manager, weight table and register block) was read by a reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built. Each showed a gap in the text, which was closed, and rows 114 and 115 also concern text that was there before this work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 110
+     - Held layers taken as the rounds accepted less the commit line go wrong if the two counts clear in different cycles, or if a commit of experiment A lands after B's FIRST has cleared them. A spurious backlog interrupt follows, and a hang if the backlog held the ingress.
+     - serious as reported, a gap in the text
+     - None in the RTL. Both counts clear in one cycle (rst_n, the FIRST handshake, the end of an abort or soft reset), as the removed held counter did, and ``ing_hold`` keeps B's FIRST out until A's last job has committed. The text now says so.
+     - The job queue's checker (its own round and line counts), ``top_back_to_back``, ``top_backlog_burst_d7`` and ``top_backlog_burst_d17``
+   * - 111
+     - The abort's ERROR record reads the ingress's code and round live. A FIRST taken before ``ing_hold`` rises, a hold released before the records leave, or an abort the window manager starts itself would give a wrong record or change TDATA under TVALID.
+     - serious as reported, a gap in the text
+     - None in the RTL. The ingress opens TREADY for a header only after two idle cycles, when the hold is up, and the hold lasts until the frame is idle after both records. The frame takes a record's fields at the request handshake. A watchdog end sends its own ERROR record. The text now says so, and a_abort_error_held asserts both fields stable from the cycle after ``ing_abort`` to the end of the abort.
+     - a_abort_error_held in every simulation, ``top_abort_phases``, ``top_abort_stalled_record``, ``top_malformed``, ``top_truncated_round``, ``top_lsx_merged_abort``
+   * - 112
+     - The down-counting watchdog idles at zero, its expired value, so an expiry check in the ``load_start`` cycle would end the first job after reset or after an expired job.
+     - serious as reported, a gap in the text
+     - None in the RTL. The load at ``load_start`` takes priority over the expiry check, as the clear of the earlier count did, so a job expires in the same cycle as before. The text now says so.
+     - ``top_watchdog``, ``top_lsx_merged_watchdog``, ``top_lsx_merged_watchdog_seam``, and every other top-level test, in which no job may expire
+   * - 113
+     - If the readiness count were loaded with 2d in the same convention as the reload with d, a window would become ready one round later than before.
+     - minor, a gap in the text
+     - None in the RTL. A round counts at ``ing_round_done``, long after the FIRST handshake that loads 2d, so every window is ready with the same round as before. The text now gives the convention.
+     - The job queue checker's a_offer_due and its other offer assertions against its own round count, in every top-level test
+   * - 114
+     - The text said c' equals c in every bulk layer, which is false for the bulk layer below FINAL. A design built from that sentence would read BULK weights for the edges into the final round.
+     - minor, text before this work
+     - None in the RTL, where the growth engine gives c' from the class of layer t + 1. The text now names the exception.
+     - ``weight_table`` (lane reads against the model's weights), ``top_weighted_random``, ``top_weighted_random_d3``
+   * - 115
+     - In the lsx build the 18-cycle sweep would write the 12-word odd-slot banks past their end, and the sweep length was given per d rather than per build.
+     - minor, text before this work
+     - None in the RTL, which enables a bank's sweep write only below its own depth. The text now says so and gives 36 cycles for the mem build and 18 for the lsx build, whatever DISTANCE is.
+     - The RAM checker's address range assertion, ``top_lsx_weight_table``, ``weight_table``

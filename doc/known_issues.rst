@@ -51,7 +51,7 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet.
    * - area (45,000 cells)
-     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight.
+     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. The work on the control units was measured unit by unit with ``make synth-unit`` only (:doc:`microarchitecture`, "Cycle budgets and area"). It brought the window manager from 3,642 to 3,070 cells and the weight table from 3,147 to 2,778 by that count, and ``make synth`` has not run on it.
    * - setup before placement, full-size netlist
      - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
    * - CI time of about half an hour
@@ -77,7 +77,7 @@ Weaknesses
    * - frame update holds the stream
      - A FRAME payload beat with flips stays in the output register until its quarters are folded into the Pauli frame, one cycle per quarter with a flip and one more, so a dense record at d = 17 holds m_axis for about 30 cycles instead of 6. A FRAME_DATA read delays the update by a cycle. No test measures the stream rate.
    * - untimed paths of the frame and the registers
-     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep. None of these paths has been timed, because no layout ran after the change.
+     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep, and so do the job queue's window latency (a 4-to-1 stamp select and a 32-bit difference), its line and round counters and the window manager's watchdog and SEQ. None of these paths has been timed, because no layout or synthesis timing ran after the change.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union rate of one lane
@@ -104,6 +104,14 @@ Weaknesses
      - Only the fold and merge-boundary tests and the four pass-rule tests compare the radii after every pass. The other growth tests compare the final radii and grown edges, because the engine's steps depart from the pass rule as listed under the tests that fail.
    * - timing of the two-patch paths
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
+   * - area of the window manager, the history and the registers
+     - ``make synth-unit`` gives 3,070, 1,137 and 2,298 cells, 6,505 together against the shared budget of 6,500. The history's RTL did not change and its figure moved from 1,105, and other unchanged units moved by up to 48 cells, so the three units are at their budget within the spread of the flow, not safely under it. The window latency of MAX_WINDOW_CYCLES (a 32-bit cycle count, four 32-bit stamps and a 32-bit difference, about 950 cells) and the seven 32-bit counters of the registers (about 1,430) are fixed by the interface.
+   * - area of the ingress
+     - Not cut. ``make synth-unit`` gives 2,003 and 2,020 cells on unchanged RTL against 2,000, and ``make synth`` gave 2,018. Ripple forms of its round compare and defect count made it larger, so no cut was kept.
+   * - abort record fields from the ingress
+     - The ERROR record of an abort takes its code and round from ``ing_error_code`` and ``ing_error_round`` instead of a copy in the window manager. This relies on the ingress taking no header while ``ing_hold`` is high, and the window manager's checker asserts with a_abort_error_held that both hold while the abort runs.
+   * - window latency register without reset
+     - The job queue's difference register of the window latency has no reset, because mq_csr takes it only with its valid bit. It holds X after reset until the first window's second commit, which the gate-level reset check from X would see on that internal net only. make gate was not run on this work.
    * - coverage exclusions by text
      - Each entry of dv/coverage_exclusions.txt names the text of its first line, and of its last line for a range, and the report fails when a named line no longer holds it. The lines between are not checked, so a body that grows inside its function keeps the old range until the last line moves too.
    * - gate-level check
@@ -111,4 +119,4 @@ Weaknesses
    * - layout report
      - syn/pnr_report.py and syn/pnr_corners.tcl were checked on report files written in the formats of the flow scripts and on the synthesis database, because no layout has reached ``finish`` since they were written. The first make pnr to finish will show whether the final reports read as expected. The routing DRC count is taken from the ``violation type`` entries of ``5_route_drc.rpt`` and compared with the router's metric.
    * - one-patch geometry functions
-     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The growth issue, the growth radius, the peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
+     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The commit filter and the commit boundary checker now call the two-patch forms in both builds. The growth issue, the growth radius and the peeler's neighbour table still call the one-patch forms in the mem build, behind generate blocks that pick the form by LSX. In one-patch mode ``mq_data_qubit_role`` now returns ``r * d + c`` for any column, which differs from its earlier result only for a column at or past d, which no one-patch edge has. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.

@@ -254,7 +254,7 @@ SB     23:20 / 47:44  space edge to the boundary on the south side
 
 The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity. When the even-slot and the odd-slot banks are equally deep, as in the mem build, the word of (u, s) is at address ``(u >> 1) * ceil(MQ_SLOTS / 2) + (s >> 1)`` of its bank. At d = 17 that is four slots per row, so the address is ``{u >> 1, s >> 1}`` and needs no adder. The lsx build, whose odd-slot banks are shorter, keeps ``(s >> 1) * HALF_ROWS + (u >> 1)``, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
-A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
+A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer except the one below FINAL, whose c' is FINAL), the same three words serve both. The growth engine gives c' from the class of layer t + 1 in every case. The ten weights come from these fields:
 
 =========  ==================  ===========================================
 direction  word                field
@@ -276,7 +276,7 @@ An APB access decodes WEIGHT_ADDR into row, slot and field as before, which give
 
 The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
-After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles (36 at d = 17, 18 at d = 11).
+After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles, 36 in the mem build and 18 in the lsx build whatever DISTANCE is. A bank takes the sweep's writes only below its own depth, so the shorter odd-slot banks of the lsx build are not written past their end.
 
 Frame unit
 ~~~~~~~~~~
@@ -303,10 +303,11 @@ Window manager
 
 The sequencer in mq_window_manager runs one job at a time. mq_job_queue counts the rounds in, keeps per type the commit line, the number of ready windows and the last-window flag, and offers the next job. mq_commit_filter classes the peeler's edges. Most of the unit's area is in a few counters, and we keep them small as follows.
 
-* Window readiness is a count of the rounds still missing, loaded with 2d at FIRST and with d at every ready window, instead of the round number of the next window and a 17-bit compare.
-* The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, both counted from the same clear, so no count of its own is kept. At most 3d + 1 layers are held, so the low seven bits of the difference are enough.
-* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job expires when the count has reached zero. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused.
-* The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error, and ``ing_hold`` keeps every header out while the abort runs, so they hold until the records are sent. The window manager's checker asserts this.
+* Window readiness is a count of the rounds still missing, instead of the round number of the next window and a 17-bit compare. A round counts at ``ing_round_done``, when its last row is in the history. The FIRST handshake loads 2d, long before the FIRST round itself counts, and the round that makes a window ready reloads d. A window is therefore ready with the same round as before, which the job queue's checker asserts against its own count of rounds.
+* The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, so no count of its own is kept. Both counts clear in the same cycle, at rst_n, at the FIRST handshake and at the end of an abort or soft reset, and no commit of the old experiment comes after that cycle. The ingress holds a FIRST header until the last job of the experiment has committed (``ing_hold`` is high while an experiment runs after its final readout), and an abort or soft reset commits nothing. At most 3d + 1 layers are held, so the low seven bits of the difference are enough. The earlier held counter had the same clear.
+* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job expires when the count has reached zero. In the cycle of ``load_start`` the load takes priority over the expiry check, so the zero left by reset or by an expired job never ends the next job, and a job expires in the same cycle as with the earlier count up to WATCHDOG. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused, and it is never below 1,024.
+* The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error. It raises ``ing_abort`` after the last beat of the packet, and it opens TREADY for the next header only after two idle cycles in S_IDLE, by which time ``ing_hold`` is high. The hold stays up until the frame is idle after the ERROR and ABORT records, and the frame takes a record's fields at its request handshake. Only aborts raised by the ingress use these fields. A watchdog end sends its own ERROR record with code WATCHDOG and the job's round. The window manager's checker asserts a_abort_error_held, that both fields hold in every cycle from the one after ``ing_abort`` until the abort ends.
+* SEQ is one register, the sequence number of the running or last experiment, and a flag that a FIRST header was taken. The next number is that register plus the flag.
 * The sums and compares of these counters are ripple chains (``mq_ripple.vh``), like those of the registers.
 
 MAX_WINDOW_CYCLES needs the cycle in which each window became ready. The job queue keeps a free-running 32-bit cycle count, four stamps and the difference taken at the second type's commit. These 194 flip-flops and their adders are about 950 cells, a quarter of the unit, and the 32-bit register of :doc:`interface` fixes their width. The difference register has no reset, because mq_csr reads it only with its valid bit.
@@ -1152,6 +1153,24 @@ total           42,500   55,345
 ==============  =======  ======  ======
 
 The budgets leave about 2,500 cells of the 45,000 for the flow's buffers. Only the frame and the history meet theirs. The pipelined peeler holds about 2,000 flip-flops of entries in flight and takes back most of what the union-find unit gave up.
+
+Area of the control units. ``make synth-unit UNIT=<instance>`` maps one unit of the mem build at d = 17 as ``make synth`` maps it, with the macros as black boxes, but without the flow's flat synthesis of the whole block. On the RTL before this work its figures were within 2 % of those of ``make synth``, either way. The work below changed the window manager, the registers and the weight table, and left the ingress, the history and the frame as they were, so their figures show the spread between runs.
+
+==============  =======  ======  ======  ============  ===========
+unit            budget   before  after   flops before  flops after
+==============  =======  ======  ======  ============  ===========
+window manager           3,642   3,070   483           419
+registers                2,330   2,298   357           357
+history                  1,105   1,137   81            81
+three together  6,500    7,077   6,505
+weight table    3,000    3,147   2,778   131           111
+ingress         2,000    2,003   2,020   243           243
+frame           2,500    2,189   2,148   229           229
+==============  =======  ======  ======  ============  ===========
+
+With ``UNIT_FLAT=0`` the window manager splits into its own logic (917 cells with 138 flip-flops before, 692 with 99 after), the job queue (2,094 with 294, then 1,655 with 269) and the commit filter (793 with 51, then 754 with 51). The window latency of MAX_WINDOW_CYCLES is about 950 cells of the job queue, measured by tying its value to zero, and the interface fixes it (see `Window manager`_). The ingress splits into its own logic (1,195 cells with 182 flip-flops), the walk (558 with 49), the round RAMs' row logic (252) and the header checks (217), 2,222 in all, because kept instances are not optimized across their ports. Most of the registers are the counters, about 1,430 cells by the same method.
+
+The cuts that held up are the ripple chains and down counters of the job queue and the sequencer, the held layers taken from the commit lines, one SEQ register, the abort code and round read from the ingress, the fast path of ``mq_data_qubit_role`` in one patch, and in the weight table the word address by row at d = 17, the accessed field alone held and the lane addresses shared by parity pair. Other rewrites that keep the logic the same moved the count by up to 100 cells either way, for example a ripple compare of the round in the ingress header (+102) or a ripple defect count in the ingress (+72), so they were not kept. The three units that share 6,500 cells reach it only within that spread, and the ingress stays at its budget, as :doc:`known_issues` lists.
 
 Departures from the customer's plan
 -----------------------------------
