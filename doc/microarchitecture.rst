@@ -1168,7 +1168,7 @@ ingress         2,000    2,003   2,020   243           243
 frame           2,500    2,189   2,148   229           229
 ==============  =======  ======  ======  ============  ===========
 
-With ``UNIT_FLAT=0`` the window manager splits into its own logic (917 cells with 138 flip-flops before, 692 with 99 after), the job queue (2,094 with 294, then 1,655 with 269) and the commit filter (793 with 51, then 754 with 51). The window latency of MAX_WINDOW_CYCLES is about 950 cells of the job queue, measured by tying its value to zero, and the interface fixes it (see `Window manager`_). The ingress splits into its own logic (1,195 cells with 182 flip-flops), the walk (558 with 49), the round RAMs' row logic (252) and the header checks (217), 2,222 in all, because kept instances are not optimized across their ports. Most of the registers are the counters, about 1,430 cells by the same method.
+With ``UNIT_FLAT=0`` the window manager splits into its own logic (917 cells with 138 flip-flops before, 692 with 99 after), the job queue (2,094 with 294, then 1,655 with 269) and the commit filter (793 with 51, then 754 with 51). The window latency of MAX_WINDOW_CYCLES is about 950 cells of the job queue, measured by tying its value to zero, and the interface fixes it (see `Window manager`_). The ingress splits into its own logic (1,195 cells with 182 flip-flops), the walk (558 with 49), the round RAMs' row logic (252) and the header checks (217), 2,222 in all, because kept instances are not optimized across their ports. Most of the registers are the counters, about 1,430 cells by the same method. In the lsx build at D_MAX = 11, ``make synth-unit SYNTH_BUILD=lsx`` gives the window manager 4,182 cells before and 3,663 after, the registers 2,374 and 2,357, and the weight table 3,341 and 3,167.
 
 The cuts that held up are the ripple chains and down counters of the job queue and the sequencer, the held layers taken from the commit lines, one SEQ register, the abort code and round read from the ingress, the fast path of ``mq_data_qubit_role`` in one patch, and in the weight table the word address by row at d = 17, the accessed field alone held and the lane addresses shared by parity pair. Other rewrites that keep the logic the same moved the count by up to 100 cells either way, for example a ripple compare of the round in the ingress header (+102) or a ripple defect count in the ingress (+72), so they were not kept. The three units that share 6,500 cells reach it only within that spread, and the ingress stays at its budget, as :doc:`known_issues` lists.
 
