@@ -91,7 +91,7 @@ All four were killed, none was waived and none survived. The rest of the table w
 
 The Pauli frame reader and the area work on the frame, the register block and the history moved the lines of m04, m06, m08 and m09. Their text still stands, so each row follows it to its new line, and no row was redrawn. The history has no row. The four rows were run again on their own with a filtered copy of the table (``TABLE=<copy> dv/mutants/run.sh``), with the clean runs of both tests:
 
-======  ============================  =======  =====================  ===================================================
+======  ============================  =======  =====================  ==========================================================
 row     line                          class    test                   result
 ======  ============================  =======  =====================  ==========================================================
 m04     rtl/mq_frame.v:254            control  top_back_to_back_d5    killed, a FRAME payload read as zero
@@ -139,3 +139,18 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 ======  ============================  =======  ==========================================================
 
 All three were killed. The rest of the table was not run again with them.
+
+The area work on the control units moved the lines of m01, m06, m09, m26 and m33 and left m10 where it was. Their text still stands, so each row follows it to its new line. Where the text of m01 stands three times, the row keeps the watchdog error request, as before. The new alignment of the job queue's clear block added a space to the text of m26, and the row's old and new text now carry it. The commit filter has no row. The six rows of the changed units were run again on their own, with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` and the clean runs of their four tests, which passed (1,114 s, two jobs at a time):
+
+======  ============================  =======  =====================  ==========================================================
+row     line                          class    test                   result
+======  ============================  =======  =====================  ==========================================================
+m01     rtl/mq_window_manager.v:617   control  top_watchdog           killed by the cycle watchdog (records never sent)
+m06     rtl/mq_csr.v:447              control  top_registers          killed, a_wait_bounded in the APB checker
+m09     rtl/mq_csr.v:517              data     top_registers          survived, waived, equiv.sh m09 proved it again
+m10     rtl/mq_job_queue.v:165        control  top_preempt            killed, a_offer_last in the job queue checker
+m26     rtl/mq_job_queue.v:145        data     top_preempt            killed, a_raw_parity in the job queue checker
+m33     rtl/mq_weight_table.v:461     control  top_weighted_random    killed, a_response_held in the weight table checker
+======  ============================  =======  =====================  ==========================================================
+
+The rest of the table was not run again with them.
