@@ -17,5 +17,6 @@ prep -top mq_job_queue_formal
 
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh
+rtl/mq_ripple.vh rtl/mq_ripple.vh
 rtl/mq_job_queue.v rtl/mq_job_queue.v
 dv/formal/mq_job_queue_formal.sv dv/formal/mq_job_queue_formal.sv

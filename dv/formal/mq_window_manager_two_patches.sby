@@ -23,6 +23,7 @@ prove: setundef -anyseq
 
 [files]
 rtl/mq_defs.vh rtl/mq_defs.vh
+rtl/mq_ripple.vh rtl/mq_ripple.vh
 rtl/mq_job_queue.v rtl/mq_job_queue.v
 rtl/mq_commit_filter.v rtl/mq_commit_filter.v
 rtl/mq_window_manager.v rtl/mq_window_manager.v
