@@ -253,9 +253,9 @@ DNE    19:16 / 43:40  diagonal edge to (u - 1, east slot), layer below
 SB     23:20 / 47:44  space edge to the boundary on the south side
 =====  =============  ================================================
 
-The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
+The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity. When the even-slot and the odd-slot banks are equally deep, as in the mem build, the word of (u, s) is at address ``(u >> 1) * ceil(MQ_SLOTS / 2) + (s >> 1)`` of its bank. At d = 17 that is four slots per row, so the address is ``{u >> 1, s >> 1}`` and needs no adder. The lsx build, whose odd-slot banks are shorter, keeps ``(s >> 1) * HALF_ROWS + (u >> 1)``, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
-A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
+A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer except the one below FINAL, whose c' is FINAL), the same three words serve both. The growth engine gives c' from the class of layer t + 1 in every case. The ten weights come from these fields:
 
 =========  ==================  ===========================================
 direction  word                field
@@ -273,11 +273,11 @@ USE        c', (u + 1, w + 1)  DNW
 
 The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. Every RAM output is first cut to the half of the lane's type, and the own word and each of the five south and upper fields are then selected from these twelve halves, so the type multiplexers serve both selects. Cycle 2 registers the ten weights.
 
-An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. A read answers with its field of that half. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. Only the access's field of that half is registered, and a read answers with it. Because an access reads only without a lane request, every bank takes the lane's address whenever a lane request is present, read or not, and the access's address otherwise. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
 
 The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
-After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles (36 at d = 17, 18 at d = 11).
+After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles, 36 in the mem build and 18 in the lsx build whatever DISTANCE is. A bank takes the sweep's writes only below its own depth, so the shorter odd-slot banks of the lsx build are not written past their end.
 
 Frame unit
 ~~~~~~~~~~
@@ -297,7 +297,23 @@ The record side has two beat registers and no FIFO. A beat is issued into the be
 Register block
 ~~~~~~~~~~~~~~
 
-Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
+Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. The read multiplexer first picks a word within each group of eight addresses (control, configuration, weight and frame access, counters) and then the group. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
+
+Window manager
+~~~~~~~~~~~~~~
+
+The sequencer in mq_window_manager runs one job at a time. mq_job_queue counts the rounds in, keeps per type the commit line, the number of ready windows and the last-window flag, and offers the next job. mq_commit_filter classes the peeler's edges. Most of the unit's area is in a few counters, and we keep them small as follows.
+
+* Window readiness is a count of the rounds still missing, instead of the round number of the next window and a 17-bit compare. A round counts at ``ing_round_done``, when its last row is in the history. The FIRST handshake loads 2d, long before the FIRST round itself counts, and the round that makes a window ready reloads d. A window is therefore ready with the same round as before, which the job queue's checker asserts against its own count of rounds.
+* The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, so no count of its own is kept. Both counts clear in the same cycle, at rst_n, at the FIRST handshake and at the end of an abort or soft reset, and no commit of the old experiment comes after that cycle. The ingress holds a FIRST header until the last job of the experiment has committed (``ing_hold`` is high while an experiment runs after its final readout), and an abort or soft reset commits nothing. At most 3d + 1 layers are held, so the low seven bits of the difference are enough. The earlier held counter had the same clear.
+* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job expires when the count has reached zero. In the cycle of ``load_start`` the load takes priority over the expiry check, so the zero left by reset or by an expired job never ends the next job, and a job expires in the same cycle as with the earlier count up to WATCHDOG. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused, and it is never below 1,024.
+* The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error. It raises ``ing_abort`` after the last beat of the packet, and it opens TREADY for the next header only after two idle cycles in S_IDLE, by which time ``ing_hold`` is high. The hold stays up until the frame is idle after the ERROR and ABORT records, and the frame takes a record's fields at its request handshake. Only aborts raised by the ingress use these fields. A watchdog end sends its own ERROR record with code WATCHDOG and the job's round. The window manager's checker asserts a_abort_error_held, that both fields hold in every cycle from the one after ``ing_abort`` until the abort ends.
+* SEQ is one register, the sequence number of the running or last experiment, and a flag that a FIRST header was taken. The next number is that register plus the flag.
+* The sums and compares of these counters are ripple chains (``mq_ripple.vh``), like those of the registers.
+
+MAX_WINDOW_CYCLES needs the cycle in which each window became ready. The job queue keeps a free-running 32-bit cycle count, four stamps and the difference taken at the second type's commit. These 194 flip-flops and their adders are about 950 cells, a quarter of the unit, and the 32-bit register of :doc:`interface` fixes their width. The difference register has no reset, because mq_csr reads it only with its valid bit.
+
+The commit filter takes the two-patch forms ``mq_neighbour_modes`` and ``mq_data_qubit_role`` in both builds. The mem build passes SPLIT modes and no measured role, which give the one-patch results. In one patch a data qubit's column is always below d, so ``mq_data_qubit_role`` then takes ``r * d + c`` alone and the mem build keeps no other term.
 
 History and load
 ~~~~~~~~~~~~~~~~
@@ -1004,7 +1020,7 @@ The neighbour table keeps a third flag per direction in the lsx build, set for a
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
+Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. ``mq_data_qubit_role`` takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
 
 ========================  ===============================  ===================================
 basis role                A's cut                          B's cut
@@ -1203,6 +1219,24 @@ total           42,500   55,345
 ==============  =======  ======  ======
 
 The budgets leave about 2,500 cells of the 45,000 for the flow's buffers. Only the frame and the history meet theirs. The pipelined peeler holds about 2,000 flip-flops of entries in flight and takes back most of what the union-find unit gave up.
+
+Area of the control units. ``make synth-unit UNIT=<instance>`` maps one unit of the mem build at d = 17 as ``make synth`` maps it, with the macros as black boxes, but without the flow's flat synthesis of the whole block. On the RTL before this work its figures were within 2 % of those of ``make synth``, either way. The work below changed the window manager, the registers and the weight table, and left the ingress, the history and the frame as they were, so their figures show the spread between runs.
+
+==============  =======  ======  ======  ============  ===========
+unit            budget   before  after   flops before  flops after
+==============  =======  ======  ======  ============  ===========
+window manager           3,642   3,070   483           419
+registers                2,330   2,298   357           357
+history                  1,105   1,137   81            81
+three together  6,500    7,077   6,505
+weight table    3,000    3,147   2,778   131           111
+ingress         2,000    2,003   2,020   243           243
+frame           2,500    2,189   2,148   229           229
+==============  =======  ======  ======  ============  ===========
+
+With ``UNIT_FLAT=0`` the window manager splits into its own logic (917 cells with 138 flip-flops before, 692 with 99 after), the job queue (2,094 with 294, then 1,655 with 269) and the commit filter (793 with 51, then 754 with 51). The window latency of MAX_WINDOW_CYCLES is about 950 cells of the job queue, measured by tying its value to zero, and the interface fixes it (see `Window manager`_). The ingress splits into its own logic (1,195 cells with 182 flip-flops), the walk (558 with 49), the round RAMs' row logic (252) and the header checks (217), 2,222 in all, because kept instances are not optimized across their ports. Most of the registers are the counters, about 1,430 cells by the same method. In the lsx build at D_MAX = 11, ``make synth-unit SYNTH_BUILD=lsx`` gives the window manager 4,182 cells before and 3,663 after, the registers 2,374 and 2,357, and the weight table 3,341 and 3,167.
+
+The cuts that held up are the ripple chains and down counters of the job queue and the sequencer, the held layers taken from the commit lines, one SEQ register, the abort code and round read from the ingress, the fast path of ``mq_data_qubit_role`` in one patch, and in the weight table the word address by row at d = 17, the accessed field alone held and the lane addresses shared by parity pair. Other rewrites that keep the logic the same moved the count by up to 100 cells either way, for example a ripple compare of the round in the ingress header (+102) or a ripple defect count in the ingress (+72), so they were not kept. The three units that share 6,500 cells reach it only within that spread, and the ingress stays at its budget, as :doc:`known_issues` lists.
 
 Departures from the customer's plan
 -----------------------------------
