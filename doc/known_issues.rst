@@ -33,6 +33,9 @@ These tests are listed in dv/known_failures.txt and run in every ``make test``.
    * - growth_pass_rule_d3, growth_pass_rule_d5, growth_pass_rule_d7, growth_lsx_pass_rule
      - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
 
+   * - top_peel_frontier_middle, top_peel_frontier_mixed, top_peel_frontier_back_to_back
+     - Windows at d = 17 whose widest peel search has a frontier over the slow path's limit of 504 entries (by the model 640 with the root at layer 16 next to the space boundary, 596 in a cluster searched after twelve small ones, and 561 and 560 in two experiments back to back). The search waits on the limit and the bound checker's a_frontier_below_limit fires, at cycle 840,925, 707,902 and 378,767 of the three tests, in the peel of the first wide window. No record differed before that. The windows are dense above their root, with a weight table of 1 and 15 found by a search on the model. A fully grown window reaches only 514 by the model, so the case needs such partly grown windows.
+
 Targets not yet met or measured
 -------------------------------
 
@@ -88,6 +91,8 @@ Weaknesses
      - top_abort_peel_sweep sends ABORT headers at offsets swept over both peels of window 0 at d = 7, under traffic and backpressure, and passes: the records stop as specified, the frame holds only the records sent, and the next experiment decodes bit-exactly. A job peels about ten clusters at d = 7, and the search of one cluster overlaps the pass of the one before, so the test does not tell an abort in a search from one in a pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
    * - search frontier of the peeler's slow path
      - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
+   * - grow phase of dense windows at d = 17
+     - The dense windows of the peel frontier tests (every detector above a root a defect, weights 1 and 15) spend 315,999 cycles in the grow phase in top_peel_frontier_fit and 808,684 in top_peel_frontier_middle, far beyond the 15,000 cycles per pass given for the slow path. With WATCHDOG at its reset value of 262,144 such a window ends by the watchdog and commits no flips, so the peel frontier tests set it to 0xFFFFFF. No document bounds the grow phase, and the tests allow it 1,500,000 cycles.
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler

@@ -20,7 +20,9 @@ void usage() {
           "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n"
           "       surgery_random surgery_phases surgery_seam_error surgery_strip surgery_abort\n"
           "       surgery_soft_reset surgery_headers surgery_bad_kind\n"
-          "       frame_reader peel_pending_parent peel_large_cluster abort_peel_sweep final_every_phase\n");
+          "       frame_reader peel_pending_parent peel_large_cluster abort_peel_sweep final_every_phase\n"
+          "       frontier_middle frontier_mixed frontier_back_to_back frontier_fit long_chain\n"
+          "       frontier_widest\n");
 }
 
 }  // namespace

@@ -1069,6 +1069,7 @@ int run_test(Testbench &tb) {
   if (run_directed(tb, test, result)) return result;
   if (run_surgery(tb, test, result)) return result;
   if (run_release(tb, test, result)) return result;
+  if (run_frontier(tb, test, result)) return result;
   throw TestFailure("unknown test " + test);
 }
 

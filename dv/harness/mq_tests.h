@@ -28,5 +28,6 @@ int test_perf(Testbench &tb);
 bool run_directed(Testbench &tb, const std::string &test, int &result);
 bool run_surgery(Testbench &tb, const std::string &test, int &result);
 bool run_release(Testbench &tb, const std::string &test, int &result);
+bool run_frontier(Testbench &tb, const std::string &test, int &result);
 
 }  // namespace mq
