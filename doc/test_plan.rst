@@ -294,7 +294,7 @@ Peel frontier tests
 
 These tests aim at the peeler's search list. A cluster of more than 512 detectors takes the slow path, which keeps the breadth-first frontier (detectors claimed but not yet expanded) in the list and allows 504 of them (:doc:`microarchitecture`, Peeler). Each test sends one or two experiments of R = 2d - 1 rounds, so the basis type decodes a single closed window of 2d layers, and it plans that window's events detector by detector. The round outcomes are the running sum of the planned events, and the final readout is solved over GF(2) so that the final layer holds exactly its planned events. The other type has no events. Once the packets are sent, the test checks that the model's window is the planned one.
 
-Most of the windows are dense: every detector from a chosen root upward is a defect, less the last one when that is needed to leave the cluster odd. The weight table of the basis type gives the space-boundary qubits weight 7 and every other entry weight 1 or 15, the same in all three classes. Every defect grows in the first step, so the cluster covers the window above the root and reaches seven layers below it, and growth stops when a boundary detector reaches radius 7. No radius passes 7, so only the edges of weight 1 grow. Which entries weigh 15 is found by a hill climb seeded with the test seed. It flips one to three entries at a time, decodes the window with the model and keeps the change unless the aimed search scores lower.
+Most of the windows are dense: every detector from a chosen root upward is a defect, less the last one when that is needed to leave the cluster odd. The weight table of the basis type gives the space-boundary qubits weight 7 and every other entry weight 1 or 15, the same in all three classes. Every defect grows in the first step, so the cluster covers the window above the root and reaches about seven layers below it. Growth stops soon after a boundary detector reaches radius 7, so radii stay near 7 and most edges of weight 15 stay ungrown. Which entries weigh 15 is found by a hill climb seeded with the test seed. It flips one to three entries at a time, decodes the window with the model and keeps the change unless the aimed search scores lower.
 
 The search figures come from ``cluster_searches`` in dv/model/tests/mq_search.h, which runs the specification's searches over the model's grown edges and gives, for each cluster, its size, its depth and its largest frontier (counted after each expansion). model_search checks it on small trees. Each test prints these figures before the block runs and fails when they miss its aim, and it prints a count of the model's records. Every record is compared bit for bit as in every other test.
 
@@ -315,9 +315,9 @@ top_peel_frontier_mixed         d = 17. Twelve pairs of defects at layers 1 and 
                                 a wide cluster of 2,982 detectors, depth 28, frontier 596.
 top_peel_frontier_back_to_back  d = 17, 60 % backpressure. Two experiments with one weight table, dense from
                                 (16, 1, 0) and from (17, 2, 7), queued together so that the second FIRST
-                                header waits for the first experiment's records, which must happen. Both
-                                frontiers must be over 504. Reached: 3,576 and 3,425 detectors, frontiers
-                                561 and 560.
+                                header waits for the first experiment's records, which must happen. The
+                                climb stops when both frontiers reach 540, and both must be over 504.
+                                Reached: 3,568 and 3,417 detectors, depth 26, frontier 540 in both.
 top_peel_frontier_fit           d = 17, dense from (16, 1, 0). The climb aims at a frontier of exactly 504,
                                 in a cluster larger than the list. Reached: 3,584 detectors, depth 26.
 top_peel_long_chain             d = 17, every detector a defect but the last. Weight 1 only on a zigzag path
@@ -328,8 +328,9 @@ top_peel_long_chain             d = 17, every detector a defect but the last. We
 top_lsx_peel_frontier_widest    d = 11 in the lsx build, one-patch mode, dense from (10, 1, 0). The climb
                                 runs 3,000 steps toward 640 and the test reports the frontier against the
                                 limit. The cluster must be larger than the list. The one-patch window at
-                                d = 11 holds 1,320 detectors, and the climb reaches no frontier near 504
-                                (292 in a trial run of 6,000 steps), so this test does not reach the case.
+                                d = 11 holds 1,320 detectors, and the climb reaches no frontier near 504,
+                                so this test does not reach the case. Reached with seed 166: 1,130
+                                detectors, depth 18, frontier 279 (292 in a longer trial of 6,000 steps).
 ==============================  =============================================================================
 
 A fully grown window at d = 17 has a largest frontier of 514 by the model, with the root at row 15, slot 0 of layers 15 to 18. The frontiers over 600 come from windows in which only some edges grow, so that many detectors share one search level. Two-patch mode, where the M graph of a window at d = 11 holds 2,904 detectors, has no frontier test.

@@ -20,8 +20,8 @@ constexpr int kFrontierLimit = 504;
 constexpr int kSearchList = 512;
 constexpr int kLight = 1;
 constexpr int kHeavy = 15;
-// Growth stops once a boundary detector reaches this radius, so radii stay at most 7 and
-// no heavy edge grows (7 + 7 < 15).
+// Growth of a dense cluster stops once a boundary detector reaches this radius, so radii stay
+// near 7 and most heavy edges stay ungrown.
 constexpr int kBoundaryWeight = 7;
 constexpr int kMaxQubits = 17 * 17;
 
@@ -341,6 +341,7 @@ void run_plans(Testbench &tb, const std::vector<Plan> &plans, const ClusterSearc
   // A bound checker that fires, or a peel past its bound, ends the test here with a FAIL line
   // and the phases so far
   VerilatedContext &context = *tb.dut().contextp();
+  bool printed = false;
   uint64_t peel_bound = peel_cycle_bound(tb.config().d, widest);
   auto checked = [&](bool done) {
     if (context.gotError()) tb.fail("assertion failed, message above");
@@ -358,9 +359,11 @@ void run_plans(Testbench &tb, const std::vector<Plan> &plans, const ClusterSearc
     tb.watch_expected(nullptr);
     check_model_windows(tb, plans);
     print_expected(tb, expected);
+    printed = true;
     tb.run_until([&] { return checked(tb.drained() && !tb.sink_mid_record() && !tb.apb_busy()); },
                  "records of the planned experiments", 4 * tb.options().stall_limit);
   } catch (const TestFailure &) {
+    if (!printed) print_expected(tb, expected);
     tb.watch_expected(nullptr);
     print_phases(tb, first);
     throw;
@@ -441,7 +444,7 @@ int test_frontier_back_to_back(Testbench &tb) {
   int basis = tb.config().basis;
   std::vector<Plan> plans{dense_plan(d, basis, d - 1, 1, 0, "first window"),
                           dense_plan(d, basis, d, 2, (d - 3) / 2, "second window")};
-  WeightMask mask = climb(tb, plans, basis, 560, 0, 8000);
+  WeightMask mask = climb(tb, plans, basis, 540, 0, 8000);
   tb.load_weights(mask.table(tb.config().weights, basis));
   ClusterSearch largest;
   for (const Plan &plan : plans) {
