@@ -258,15 +258,16 @@ void check_model_windows(Testbench &tb, const std::vector<Plan> &plans) {
 }
 
 // Peel cycles of one job. A peel of N entries on the chunked slow path runs ceil(N / 512) searches
-// of at most N entries, and a walk of the tree by levels visits at most N (D + 1) nodes for the
-// search and the pass together, both at 10 cycles per entry (9.0 was measured for the chunked path
-// at N = 4,222). The other clusters of these windows add at most one pass of the whole window.
+// of at most N entries at 10 cycles per entry (9.0 was measured at N = 4,222). A walk of the tree
+// by levels, for a frontier over the limit, visits N (D + 1) detectors for the search and the pass
+// together, and we allow 24 cycles a visit against the 17.8 measured on the peeler testbench.
+// The other clusters of these windows add at most one pass of the whole window.
 uint64_t peel_cycle_bound(int d, const ClusterSearch &widest) {
   uint64_t detectors = uint64_t(d + 1) * uint64_t((d - 1) / 2) * uint64_t(2 * d);
   uint64_t size = uint64_t(widest.size);
   uint64_t runs = (size + kSearchList - 1) / kSearchList;
   uint64_t chunked = 10 * runs * size;
-  uint64_t walk = 10 * size * uint64_t(widest.depth + 1);
+  uint64_t walk = 24 * size * uint64_t(widest.depth + 1);
   uint64_t peel = widest.frontier > kFrontierLimit ? std::max(chunked, walk) : chunked;
   return peel + 10 * detectors;
 }
