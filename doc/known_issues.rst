@@ -34,7 +34,7 @@ These tests are listed in dv/known_failures.txt and run in every ``make test``.
      - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
 
    * - top_peel_frontier_middle, top_peel_frontier_mixed, top_peel_frontier_back_to_back
-     - Windows at d = 17 whose widest peel search has a frontier over the slow path's limit of 504 entries (by the model 640 with the root at layer 16 next to the space boundary, 596 in a cluster searched after twelve small ones, and 540 in each of two experiments back to back). The search waits on the limit and the bound checker's a_frontier_below_limit fires, at cycle 840,925, 707,902 and 732,237 of the three tests, in the peel of the first wide window. No record differed before that. The windows are dense above their root, with a weight table of 1 and 15 found by a search on the model. A fully grown window reaches only 514 by the model, so the case needs such partly grown windows.
+     - Windows at d = 17 whose widest peel search has a frontier over the slow path's limit of 504 entries (by the model 640 with the root at layer 16 next to the space boundary, 596 in a cluster searched after twelve small ones, and 575 and 543 in two experiments back to back). The search waits on the limit and the bound checker's a_frontier_below_limit fires, at cycle 840,925, 707,902 and 393,539 of the three tests, in the peel of the first wide window. No record differed before that. The windows are dense above their root, with a weight table of 1 and 15 found by a search on the model. A fully grown window reaches only 514 by the model, so the case needs such partly grown windows.
 
 Targets not yet met or measured
 -------------------------------

@@ -298,7 +298,7 @@ Most of the windows are dense: every detector from a chosen root upward is a def
 
 The search figures come from ``cluster_searches`` in dv/model/tests/mq_search.h, which runs the specification's searches over the model's grown edges and gives, for each cluster, its size, its depth and its largest frontier (counted after each expansion). model_search checks it on small trees. Each test prints these figures before the block runs and fails when they miss its aim, and it prints a count of the model's records. Every record is compared bit for bit as in every other test.
 
-A job of these windows runs a long time without a handshake. The grow phase took up to 808,684 cycles (top_peel_frontier_middle), and nothing in the documents bounds it, so the tests allow 1,500,000 cycles for it. The peel is bounded from the model's widest search of N detectors and depth D. On the chunked slow path it runs ceil(N / 512) searches of N entries, at 10 cycles per entry (9.0 were measured at N = 4,222). When the frontier is over 440, a walk of the tree by levels may take over, because the block can hand a search to it a little before the frontier reaches 504. The walk visits N (D + 1) detectors for the search and the pass together, and we allow 24 cycles per visit against the 17.8 measured on the peeler testbench (:doc:`microarchitecture`, Peeler). One pass over the whole window is added for the other clusters. A peel that runs past this bound fails the test, and the testbench watchdog of 4,000,000 cycles must be at least the grow allowance plus the peel bound, which each test checks. WATCHDOG is set to 0xFFFFFF, so no job ends by the block's own watchdog. A bound checker that fires also ends the test with a FAIL line, and the test then prints the phases of its jobs so far.
+A job of these windows runs a long time without a handshake. The grow phase took up to 808,684 cycles (top_peel_frontier_middle), and nothing in the documents bounds it, so the tests allow 1,500,000 cycles for it. The peel is bounded from the model's widest search of N detectors and depth D. On the chunked slow path it runs ceil(N / 512) searches of N entries, at 10 cycles per entry (9.0 were measured at N = 4,222). When the frontier is over 440, a walk of the tree by levels may take over, because the block can hand a search to it a little before the frontier reaches 504. The walk visits N (D + 1) detectors for the search and the pass together, and we allow 24 cycles per visit against the 17.8 measured on the peeler testbench (:doc:`microarchitecture`, Peeler). One pass over the whole window is added for the other clusters. A peel that runs past this bound fails the test, and the testbench watchdog of 6,000,000 cycles must be at least the grow allowance plus the peel bound, which each test checks. WATCHDOG is set to 0xFFFFFF, so no job ends by the block's own watchdog. A bound checker that fires also ends the test with a FAIL line, and the test then prints the phases of its jobs so far.
 
 ==============================  =============================================================================
 test                            stimulus and checks
@@ -316,8 +316,9 @@ top_peel_frontier_mixed         d = 17. Twelve pairs of defects at layers 1 and 
 top_peel_frontier_back_to_back  d = 17, 60 % backpressure. Two experiments with one weight table, dense from
                                 (16, 1, 0) and from (17, 2, 7), queued together so that the second FIRST
                                 header waits for the first experiment's records, which must happen. The
-                                climb stops when both frontiers reach 540, and both must be over 504.
-                                Reached: 3,568 and 3,417 detectors, depth 26, frontier 540 in both.
+                                climb raises the first window alone to a frontier of 600, and then both
+                                windows together to 540. Both must be over 504. Reached: 3,583 and 3,439
+                                detectors, depth 28, frontiers 575 and 543.
 top_peel_frontier_fit           d = 17, dense from (16, 1, 0). The climb aims at a frontier of exactly 504,
                                 in a cluster larger than the list. Reached: 3,584 detectors, depth 26.
 top_peel_long_chain             d = 17, every detector a defect but the last. Weight 1 only on a zigzag path

@@ -129,10 +129,11 @@ ClusterSearch aimed_search(const Plan &plan, const WeightTable &weights) {
 
 // Hill climb on the light and heavy entries until every plan's aimed search scores at least goal.
 // The score is the frontier, or minus its distance from an exact target when one is given.
-WeightMask climb(Testbench &tb, const std::vector<Plan> &plans, int type, int goal, int exact, int iterations) {
+WeightMask climb(Testbench &tb, const std::vector<Plan> &plans, int type, int goal, int exact, int iterations,
+                 const WeightMask *from = nullptr) {
   int d = tb.config().d;
-  WeightMask mask(d);
-  std::mt19937_64 rng(tb.options().seed);
+  WeightMask mask = from != nullptr ? *from : WeightMask(d);
+  std::mt19937_64 rng(tb.options().seed + (from != nullptr ? 1 : 0));
   auto score = [&](const WeightMask &candidate) {
     WeightTable weights = candidate.table(tb.config().weights, type);
     int worst = 1 << 30;
@@ -448,7 +449,9 @@ int test_frontier_back_to_back(Testbench &tb) {
   int basis = tb.config().basis;
   std::vector<Plan> plans{dense_plan(d, basis, d - 1, 1, 0, "first window"),
                           dense_plan(d, basis, d, 2, (d - 3) / 2, "second window")};
-  WeightMask mask = climb(tb, plans, basis, 540, 0, 8000);
+  // The first window alone climbs fast, and both together then climb from there
+  WeightMask first = climb(tb, {plans[0]}, basis, 600, 0, 8000);
+  WeightMask mask = climb(tb, plans, basis, 540, 0, 8000, &first);
   tb.load_weights(mask.table(tb.config().weights, basis));
   ClusterSearch largest;
   for (const Plan &plan : plans) {
