@@ -56,6 +56,12 @@ module mq_peeler_claim (
   localparam WINDOW_W = 2;
   localparam FIFO_W = MQ_VADDR_W + MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIRS;
 
+  // The claim decision reads only the tag, toggle and run bits of a vertex
+  // word and whether it is zero, so the window keeps those and a flag for
+  // the low bits.
+  localparam WORD_TOP_W = 4;
+  localparam WORD_LOW_W = MQ_UF_W - WORD_TOP_W;
+
   input wire clk;
   input wire rst_n;
   input wire [MQ_D_W-1:0] cfg_distance;
@@ -175,7 +181,8 @@ module mq_peeler_claim (
   reg [MQ_ROW_W-1:0] row_reg[0:WINDOW-1];
   reg [MQ_SLOT_W-1:0] slot_reg[0:WINDOW-1];
   reg [MQ_DIR_W-1:0] parent_dir_reg[0:WINDOW-1];
-  reg [MQ_UF_W-1:0] word_reg[0:WINDOW-1];
+  reg [WORD_TOP_W-1:0] word_top_reg[0:WINDOW-1];
+  reg [WINDOW-1:0] word_low_reg;
   reg [WINDOW_W-1:0] alloc_reg;
   reg [WINDOW_W-1:0] head_reg;
   reg [WINDOW_W:0] count_reg;
@@ -249,7 +256,10 @@ module mq_peeler_claim (
       marked_reg[alloc_reg] <= head_claim && (read_addr == head_addr);
     end
 
-    if (flight_valid_reg[1]) word_reg[flight_entry_reg[1]] <= answer;
+    if (flight_valid_reg[1]) begin
+      word_top_reg[flight_entry_reg[1]] <= answer[WORD_LOW_W+:WORD_TOP_W];
+      word_low_reg[flight_entry_reg[1]] <= answer[0+:WORD_LOW_W] != {WORD_LOW_W{1'b0}};
+    end
   end
 
   assign head_valid = slot_valid_reg[head_reg] && answered_reg[head_reg];
@@ -259,7 +269,7 @@ module mq_peeler_claim (
   assign head_row = row_reg[head_reg];
   assign head_slot = slot_reg[head_reg];
   assign head_parent_dir = parent_dir_reg[head_reg];
-  assign head_word = word_reg[head_reg];
+  assign head_word = {word_top_reg[head_reg], {(WORD_LOW_W - 1) {1'b0}}, word_low_reg[head_reg]};
   assign head_marked = marked_reg[head_reg];
 
   assign idle = !fifo_valid && (count_reg == 0);

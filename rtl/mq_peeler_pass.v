@@ -143,7 +143,9 @@ module mq_peeler_pass (
   reg [WINDOW-1:0] dirty_reg;
   reg [WINDOW-1:0] toggle_reg;
   reg [WINDOW-1:0] written_reg;
-  reg [INDEX_W-1:0] index_reg[0:WINDOW-1];
+  reg [WINDOW-1:0] flip_reg;
+  reg [WINDOW-1:0] root_reg;
+  reg [WINDOW-1:0] last_reg;
   reg [MQ_VADDR_W-1:0] addr_reg[0:WINDOW-1];
   reg [ENTRY_W-1:0] entry_reg[0:WINDOW-1];
   reg [WINDOW_W-1:0] alloc_reg;
@@ -195,15 +197,14 @@ module mq_peeler_pass (
   // Entry at the head of the window
   wire [ENTRY_W-1:0] head_entry = entry_reg[head_reg];
   wire [MQ_VADDR_W-1:0] head_addr = addr_reg[head_reg];
-  wire [INDEX_W-1:0] head_index = index_reg[head_reg];
   wire [MQ_DIR_W-1:0] head_parent_dir = head_entry[PARENT_LSB+:MQ_DIR_W];
   wire [MQ_ROW_W-1:0] head_row = head_entry[ROW_LSB+:MQ_ROW_W];
   wire head_ready = slot_valid_reg[head_reg] && answered_reg[head_reg];
   wire pending_here = pending_valid_reg && (pending_addr_reg == head_addr);
   wire head_toggle = toggle_reg[head_reg] || marked_reg[head_reg] || (pending_here && pending_toggle_reg);
-  wire head_flip = odd_reg && (head_index == bound_index_reg);
+  wire head_flip = odd_reg && flip_reg[head_reg];
   wire head_parity = head_entry[DEFECT_BIT] ^ head_toggle ^ head_flip;
-  wire head_root = head_index == {INDEX_W{1'b0}};
+  wire head_root = root_reg[head_reg];
   wire emit_edge = head_parity && !head_root;
   wire emit_bound = head_root && odd_reg;
   wire [MQ_VADDR_W-1:0] parent_addr = head_addr + mq_far_offset_stride(measured, head_row[0], head_parent_dir);
@@ -222,7 +223,7 @@ module mq_peeler_pass (
   wire edge_in_ready;
   wire room = (write_count_reg + 2'd2) <= WRITES;
   wire retire = head_ready && room && (!(emit_edge || emit_bound) || edge_in_ready);
-  wire chunk_end = retire && (head_index == low_reg);
+  wire chunk_end = retire && last_reg[head_reg];
 
   wire [1:0] writes_in = {1'b0, retire && evict_write} + {1'b0, retire && clear_word};
   wire write_pop = write_valid_reg[write_head_reg];
@@ -332,7 +333,9 @@ module mq_peeler_pass (
     word_flight_bank_reg <= {word_flight_bank_reg[0], read_addr[0]};
 
     if (list_valid) begin
-      index_reg[alloc_reg] <= next_reg;
+      flip_reg[alloc_reg] <= next_reg == bound_index_reg;
+      root_reg[alloc_reg] <= next_reg == {INDEX_W{1'b0}};
+      last_reg[alloc_reg] <= next_reg == low_reg;
       has_entry_reg[alloc_reg] <= 1'b0;
       read_sent_reg[alloc_reg] <= 1'b0;
       answered_reg[alloc_reg] <= 1'b0;
