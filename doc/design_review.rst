@@ -585,3 +585,38 @@ The sections Peeler, Slow path and Tree walk of :doc:`microarchitecture` were re
      - minor
      - The text now gives the measured 17.8 cycles per detector and level, the checked bound of 128 (N + 1)(D + 1) cycles, and the worst case for a cluster that enters the walk (D at most N - 244), with the wait it means for an abort.
      - the walk figures of peeler_sl32 and peeler_lsx_sl64, ``a_walk_level_bounded``
+
+Review of the peeler's area
+---------------------------
+
+The sections Search pipeline and Tree walk of :doc:`microarchitecture`, with the two area cuts that change them (direction flags formed in the answers stage, and a walk with no neighbour logic of its own), were read by a reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built, and each showed a gap in the text, which was closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 120
+     - The walk scans all ten directions, and the shared far-offset add forms an address for a direction that does not exist. A word there whose parent direction happens to point back would be taken as a child, and the walk would skip the rest of the real detector's subtree.
+     - serious as reported, a gap in the text
+     - None in the RTL. The shared mq_neighbour_modes also returns the existence and boundary flags of the walk's direction, and the scan reads a word only where the direction exists and is not a boundary, as the walk did with its own instance before. The text now says so.
+     - every walk of peeler_sl32 (167 walks) and peeler_lsx_sl64 (84 walks), bit-exact against the model, with ``a_walk_done_words_clear``
+   * - 121
+     - The text let a walked cluster stop counting as searched when its last edge was emitted, which would let a new cluster start, and drive the shared neighbour logic, while the walk still retires the root.
+     - serious as reported, a gap in the text
+     - None in the RTL. The search flag is cleared by the walk's done, which comes after the root's retire and once the last edge has left, and the walk is idle in the next cycle. The text now states that end and that no new cluster starts before it.
+     - ``a_walk_runs_alone`` and ``a_walk_takes_over`` in peeler_sl32 and peeler_lsx_sl64
+   * - 122
+     - The text named the claim stage for the shared logic, while the stage table puts it in the stream stage, and the stream's path through it gains a multiplexer.
+     - minor
+     - The text names the stream stage in mq_peeler_claim, and :doc:`known_issues` lists the longer path among those that synthesis timing must check.
+     - not covered, ``make timing`` was not run
+   * - 123
+     - The cell and flip-flop figures were two counts for one design and did not show the flag cut, and a d = 17 frontier was given as about 620 in one place and 514 in another.
+     - minor
+     - Cycles and area now gives one table of the peeler's cells and flip-flops by sub-module before and after the cuts from one script, and the frontier is the model's 514 entries.
+     - ``dv/unit/peeler/area.sh``

@@ -91,7 +91,7 @@ Weaknesses
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through its own mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle.
+     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through the 2:1 multiplexer in front of the stream stage's mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle. The stream's own path through that logic gains the same multiplexer.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule

@@ -601,10 +601,10 @@ Search pipeline
 stage      cycle  work
 =========  =====  ===============================================================================
 issue      0      pop the issue queue, form the address, request the neighbourhood read
-weights    1      request the weight word, and form the existence, boundary and far-erased flags of
-                  the ten directions with mq_neighbour_modes
+weights    1      request the weight word
 wait       2
-answers    3      register the neighbourhood and weight answers
+answers    3      register the neighbourhood and weight answers, and form the existence, boundary
+                  and far-erased flags of the ten directions with mq_neighbour_modes
 evaluate   4      find the grown edges and grown boundary edges, rewrite the entry's defect bit,
                   note the first boundary detector and the cluster parity, and queue the detector
                   for the stream if it has a grown edge other than the one to its parent
@@ -636,7 +636,7 @@ answer         5      parity, edge to the parent, pending-parent register, retir
 
 An entry's parity is its defect bit, XOR its toggle T, XOR 1 if its entry number within the cluster is that of the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. If that parent already sits in the pass window, the toggle goes to its entry as a mark and is not written at all. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
 
-A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all; it is a compare of the entry's index in the answer stage.
+A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all. The read stage compares the entry's index with that of the boundary detector, and with 0 and the chunk's lowest index, and the window keeps only the three results.
 
 Take the list r, a, b, c with parents -, r, r, a and defects b and c. The pass reads c, b, a and r in consecutive cycles. c is odd, emits (c, a) and puts a into the register. b is odd and emits (b, r), so the register writes a's toggle and takes r. The read of a went out a cycle before that write and returns 0, but the write marks a's entry, so a is odd and emits (a, r). That toggles r in the register back to 0, and r ends even. With defects r and c instead, a takes its toggle from the register, emits (a, r), and r ends even with T = 1.
 
@@ -681,12 +681,12 @@ No new cluster starts until the pass of the chunk that holds the root has begun.
 
 Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector was first reached at or after the stop in the first run, so a later run can reach it only after its own stop, where it is dropped. Take N = 513, where the root's children are entries 1 to 3 and retired by the first pass. Run 1 issues the root alone, its stop is entry 1, so the children are dropped although their words are 0, and the run ends with the root's entry. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of about 620 entries, and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of 514 entries in the model's search (`Cycles and area`_), and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
 
 Tree walk
 ^^^^^^^^^
 
-The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
+The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. It also has no neighbour logic of its own. The far end of every move, scan and claim comes from the stream stage's mq_neighbour_modes and far-offset add in mq_peeler_claim, which take the walk's current detector and direction while the walk is busy, because the stream is idle then. The same instance returns the existence and boundary flags of the direction, and the scan reads the word of a direction only if it exists and is not a boundary, so an address that the add forms for a missing direction is never read. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
 
 The breadth-first order of one level is the preorder of the tree restricted to that level when children are taken in direction order. The detectors of level k + 1 are claimed by those of level k in their order, each in direction order, and the preorder visits them in the same order. The walk therefore searches by levels. For k = 0, 1, 2 and so on, it walks the tree down to depth k and expands every detector of depth k in preorder, as the search pipeline would. The detector goes through the front for its neighbourhood and weights, its own word gets its defect bit, and every far end of a grown edge whose word is not a walk word is claimed with a walk word that points back. The walk keeps the cluster's parity and the first detector with a grown boundary edge in search order, with its lowest boundary direction, in registers of its own that are cleared when it starts, and only its own evaluations set them. The registers of the first run hold a prefix of the cluster and are not used. A level that claims nothing ends the search, and its k is the depth D of the tree.
 
@@ -708,7 +708,7 @@ An abort does not cut the peel short. The commit filter drops every edge of the 
 End of the peel
 ^^^^^^^^^^^^^^^
 
-``peel_done`` rises once the candidates are exhausted, no cluster is being searched, walked or waiting for a later run of the slow path, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high. A cluster counts as searched from its root's claim until its last chunk's pass has started or its walk has emitted its last edge, so neither the gap between two runs nor the walk lets ``peel_done`` rise.
+``peel_done`` rises once the candidates are exhausted, no cluster is being searched, walked or waiting for a later run of the slow path, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high. A cluster counts as searched from its root's claim until its last chunk's pass has started or its walk has ended, that is, the root is retired and its last edge has left. Neither the gap between two runs nor the walk lets ``peel_done`` rise, and no new cluster starts before the walk is idle, so the stream never drives the shared neighbour logic while the walk still uses it.
 
 Cycles and area
 ^^^^^^^^^^^^^^^

@@ -560,6 +560,15 @@ module mq_peeler (
   wire head_take;
   wire head_claim;
   wire claim_idle;
+  wire walk_busy;
+  wire [MQ_VADDR_W-1:0] walk_near_addr;
+  wire [MQ_DIR_W-1:0] walk_near_dir;
+  wire walk_far_exists;
+  wire walk_far_boundary;
+  wire [MQ_VADDR_W-1:0] walk_far_addr;
+  wire [MQ_LAYER_W-1:0] walk_far_layer;
+  wire [MQ_ROW_W-1:0] walk_far_row;
+  wire [MQ_SLOT_W-1:0] walk_far_slot;
 
   mq_peeler_claim #(
       .D_MAX(D_MAX),
@@ -602,7 +611,19 @@ module mq_peeler (
       .head_marked(head_marked),
       .head_take(head_take),
       .head_claim(head_claim),
-      .idle(claim_idle)
+      .idle(claim_idle),
+      .walk_active(walk_busy),
+      .walk_addr(walk_near_addr),
+      .walk_layer(walk_issue_layer),
+      .walk_row(walk_issue_row),
+      .walk_slot(walk_issue_slot),
+      .walk_dir(walk_near_dir),
+      .walk_far_exists(walk_far_exists),
+      .walk_far_boundary(walk_far_boundary),
+      .walk_far_addr(walk_far_addr),
+      .walk_far_layer(walk_far_layer),
+      .walk_far_row(walk_far_row),
+      .walk_far_slot(walk_far_slot)
   );
 
   reg rewrite_reg;
@@ -937,7 +958,6 @@ module mq_peeler (
   wire walk_word_write;
   wire [MQ_VADDR_W-1:0] walk_word_addr;
   wire [MQ_UF_W-1:0] walk_word_wdata;
-  wire walk_busy;
   wire walk_rc_valid;
   wire [MQ_VADDR_W-1:0] walk_rc_addr;
   wire walk_ce_valid;
@@ -945,7 +965,6 @@ module mq_peeler (
   wire [MQ_ROW_W-1:0] walk_ce_row;
   wire [MQ_SLOT_W-1:0] walk_ce_slot;
   wire [MQ_DIR_W-1:0] walk_ce_dir;
-  wire unused_walk_busy = walk_busy;
 
   mq_peeler_walk #(
       .D_MAX(D_MAX),
@@ -953,13 +972,6 @@ module mq_peeler (
   ) walk (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_distance(cfg_distance),
-      .job_layers(job_layers),
-      .job_top_open(job_top_open),
-      .job_bottom_open(job_bottom_open),
-      .job_measured(job_measured),
-      .job_merge_layer(job_merge_layer),
-      .job_split_layer(job_split_layer),
       .start(walk_start),
       .root_addr(root_addr_reg),
       .root_layer(root_layer_reg),
@@ -973,6 +985,14 @@ module mq_peeler (
       .issue_row(walk_issue_row),
       .issue_slot(walk_issue_slot),
       .issue_parent_dir(walk_issue_parent_dir),
+      .near_addr(walk_near_addr),
+      .near_dir(walk_near_dir),
+      .far_exists(walk_far_exists),
+      .far_boundary(walk_far_boundary),
+      .far_addr(walk_far_addr),
+      .far_layer(walk_far_layer),
+      .far_row(walk_far_row),
+      .far_slot(walk_far_slot),
       .eval_valid(eval_valid && eval_walk),
       .eval_children(eval_children),
       .eval_defect(eval_defect),

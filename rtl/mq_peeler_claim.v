@@ -43,7 +43,19 @@ module mq_peeler_claim (
     head_marked,
     head_take,
     head_claim,
-    idle
+    idle,
+    walk_active,
+    walk_addr,
+    walk_layer,
+    walk_row,
+    walk_slot,
+    walk_dir,
+    walk_far_exists,
+    walk_far_boundary,
+    walk_far_addr,
+    walk_far_layer,
+    walk_far_row,
+    walk_far_slot
 );
 
   parameter D_MAX = 17;
@@ -106,6 +118,19 @@ module mq_peeler_claim (
 
   output wire idle;
 
+  input wire walk_active;
+  input wire [MQ_VADDR_W-1:0] walk_addr;
+  input wire [MQ_LAYER_W-1:0] walk_layer;
+  input wire [MQ_ROW_W-1:0] walk_row;
+  input wire [MQ_SLOT_W-1:0] walk_slot;
+  input wire [MQ_DIR_W-1:0] walk_dir;
+  output wire walk_far_exists;
+  output wire walk_far_boundary;
+  output wire [MQ_VADDR_W-1:0] walk_far_addr;
+  output wire [MQ_LAYER_W-1:0] walk_far_layer;
+  output wire [MQ_ROW_W-1:0] walk_far_row;
+  output wire [MQ_SLOT_W-1:0] walk_far_slot;
+
   integer entry;
 
   wire measured = (LSX != 0) && job_measured;
@@ -147,11 +172,17 @@ module mq_peeler_claim (
   wire [MQ_DIR_W-1:0] dir = mq_first_dir(left);
   wire last_edge = (left & ~mq_dir_bit(dir)) == {MQ_DIRS{1'b0}};
 
-  // Far end of the current edge
+  // Far end of the current edge. The tree walk runs while the stream is idle
+  // and takes this logic for its own moves.
+  wire [MQ_VADDR_W-1:0] near_addr = walk_active ? walk_addr : stream_addr;
+  wire [MQ_LAYER_W-1:0] near_layer = walk_active ? walk_layer : stream_layer;
+  wire [MQ_ROW_W-1:0] near_row = walk_active ? walk_row : stream_row;
+  wire [MQ_SLOT_W-1:0] near_slot = walk_active ? walk_slot : stream_slot;
+  wire [MQ_DIR_W-1:0] near_dir = walk_active ? walk_dir : dir;
   wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
-      stream_layer, job_merge_layer, job_split_layer
+      near_layer, job_merge_layer, job_split_layer
   ) : {MQ_MODES_W{1'b0}};
-  // exists, boundary and merge are known from the evaluation
+  // the merge flag is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MQ_NBR_MODES_W-1:0] far = mq_neighbour_modes(
       cfg_distance,
@@ -160,16 +191,23 @@ module mq_peeler_claim (
       job_bottom_open,
       measured,
       modes,
-      stream_layer,
-      stream_row,
-      stream_slot,
-      dir
+      near_layer,
+      near_row,
+      near_slot,
+      near_dir
   );
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] far_step = far[MQ_ROW_W+MQ_SLOT_W+:2];
-  wire [MQ_LAYER_W-1:0] far_layer = (far_step == MQ_STEP_DOWN) ? stream_layer - 1'b1 :
-      (far_step == MQ_STEP_UP) ? stream_layer + 1'b1 : stream_layer;
-  wire [MQ_VADDR_W-1:0] far_addr = stream_addr + mq_far_offset_stride(measured, stream_row[0], dir);
+  wire [MQ_LAYER_W-1:0] far_layer = (far_step == MQ_STEP_DOWN) ? near_layer - 1'b1 :
+      (far_step == MQ_STEP_UP) ? near_layer + 1'b1 : near_layer;
+  wire [MQ_VADDR_W-1:0] far_addr = near_addr + mq_far_offset_stride(measured, near_row[0], near_dir);
+
+  assign walk_far_exists = far[MQ_NBR_MODES_W-1];
+  assign walk_far_boundary = far[MQ_NBR_MODES_W-2];
+  assign walk_far_addr = far_addr;
+  assign walk_far_layer = far_layer;
+  assign walk_far_row = far[MQ_SLOT_W+:MQ_ROW_W];
+  assign walk_far_slot = far[0+:MQ_SLOT_W];
 
   // Window of far ends between read and claim
   reg [WINDOW-1:0] slot_valid_reg;

@@ -1,8 +1,8 @@
 // Front of the peeler's search pipeline. A detector issued in cycle 0 has its
-// neighbourhood read requested at once and its weight word in cycle 1, where
-// the existence, boundary and far-erased flags of its ten directions are also
-// formed. Both answers are registered in cycle 3, and cycle 4 finds the grown
-// edges, so a new detector can be issued every cycle. Start points take the
+// neighbourhood read requested at once and its weight word in cycle 1. Both
+// answers are registered in cycle 3, together with the existence, boundary and
+// far-erased flags of its ten directions, and cycle 4 finds the grown edges,
+// so a new detector can be issued every cycle. Start points take the
 // same way in the cycles the search leaves free, marked as such.
 module mq_peeler_front (
     clk,
@@ -63,6 +63,7 @@ module mq_peeler_front (
   localparam MARGIN_W = MQ_WEIGHT_W + 2;
 
   localparam STAGES = 4;
+  localparam ANSWER_STAGE = 3;
 
   input wire clk;
   input wire rst_n;
@@ -137,10 +138,10 @@ module mq_peeler_front (
   reg [MQ_DIR_W-1:0] parent_dir_reg[1:STAGES];
   reg [INDEX_W-1:0] index_reg[1:STAGES];
 
-  // Direction flags from cycle 2 on
-  reg [MQ_DIRS-1:0] exists_reg[2:STAGES];
-  reg [MQ_DIRS-1:0] boundary_reg[2:STAGES];
-  reg [MQ_DIRS-1:0] erased_used_reg[2:STAGES];
+  // Direction flags, registered in cycle 3
+  reg [MQ_DIRS-1:0] exists_reg;
+  reg [MQ_DIRS-1:0] boundary_reg;
+  reg [MQ_DIRS-1:0] erased_used_reg;
 
   // Answers, registered in cycle 3
   reg [SELF_W-1:0] self_reg;
@@ -150,9 +151,9 @@ module mq_peeler_front (
 
   assign issue_addr = mq_vaddr_stride(measured, issue_layer, issue_row, issue_slot);
 
-  // Direction flags of the cycle-1 detector
+  // Direction flags of the cycle-3 detector
   wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
-      layer_reg[1], job_merge_layer, job_split_layer
+      layer_reg[ANSWER_STAGE], job_merge_layer, job_split_layer
   ) : {MQ_MODES_W{1'b0}};
   wire [MQ_DIRS-1:0] exists_next;
   wire [MQ_DIRS-1:0] boundary_next;
@@ -170,9 +171,9 @@ module mq_peeler_front (
           job_bottom_open,
           measured,
           modes,
-          layer_reg[1],
-          row_reg[1],
-          slot_reg[1],
+          layer_reg[ANSWER_STAGE],
+          row_reg[ANSWER_STAGE],
+          slot_reg[ANSWER_STAGE],
           DIR
       );
       /* verilator lint_on UNUSEDSIGNAL */
@@ -211,16 +212,10 @@ module mq_peeler_front (
       index_reg[stage] <= index_reg[stage-1];
     end
 
-    exists_reg[2] <= exists_next;
-    boundary_reg[2] <= boundary_next;
-    erased_used_reg[2] <= erased_used_next;
-    for (stage = 3; stage <= STAGES; stage = stage + 1) begin
-      exists_reg[stage] <= exists_reg[stage-1];
-      boundary_reg[stage] <= boundary_reg[stage-1];
-      erased_used_reg[stage] <= erased_used_reg[stage-1];
-    end
-
-    // answers of the cycle-3 detector
+    // answers and flags of the cycle-3 detector
+    exists_reg <= exists_next;
+    boundary_reg <= boundary_next;
+    erased_used_reg <= erased_used_next;
     self_reg <= nb_self;
     radius_reg <= nb_radius;
     erased_reg <= nb_erased;
@@ -253,9 +248,9 @@ module mq_peeler_front (
   wire [MQ_RADIUS_W-1:0] own_radius = self_reg[MQ_RADIUS_W-1:0];
   wire own_erased = self_reg[SELF_ERASED_BIT];
   wire unused_self = self_reg[SELF_W-1];
-  wire [MQ_DIRS-1:0] far_erased = erased_reg & erased_used_reg[STAGES];
-  wire [MQ_DIRS-1:0] edge_exists = exists_reg[STAGES];
-  wire [MQ_DIRS-1:0] edge_boundary = boundary_reg[STAGES];
+  wire [MQ_DIRS-1:0] far_erased = erased_reg & erased_used_reg;
+  wire [MQ_DIRS-1:0] edge_exists = exists_reg;
+  wire [MQ_DIRS-1:0] edge_boundary = boundary_reg;
 
   always @(*) begin
     for (dir = 0; dir < MQ_DIRS; dir = dir + 1) begin

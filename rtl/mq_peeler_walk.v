@@ -8,13 +8,6 @@
 module mq_peeler_walk (
     clk,
     rst_n,
-    cfg_distance,
-    job_layers,
-    job_top_open,
-    job_bottom_open,
-    job_measured,
-    job_merge_layer,
-    job_split_layer,
     start,
     root_addr,
     root_layer,
@@ -28,6 +21,14 @@ module mq_peeler_walk (
     issue_row,
     issue_slot,
     issue_parent_dir,
+    near_addr,
+    near_dir,
+    far_exists,
+    far_boundary,
+    far_addr,
+    far_layer,
+    far_row,
+    far_slot,
     eval_valid,
     eval_children,
     eval_defect,
@@ -83,13 +84,6 @@ module mq_peeler_walk (
 
   input wire clk;
   input wire rst_n;
-  input wire [MQ_D_W-1:0] cfg_distance;
-  input wire [MQ_LAYER_W-1:0] job_layers;
-  input wire job_top_open;
-  input wire job_bottom_open;
-  input wire job_measured;
-  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
-  input wire [MQ_MLAYER_W-1:0] job_split_layer;
 
   input wire start;
   input wire [MQ_VADDR_W-1:0] root_addr;
@@ -105,6 +99,16 @@ module mq_peeler_walk (
   output wire [MQ_ROW_W-1:0] issue_row;
   output wire [MQ_SLOT_W-1:0] issue_slot;
   output wire [MQ_DIR_W-1:0] issue_parent_dir;
+
+  // Far end of the current detector in near_dir, formed by the claim stage
+  output wire [MQ_VADDR_W-1:0] near_addr;
+  output wire [MQ_DIR_W-1:0] near_dir;
+  input wire far_exists;
+  input wire far_boundary;
+  input wire [MQ_VADDR_W-1:0] far_addr;
+  input wire [MQ_LAYER_W-1:0] far_layer;
+  input wire [MQ_ROW_W-1:0] far_row;
+  input wire [MQ_SLOT_W-1:0] far_slot;
   input wire eval_valid;
   input wire [MQ_DIRS-1:0] eval_children;
   input wire eval_defect;
@@ -131,8 +135,6 @@ module mq_peeler_walk (
   output wire [MQ_ROW_W-1:0] ce_row;
   output wire [MQ_SLOT_W-1:0] ce_slot;
   output wire [MQ_DIR_W-1:0] ce_dir;
-
-  wire measured = (LSX != 0) && job_measured;
 
   reg [3:0] state_reg;
   reg searching_reg;
@@ -190,23 +192,8 @@ module mq_peeler_walk (
     endcase
   end
 
-  wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
-      layer_reg, job_merge_layer, job_split_layer
-  ) : {MQ_MODES_W{1'b0}};
-  // the merge flag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MQ_NBR_MODES_W-1:0] far = mq_neighbour_modes(
-      cfg_distance, job_layers, job_top_open, job_bottom_open, measured, modes, layer_reg, row_reg, slot_reg, dir
-  );
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire far_exists = far[MQ_NBR_MODES_W-1];
-  wire far_boundary = far[MQ_NBR_MODES_W-2];
-  wire [1:0] far_step = far[MQ_ROW_W+MQ_SLOT_W+:2];
-  wire [MQ_LAYER_W-1:0] far_layer = (far_step == MQ_STEP_DOWN) ? layer_reg - 1'b1 :
-      (far_step == MQ_STEP_UP) ? layer_reg + 1'b1 : layer_reg;
-  wire [MQ_ROW_W-1:0] far_row = far[MQ_SLOT_W+:MQ_ROW_W];
-  wire [MQ_SLOT_W-1:0] far_slot = far[0+:MQ_SLOT_W];
-  wire [MQ_VADDR_W-1:0] far_addr = addr_reg + mq_far_offset_stride(measured, row_reg[0], dir);
+  assign near_addr = addr_reg;
+  assign near_dir  = dir;
 
   // Word answers
   wire [MQ_UF_W-1:0] answer = ra_rdata[flight_bank_reg[1]*MQ_UF_W+:MQ_UF_W];
