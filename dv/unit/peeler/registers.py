@@ -30,6 +30,9 @@ def main():
                 name = params["MEMID"].strip("\\") + " (array)"
                 groups[name] = groups.get(name, 0) + bits
         for memory_name, memory in module.get("memories", {}).items():
+            # constant tables of case statements are no registers
+            if memory_name.startswith("$auto$proc_rom"):
+                continue
             bits = int(memory["width"]) * int(memory["size"])
             groups[memory_name.strip("\\") + " (array)"] = bits
         short = module_name.split("\\")[-1].split("$")[0] if "$" in module_name else module_name
