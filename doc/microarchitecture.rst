@@ -728,9 +728,49 @@ budget                                                 400         750
 
 The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
 
-Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
+Area. ``dv/unit/peeler/area.sh`` maps the peeler alone (D_MAX = 17, LSX = 0) with the mapping of ``syn/units.tcl`` onto the ASAP7 cells, keeps each sub-module as a unit and lists the register bits by name before mapping. There is no RAM in the peeler, since the search list and the vertex words sit in other units. The four cuts below took the peeler from 14,078 to 12,976 cells and from 2,277 to 2,101 flip-flops. ``make synth`` was not run on either design, and keeping the sub-modules apart costs some cells against a flat count, so these totals are a little higher than the flat figure that ``make synth`` reported for the unit before (11,503).
 
-The tree walk adds 1,698 cells and 173 flip-flops under the same script, for 13,136 cells with 2,227 flip-flops (11,438 with 2,054 without the walk, on the same sources otherwise). mq_peeler_walk alone maps to 1,416 cells with 158 flip-flops, which are the current detector, the depth and the level, the boundary detector and the output edge. The rest is the multiplexing of the front, the vertex-word ports, ``rc_*`` and ``ce_*`` in mq_peeler. The peeler is thus further over its budget of 4,500 cells. ``make synth`` was not run.
+=====================  ==============  ==============  ==============  ==============
+sub-module             cells before    flip-flops      cells after     flip-flops
+                                       before                          after
+=====================  ==============  ==============  ==============  ==============
+mq_peeler              3,604           555             3,562           555
+mq_peeler_pass         4,404           666             3,890           586
+mq_peeler_claim        2,462           390             2,483           346
+mq_peeler_front        1,260           342             1,086           290
+mq_peeler_walk         1,496           158             1,085           158
+mq_peeler_scan         672             136             695             136
+mq_peeler_convert      180             30              175             30
+total                  14,078          2,277           12,976          2,101
+=====================  ==============  ==============  ==============  ==============
+
+The widest registers, as the script lists them before the cuts, hold entries in flight:
+
+==========================  ======  ====================================================================
+registers                   bits    content
+==========================  ======  ====================================================================
+pass window entries         152     coordinates, parent direction and defect bit of eight entries
+pass window addresses       104     the window addresses of the same entries
+pass window indices         104     entry numbers within the cluster, now three flags per entry (24)
+evaluation FIFO             148     address, coordinates and grown edges of four evaluated detectors
+claim window                188     address, coordinates, parent direction and vertex word of four far
+                                    ends, now with five bits of the word (144)
+front stages                176     address, coordinates, parent direction and entry number of four
+                                    stages
+front direction flags       90      existence, boundary and far-erased flags held for three stages, now
+                                    for one (30)
+front answers               97      the registered neighbourhood answer and weight word
+issue queue                 124     coordinates, parent direction and entry number of four detectors
+start FIFO                  84      address, coordinates, grown edges and boundary direction of two
+                                    start points
+correction FIFO             72      four correction edges
+address lists               3 x 52  addresses of the four latest claims (claim history), of the pass's
+                                    four pending writes (write buffer) and of four start candidates
+walk                        158     current detector, depth and level, claim address, boundary
+                                    detector and output edge
+==========================  ======  ====================================================================
+
+The cuts keep every result and every cycle. The pass window keeps three flags per entry (boundary detector, root, last entry of the chunk), set by compares in the read stage, instead of the 13-bit entry number, and the claim window keeps the top four bits of each vertex word and a flag for the rest, which is all that the claim decision reads. The front forms the direction flags in the answers stage, so they are held for one stage instead of three. The walk lost its own mq_neighbour_modes and far-address add (`Tree walk`_). The peeler testbench gives the same cycle counts before and after (1,008,716 cycles for ``dv/unit/peeler/run.sh 512`` and 5,339,167 for ``dv/unit/peeler/run.sh 32``), and ``make perf PERF_ARGS="--total-rounds 500"`` gave a peel of 647.2 cycles per job on average and 991 at the 99th percentile (60 jobs, 356,145 cycles in all) both before and after. The peeler is still far over its budget of 4,500 cells. Most of what is left is logic around the entries in flight (the 8:1 selects of the pass window's head, the address compares of the pass window, the claim window and the start FIFO, and the address arithmetic of each stage), and not the flip-flops. The FIFO depths were not changed, because their occupancy was not measured.
 
 The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
 

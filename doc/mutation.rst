@@ -156,3 +156,17 @@ m47     rtl/mq_peeler_walk.v:221        data     peeler_sl32         killed: a_w
 ======  ==============================  =======  ==================  ==========================================================
 
 The rest of the table was not run again with them.
+
+The area cuts in the peeler moved the lines of m24 and m44 in mq_peeler and of m46 and m47 in mq_peeler_walk without changing their text, so the four rows follow it to their new lines. The line of m45 now takes the layer of the answers stage (``layer_reg[ANSWER_STAGE]``), because the front forms its direction flags there, and the row was redrawn on that line with the same operator (index plus one). The five rows were run on their own with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh``, one job at a time, with the clean runs of their four tests:
+
+======  ==============================  =======  ==================  ==========================================================
+row     line                            class    test                result
+======  ==============================  =======  ==================  ==========================================================
+m24     rtl/mq_peeler.v:779             control  peeler_sl128        killed: a cluster over the list without peel_fallback
+m44     rtl/mq_peeler.v:846             data     peeler_sl512        killed: a_later_run_below_limit
+m45     rtl/mq_peeler_front.v:156       data     peeler_lsx_sl512    killed: a far erased bit differs from the model's edge
+m46     rtl/mq_peeler_walk.v:379        control  peeler_sl32         killed: no peel_done within the testbench's cycle limit
+m47     rtl/mq_peeler_walk.v:208        data     peeler_sl32         killed: a_walk_odd_has_boundary and a_root_even
+======  ==============================  =======  ==================  ==========================================================
+
+The rest of the table was not run again with them.
