@@ -206,4 +206,39 @@ module peeler_tb #(
       .ce_dir         (ce_dir)
   );
 
+  // Occupancy of the peeler's FIFOs in every cycle of a peel, printed at the
+  // end: issue queue, start FIFO, evaluation FIFO, correction FIFO, candidates
+  localparam int Fifos = 5;
+  longint unsigned occupancy[Fifos][5];
+  string fifo_names[Fifos] = '{"issue queue", "start FIFO", "evaluation FIFO", "correction FIFO", "candidate FIFO"};
+
+  initial begin
+    for (int fifo = 0; fifo < Fifos; fifo++) for (int count = 0; count < 5; count++) occupancy[fifo][count] = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && peeler.running_reg) begin
+      occupancy[0][peeler.queue_count] <= occupancy[0][peeler.queue_count] + 1;
+      occupancy[1][3'(peeler.start_count)] <= occupancy[1][3'(peeler.start_count)] + 1;
+      occupancy[2][peeler.claim.fifo_count] <= occupancy[2][peeler.claim.fifo_count] + 1;
+      occupancy[3][peeler.pass.edge_count] <= occupancy[3][peeler.pass.edge_count] + 1;
+      occupancy[4][peeler.scan.cand_count] <= occupancy[4][peeler.scan.cand_count] + 1;
+    end
+  end
+
+  // The model that only reports the parameters never runs a peel.
+  final begin
+    for (int fifo = 0; fifo < Fifos; fifo++)
+    if (occupancy[fifo][0] != 0)
+      $display(
+          "occupancy of the %s in peel cycles, 0 to 4 entries: %0d %0d %0d %0d %0d",
+          fifo_names[fifo],
+          occupancy[fifo][0],
+          occupancy[fifo][1],
+          occupancy[fifo][2],
+          occupancy[fifo][3],
+          occupancy[fifo][4]
+      );
+  end
+
 endmodule
