@@ -620,7 +620,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. The search issues and evaluates its entries in list order, and a run starts only when no search detector is in the front, so the evaluate stage takes a detector's entry number from a count of the search's evaluations, and neither the issue queue nor the front carries it. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -728,7 +728,7 @@ budget                                                 400         750
 
 The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
 
-Area. ``dv/unit/peeler/area.sh`` maps the peeler alone (D_MAX = 17, LSX = 0) with the mapping of ``syn/units.tcl`` onto the ASAP7 cells, keeps each sub-module as a unit and lists the register bits by name before mapping. There is no RAM in the peeler, since the search list and the vertex words sit in other units. The four cuts below took the peeler from 14,078 to 12,976 cells and from 2,277 to 2,101 flip-flops. ``make synth`` was not run on either design, and keeping the sub-modules apart costs some cells against a flat count, so these totals are a little higher than the flat figure that ``make synth`` reported for the unit before (11,503).
+Area. ``dv/unit/peeler/area.sh`` maps the peeler alone (D_MAX = 17, LSX = 0) with the mapping of ``syn/units.tcl`` onto the ASAP7 cells, keeps each sub-module as a unit and lists the register bits by name before mapping. There is no RAM in the peeler, since the search list and the vertex words sit in other units. The five cuts below took the peeler from 14,078 to 12,976 cells and from 2,277 to 2,101 flip-flops. ``make synth`` was not run on either design, and keeping the sub-modules apart costs some cells against a flat count, so these totals are a little higher than the flat figure that ``make synth`` reported for the unit before (11,503).
 
 =====================  ==============  ==============  ==============  ==============
 sub-module             cells before    flip-flops      cells after     flip-flops
@@ -756,11 +756,12 @@ evaluation FIFO             148     address, coordinates and grown edges of four
 claim window                188     address, coordinates, parent direction and vertex word of four far
                                     ends, now with five bits of the word (144)
 front stages                176     address, coordinates, parent direction and entry number of four
-                                    stages
+                                    stages, now without the entry number (124)
 front direction flags       90      existence, boundary and far-erased flags held for three stages, now
                                     for one (30)
 front answers               97      the registered neighbourhood answer and weight word
-issue queue                 124     coordinates, parent direction and entry number of four detectors
+issue queue                 124     coordinates, parent direction and entry number of four detectors,
+                                    now without the entry number (72)
 start FIFO                  84      address, coordinates, grown edges and boundary direction of two
                                     start points
 correction FIFO             72      four correction edges
@@ -770,7 +771,7 @@ walk                        158     current detector, depth and level, claim add
                                     detector and output edge
 ==========================  ======  ====================================================================
 
-The cuts keep every result and every cycle. The pass window keeps three flags per entry (boundary detector, root, last entry of the chunk), set by compares in the read stage, instead of the 13-bit entry number, and the claim window keeps the top four bits of each vertex word and a flag for the rest, which is all that the claim decision reads. The front forms the direction flags in the answers stage, so they are held for one stage instead of three. The walk lost its own mq_neighbour_modes and far-address add (`Tree walk`_). The peeler testbench gives the same cycle counts before and after (1,008,716 cycles for ``dv/unit/peeler/run.sh 512`` and 5,339,167 for ``dv/unit/peeler/run.sh 32``), and ``make perf PERF_ARGS="--total-rounds 500"`` gave a peel of 647.2 cycles per job on average and 991 at the 99th percentile (60 jobs, 356,145 cycles in all) both before and after. The peeler is still far over its budget of 4,500 cells. Most of what is left is logic around the entries in flight (the 8:1 selects of the pass window's head, the address compares of the pass window, the claim window and the start FIFO, and the address arithmetic of each stage), and not the flip-flops. The FIFO depths were not changed. The peeler testbench counts the occupancy of each FIFO in every cycle of a peel, and with ``dv/unit/peeler/run.sh 512`` the issue queue was full in 14 % of the cycles, the evaluation FIFO in 9 % and the candidate FIFO in 8 %, and the start FIFO held two entries in 4 %, so none of them has an entry to spare. The correction FIFO was full in 0.4 % of the cycles, but its drain there is the testbench's random ``ce_ready`` and not the commit filter, so that figure says nothing about the decoder, and its occupancy in ``make perf`` was not measured.
+The cuts keep every result and every cycle. The pass window keeps three flags per entry (boundary detector, root, last entry of the chunk), set by compares in the read stage, instead of the 13-bit entry number, and the claim window keeps the top four bits of each vertex word and a flag for the rest, which is all that the claim decision reads. The front forms the direction flags in the answers stage, so they are held for one stage instead of three. The entry number of an evaluated detector comes from a count in mq_peeler instead of travelling through the issue queue and the front (`Search pipeline`_). The walk lost its own mq_neighbour_modes and far-address add (`Tree walk`_). The peeler testbench gives the same cycle counts before and after (1,008,716 cycles for ``dv/unit/peeler/run.sh 512`` and 5,339,167 for ``dv/unit/peeler/run.sh 32``), and ``make perf PERF_ARGS="--total-rounds 500"`` gave a peel of 647.2 cycles per job on average and 991 at the 99th percentile (60 jobs, 356,145 cycles in all) both before and after. The peeler is still far over its budget of 4,500 cells. Most of what is left is logic around the entries in flight (the 8:1 selects of the pass window's head, the address compares of the pass window, the claim window and the start FIFO, and the address arithmetic of each stage), and not the flip-flops. The FIFO depths were not changed. The peeler testbench counts the occupancy of each FIFO in every cycle of a peel, and with ``dv/unit/peeler/run.sh 512`` the issue queue was full in 14 % of the cycles, the evaluation FIFO in 9 % and the candidate FIFO in 8 %, and the start FIFO held two entries in 4 %, so none of them has an entry to spare. The correction FIFO was full in 0.4 % of the cycles, but its drain there is the testbench's random ``ce_ready`` and not the commit filter, so that figure says nothing about the decoder, and its occupancy in ``make perf`` was not measured.
 
 The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
 

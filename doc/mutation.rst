@@ -162,9 +162,9 @@ The area cuts in the peeler moved the lines of m24 and m44 in mq_peeler and of m
 ======  ==============================  =======  ==================  ==========================================================
 row     line                            class    test                result
 ======  ==============================  =======  ==================  ==========================================================
-m24     rtl/mq_peeler.v:779             control  peeler_sl128        killed: a cluster over the list without peel_fallback
-m44     rtl/mq_peeler.v:846             data     peeler_sl512        killed: a_later_run_below_limit
-m45     rtl/mq_peeler_front.v:156       data     peeler_lsx_sl512    killed: a far erased bit differs from the model's edge
+m24     rtl/mq_peeler.v:771             control  peeler_sl128        killed: a cluster over the list without peel_fallback
+m44     rtl/mq_peeler.v:838             data     peeler_sl512        killed: a_later_run_below_limit
+m45     rtl/mq_peeler_front.v:150       data     peeler_lsx_sl512    killed: a far erased bit differs from the model's edge
 m46     rtl/mq_peeler_walk.v:379        control  peeler_sl32         killed: no peel_done within the testbench's cycle limit
 m47     rtl/mq_peeler_walk.v:208        data     peeler_sl32         killed: a_walk_odd_has_boundary and a_root_even
 ======  ==============================  =======  ==================  ==========================================================

@@ -103,7 +103,7 @@ module mq_peeler (
 
   // issue queue and start points
   localparam QUEUE_DEPTH = 4;
-  localparam QUEUE_W = MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIR_W + INDEX_W;
+  localparam QUEUE_W = MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIR_W;
   localparam START_DEPTH = 2;
   localparam CLAIM_HISTORY = 4;
   localparam STAGES_START = 4;
@@ -271,7 +271,7 @@ module mq_peeler (
   wire [MQ_ROW_W-1:0] eval_row;
   wire [MQ_SLOT_W-1:0] eval_slot;
   wire [MQ_DIR_W-1:0] eval_parent_dir;
-  wire [INDEX_W-1:0] eval_index;
+  reg [INDEX_W-1:0] eval_index;
   wire [MQ_DIRS-1:0] eval_children;
   wire eval_defect;
   wire [MQ_DIR_W-1:0] eval_bound_dir;
@@ -441,7 +441,6 @@ module mq_peeler (
   wire [2:0] queue_count;
   wire unused_queue_ready;
   reg [1:0] refill_reg;
-  reg [INDEX_W-1:0] refill_index_reg[0:1];
   wire [1:0] refills = {1'b0, refill_reg[0]} + {1'b0, refill_reg[1]};
 
   mq_fifo #(
@@ -460,11 +459,10 @@ module mq_peeler (
   );
 
   wire [MQ_LAYER_W-1:0] issue_layer;
-  wire [MQ_ROW_W-1:0] issue_row;
-  wire [MQ_SLOT_W-1:0] issue_slot;
-  wire [MQ_DIR_W-1:0] issue_parent_dir;
-  wire [INDEX_W-1:0] issue_index;
-  assign {issue_layer, issue_row, issue_slot, issue_parent_dir, issue_index} = queue_out;
+  wire [  MQ_ROW_W-1:0] issue_row;
+  wire [ MQ_SLOT_W-1:0] issue_slot;
+  wire [  MQ_DIR_W-1:0] issue_parent_dir;
+  assign {issue_layer, issue_row, issue_slot, issue_parent_dir} = queue_out;
 
   // Search front
 
@@ -490,9 +488,8 @@ module mq_peeler (
   end
 
   mq_peeler_front #(
-      .D_MAX  (D_MAX),
-      .LSX    (LSX),
-      .INDEX_W(INDEX_W)
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
   ) front (
       .clk(clk),
       .rst_n(rst_n),
@@ -512,7 +509,6 @@ module mq_peeler (
       .issue_row(search_issue ? issue_row : walk_issue ? walk_issue_row : staged_row_reg),
       .issue_slot(search_issue ? issue_slot : walk_issue ? walk_issue_slot : staged_slot_reg),
       .issue_parent_dir(search_issue ? issue_parent_dir : walk_issue ? walk_issue_parent_dir : MQ_DIR_NONE),
-      .issue_index(search_issue ? issue_index : {INDEX_W{1'b0}}),
       .issue_addr(issue_addr),
       .nb_self(nb_self),
       .nb_radius(nb_radius),
@@ -532,7 +528,6 @@ module mq_peeler (
       .eval_row(eval_row),
       .eval_slot(eval_slot),
       .eval_parent_dir(eval_parent_dir),
-      .eval_index(eval_index),
       .eval_children(eval_children),
       .eval_defect(eval_defect),
       .eval_bound_dir(eval_bound_dir)
@@ -686,8 +681,7 @@ module mq_peeler (
   wire [MQ_LAYER_W+MQ_ROW_W+MQ_SLOT_W-1:0] refill_place = refill_entry[MQ_LAYER_W+MQ_ROW_W+MQ_SLOT_W-1:0];
   wire unused_refill = refill_entry[ENTRY_W-1];
   assign queue_in_valid = (head_claim && direct) || refill_back;
-  assign queue_in = refill_back ? {refill_place, refill_parent_dir, refill_index_reg[1]} :
-      {head_layer, head_row, head_slot, head_parent_dir, append_index};
+  assign queue_in = refill_back ? {refill_place, refill_parent_dir} : {head_layer, head_row, head_slot, head_parent_dir};
 
   // Search list ports. The pass reads ahead of the refill, and the defect-bit
   // rewrite writes ahead of the append.
@@ -722,9 +716,7 @@ module mq_peeler (
   end
 
   always @(posedge clk) begin
-    refill_index_reg[0] <= fill_reg;
-    refill_index_reg[1] <= refill_index_reg[0];
-    rewrite_slot_reg <= base_reg + eval_index[SL_INDEX_W-1:0];
+    rewrite_slot_reg  <= base_reg + eval_index[SL_INDEX_W-1:0];
     rewrite_entry_reg <= {1'b1, eval_parent_dir, eval_layer, eval_row, eval_slot};
   end
 
@@ -879,6 +871,15 @@ module mq_peeler (
       if (chunk_low == {INDEX_W{1'b0}}) next_base_reg <= base_reg + chunk_high[SL_INDEX_W-1:0];
       else epoch_reg <= !epoch_reg;
     end
+  end
+
+  // Entry number of the evaluated search detector. The search issues and
+  // evaluates its entries in list order, and a run starts only when no search
+  // detector is in the front, so a count of evaluations gives the number.
+  always @(posedge clk) begin
+    if (root_claim) eval_index <= {{(INDEX_W - 1) {1'b0}}, 1'b1};
+    else if (restart_start) eval_index <= {INDEX_W{1'b0}};
+    else if (eval_valid && !eval_start && !eval_walk) eval_index <= eval_index + 1'b1;
   end
 
   // Pass

@@ -23,7 +23,6 @@ module mq_peeler_front (
     issue_row,
     issue_slot,
     issue_parent_dir,
-    issue_index,
     issue_addr,
     nb_self,
     nb_radius,
@@ -43,7 +42,6 @@ module mq_peeler_front (
     eval_row,
     eval_slot,
     eval_parent_dir,
-    eval_index,
     eval_children,
     eval_defect,
     eval_bound_dir
@@ -51,7 +49,6 @@ module mq_peeler_front (
 
   parameter D_MAX = 17;
   parameter LSX = 0;
-  parameter INDEX_W = 13;
   `include "mq_defs.vh"
 
   // neighbourhood entry
@@ -84,7 +81,6 @@ module mq_peeler_front (
   input wire [MQ_ROW_W-1:0] issue_row;
   input wire [MQ_SLOT_W-1:0] issue_slot;
   input wire [MQ_DIR_W-1:0] issue_parent_dir;
-  input wire [INDEX_W-1:0] issue_index;
   output wire [MQ_VADDR_W-1:0] issue_addr;
 
   input wire [SELF_W-1:0] nb_self;
@@ -108,7 +104,6 @@ module mq_peeler_front (
   output wire [MQ_ROW_W-1:0] eval_row;
   output wire [MQ_SLOT_W-1:0] eval_slot;
   output wire [MQ_DIR_W-1:0] eval_parent_dir;
-  output wire [INDEX_W-1:0] eval_index;
   output wire [MQ_DIRS-1:0] eval_children;
   output wire eval_defect;
   output wire [MQ_DIR_W-1:0] eval_bound_dir;
@@ -136,7 +131,6 @@ module mq_peeler_front (
   reg [MQ_ROW_W-1:0] row_reg[1:STAGES];
   reg [MQ_SLOT_W-1:0] slot_reg[1:STAGES];
   reg [MQ_DIR_W-1:0] parent_dir_reg[1:STAGES];
-  reg [INDEX_W-1:0] index_reg[1:STAGES];
 
   // Direction flags, registered in cycle 3
   reg [MQ_DIRS-1:0] exists_reg;
@@ -202,14 +196,12 @@ module mq_peeler_front (
     row_reg[1] <= issue_row;
     slot_reg[1] <= issue_slot;
     parent_dir_reg[1] <= issue_parent_dir;
-    index_reg[1] <= issue_index;
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       addr_reg[stage] <= addr_reg[stage-1];
       layer_reg[stage] <= layer_reg[stage-1];
       row_reg[stage] <= row_reg[stage-1];
       slot_reg[stage] <= slot_reg[stage-1];
       parent_dir_reg[stage] <= parent_dir_reg[stage-1];
-      index_reg[stage] <= index_reg[stage-1];
     end
 
     // answers and flags of the cycle-3 detector
@@ -269,7 +261,6 @@ module mq_peeler_front (
   assign eval_row = row_reg[STAGES];
   assign eval_slot = slot_reg[STAGES];
   assign eval_parent_dir = parent_dir_reg[STAGES];
-  assign eval_index = index_reg[STAGES];
   assign eval_children = grown & ~edge_boundary & ~mq_dir_bit(parent_dir_reg[STAGES]);
   assign eval_defect = self_reg[SELF_DEFECT_BIT];
   assign eval_bound_dir = mq_first_dir(grown & edge_boundary);
