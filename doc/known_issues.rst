@@ -59,7 +59,7 @@ Targets not yet met or measured
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
    * - peeler area (4,500 cells)
-     - Missed. make synth-mem gives the pipelined peeler 11,503 cells with 2,054 flip-flops, against 5,786 and 732 for the peeler of the second build. Most of the flip-flops hold entries in flight in the two pipelines. The tree walk and four area cuts came after that run, and make synth-mem was not run again. ``dv/unit/peeler/area.sh``, which maps the peeler alone with its sub-modules kept apart, gives 12,976 cells with 2,101 flip-flops after the cuts against 14,078 and 2,277 before them. Most of what is left is logic around the entries in flight, and the FIFO depths were not reduced. On the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth, and the occupancy of the correction FIFO in the decoder was not measured.
+     - Missed. make synth-mem gives the pipelined peeler 11,503 cells with 2,054 flip-flops, against 5,786 and 732 for the peeler of the second build. Most of the flip-flops hold entries in flight in the two pipelines. The tree walk and four area cuts came after that run, and make synth-mem was not run again. ``dv/unit/peeler/area.sh``, which maps the peeler alone with its sub-modules kept apart, gives 12,879 cells with 1,984 flip-flops after the cuts against 14,078 and 2,277 before them. Most of what is left is logic around the entries in flight, and the FIFO depths were not reduced. On the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth, and the occupancy of the correction FIFO in the decoder was not measured.
    * - union-find area (7,000 cells)
      - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,879 cells with 861 flip-flops on the design as it is now (7,781 on the design it was built on), 879 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
    * - SRAM macro capacity

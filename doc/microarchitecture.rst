@@ -728,20 +728,20 @@ budget                                                 400         750
 
 The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
 
-Area. ``dv/unit/peeler/area.sh`` maps the peeler alone (D_MAX = 17, LSX = 0) with the mapping of ``syn/units.tcl`` onto the ASAP7 cells, keeps each sub-module as a unit and lists the register bits by name before mapping. There is no RAM in the peeler, since the search list and the vertex words sit in other units. The five cuts below took the peeler from 14,078 to 12,976 cells and from 2,277 to 2,101 flip-flops. ``make synth`` was not run on either design, and keeping the sub-modules apart costs some cells against a flat count, so these totals are a little higher than the flat figure that ``make synth`` reported for the unit before (11,503).
+Area. ``dv/unit/peeler/area.sh`` maps the peeler alone (D_MAX = 17, LSX = 0) with the mapping of ``syn/units.tcl`` onto the ASAP7 cells, keeps each sub-module as a unit and lists the register bits by name before mapping. There is no RAM in the peeler, since the search list and the vertex words sit in other units. The five cuts below took the peeler from 14,078 to 12,879 cells and from 2,277 to 1,984 flip-flops. ``make synth`` was not run on either design, and keeping the sub-modules apart costs some cells against a flat count, so these totals are a little higher than the flat figure that ``make synth`` reported for the unit before (11,503).
 
 =====================  ==============  ==============  ==============  ==============
 sub-module             cells before    flip-flops      cells after     flip-flops
                                        before                          after
 =====================  ==============  ==============  ==============  ==============
-mq_peeler              3,604           555             3,562           555
-mq_peeler_pass         4,404           666             3,890           586
-mq_peeler_claim        2,462           390             2,483           346
-mq_peeler_front        1,260           342             1,086           290
+mq_peeler              3,604           555             3,366           490
+mq_peeler_pass         4,404           666             3,889           586
+mq_peeler_claim        2,462           390             2,540           346
+mq_peeler_front        1,260           342             1,114           238
 mq_peeler_walk         1,496           158             1,085           158
-mq_peeler_scan         672             136             695             136
+mq_peeler_scan         672             136             710             136
 mq_peeler_convert      180             30              175             30
-total                  14,078          2,277           12,976          2,101
+total                  14,078          2,277           12,879          1,984
 =====================  ==============  ==============  ==============  ==============
 
 The widest registers, as the script lists them before the cuts, hold entries in flight:
@@ -771,7 +771,7 @@ walk                        158     current detector, depth and level, claim add
                                     detector and output edge
 ==========================  ======  ====================================================================
 
-The cuts keep every result and every cycle. The pass window keeps three flags per entry (boundary detector, root, last entry of the chunk), set by compares in the read stage, instead of the 13-bit entry number, and the claim window keeps the top four bits of each vertex word and a flag for the rest, which is all that the claim decision reads. The front forms the direction flags in the answers stage, so they are held for one stage instead of three. The entry number of an evaluated detector comes from a count in mq_peeler instead of travelling through the issue queue and the front (`Search pipeline`_). The walk lost its own mq_neighbour_modes and far-address add (`Tree walk`_). The peeler testbench gives the same cycle counts before and after (1,008,716 cycles for ``dv/unit/peeler/run.sh 512`` and 5,339,167 for ``dv/unit/peeler/run.sh 32``), and ``make perf PERF_ARGS="--total-rounds 500"`` gave a peel of 647.2 cycles per job on average and 991 at the 99th percentile (60 jobs, 356,145 cycles in all) both before and after. The peeler is still far over its budget of 4,500 cells. Most of what is left is logic around the entries in flight (the 8:1 selects of the pass window's head, the address compares of the pass window, the claim window and the start FIFO, and the address arithmetic of each stage), and not the flip-flops. The FIFO depths were not changed. The peeler testbench counts the occupancy of each FIFO in every cycle of a peel, and with ``dv/unit/peeler/run.sh 512`` the issue queue was full in 14 % of the cycles, the evaluation FIFO in 9 % and the candidate FIFO in 8 %, and the start FIFO held two entries in 4 %, so none of them has an entry to spare. The correction FIFO was full in 0.4 % of the cycles, but its drain there is the testbench's random ``ce_ready`` and not the commit filter, so that figure says nothing about the decoder, and its occupancy in ``make perf`` was not measured.
+The cuts keep every result and every cycle. The pass window keeps three flags per entry (boundary detector, root, last entry of the chunk), set by compares in the read stage, instead of the 13-bit entry number, and the claim window keeps the top four bits of each vertex word and a flag for the rest, which is all that the claim decision reads. The front forms the direction flags in the answers stage, so they are held for one stage instead of three. The entry number of an evaluated detector comes from a count in mq_peeler instead of travelling through the issue queue and the front (`Search pipeline`_). The walk lost its own mq_neighbour_modes and far-address add (`Tree walk`_). The peeler testbench gives the same cycle counts before and after (1,008,716 cycles for ``dv/unit/peeler/run.sh 512`` and 5,339,167 for ``dv/unit/peeler/run.sh 32``), and ``make perf PERF_ARGS="--total-rounds 500"`` gave a peel of 647.2 cycles per job on average and 991 at the 99th percentile (60 jobs, 356,145 cycles in all) both before and after. The cell counts of the untouched scan and conversion and of the claim stage moved by a few dozen cells between runs of the script with no change to those lines, so differences of that size mean nothing. The peeler is still far over its budget of 4,500 cells. Most of what is left is logic around the entries in flight (the 8:1 selects of the pass window's head, the address compares of the pass window, the claim window and the start FIFO, and the address arithmetic of each stage), and not the flip-flops. The FIFO depths were not changed. The peeler testbench counts the occupancy of each FIFO in every cycle of a peel, and with ``dv/unit/peeler/run.sh 512`` the issue queue was full in 14 % of the cycles, the evaluation FIFO in 9 % and the candidate FIFO in 8 %, and the start FIFO held two entries in 4 %, so none of them has an entry to spare. The correction FIFO was full in 0.4 % of the cycles, but its drain there is the testbench's random ``ce_ready`` and not the commit filter, so that figure says nothing about the decoder, and its occupancy in ``make perf`` was not measured.
 
 The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
 
