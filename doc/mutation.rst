@@ -169,4 +169,4 @@ m46     rtl/mq_peeler_walk.v:379        control  peeler_sl32         killed: no 
 m47     rtl/mq_peeler_walk.v:208        data     peeler_sl32         killed: a_walk_odd_has_boundary and a_root_even
 ======  ==============================  =======  ==================  ==========================================================
 
-The rest of the table was not run again with them.
+The cut of the entry number moved m24, m44 and m45 once more, to the lines in the table, and those three rows were run again in the same way, with the same results. The rest of the table was not run again with them.
