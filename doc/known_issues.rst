@@ -50,7 +50,7 @@ Targets not yet met or measured
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
    * - peeler area (4,500 cells)
-     - Missed. make synth-mem gives the pipelined peeler 11,503 cells with 2,054 flip-flops, against 5,786 and 732 for the peeler of the second build. Most of the flip-flops hold entries in flight in the two pipelines.
+     - Missed. make synth-mem gives the pipelined peeler 11,503 cells with 2,054 flip-flops, against 5,786 and 732 for the peeler of the second build. Most of the flip-flops hold entries in flight in the two pipelines. The tree walk and four area cuts came after that run, and make synth-mem was not run again. ``dv/unit/peeler/area.sh``, which maps the peeler alone with its sub-modules kept apart, gives 12,879 cells with 1,984 flip-flops after the cuts against 14,078 and 2,277 before them. Most of what is left is logic around the entries in flight, and the FIFO depths were not reduced. On the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth, and the occupancy of the correction FIFO in the decoder was not measured.
    * - union-find area (7,000 cells)
      - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,879 cells with 861 flip-flops on the design as it is now (7,781 on the design it was built on), 879 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
    * - SRAM macro capacity
@@ -84,7 +84,7 @@ Weaknesses
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through its own mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle.
+     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through the 2:1 multiplexer in front of the stream stage's mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle. The stream's own path through that logic gains the same multiplexer.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule

@@ -650,10 +650,10 @@ Search pipeline
 stage      cycle  work
 =========  =====  ===============================================================================
 issue      0      pop the issue queue, form the address, request the neighbourhood read
-weights    1      request the weight word, and form the existence, boundary and far-erased flags of
-                  the ten directions with mq_neighbour_modes
+weights    1      request the weight word
 wait       2
-answers    3      register the neighbourhood and weight answers
+answers    3      register the neighbourhood and weight answers, and form the existence, boundary
+                  and far-erased flags of the ten directions with mq_neighbour_modes
 evaluate   4      find the grown edges and grown boundary edges, rewrite the entry's defect bit,
                   note the first boundary detector and the cluster parity, and queue the detector
                   for the stream if it has a grown edge other than the one to its parent
@@ -669,7 +669,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. The search issues and evaluates its entries in list order, and a run starts only when no search detector is in the front, so the evaluate stage takes a detector's entry number from a count of the search's evaluations, and neither the issue queue nor the front carries it. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -685,7 +685,7 @@ answer         5      parity, edge to the parent, pending-parent register, retir
 
 An entry's parity is its defect bit, XOR its toggle T, XOR 1 if its entry number within the cluster is that of the first boundary detector of an odd cluster. An odd entry other than the root emits the edge to its parent and toggles the parent's parity. The children of one parent are contiguous in the list, so a pending-parent register collects their toggles. When an odd entry's parent is not the one in the register, the register's toggle, if it is 1, is written to that parent's vertex word as {2'b11, 1, E, 12'b0}, and the register takes the new parent with T = 1. If that parent already sits in the pass window, the toggle goes to its entry as a mark and is not written at all. When the pass reaches the detector in the register, it takes T from the register and empties it. Otherwise T comes from the vertex word (bit 13 when bits 15:14 are 2'b11).
 
-A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all; it is a compare of the entry's index in the answer stage.
+A write from the register can land while the read of the same parent is in flight. Every pending-parent write therefore marks the entries of the pass window whose read has gone out or whose answer is waiting, if they have the same address, and an entry whose read goes out while such a write still waits in the write buffer marks itself. A marked entry has T = 1. The write is a whole word, but the word of a claimed detector is known (0 in the first search run, {2'b11, 0, E, 12'b0} in later runs), so it changes only the toggle bit and cannot overwrite anything else. The boundary flip is never written at all. The read stage compares the entry's index with that of the boundary detector, and with 0 and the chunk's lowest index, and the window keeps only the three results.
 
 Take the list r, a, b, c with parents -, r, r, a and defects b and c. The pass reads c, b, a and r in consecutive cycles. c is odd, emits (c, a) and puts a into the register. b is odd and emits (b, r), so the register writes a's toggle and takes r. The read of a went out a cycle before that write and returns 0, but the write marks a's entry, so a is odd and emits (a, r). That toggles r in the register back to 0, and r ends even. With defects r and c instead, a takes its toggle from the register, emits (a, r), and r ends even with T = 1.
 
@@ -730,12 +730,12 @@ No new cluster starts until the pass of the chunk that holds the root has begun.
 
 Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector was first reached at or after the stop in the first run, so a later run can reach it only after its own stop, where it is dropped. Take N = 513, where the root's children are entries 1 to 3 and retired by the first pass. Run 1 issues the root alone, its stop is entry 1, so the children are dropped although their words are 0, and the run ends with the root's entry. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of about 620 entries, and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of 514 entries in the model's search (`Cycles and area`_), and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
 
 Tree walk
 ^^^^^^^^^
 
-The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
+The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. It also has no neighbour logic of its own. The far end of every move, scan and claim comes from the stream stage's mq_neighbour_modes and far-offset add in mq_peeler_claim, which take the walk's current detector and direction while the walk is busy, because the stream is idle then. The same instance returns the existence and boundary flags of the direction, and the scan reads the word of a direction only if it exists and is not a boundary, so an address that the add forms for a missing direction is never read. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
 
 The breadth-first order of one level is the preorder of the tree restricted to that level when children are taken in direction order. The detectors of level k + 1 are claimed by those of level k in their order, each in direction order, and the preorder visits them in the same order. The walk therefore searches by levels. For k = 0, 1, 2 and so on, it walks the tree down to depth k and expands every detector of depth k in preorder, as the search pipeline would. The detector goes through the front for its neighbourhood and weights, its own word gets its defect bit, and every far end of a grown edge whose word is not a walk word is claimed with a walk word that points back. The walk keeps the cluster's parity and the first detector with a grown boundary edge in search order, with its lowest boundary direction, in registers of its own that are cleared when it starts, and only its own evaluations set them. The registers of the first run hold a prefix of the cluster and are not used. A level that claims nothing ends the search, and its k is the depth D of the tree.
 
@@ -757,7 +757,7 @@ An abort does not cut the peel short. The commit filter drops every edge of the 
 End of the peel
 ^^^^^^^^^^^^^^^
 
-``peel_done`` rises once the candidates are exhausted, no cluster is being searched, walked or waiting for a later run of the slow path, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high. A cluster counts as searched from its root's claim until its last chunk's pass has started or its walk has emitted its last edge, so neither the gap between two runs nor the walk lets ``peel_done`` rise.
+``peel_done`` rises once the candidates are exhausted, no cluster is being searched, walked or waiting for a later run of the slow path, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high. A cluster counts as searched from its root's claim until its last chunk's pass has started or its walk has ended, that is, the root is retired and its last edge has left. Neither the gap between two runs nor the walk lets ``peel_done`` rise, and no new cluster starts before the walk is idle, so the stream never drives the shared neighbour logic while the walk still uses it.
 
 Cycles and area
 ^^^^^^^^^^^^^^^
@@ -777,9 +777,50 @@ budget                                                 400         750
 
 The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so the time per cluster and not per detector sets the peel, and no cluster came near the list. The last run also gave a worst window of 7,775 cycles against the 9,061 of the target, and a reaction time of 2,937 cycles at the 99th percentile against 2,665. Clusters are searched one after another, because a start point is a root only if no earlier search reached it, so the peel budget would need a cluster to cost about 10 cycles instead of about 17.
 
-Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
+Area. ``dv/unit/peeler/area.sh`` maps the peeler alone (D_MAX = 17, LSX = 0) with the mapping of ``syn/units.tcl`` onto the ASAP7 cells, keeps each sub-module as a unit and lists the register bits by name before mapping. There is no RAM in the peeler, since the search list and the vertex words sit in other units. The five cuts below took the peeler from 14,078 to 12,879 cells and from 2,277 to 1,984 flip-flops. ``make synth`` was not run on either design, and keeping the sub-modules apart costs some cells against a flat count, so these totals are a little higher than the flat figure that ``make synth`` reported for the unit before (11,503).
 
-The tree walk adds 1,698 cells and 173 flip-flops under the same script, for 13,136 cells with 2,227 flip-flops (11,438 with 2,054 without the walk, on the same sources otherwise). mq_peeler_walk alone maps to 1,416 cells with 158 flip-flops, which are the current detector, the depth and the level, the boundary detector and the output edge. The rest is the multiplexing of the front, the vertex-word ports, ``rc_*`` and ``ce_*`` in mq_peeler. The peeler is thus further over its budget of 4,500 cells. ``make synth`` was not run.
+=====================  ==============  ==============  ==============  ==============
+sub-module             cells before    flip-flops      cells after     flip-flops
+                                       before                          after
+=====================  ==============  ==============  ==============  ==============
+mq_peeler              3,604           555             3,366           490
+mq_peeler_pass         4,404           666             3,889           586
+mq_peeler_claim        2,462           390             2,540           346
+mq_peeler_front        1,260           342             1,114           238
+mq_peeler_walk         1,496           158             1,085           158
+mq_peeler_scan         672             136             710             136
+mq_peeler_convert      180             30              175             30
+total                  14,078          2,277           12,879          1,984
+=====================  ==============  ==============  ==============  ==============
+
+The widest registers, as the script lists them before the cuts, hold entries in flight:
+
+==========================  ======  ====================================================================
+registers                   bits    content
+==========================  ======  ====================================================================
+pass window entries         152     coordinates, parent direction and defect bit of eight entries
+pass window addresses       104     the window addresses of the same entries
+pass window indices         104     entry numbers within the cluster, now three flags per entry (24)
+evaluation FIFO             148     address, coordinates and grown edges of four evaluated detectors
+claim window                188     address, coordinates, parent direction and vertex word of four far
+                                    ends, now with five bits of the word (144)
+front stages                176     address, coordinates, parent direction and entry number of four
+                                    stages, now without the entry number (124)
+front direction flags       90      existence, boundary and far-erased flags held for three stages, now
+                                    for one (30)
+front answers               97      the registered neighbourhood answer and weight word
+issue queue                 124     coordinates, parent direction and entry number of four detectors,
+                                    now without the entry number (72)
+start FIFO                  84      address, coordinates, grown edges and boundary direction of two
+                                    start points
+correction FIFO             72      four correction edges
+address lists               3 x 52  addresses of the four latest claims (claim history), of the pass's
+                                    four pending writes (write buffer) and of four start candidates
+walk                        158     current detector, depth and level, claim address, boundary
+                                    detector and output edge
+==========================  ======  ====================================================================
+
+The cuts keep every result and every cycle. The pass window keeps three flags per entry (boundary detector, root, last entry of the chunk), set by compares in the read stage, instead of the 13-bit entry number, and the claim window keeps the top four bits of each vertex word and a flag for the rest, which is all that the claim decision reads. The front forms the direction flags in the answers stage, so they are held for one stage instead of three. The entry number of an evaluated detector comes from a count in mq_peeler instead of travelling through the issue queue and the front (`Search pipeline`_). The walk lost its own mq_neighbour_modes and far-address add (`Tree walk`_). The peeler testbench gives the same cycle counts before and after (1,008,716 cycles for ``dv/unit/peeler/run.sh 512`` and 5,339,167 for ``dv/unit/peeler/run.sh 32``), and ``make perf PERF_ARGS="--total-rounds 500"`` gave a peel of 647.2 cycles per job on average and 991 at the 99th percentile (60 jobs, 356,145 cycles in all) both before and after. The cell counts of the untouched scan and conversion and of the claim stage moved by a few dozen cells between runs of the script with no change to those lines, so differences of that size mean nothing. The peeler is still far over its budget of 4,500 cells. Most of what is left is logic around the entries in flight (the 8:1 selects of the pass window's head, the address compares of the pass window, the claim window and the start FIFO, and the address arithmetic of each stage), and not the flip-flops. The FIFO depths were not changed. The peeler testbench counts the occupancy of each FIFO in every cycle of a peel, and with ``dv/unit/peeler/run.sh 512`` the issue queue was full in 14 % of the cycles, the evaluation FIFO in 9 % and the candidate FIFO in 8 %, and the start FIFO held two entries in 4 %, so none of them has an entry to spare. The correction FIFO was full in 0.4 % of the cycles, but its drain there is the testbench's random ``ce_ready`` and not the commit filter, so that figure says nothing about the decoder, and its occupancy in ``make perf`` was not measured.
 
 The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
 
