@@ -1,5 +1,6 @@
-# Layout of the mem build at D_MAX = 11. The full build at D_MAX = 17 needs more
-# memory in detailed routing than the machine has, so make synth alone runs it.
+# Layout of the mem build at D_MAX = 7. At D_MAX = 11 detailed routing took
+# 16 GB, more than a shared build machine can give it, and the full build at
+# D_MAX = 17 needs more still, so make synth alone runs the full size.
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
-export VERILOG_TOP_PARAMS = D_MAX 11
+export VERILOG_TOP_PARAMS = D_MAX 7
