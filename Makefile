@@ -143,7 +143,11 @@ synth-%:
 	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
 
 # Setup timing of each build's full-size synthesis result before placement, at the WC corner
-# with rst_n left out (syn/timing.tcl). It needs make synth first and fails on negative slack.
+# (syn/timing.tcl). The netlist has no buffers on its macro pins and reset yet, so the resizer's
+# pre-placement buffering runs first. It splits nets by gain and resizes nothing, so logic depth
+# stays as synthesized, but wires are not counted, which makes the slack optimistic. The report
+# lists every end within a tenth of the period with its units and logic depth. It needs make
+# synth first and fails on negative slack.
 SYNTH_RESULT = $(FLOW_DIR_$(1))/results/asap7/$(TOP_$(1))/base
 
 timing:
@@ -242,8 +246,9 @@ perf:
 		--watchdog 0xFFFFFF $(PERF_ARGS) 2>&1; echo $$? > $(BUILD)/perf/status; } | tee $(BUILD)/perf/perf_d17.log
 	@exit $$(cat $(BUILD)/perf/status)
 
-# Logical error per round with 4-bit and real weights on the reference model, under 15 minutes
-# on eight cores (not in CI). ACCURACY_ARGS="--scale 0.1" gives a quick run.
+# Logical error per round with 4-bit and real weights on the reference model (not in CI). The
+# run is sized for about 30,000 CPU seconds, some two hours on its default of four threads
+# (ACCURACY_ARGS="--threads 8" takes eight cores). ACCURACY_ARGS="--scale 0.1" gives a quick run.
 accuracy:
 	@mkdir -p $(BUILD)/accuracy
 	g++ -std=c++17 -O2 -Wall -Wextra -Werror -pthread -o $(BUILD)/accuracy/accuracy \
