@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 
 build=${BUILD:-build}
 limit=${FORMAL_TIMEOUT:-600}
+wall_limit=${FORMAL_WALL_TIMEOUT:-$((3 * limit))}
 jobs=${FORMAL_JOBS:-$(nproc)}
 out=$build/formal
 mkdir -p "$out"
@@ -19,6 +20,9 @@ section_line() {
 
 # One task in its own folder. The result file holds the verdict and the
 # seconds. A time-out, a tool error or an undecided proof is a failure.
+# FORMAL_TIMEOUT limits the CPU time of every process of a task, so a task
+# that waits on other jobs of a busy machine is not failed for it, and
+# FORMAL_WALL_TIMEOUT stops a task that hangs.
 run_task() {
   local proof=$1 task=$2 name workdir start rc result
   name=$(basename "$proof" .sby)
@@ -30,13 +34,14 @@ run_task() {
   fi
   rm -f "$workdir.result"
   start=$(date +%s)
-  timeout -k 10 "$limit" sby -f -d "$workdir" "$proof" "${args[@]}" < /dev/null > "$workdir.log" 2>&1
+  (ulimit -S -t "$limit" && exec timeout -k 10 "$wall_limit" sby -f -d "$workdir" "$proof" "${args[@]}") < /dev/null > "$workdir.log" 2>&1
   rc=$?
   result=$(awk '{ print $1; exit }' "$workdir/status" 2> /dev/null)
   if [[ $rc -eq 124 || $rc -eq 137 ]]; then
     result=TIMEOUT
   elif [[ $rc -ne 0 || $result != PASS ]]; then
     [[ -z $result || $result == PASS ]] && result=ERROR
+    grep -qs 'returncode=-24)' "$workdir.log" && result=CPULIMIT
   fi
   printf '%s %d\n' "$result" $(($(date +%s) - start)) > "$workdir.result"
 }
@@ -71,7 +76,7 @@ wall=$(($(date +%s) - start))
 passed=0
 failed=0
 busy=0
-printf '%-7s %-30s %-6s %-17s %-10s %6s\n' result proof task engine bound time
+printf '%-8s %-30s %-6s %-17s %-10s %6s\n' result proof task engine bound time
 for proof in "${proofs[@]}"; do
   name=$(basename "$proof" .sby)
   status=PASS
@@ -96,10 +101,11 @@ for proof in "${proofs[@]}"; do
     detail=""
     if [[ $result != PASS ]]; then
       status=FAIL
-      [[ $result == TIMEOUT ]] && detail="  (limit $limit s)"
+      [[ $result == TIMEOUT ]] && detail="  (limit $wall_limit s)"
+      [[ $result == CPULIMIT ]] && detail="  (limit $limit s of CPU time)"
       detail="$detail  log $workdir.log"
     fi
-    printf '%-7s %-30s %-6s %-17s %-10s %4d s%s\n' "$result" "$name" "${task/#-/proof}" "$engine" "$bound" "$seconds" "$detail"
+    printf '%-8s %-30s %-6s %-17s %-10s %4d s%s\n' "$result" "$name" "${task/#-/proof}" "$engine" "$bound" "$seconds" "$detail"
   done
   if [[ $status == PASS ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 done
