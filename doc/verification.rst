@@ -196,7 +196,11 @@ Gate-level check
 Timing before placement
 -----------------------
 
-``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Paths from rst_n are left out, because the reset is one unbuffered net to every register until placement buffers it. The target prints the worst slack, the total negative slack and the number of failing endpoints, writes the worst path to ``reports/.../1_timing.rpt`` in the build's flow folder and fails on negative slack. It fails on the mem build today, with -3,615 ps on a macro write mask that one inverter drives to 52 pins, and :doc:`known_issues` gives the figures. The lsx build was not timed.
+``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Synthesis buffers the logic it maps, but not the nets from that logic to macro pins or the reset, which the flow buffers only after placement. Timed as it comes out of synthesis (the earlier ``make timing``, with rst_n left out), the mem netlist fails by 3,654.5 ps with 2,182 failing ends. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins.
+
+``syn/timing.tcl`` therefore runs the resizer's pre-placement buffering (``repair_design -pre_placement``) before it times anything. It splits every net by gain and resizes no cell, so each path keeps the logic of synthesis and only gains buffers. The reset is buffered with the rest, so its paths are timed too. No wire is counted before placement, and the slack is optimistic by the wire delay of the layout. The report holds the worst path, the ten worst ends and one line for every end within a tenth of the period, with its slack, its logic cells and buffers, and the units of its start and end. The target prints the worst slack, the total negative slack, the failing ends, the ends within a tenth of the period and the buffers inserted, and fails on negative slack.
+
+In ``make timing-mem`` at D_MAX = 17 the buffering inserts 9,689 buffers on 8,531 nets (6.4 % more area). The worst slack is then 4.4 ps, with no failing end. The 59 ends within 187.6 ps are all in the growth engine's radius memory (read address and read enable of its 128 x 64 macros, and the pending bits of its read stage), and they start at one flip-flop that synthesis renamed (``_92033_``). Those paths hold 22 to 27 logic cells and 16 to 21 buffers, so they leave no room for wires or clock skew. The worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads. After buffering the worst flip-flop end, a pending bit of the same stage, has 170.1 ps. The lsx build was not timed.
 
 Layout report
 -------------
@@ -215,8 +219,12 @@ clock period                        ``create_clock`` of ``6_final.sdc``         
 ports without min and max delay     ``6_final.sdc`` against the ports of          any port
                                     ``6_final.v``
 minimum period                      report_clock_min_period of ``6_finish.rpt``
+max slew and max cap violations     their count sections of ``6_finish.rpt``
+flow setup and hold worst slack     ``finish__timing__setup__ws`` and             below 0
+                                    ``finish__timing__hold__ws`` of
+                                    ``6_report.json``
 standard cells and macros           cell type report of ``6_report.log``          no macro
 design area and utilization         ``Design area`` line of ``6_report.log``
 ==================================  ============================================  =========================
 
-A missing report, section or figure, or a line that cannot be read, fails the report too.
+A missing report, section or figure, or a line that cannot be read, fails the report too. We checked the script against the report formats of the installed flow by writing the finish stage's reports, metrics file, constraints and netlist from the synthesized mem netlist with the flow's own report procedure, and then removing or spoiling each section, figure and file in turn. Every such change failed the report, and so did a negative slack, a router violation and a router count that disagreed with the violation list. No finished layout has been read yet.

@@ -98,9 +98,24 @@ def figures(flow, corners):
         print(f"{path}: no separate min and max delay on {', '.join(unbounded)}")
 
     path = os.path.join(reports, "6_finish.rpt")
-    found = find(r"period_min = ([\d.]+) fmax = ([\d.]+)", section(read(path), "report_clock_min_period", path),
+    finish = read(path)
+    found = find(r"period_min = ([\d.]+) fmax = ([\d.]+)", section(finish, "report_clock_min_period", path),
                  "minimum period", path)
     rows.append(("minimum period, ps", number(found.group(1), path, "the minimum period"), None))
+    for title, label in (("max_slew_violation_count", "max slew"), ("max_cap_violation_count", "max cap")):
+        found = find(rf"^{label} violation count (\d+)$", section(finish, title, path), f"{label} count", path)
+        rows.append((f"{label} violations", int(found.group(1)), None))
+
+    # The flow's own figures of the finish stage, which must agree in sign with ours
+    path = os.path.join(logs, "6_report.json")
+    try:
+        metrics = json.loads(read(path))
+    except ValueError:
+        raise Missing(f"{path}: not a metrics file")
+    for key, label in (("finish__timing__setup__ws", "setup"), ("finish__timing__hold__ws", "hold")):
+        if not isinstance(metrics.get(key), (int, float)):
+            raise Missing(f"{path}: no {key}")
+        rows.append((f"flow {label} worst slack, ps", float(metrics[key]), metrics[key] >= 0))
 
     # Cells and area
     path = os.path.join(logs, "6_report.log")
