@@ -49,13 +49,13 @@ Targets not yet met or measured
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet.
+     - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet. The layout set-up of the mem build (syn/config_pnr.mk) is now D_MAX = 7, because detailed routing at D_MAX = 11 took 16 GB, and no layout at D_MAX = 7 has been read here.
    * - area (45,000 cells)
      - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight.
    * - setup before placement, full-size netlist
-     - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
+     - Not shown. make timing-mem now buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,689 buffers on 8,531 nets, no cell resized), and it times the paths from rst_n with the rest. The worst setup slack at WC is then 4.4 ps with no failing end, against -3,654.5 ps and 2,182 failing ends without the buffering. No wire is counted before placement, so the figure is optimistic. The 59 ends within a tenth of the period are all in the growth engine's radius memory, on paths of 22 to 27 logic cells and 16 to 21 buffers from one flip-flop, and they leave nothing for wires or clock skew. As a cross-check we placed every cell at one point and ran the flow's own post-placement repair_design. That gives -0.7 ps at 5 ends (the peeler's tail pointer to the write mask of union-find bank 1, 21 logic cells), although its buffer trees come out as long chains because every sink sits at the same point. The lsx build was not timed.
    * - CI time of about half an hour
-     - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. The tests now run side by side, but dv/formal/run.sh runs the proofs one after another, and the two forest proofs of the union-find unit take 791 s and 300 s of the formal step. Running the proofs side by side would bring the step down to about the longest proof.
+     - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. make formal now runs the proof tasks side by side. Its one run since, with four jobs on a shared machine at a load of 15 to 26, took 1,005 s. On an idle machine with eight jobs the step should take about as long as its longest task (about 400 s), and .ci/run about 40 minutes, still over the target. The rest is coverage, mutants and test, which already run side by side, and .ci/run has not been repeated.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
    * - peeler area (4,500 cells)
@@ -97,7 +97,7 @@ Weaknesses
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
-     - make formal took 1,625 s in the last .ci/run, against the script's limit of 600 s per task. The tasks of the two-port forest proof (about 370 s for the proof and 400 s for its sums task at depth 17 on the unit's own runs) come closest to the limit, and on a machine busy with other builds they can pass it.
+     - The prove and sums tasks of mq_union_find (d = 3, depths 16 and 17) took 370 s and 403 s on the unit's own runs. In the one make formal run with the tasks side by side, on a machine at a load of 15 to 26, both passed the wall-clock limit of 600 s per task and failed the run. The limit is now 600 s of CPU time per process of a task, with 1,800 s of wall-clock time against a hang, so waiting for a core no longer fails a task, but a task that needs more than 600 s of solver time still fails.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - growth radii between passes
@@ -109,6 +109,6 @@ Weaknesses
    * - gate-level check
      - make gate runs one top-level test (top_random_d3_x_cc, d = 3) on the synthesized mem netlist. The Verilator build is two-state, takes our own flip-flop models and has no bound checkers, so only the scoreboard checks it. The Icarus reset check holds every input idle and makes no APB access. The netlist is the synthesis result, before the layout's buffering and resizing, and the lsx netlist is not checked.
    * - layout report
-     - syn/pnr_report.py and syn/pnr_corners.tcl were checked on report files written in the formats of the flow scripts and on the synthesis database, because no layout has reached ``finish`` since they were written. The first make pnr to finish will show whether the final reports read as expected. The routing DRC count is taken from the ``violation type`` entries of ``5_route_drc.rpt`` and compared with the router's metric.
+     - No layout has reached ``finish`` since syn/pnr_report.py and syn/pnr_corners.tcl were written. The report script was checked against the formats of the installed flow on reports, a metrics file, constraints and a netlist that the flow's own report procedure wrote from the synthesized mem netlist, and it fails when any file, section or figure is missing. Two things were not seen: whether the router writes an empty ``5_route_drc.rpt`` after a clean route (the script fails if the file is absent), and ``6_corners.rpt`` on a routed database. The max slew and max cap counts are printed but do not fail the report.
    * - one-patch geometry functions
      - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The growth issue, the growth radius, the peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.

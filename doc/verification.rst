@@ -182,7 +182,24 @@ step                time
 ``make test``       505 s
 ==================  ==============
 
-The proofs run one after another, and the formal step is now the longest (:doc:`known_issues`).
+``make formal`` now runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail.
+
+We ran ``make formal`` once with the tasks side by side, with four jobs on the shared machine while other builds kept it at a load of 15 to 26, and with the earlier wall-clock limit of 600 s per task. The step took 1,005 s and failed, because the ``prove`` and ``sums`` tasks of mq_union_find reached that limit. The other 16 tasks passed:
+
+================================  ======  ======  ======
+proof                             prove   sums    cover
+================================  ======  ======  ======
+mq_commit_filter                  23 s            12 s
+mq_fifo                           3 s             1 s
+mq_history                        136 s           255 s
+mq_job_queue                      60 s            26 s
+mq_union_find                     601 s   600 s   281 s
+mq_union_find_one_port            482 s   274 s   174 s
+mq_window_manager                 333 s           80 s
+mq_window_manager_two_patches     253 s           8 s
+================================  ======  ======  ======
+
+The task times add up to 3,602 s, against 1,625 s for the whole step when the proofs ran one after another on the idle machine, so every task ran a little over twice as slowly as it would alone. On eight idle cores the step should take about as long as its longest task, about 400 s (``sums`` of mq_union_find), which would bring ``.ci/run`` to about 40 minutes. That is an estimate, and ``.ci/run`` has not been repeated. The test, coverage and mutation steps already run side by side on every core. Each row of the mutation table builds its own testbench from scratch, and a compiler cache shared by the rows could shorten that step, but we did not try it.
 
 Gate-level check
 ----------------
