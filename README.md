@@ -53,7 +53,7 @@ make lint elab formal coverage mutants test
 | SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
 | logic, mem build at d = 17 | 54,131 standard cells after synthesis (7,618 flip-flops); 55,345 with the hierarchy kept: growth engine 21,452, peeler 11,503, union-find 7,879, window manager 3,648, weight table 3,161, registers 2,290, frame 2,141, ingress 2,018, history 1,085 | under 45,000 cells | `make synth` |
 | logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops) on the design before the pipelined peeler, the one union lane and the frame reader; not run since | | `make synth` |
-| setup before placement, mem build at d = 17 | worst slack -3,615 ps at WC with rst_n left out, 1,890 failing endpoints (1,761 at macro pins), on nets not yet buffered | no negative slack | `make timing` |
+| setup before placement, mem build at d = 17 | worst slack 4.4 ps at WC after the resizer's pre-placement buffering (9,689 buffers, no cell resized), no failing end, 59 ends within a tenth of the period, all in the radius memory; wires are not counted (-3,654.5 ps and 2,182 failing ends without the buffering) | no negative slack | `make timing` |
 | clock, mem build at D_MAX = 11 in ASAP7, on the design before the pipelined peeler, the one union lane and the frame reader | setup met after clock-tree synthesis (worst slack 0.59 ps, 1,875.4 ps, 533.2 MHz), no hold violation; worst setup slack -35.0 ps after global routing; detailed routing stopped at 70 % of its first iteration | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,345 cycles from a window becoming ready to its second job's end (mean 3,651) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 5 layers | one window (17 layers) | `make perf` |
@@ -63,7 +63,7 @@ make lint elab formal coverage mutants test
 | line and branch coverage of rtl/ | 99.6 % lines, 99.5 % branches | 90 % | `make coverage` |
 | unit and top-level tests | 127 pass, bit-exact against the model on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 4 growth tests fail as known issues (radii between passes against the testbench's copy of the pass rule) | bit-exact | `make test` |
 | mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
-| CI steps, `.ci/run` on a clean clone, 8 cores, nothing else running | lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s, test 505 s, 53 minutes in all | about half an hour | `.ci/run` |
+| CI steps, `.ci/run` on a clean clone, 8 cores, nothing else running | lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s, test 505 s, 53 minutes in all, with the proofs one after another; with the proof tasks side by side `make formal` took 1,005 s on four jobs of a busy shared machine, where two forest tasks passed the old wall-clock limit and failed | about half an hour | `.ci/run`, `make formal` |
 | gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes on the netlist, 40 shots and 460 records against the model in 47,020 cycles | | `make gate` |
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
