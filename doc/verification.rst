@@ -217,7 +217,25 @@ Timing before placement
 
 ``syn/timing.tcl`` therefore runs the resizer's pre-placement buffering (``repair_design -pre_placement``) before it times anything. It splits every net by gain and resizes no cell, so each path keeps the logic of synthesis and only gains buffers. The reset is buffered with the rest, so its paths are timed too. No wire is counted before placement, and the slack is optimistic by the wire delay of the layout. The report holds the worst path, the ten worst ends and one line for every end within a tenth of the period, with its slack, its logic cells and buffers, and the units of its start and end. The target prints the worst slack, the total negative slack, the failing ends, the ends within a tenth of the period and the buffers inserted, and fails on negative slack.
 
-In ``make timing-mem`` at D_MAX = 17 the buffering inserts 9,689 buffers on 8,531 nets (6.4 % more area). The worst slack is then 4.4 ps, with no failing end. The 59 ends within 187.6 ps are all in the growth engine's radius memory (read address and read enable of its 128 x 64 macros, and the pending bits of its read stage), and they start at one flip-flop that synthesis renamed (``_92033_``). Those paths hold 22 to 27 logic cells and 16 to 21 buffers, so they leave no room for wires or clock skew. The worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads. After buffering the worst flip-flop end, a pending bit of the same stage, has 170.1 ps. The lsx build was not timed.
+In ``make timing-mem`` at D_MAX = 17 the buffering inserts 9,689 buffers on 8,531 nets (6.4 % more area). The worst slack is then 4.4 ps, with no failing end. The 59 ends within 187.6 ps are all in the growth engine's radius memory (read address and read enable of its 128 x 64 macros, and the pending bits of its read stage), and they start at one flip-flop that synthesis renamed (``_92033_``). Those paths hold 22 to 27 logic cells and 16 to 21 buffers, so they leave no room for wires or clock skew. The worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads. After buffering the worst flip-flop end, a pending bit of the same stage, has 170.1 ps.
+
+The lsx build at D_MAX = 11 (``make timing-lsx``, 10,264 buffers) fails by 373.0 ps at 129 ends, all in the growth engine and all from two flip-flops that synthesis renamed. These are long logic paths and not unbuffered nets:
+
+=============================================================  =====  ===========  ===========  =======
+end                                                            ends   worst slack  logic cells  buffers
+=============================================================  =====  ===========  ===========  =======
+radius memory read stage, ``stage1_pending``                   11     -373.0 ps    32 to 33     21
+radius memory read stage, ``stage1_pending_high``              14     -362.0 ps    32 to 33     20 to 21
+radius memory read stage, ``stage1_pending_pair``              14     -327.8 ps    30 to 33     19 to 22
+radius memory macros (32 x 46), read address and enable        77     -286.7 ps    25 to 30     20 to 25
+growth issue, ``p1_slot``                                      3      -167.9 ps    31 to 32     15
+radius memory read stage, ``stage1_residue_half``              2      -135.6 ps    27 to 29     23
+radius memory read stage, ``stage1_slot``                      4      -131.8 ps    27 to 29     19 to 20
+radius, ``peel_slot``                                          2      -24.0 ps     28           18
+radius memory read stage, ``stage1_row_code``                  2      -22.5 ps     25 to 27     22
+=============================================================  =====  ===========  ===========  =======
+
+The growth issue ends start at ``_100860_``, every other end at ``_100854_``. We did not trace which logic of the two-patch mode makes these paths longer than in the mem build, where the same kind of end keeps at least 4.4 ps.
 
 Layout report
 -------------
