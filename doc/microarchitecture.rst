@@ -557,7 +557,7 @@ The radius ports now have two locates, one for the neighbourhood reads of the pe
 Peeler
 ~~~~~~
 
-The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables, no parent cache and no tree walk.
+The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables and no parent cache. Only a cluster whose search frontier does not fit the list is peeled by the slow tree walk, which keeps the tree in the vertex words (`Tree walk`_).
 
 Search list
 ^^^^^^^^^^^
@@ -620,7 +620,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it), so a waiting claim never keeps a bank from the pass.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -659,6 +659,8 @@ priority  request
 5         the vertex-word read of a start point, with its evaluation
 ========  ==============================================================================
 
+The tree walk has no row, because it starts only when every requester above is idle and keeps them idle (see Tree walk).
+
 The neighbourhood port serves the issue stage, where search entries go ahead of start points, and then the overflow scan. The list's read port serves the pass before the issue queue's refill, and its write port serves the defect-bit rewrite before the append.
 
 Start points
@@ -673,13 +675,30 @@ A cluster whose search has ended stays the current search until its pass starts,
 Slow path
 ^^^^^^^^^
 
-A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
+A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root, and once its appends reach the first entry already passed (the stop), it drops every further far end without a claim write or an append, whatever its word. It still issues and evaluates every entry it has appended, so every defect bit is rewritten, and it ends when that frontier is empty. This leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
 
 No new cluster starts until the pass of the chunk that holds the root has begun. Start points are still evaluated meanwhile, with the rule of a first run, so a retired detector (word 0) reads as claimed. The parity and the boundary registers come from run 0 only, and later runs leave them alone.
 
-Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
+Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector was first reached at or after the stop in the first run, so a later run can reach it only after its own stop, where it is dropped. Take N = 513, where the root's children are entries 1 to 3 and retired by the first pass. Run 1 issues the root alone, its stop is entry 1, so the children are dropped although their words are 0, and the run ends with the root's entry. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs a d = 17 window in which one defect of the middle layer grows into a cluster of 4,222 detectors, with the full list, and no append waited there. This does not hold for every cluster. A review of this text counted a frontier of up to about 620 entries for a fully grown window at d = 17 with its root in the middle layers next to a space boundary, and such a search stops, so the peel hangs (:doc:`known_issues`).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of about 620 entries, and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
+
+Tree walk
+^^^^^^^^^
+
+The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
+
+The breadth-first order of one level is the preorder of the tree restricted to that level when children are taken in direction order. The detectors of level k + 1 are claimed by those of level k in their order, each in direction order, and the preorder visits them in the same order. The walk therefore searches by levels. For k = 0, 1, 2 and so on, it walks the tree down to depth k and expands every detector of depth k in preorder, as the search pipeline would. The detector goes through the front for its neighbourhood and weights, its own word gets its defect bit, and every far end of a grown edge whose word is not a walk word is claimed with a walk word that points back. The walk keeps the cluster's parity and the first detector with a grown boundary edge in search order, with its lowest boundary direction, in registers of its own that are cleared when it starts, and only its own evaluations set them. The registers of the first run hold a prefix of the cluster and are not used. A level that claims nothing ends the search, and its k is the depth D of the tree.
+
+The pass then runs by levels from k = D down to 1. The walk goes down to depth k, and each detector there has the parity defect XOR T, XOR 1 if it is the boundary detector of an odd cluster. An odd detector emits the edge to its parent. Every detector of depth k is retired as in the pass pipeline, with a radius clear on ``rc_addr`` and its vertex word written to 0. The walk then moves up, and the read of the parent's word on the way up also writes the word back with T flipped when the child was odd. The parent sits at depth k - 1, which is passed in the next level, so every toggle of a parent has landed before its own parity is formed. A retired word is 0, which is not a walk word, so later levels never go down into it. The root is passed last, and if the cluster is odd it emits the remembered boundary edge. The order of the detectors within a level does not change the result, so the pass scans in the same direction order as the search.
+
+Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction SE, defects r and b, and no grown boundary edge. Level 0 expands r and claims a with parent direction SW. Level 1 walks from r to a and claims b with parent direction NW. Level 2 walks r, a, b, expands b and claims nothing, so D = 2. The pass of level 2 walks down to b. b is odd, emits (b, NW) and is retired, and the way up writes a's word with T = 1. The pass of level 1 finds a with T = 1 and no defect, so a emits (a, SW), is retired and flips r's T. The root r then has its defect and T = 1, so it ends even, and the correction is the path from b to r.
+
+Entry. The walk limit first shows in the first run of a cluster, before any chunk of it is passed. From that cycle the first run claims nothing more, and it drains its pipeline. The walk starts once the run is idle, the pass of the previous cluster has ended with its write buffer empty and its correction FIFO is empty, so the walk has the vertex words, the front, the weights, ``rc_*`` and ``ce_*`` to itself. The words of the first run are 0 and every other cluster's words are union-find words or 0, so a word that is not a walk word counts as unclaimed, in the same way as the later runs of the chunked slow path use their run bit E. The previous cluster's pass may still run alongside the first run, exactly as it does for any cluster, and the walk only waits for its end. No new cluster starts while the walk runs, and start points are not evaluated then. A start point that was evaluated before, and that the first run did not reach because it stopped early, is marked claimed by the walk's claim of its address, exactly as by any claim. A start point evaluated after the walk finds a retired word of 0 and a cleared defect bit. ``peel_fallback`` is set for the job.
+
+Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's six cycles and four per grown edge. On the peeler testbench (``dv/unit/peeler/run.sh 32``) a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
+
+Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). With the full list, a fully grown d = 17 window whose frontier passed the limit walked 3,046 detectors of depth 15 in 5.5 x 10^5 cycles, and with a list of 32 entries the fully grown window with its defect in the middle walked 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
 
 Abort and reset
 ^^^^^^^^^^^^^^^
@@ -689,7 +708,7 @@ An abort does not cut the peel short. The commit filter drops every edge of the 
 End of the peel
 ^^^^^^^^^^^^^^^
 
-``peel_done`` rises once the candidates are exhausted, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high.
+``peel_done`` rises once the candidates are exhausted, no cluster is being searched, walked or waiting for a later run of the slow path, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high. A cluster counts as searched from its root's claim until its last chunk's pass has started or its walk has emitted its last edge, so neither the gap between two runs nor the walk lets ``peel_done`` rise.
 
 Cycles and area
 ^^^^^^^^^^^^^^^
@@ -711,10 +730,24 @@ The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so t
 
 Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
 
+The tree walk adds 1,698 cells and 173 flip-flops under the same script, for 13,136 cells with 2,227 flip-flops (11,438 with 2,054 without the walk, on the same sources otherwise). mq_peeler_walk alone maps to 1,416 cells with 158 flip-flops, which are the current detector, the depth and the level, the boundary detector and the output edge. The rest is the multiplexing of the front, the vertex-word ports, ``rc_*`` and ``ce_*`` in mq_peeler. The peeler is thus further over its budget of 4,500 cells. ``make synth`` was not run.
+
+The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
+
+=====================================================  =======  ============  ================  =====================
+run                                                    walks    detectors     cycles a walk     cycles per detector
+                                                                on average    on average        and level
+=====================================================  =======  ============  ================  =====================
+``dv/unit/peeler/run.sh 32``, d = 3 to 17              167      114.1         30,631.7          17.82
+``dv/unit/peeler/run.sh 64 lsx``, d = 3 to 11          84       754.9         558,873.7         18.17
+=====================================================  =======  ============  ================  =====================
+
+The longest walk of the first run is the fully grown d = 17 window, 4,222 detectors of depth 18 in 1,265,657 cycles, where the chunked slow path of the full list took 175,792 cycles for the whole peel. The longest of the second run took 2,610,871 cycles for 1,602 detectors of depth 76. With the full list of 512 entries (``dv/unit/peeler/run.sh 512``), one window enters the walk. It is the fully grown d = 17 window whose defect in the middle layer, next to a space boundary, gives the model's search its widest frontier (514 entries), and its cluster of 3,046 detectors and depth 15 took 545,821 cycles in the walk (11.2 per detector and level) and 568,973 cycles for the whole peel. No other cluster of that testbench entered the walk, and the cycles of the normal path and of the chunked path are those given above.
+
 Checks
 ^^^^^^
 
-The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``.
+The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``. The tree walk counts as a search run of its own and its retires as those of a pass, so the same assertions cover it. For the slow path the checker also asserts that a later run of the chunked path never waits on the frontier limit (a_later_run_below_limit), that a cluster handed to the walk has been walked by ``peel_done`` (a_walk_takes_over), that no other requester of the vertex words, the list or ``ce_*`` is active while the walk runs (a_walk_runs_alone), that an odd walked cluster has a boundary detector, that every detector the walk claimed is retired and every peel word is 0 when the walk ends (a_walk_done_retired, a_walk_done_words_clear), and that no level of the walk takes more than 64 cycles per detector claimed so far (a_walk_level_bounded).
 
 =============================  =========  ==============================================================
 port                           direction  meaning
