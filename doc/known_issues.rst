@@ -97,7 +97,7 @@ Weaknesses
    * - erasure rule
      - An erased detector gives weight 0 to its space edges too. That helps only when the erasure also hits the plaquette's data qubits. With outcome-only erasures the sampler measured higher logical error rates with the flags than without them.
    * - proof run time
-     - The prove and sums tasks of mq_union_find (d = 3, depths 16 and 17) took 370 s and 403 s on the unit's own runs. In the one make formal run with the tasks side by side, on a machine at a load of 15 to 26, both passed the wall-clock limit of 600 s per task and failed the run. The limit is now 600 s of CPU time per process of a task, with 1,800 s of wall-clock time against a hang, so waiting for a core no longer fails a task, but a task that needs more than 600 s of solver time still fails.
+     - The prove and sums tasks of mq_union_find (d = 3, depths 16 and 17) took 370 s and 403 s on the unit's own runs. In the one make formal run with the tasks side by side, on a machine at a load of 15 to 26, both passed the wall-clock limit of 600 s per task and failed the run. The limit is now 600 s of CPU time per process of a task, with 1,800 s of wall-clock time against a hang, so waiting for a core no longer fails a task, but a task that needs more than 600 s of solver time still fails. Run again on their own under that limit on the same busy machine, prove passed in 388 s of CPU time (603 s of wall-clock time) and sums in 371 s (586 s), so they hold about a third of the limit in reserve.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - growth radii between passes

@@ -199,7 +199,7 @@ mq_window_manager                 333 s           80 s
 mq_window_manager_two_patches     253 s           8 s
 ================================  ======  ======  ======
 
-The task times add up to 3,602 s, against 1,625 s for the whole step when the proofs ran one after another on the idle machine, so every task ran a little over twice as slowly as it would alone. On eight idle cores the step should take about as long as its longest task, about 400 s (``sums`` of mq_union_find), which would bring ``.ci/run`` to about 40 minutes. That is an estimate, and ``.ci/run`` has not been repeated. The test, coverage and mutation steps already run side by side on every core. Each row of the mutation table builds its own testbench from scratch, and a compiler cache shared by the rows could shorten that step, but we did not try it.
+With the limit on CPU time, the two tasks were then run again on their own on the same busy machine, and both passed: ``prove`` in 388 s of CPU time (603 s of wall-clock time) and ``sums`` in 371 s (586 s). The task times of the run add up to 3,602 s, against 1,625 s for the whole step when the proofs ran one after another on the idle machine, so every task ran a little over twice as slowly as it would alone. On eight idle cores the step should take about as long as its longest task, about 400 s (``sums`` of mq_union_find), which would bring ``.ci/run`` to about 40 minutes. That is an estimate, and ``.ci/run`` has not been repeated. The test, coverage and mutation steps already run side by side on every core. Each row of the mutation table builds its own testbench from scratch, and a compiler cache shared by the rows could shorten that step, but we did not try it.
 
 Gate-level check
 ----------------
