@@ -122,12 +122,14 @@ sram-%:
 		{ grep -i ': error' $(BUILD)/sram/$*_macros.log; echo "sram $*: FAILED, log in $(BUILD)/sram/$*_macros.log"; exit 1; }
 	@python3 syn/sram_report.py $(BUILD)/sram/$*.json $(BUILD)/sram/$*_mapped.json $(BUILD)/sram/$*_kept.json $(TOP_$*)
 
-# OpenROAD flow of one build in its own folder: $(1) the build, $(2) the flow target
+# OpenROAD flow of one build in its own folder: $(1) the build, $(2) the flow target. The flow
+# runs with -j1, because its synthesis rule names two targets and a parallel make runs Yosys
+# twice at once into the same files. Its tools take their own threads.
 define run_flow
 @$(call require_top,$(1))
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
 @mkdir -p $(FLOW_DIR_$(1))
-$(MAKE) -C $(FLOW_DIR_$(1)) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(FLOW_CONFIG_$(1)) $(FLOW_ARGS) $(2)
+$(MAKE) -j1 -C $(FLOW_DIR_$(1)) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(FLOW_CONFIG_$(1)) $(FLOW_ARGS) $(2)
 endef
 
 # Synthesis of both builds, then standard cells per unit with the hierarchy kept. The
