@@ -53,7 +53,7 @@ Targets not yet met or measured
    * - area (45,000 cells)
      - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight.
    * - setup before placement, full-size netlist
-     - Not shown. make timing-mem now buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,689 buffers on 8,531 nets, no cell resized), and it times the paths from rst_n with the rest. The worst setup slack at WC is then 4.4 ps with no failing end, against -3,654.5 ps and 2,182 failing ends without the buffering. No wire is counted before placement, so the figure is optimistic. The 59 ends within a tenth of the period are all in the growth engine's radius memory, on paths of 22 to 27 logic cells and 16 to 21 buffers from one flip-flop, and they leave nothing for wires or clock skew. As a cross-check we placed every cell at one point and ran the flow's own post-placement repair_design. That gives -0.7 ps at 5 ends (the peeler's tail pointer to the write mask of union-find bank 1, 21 logic cells), although its buffer trees come out as long chains because every sink sits at the same point. make timing-lsx on the lsx build at D_MAX = 11 fails by 373.0 ps at 129 ends, all in the growth engine: the radius memory's read stage and the read address and enable of its macros, three bits of the growth issue's p1_slot and two of the radius unit's peel_slot, on paths of 25 to 33 logic cells (:doc:`verification` lists them).
+     - Missed. make timing-mem now buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,852 buffers, no cell resized), and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. The worst setup slack at WC is -103.5 ps at 20 ends, every one a read enable or read address bit of the growth engine's radius memory macros, from the peeler's tail pointer through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk the same run gave 4.4 ps with no failing end, against -3,654.5 ps and 2,182 failing ends without the buffering, and a cross-check that placed every cell at one point and ran the flow's own post-placement repair_design gave -0.7 ps at 5 ends (the peeler's tail pointer to the write mask of union-find bank 1), although its buffer trees come out as long chains because every sink sits at the same point. make timing-lsx on the lsx build at D_MAX = 11 fails by 480.2 ps at 167 ends, mostly the radius memory's read stage and the read address and enable of its macros (24 to 32 logic cells), then the growth issue slots, the radius unit's peel and clear slots and 24 ends of the union-find unit's forward data from the peeler's tree walk (:doc:`verification` lists them).
    * - CI time of about half an hour
      - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. make formal now runs the proof tasks side by side. Its one run since, with four jobs on a shared machine at a load of 15 to 26, took 1,005 s. On an idle machine with eight jobs the step should take about as long as its longest task (about 400 s), and .ci/run about 40 minutes, still over the target. The rest is coverage, mutants and test, which already run side by side, and .ci/run has not been repeated.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)

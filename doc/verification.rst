@@ -213,29 +213,33 @@ Gate-level check
 Timing before placement
 -----------------------
 
-``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Synthesis buffers the logic it maps, but not the nets from that logic to macro pins or the reset, which the flow buffers only after placement. Timed as it comes out of synthesis (the earlier ``make timing``, with rst_n left out), the mem netlist fails by 3,654.5 ps with 2,182 failing ends. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins.
+``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Synthesis buffers the logic it maps, but not the nets from that logic to macro pins or the reset, which the flow buffers only after placement. Timed as it comes out of synthesis (the earlier ``make timing``, with rst_n left out, on the design before the peeler's tree walk), the mem netlist fails by 3,654.5 ps with 2,182 failing ends. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins.
 
 ``syn/timing.tcl`` therefore runs the resizer's pre-placement buffering (``repair_design -pre_placement``) before it times anything. It splits every net by gain and resizes no cell, so each path keeps the logic of synthesis and only gains buffers. The reset is buffered with the rest, so its paths are timed too. No wire is counted before placement, and the slack is optimistic by the wire delay of the layout. The report holds the worst path, the ten worst ends and one line for every end within a tenth of the period, with its slack, its logic cells and buffers, and the units of its start and end. The target prints the worst slack, the total negative slack, the failing ends, the ends within a tenth of the period and the buffers inserted, and fails on negative slack.
 
-In ``make timing-mem`` at D_MAX = 17 the buffering inserts 9,689 buffers on 8,531 nets (6.4 % more area). The worst slack is then 4.4 ps, with no failing end. The 59 ends within 187.6 ps are all in the growth engine's radius memory (read address and read enable of its 128 x 64 macros, and the pending bits of its read stage), and they start at one flip-flop that synthesis renamed (``_92033_``). Those paths hold 22 to 27 logic cells and 16 to 21 buffers, so they leave no room for wires or clock skew. The worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads. After buffering the worst flip-flop end, a pending bit of the same stage, has 170.1 ps.
+In ``make timing-mem`` at D_MAX = 17 the buffering inserts 9,852 buffers. The worst slack is then -103.5 ps with 20 failing ends (total -948.7 ps), and 103 ends lie within 187.6 ps. Every failing end is the read enable or a read address bit of one of the growth engine's radius memory macros (128 x 64), and every one starts at the peeler's tail pointer (``tail_reg[1]``), through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk was added, the same run gave 4.4 ps with no failing end, and its nearest ends were radius memory reads too, from a flip-flop that synthesis renamed. On that design the worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads, and after buffering the worst flip-flop end kept 170.1 ps.
 
-The lsx build at D_MAX = 11 (``make timing-lsx``, 10,264 buffers) fails by 373.0 ps at 129 ends, all in the growth engine and all from two flip-flops that synthesis renamed. These are long logic paths and not unbuffered nets:
+The lsx build at D_MAX = 11 (``make timing-lsx``, 10,476 buffers) fails by 480.2 ps at 167 ends (total -37,631.2 ps). These are long logic paths and not unbuffered nets. Two flip-flops that synthesis renamed start most of them, ``_103805_`` the radius memory ends and ``_103813_`` the growth issue ends:
 
-=============================================================  =====  ===========  ===========  =======
-end                                                            ends   worst slack  logic cells  buffers
-=============================================================  =====  ===========  ===========  =======
-radius memory read stage, ``stage1_pending``                   11     -373.0 ps    32 to 33     21
-radius memory read stage, ``stage1_pending_high``              14     -362.0 ps    32 to 33     20 to 21
-radius memory read stage, ``stage1_pending_pair``              14     -327.8 ps    30 to 33     19 to 22
-radius memory macros (32 x 46), read address and enable        77     -286.7 ps    25 to 30     20 to 25
-growth issue, ``p1_slot``                                      3      -167.9 ps    31 to 32     15
-radius memory read stage, ``stage1_residue_half``              2      -135.6 ps    27 to 29     23
-radius memory read stage, ``stage1_slot``                      4      -131.8 ps    27 to 29     19 to 20
-radius, ``peel_slot``                                          2      -24.0 ps     28           18
-radius memory read stage, ``stage1_row_code``                  2      -22.5 ps     25 to 27     22
-=============================================================  =====  ===========  ===========  =======
+==================================================================  =====  ===========  ===========  ========
+end (start)                                                         ends   worst slack  logic cells  buffers
+==================================================================  =====  ===========  ===========  ========
+radius memory read stage, ``stage1_pending``                        11     -480.2 ps    31 to 32     27 to 30
+radius memory read stage, ``stage1_pending_pair``                   14     -452.9 ps    28 to 31     29 to 30
+radius memory read stage, ``stage1_pending_high``                   14     -447.2 ps    29 to 30     28 to 30
+radius memory macros (32 x 46), read address and enable             78     -364.3 ps    24 to 29     26 to 29
+radius memory read stage, ``stage1_slot``                           3      -269.3 ps    27 to 28     25 to 29
+radius memory read stage, ``stage1_residue_half``                   3      -250.4 ps    24 to 27     27 to 28
+growth issue, ``p1_slot``                                           4      -180.1 ps    29 to 32     18
+radius, ``peel_slot``                                               3      -103.3 ps    25 to 26     24 to 25
+radius memory read stage, ``stage1_row_code``                       3      -94.8 ps     24 to 25     25 to 28
+radius, ``clear_write_slot`` (growth load ``head_rows``)            2      -84.5 ps     30 to 31     17
+union-find ``forward2_data`` (peeler tree walk ``state``)           24     -53.3 ps     32           17
+growth issue, ``p1_row`` and ``clear_row`` bits                     5      -49.4 ps     28 to 30     18
+radius read stage and ``peel_slot`` (peeler front ``valid``)        3      -46.6 ps     25 to 26     18 to 19
+==================================================================  =====  ===========  ===========  ========
 
-The growth issue ends start at ``_100860_``, every other end at ``_100854_``. We did not trace which logic of the two-patch mode makes these paths longer than in the mem build, where the same kind of end keeps at least 4.4 ps.
+We did not trace which logic of the two-patch mode makes the radius memory paths longer than in the mem build. Synthesis of the lsx build gives 60,494 standard cells (7,904 flip-flops).
 
 Layout report
 -------------

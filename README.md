@@ -52,8 +52,8 @@ make lint elab formal coverage mutants test
 | SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
 | SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
 | logic, mem build at d = 17 | 54,131 standard cells after synthesis (7,618 flip-flops); 55,345 with the hierarchy kept: growth engine 21,452, peeler 11,503, union-find 7,879, window manager 3,648, weight table 3,161, registers 2,290, frame 2,141, ingress 2,018, history 1,085 | under 45,000 cells | `make synth` |
-| logic, lsx build at d = 11 | 58,851 standard cells after synthesis (7,732 flip-flops); 60,882 with the hierarchy kept, growth engine 24,121 and peeler 13,099 | | `make synth` |
-| setup before placement, mem build at d = 17 | worst slack 4.4 ps at WC after the resizer's pre-placement buffering (9,689 buffers, no cell resized), no failing end, 59 ends within a tenth of the period, all in the radius memory; wires are not counted (-3,654.5 ps and 2,182 failing ends without the buffering); lsx build at D_MAX = 11 -373.0 ps at 129 ends, all in the growth engine's radius memory read path, 25 to 33 logic cells | no negative slack | `make timing` |
+| logic, lsx build at d = 11 | 60,494 standard cells after synthesis (7,904 flip-flops); 62,299 with the hierarchy kept, growth engine 23,957 and peeler 14,571 | | `make synth` |
+| setup before placement, mem build at d = 17 | worst slack -103.5 ps at WC after the resizer's pre-placement buffering (9,852 buffers, no cell resized), 20 failing ends, all radius memory reads from the peeler's tail pointer (27 to 31 logic cells); wires are not counted; lsx build at D_MAX = 11 -480.2 ps at 167 ends, mostly the radius memory read path, 24 to 32 logic cells | no negative slack | `make timing` |
 | clock, mem build at D_MAX = 11 in ASAP7, on the design before the pipelined peeler, the one union lane and the frame reader | setup met after clock-tree synthesis (worst slack 0.59 ps, 1,875.4 ps, 533.2 MHz), no hold violation; worst setup slack -35.0 ps after global routing; detailed routing stopped at 70 % of its first iteration | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,345 cycles from a window becoming ready to its second job's end (mean 3,651) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 5 layers | one window (17 layers) | `make perf` |
