@@ -122,12 +122,14 @@ sram-%:
 		{ grep -i ': error' $(BUILD)/sram/$*_macros.log; echo "sram $*: FAILED, log in $(BUILD)/sram/$*_macros.log"; exit 1; }
 	@python3 syn/sram_report.py $(BUILD)/sram/$*.json $(BUILD)/sram/$*_mapped.json $(BUILD)/sram/$*_kept.json $(TOP_$*)
 
-# OpenROAD flow of one build in its own folder: $(1) the build, $(2) the flow target
+# OpenROAD flow of one build in its own folder: $(1) the build, $(2) the flow target. The flow
+# runs with -j1, because its synthesis rule names two targets and a parallel make runs Yosys
+# twice at once into the same files. Its tools take their own threads.
 define run_flow
 @$(call require_top,$(1))
 @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
 @mkdir -p $(FLOW_DIR_$(1))
-$(MAKE) -C $(FLOW_DIR_$(1)) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(FLOW_CONFIG_$(1)) $(FLOW_ARGS) $(2)
+$(MAKE) -j1 -C $(FLOW_DIR_$(1)) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(FLOW_CONFIG_$(1)) $(FLOW_ARGS) $(2)
 endef
 
 # Synthesis of both builds, then standard cells per unit with the hierarchy kept. The
@@ -156,7 +158,11 @@ synth-unit:
 	$(call run_flow,$(SYNTH_BUILD),run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/unit.tcl" MQ_UNIT=$(UNIT) MQ_UNIT_FLAT=$(UNIT_FLAT))
 
 # Setup timing of each build's full-size synthesis result before placement, at the WC corner
-# with rst_n left out (syn/timing.tcl). It needs make synth first and fails on negative slack.
+# (syn/timing.tcl). The netlist has no buffers on its macro pins and reset yet, so the resizer's
+# pre-placement buffering runs first. It splits nets by gain and resizes nothing, so logic depth
+# stays as synthesized, but wires are not counted, which makes the slack optimistic. The report
+# lists every end within a tenth of the period with its units and logic depth. It needs make
+# synth first and fails on negative slack.
 SYNTH_RESULT = $(FLOW_DIR_$(1))/results/asap7/$(TOP_$(1))/base
 
 timing:
@@ -255,8 +261,9 @@ perf:
 		--watchdog 0xFFFFFF $(PERF_ARGS) 2>&1; echo $$? > $(BUILD)/perf/status; } | tee $(BUILD)/perf/perf_d17.log
 	@exit $$(cat $(BUILD)/perf/status)
 
-# Logical error per round with 4-bit and real weights on the reference model, under 15 minutes
-# on eight cores (not in CI). ACCURACY_ARGS="--scale 0.1" gives a quick run.
+# Logical error per round with 4-bit and real weights on the reference model (not in CI). The
+# run is sized for about 30,000 CPU seconds, some two hours on its default of four threads
+# (ACCURACY_ARGS="--threads 8" takes eight cores). ACCURACY_ARGS="--scale 0.1" gives a quick run.
 accuracy:
 	@mkdir -p $(BUILD)/accuracy
 	g++ -std=c++17 -O2 -Wall -Wextra -Werror -pthread -o $(BUILD)/accuracy/accuracy \

@@ -182,7 +182,24 @@ step                time
 ``make test``       505 s
 ==================  ==============
 
-The proofs run one after another, and the formal step is now the longest (:doc:`known_issues`).
+``make formal`` now runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail.
+
+We ran ``make formal`` once with the tasks side by side, with four jobs on the shared machine while other builds kept it at a load of 15 to 26, and with the earlier wall-clock limit of 600 s per task. The step took 1,005 s and failed, because the ``prove`` and ``sums`` tasks of mq_union_find reached that limit. The other 16 tasks passed:
+
+================================  ======  ======  ======
+proof                             prove   sums    cover
+================================  ======  ======  ======
+mq_commit_filter                  23 s            12 s
+mq_fifo                           3 s             1 s
+mq_history                        136 s           255 s
+mq_job_queue                      60 s            26 s
+mq_union_find                     601 s   600 s   281 s
+mq_union_find_one_port            482 s   274 s   174 s
+mq_window_manager                 333 s           80 s
+mq_window_manager_two_patches     253 s           8 s
+================================  ======  ======  ======
+
+With the limit on CPU time, the two tasks were then run again on their own on the same busy machine, and both passed: ``prove`` in 388 s of CPU time (603 s of wall-clock time) and ``sums`` in 371 s (586 s). The task times of the run add up to 3,602 s, against 1,625 s for the whole step when the proofs ran one after another on the idle machine, so every task ran a little over twice as slowly as it would alone. On eight idle cores the step should take about as long as its longest task, about 400 s (``sums`` of mq_union_find), which would bring ``.ci/run`` to about 40 minutes. That is an estimate, and ``.ci/run`` has not been repeated. The test, coverage and mutation steps already run side by side on every core. Each row of the mutation table builds its own testbench from scratch, and a compiler cache shared by the rows could shorten that step, but we did not try it.
 
 Gate-level check
 ----------------
@@ -196,7 +213,33 @@ Gate-level check
 Timing before placement
 -----------------------
 
-``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Paths from rst_n are left out, because the reset is one unbuffered net to every register until placement buffers it. The target prints the worst slack, the total negative slack and the number of failing endpoints, writes the worst path to ``reports/.../1_timing.rpt`` in the build's flow folder and fails on negative slack. It fails on the mem build today, with -3,615 ps on a macro write mask that one inverter drives to 52 pins, and :doc:`known_issues` gives the figures. The lsx build was not timed.
+``make timing`` loads each build's full-size synthesis result (``make synth`` first) into OpenROAD with the flow's own scripts and constraints and reports setup at the WC corner. Synthesis buffers the logic it maps, but not the nets from that logic to macro pins or the reset, which the flow buffers only after placement. Timed as it comes out of synthesis (the earlier ``make timing``, with rst_n left out, on the design before the peeler's tree walk), the mem netlist fails by 3,654.5 ps with 2,182 failing ends. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins.
+
+``syn/timing.tcl`` therefore runs the resizer's pre-placement buffering (``repair_design -pre_placement``) before it times anything. It splits every net by gain and resizes no cell, so each path keeps the logic of synthesis and only gains buffers. The reset is buffered with the rest, so its paths are timed too. No wire is counted before placement, and the slack is optimistic by the wire delay of the layout. The report holds the worst path, the ten worst ends and one line for every end within a tenth of the period, with its slack, its logic cells and buffers, and the units of its start and end. The target prints the worst slack, the total negative slack, the failing ends, the ends within a tenth of the period and the buffers inserted, and fails on negative slack.
+
+In ``make timing-mem`` at D_MAX = 17 the buffering inserts 9,852 buffers. The worst slack is then -103.5 ps with 20 failing ends (total -948.7 ps), and 103 ends lie within 187.6 ps. Every failing end is the read enable or a read address bit of one of the growth engine's radius memory macros (128 x 64), and every one starts at the peeler's tail pointer (``tail_reg[1]``), through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk was added, the same run gave 4.4 ps with no failing end, and its nearest ends were radius memory reads too, from a flip-flop that synthesis renamed. On that design the worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads, and after buffering the worst flip-flop end kept 170.1 ps.
+
+The lsx build at D_MAX = 11 (``make timing-lsx``, 10,476 buffers) fails by 480.2 ps at 167 ends (total -37,631.2 ps). These are long logic paths and not unbuffered nets. Two flip-flops that synthesis renamed start most of them, ``_103805_`` the radius memory ends and ``_103813_`` the growth issue ends:
+
+==================================================================  =====  ===========  ===========  ========
+end (start)                                                         ends   worst slack  logic cells  buffers
+==================================================================  =====  ===========  ===========  ========
+radius memory read stage, ``stage1_pending``                        11     -480.2 ps    31 to 32     27 to 30
+radius memory read stage, ``stage1_pending_pair``                   14     -452.9 ps    28 to 31     29 to 30
+radius memory read stage, ``stage1_pending_high``                   14     -447.2 ps    29 to 30     28 to 30
+radius memory macros (32 x 46), read address and enable             78     -364.3 ps    24 to 29     26 to 29
+radius memory read stage, ``stage1_slot``                           3      -269.3 ps    27 to 28     25 to 29
+radius memory read stage, ``stage1_residue_half``                   3      -250.4 ps    24 to 27     27 to 28
+growth issue, ``p1_slot``                                           4      -180.1 ps    29 to 32     18
+radius, ``peel_slot``                                               3      -103.3 ps    25 to 26     24 to 25
+radius memory read stage, ``stage1_row_code``                       3      -94.8 ps     24 to 25     25 to 28
+radius, ``clear_write_slot`` (growth load ``head_rows``)            2      -84.5 ps     30 to 31     17
+union-find ``forward2_data`` (peeler tree walk ``state``)           24     -53.3 ps     32           17
+growth issue, ``p1_row`` and ``clear_row`` bits                     5      -49.4 ps     28 to 30     18
+radius read stage and ``peel_slot`` (peeler front ``valid``)        3      -46.6 ps     25 to 26     18 to 19
+==================================================================  =====  ===========  ===========  ========
+
+We did not trace which logic of the two-patch mode makes the radius memory paths longer than in the mem build. Synthesis of the lsx build gives 60,494 standard cells (7,904 flip-flops).
 
 Layout report
 -------------
@@ -215,8 +258,12 @@ clock period                        ``create_clock`` of ``6_final.sdc``         
 ports without min and max delay     ``6_final.sdc`` against the ports of          any port
                                     ``6_final.v``
 minimum period                      report_clock_min_period of ``6_finish.rpt``
+max slew and max cap violations     their count sections of ``6_finish.rpt``
+flow setup and hold worst slack     ``finish__timing__setup__ws`` and             below 0
+                                    ``finish__timing__hold__ws`` of
+                                    ``6_report.json``
 standard cells and macros           cell type report of ``6_report.log``          no macro
 design area and utilization         ``Design area`` line of ``6_report.log``
 ==================================  ============================================  =========================
 
-A missing report, section or figure, or a line that cannot be read, fails the report too.
+A missing report, section or figure, or a line that cannot be read, fails the report too. We checked the script against the report formats of the installed flow by writing the finish stage's reports, metrics file, constraints and netlist from the synthesized mem netlist with the flow's own report procedure, and then removing or spoiling each section, figure and file in turn. Every such change failed the report, and so did a negative slack, a router violation and a router count that disagreed with the violation list. No finished layout has been read yet.
