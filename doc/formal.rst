@@ -11,7 +11,7 @@ All three run on the d = 3 lattice. The window height is an input of the commit 
 
 Each proof is a wrapper module in ``dv/formal/`` that instantiates the units at a small size, constrains their inputs to the contract of the units that drive them, and asserts the properties. The sizes are the smallest at which requests still collide: D_MAX = 3 (d = 3) and a FIFO depth of 4.
 
-``make formal`` runs every ``dv/formal/*.sby`` from the top of the repository into ``build/formal`` and prints one line per proof with its result, the engine of the proof and its bound, then a count of passed and failed proofs. It exits non-zero on a failed or undecided proof and on a tool error. A task that runs longer than 600 s (``FORMAL_TIMEOUT``) is stopped and counts as failed. In the last run of ``make formal`` (12 minutes, in ``.ci/run``) the two forest proofs of the second build took 176 s and 269 s, the history proof 123 s and the window manager proof 114 s, all tasks of a proof included. An earlier run on a machine busy with other builds took 23 minutes, with 691 s for the history proof. The limit is 600 s per task, because these proofs run much longer on a busy machine.
+``make formal`` runs every task of every ``dv/formal/*.sby`` side by side, ``FORMAL_JOBS`` at a time (every core by default), from the top of the repository into ``build/formal``. It prints one line per task with its result, the engine and its bound and its time, then a count of passed and failed proofs and the step's wall time. It exits non-zero on a failed or undecided task and on a tool error. A task that uses more than 600 s of CPU time (``FORMAL_TIMEOUT``), or runs for more than 1,800 s of wall-clock time (``FORMAL_WALL_TIMEOUT``), is stopped and counts as failed. The limit is on CPU time because the same task can take twice as long in wall-clock time on a machine busy with other builds. :doc:`verification` gives the time of the step in the last ``.ci/run``.
 
 Method
 ------
@@ -164,7 +164,7 @@ Two proofs use this wrapper. ``mq_union_find`` drives both union ports. Its ``pr
 
 Both proofs split the bounded check into two tasks. The ``prove`` task checks every assertion on the written words, and the ``sums`` task checks the sizes and parities at idle with those assertions taken as assumptions. This is sound, because ``prove`` shows, without assuming anything of ``sums``, that they hold in every trace up to the bound. In ``mq_union_find`` the ``sums`` task runs one cycle further than ``prove``, so in its last cycle it assumes written-word assertions that ``prove`` has not checked. The sums checked in that cycle depend only on the writes before it, which ``prove`` covers, but a trace whose last write breaks an assertion is dropped from that cycle's check. Most of the time goes to ``prove``, and within it to ``a_forest_link_to_root``, which relies on every walker having found the current root. So the depth is limited by the union lane rather than by the checker.
 
-Deeper bounds were not tried for the one-lane unit. The times above are from a machine shared with other builds, and ``sums`` of ``mq_union_find`` (403 s) and its ``prove`` (370 s) come closest to the limit of 600 s per task.
+Deeper bounds were not tried for the one-lane unit. The times above are from a machine shared with other builds, and ``sums`` of ``mq_union_find`` (403 s) and its ``prove`` (370 s) come closest to the limit of 600 s of CPU time per task.
 
 Path halving needs deeper trees and more time, so ``a_forest_halving_up`` is not exercised by either proof. Long chains, halving, status finds and the raw port are checked by ``uf_d17``, ``uf_d11`` and the top-level tests with the same checker.
 
