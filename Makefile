@@ -23,7 +23,7 @@ FLOW_CONFIG_mem := syn/config.mk
 FLOW_CONFIG_lsx := syn/config_lsx.mk
 FLOW_ARGS ?=
 
-.PHONY: lint test coverage mutants formal elab sram synth timing floorplan pnr gate gate-reset gate-test perf accuracy clean
+.PHONY: lint test coverage mutants formal elab sram synth area timing floorplan pnr gate gate-reset gate-test perf accuracy clean
 
 # A build whose top module is not in its file list cannot be checked, so it fails.
 define require_top
@@ -141,6 +141,22 @@ synth-%:
 	$(call run_flow,$*,run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/units.tcl") > $(FLOW_DIR_$*)/units.log || \
 		{ cat $(FLOW_DIR_$*)/units.log; echo "synth $*: the unit table failed, log in $(FLOW_DIR_$*)/units.log"; exit 1; }
 	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
+
+# Standard cells of one unit of the mem build at D_MAX = 17 by instance, with every module kept
+# and the mapping of make synth (syn/area.tcl). AREA_TOP names the unit's module.
+AREA_TOP ?= mq_growth
+AREA_DIR = $(BUILD)/flow_area
+AREA_RESULTS = $(AREA_DIR)/results/asap7/$(AREA_TOP)/base
+
+area:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(AREA_DIR)
+	$(MAKE) -C $(AREA_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		DESIGN_NAME=$(AREA_TOP) results/asap7/$(AREA_TOP)/base/1_1_yosys_canonicalize.rtlil
+	$(MAKE) -C $(AREA_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		DESIGN_NAME=$(AREA_TOP) run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/area.tcl" > $(AREA_DIR)/area.log || \
+		{ cat $(AREA_DIR)/area.log; echo "area: the mapping failed, log in $(AREA_DIR)/area.log"; exit 1; }
+	@python3 syn/area_report.py $(AREA_RESULTS)/area.json $(AREA_TOP) | tee $(AREA_DIR)/area.txt
 
 # Setup timing of each build's full-size synthesis result before placement, at the WC corner
 # with rst_n left out (syn/timing.tcl). It needs make synth first and fails on negative slack.
