@@ -301,13 +301,22 @@ module mq_growth (
   wire [1:0] mem_wr_row_remainder;
   wire [MQ_SLOTS-1:0] mem_wr_mask;
   wire [WORD_W-1:0] mem_wr_data;
-  wire [LANES-1:0] lane_wr_valid;
-  wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
-  wire [LANES*2-1:0] lane_wr_layer_remainder;
-  wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
-  wire [LANES*2-1:0] lane_wr_row_remainder;
-  wire [LANES*MQ_SLOTS-1:0] lane_wr_mask;
-  wire [LANES*WORD_W-1:0] lane_wr_data;
+  wire [MQ_LAYER_W-1:0] peel_layer_quotient;
+  wire [1:0] peel_layer_remainder;
+  wire [MQ_ROW_W-1:0] peel_row_quotient;
+  wire [1:0] peel_row_remainder;
+  wire peel_row_odd;
+  wire [MQ_SLOT_W-1:0] peel_slot;
+  wire [MQ_DIRS-1:0] peel_exists;
+  wire [MQ_DIRS-1:0] peel_boundary;
+  wire [MQ_DIRS-1:0] peel_far_erased;
+  wire lane_wr_valid;
+  wire [MQ_LAYER_W-1:0] lane_wr_layer_quotient;
+  wire [1:0] lane_wr_layer_remainder;
+  wire [MQ_ROW_W-1:0] lane_wr_row_quotient;
+  wire [1:0] lane_wr_row_remainder;
+  wire [MQ_SLOTS-1:0] lane_wr_mask;
+  wire [WORD_W-1:0] lane_wr_data;
   wire clear_valid;
   wire [MQ_LAYER_W-1:0] clear_layer_quotient;
   wire [1:0] clear_layer_remainder;
@@ -463,6 +472,17 @@ module mq_growth (
       .part_scan_grow(state_reg == S_SCAN_GROW),
       .part_flush(state_reg == S_FLUSH),
       .part_probe((state_reg == S_STATUS) || (state_reg == S_REWAKE)),
+      .peel_active(peel_active_reg),
+      .nb_addr(nb_addr),
+      .peel_layer_quotient(peel_layer_quotient),
+      .peel_layer_remainder(peel_layer_remainder),
+      .peel_row_quotient(peel_row_quotient),
+      .peel_row_remainder(peel_row_remainder),
+      .peel_row_odd(peel_row_odd),
+      .peel_slot(peel_slot),
+      .peel_exists(peel_exists),
+      .peel_boundary(peel_boundary),
+      .peel_far_erased(peel_far_erased),
       .stream_valid(stream_valid),
       .stream_addr(stream_addr),
       .stream_root(stream_root),
@@ -575,15 +595,18 @@ module mq_growth (
   ) radius (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_distance(cfg_distance),
       .cfg_two_patches(cfg_two_patches),
       .job_measured(job_measured),
-      .job_merge_layer(job_merge_layer),
-      .job_split_layer(job_split_layer),
-      .job_layers(job_layers),
-      .job_top_open(job_top_open),
-      .job_bottom_open(job_bottom_open),
       .peel_active(peel_active_reg),
+      .peel_layer_quotient(peel_layer_quotient),
+      .peel_layer_remainder(peel_layer_remainder),
+      .peel_row_quotient(peel_row_quotient),
+      .peel_row_remainder(peel_row_remainder),
+      .peel_row_odd(peel_row_odd),
+      .peel_slot(peel_slot),
+      .peel_exists(peel_exists),
+      .peel_boundary(peel_boundary),
+      .peel_far_erased(peel_far_erased),
       .fill_select((state_reg == S_INIT) || (state_reg == S_LOAD)),
       .fill_valid(fill_valid),
       .fill_layer_quotient(fill_layer_quotient),
@@ -623,7 +646,6 @@ module mq_growth (
       .mem_wr_mask(mem_wr_mask),
       .mem_wr_data(mem_wr_data),
       .nb_valid(nb_valid),
-      .nb_addr(nb_addr),
       .nb_rvalid(nb_rvalid),
       .nb_self(nb_self),
       .nb_radius(nb_radius),

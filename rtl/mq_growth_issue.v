@@ -26,6 +26,17 @@ module mq_growth_issue (
     part_scan_grow,
     part_flush,
     part_probe,
+    peel_active,
+    nb_addr,
+    peel_layer_quotient,
+    peel_layer_remainder,
+    peel_row_quotient,
+    peel_row_remainder,
+    peel_row_odd,
+    peel_slot,
+    peel_exists,
+    peel_boundary,
+    peel_far_erased,
     stream_valid,
     stream_addr,
     stream_root,
@@ -103,7 +114,7 @@ module mq_growth_issue (
   localparam JOIN_DEPTH = 4;
   localparam ERASED_BIT = 4;
 
-  // visit kinds, shared with mq_growth_lane
+  // visit kinds, shared with mq_growth_visit
   localparam KIND_W = 3;
   localparam [KIND_W-1:0] KIND_GROW = 3'd0;
   localparam [KIND_W-1:0] KIND_MARK = 3'd1;
@@ -138,6 +149,18 @@ module mq_growth_issue (
   input wire part_scan_grow;
   input wire part_flush;
   input wire part_probe;
+
+  input wire peel_active;
+  input wire [MQ_VADDR_W-1:0] nb_addr;
+  output wire [MQ_LAYER_W-1:0] peel_layer_quotient;
+  output wire [1:0] peel_layer_remainder;
+  output wire [MQ_ROW_W-1:0] peel_row_quotient;
+  output wire [1:0] peel_row_remainder;
+  output wire peel_row_odd;
+  output wire [MQ_SLOT_W-1:0] peel_slot;
+  output wire [MQ_DIRS-1:0] peel_exists;
+  output wire [MQ_DIRS-1:0] peel_boundary;
+  output wire [MQ_DIRS-1:0] peel_far_erased;
 
   input wire stream_valid;
   input wire [MQ_VADDR_W-1:0] stream_addr;
@@ -179,13 +202,13 @@ module mq_growth_issue (
   input wire [ENTRY_W-1:0] mem_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] mem_near;
 
-  output wire [LANES-1:0] lane_wr_valid;
-  output wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
-  output wire [LANES*2-1:0] lane_wr_layer_remainder;
-  output wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
-  output wire [LANES*2-1:0] lane_wr_row_remainder;
-  output wire [LANES*MQ_SLOTS-1:0] lane_wr_mask;
-  output wire [LANES*WORD_W-1:0] lane_wr_data;
+  output wire lane_wr_valid;
+  output wire [MQ_LAYER_W-1:0] lane_wr_layer_quotient;
+  output wire [1:0] lane_wr_layer_remainder;
+  output wire [MQ_ROW_W-1:0] lane_wr_row_quotient;
+  output wire [1:0] lane_wr_row_remainder;
+  output wire [MQ_SLOTS-1:0] lane_wr_mask;
+  output wire [WORD_W-1:0] lane_wr_data;
 
   output wire clear_valid;
   output wire [MQ_LAYER_W-1:0] clear_layer_quotient;
@@ -270,12 +293,16 @@ module mq_growth_issue (
   wire [1:0] locate_row_remainder;
   wire [MQ_SLOT_W-1:0] locate_slot;
 
+  // The peeler's neighbourhood reads borrow the locate, and one cycle later the
+  // geometry of the first stage. Nothing is issued during the peel.
+  wire [MQ_VADDR_W-1:0] locate_addr = peel_active ? nb_addr : source_addr;
+
   mq_growth_locate #(
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) issue_locate (
       .measured(job_measured),
-      .addr(source_addr),
+      .addr(locate_addr),
       .layer(locate_layer),
       .layer_quotient(locate_layer_quotient),
       .layer_remainder(locate_layer_remainder),
@@ -462,6 +489,16 @@ module mq_growth_issue (
     else class_up_next = MQ_CLASS_BULK;
   end
 
+  assign peel_layer_quotient = locate_layer_quotient;
+  assign peel_layer_remainder = locate_layer_remainder;
+  assign peel_row_quotient = locate_row_quotient;
+  assign peel_row_remainder = locate_row_remainder;
+  assign peel_row_odd = locate_row[0];
+  assign peel_slot = locate_slot;
+  assign peel_exists = exists_next;
+  assign peel_boundary = boundary_next;
+  assign peel_far_erased = far_erased_next;
+
   always @(posedge clk) begin
     begin
       p2_lane_reg <= p1_lane_reg;
@@ -598,11 +635,69 @@ module mq_growth_issue (
   wire [MQ_DIRS-1:0] visit_boundary = visit[MQ_DIRS+:MQ_DIRS];
   wire [MQ_DIRS-1:0] visit_adjust = visit[0+:MQ_DIRS];
 
-  // Lanes
-  genvar lane_index;
-  wire [LANES-1:0] lane_retired;
+  // Visit pipeline, shared by the lanes because one visit arrives per cycle
+  wire visit_share_valid;
+  wire [MQ_RADIUS_W-1:0] visit_share_value;
+  wire visit_idle;
+  wire edge_valid;
+  wire edge_lane;
+  wire edge_counted;
+  wire [MQ_VADDR_W-1:0] edge_addr;
+  wire edge_row_odd;
+  wire [MQ_DIRS-1:0] edge_code_high;
+  wire [MQ_DIRS-1:0] edge_code_low;
 
-  assign retire = |lane_retired;
+  mq_growth_visit #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) visit_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(visit_valid_reg[2] && (visit_kind != KIND_PROBE)),
+      .in_lane(visit_lane),
+      .in_kind(visit_kind),
+      .in_addr(visit_addr),
+      .in_row_odd(visit_odd),
+      .in_layer_quotient(visit_layer_quotient),
+      .in_layer_remainder(visit_layer_remainder),
+      .in_row_quotient(visit_row_quotient),
+      .in_row_remainder(visit_row_remainder),
+      .in_slot(visit_slot),
+      .in_step(step),
+      .in_exists(visit_exists),
+      .in_boundary(visit_boundary),
+      .in_far_erased(visit_far_erased),
+      .in_adjust(visit_adjust),
+      .in_self(mem_self),
+      .in_near(mem_near),
+      .in_weights(weights_reg),
+      .wr_valid(lane_wr_valid),
+      .wr_layer_quotient(lane_wr_layer_quotient),
+      .wr_layer_remainder(lane_wr_layer_remainder),
+      .wr_row_quotient(lane_wr_row_quotient),
+      .wr_row_remainder(lane_wr_row_remainder),
+      .wr_mask(lane_wr_mask),
+      .wr_data(lane_wr_data),
+      .share_valid(visit_share_valid),
+      .share_value(visit_share_value),
+      .edge_valid(edge_valid),
+      .edge_lane(edge_lane),
+      .edge_counted(edge_counted),
+      .edge_addr(edge_addr),
+      .edge_row_odd(edge_row_odd),
+      .edge_code_high(edge_code_high),
+      .edge_code_low(edge_code_low),
+      .idle(visit_idle),
+      .retired(retire)
+  );
+
+  // Every share now comes from the one pipeline, so the second port of the
+  // tracker stays idle.
+  assign share_valid = {{(LANES - 1) {1'b0}}, visit_share_valid};
+  assign share_value = {LANES{visit_share_value}};
+
+  // Union queues and emitters
+  genvar lane_index;
 
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
@@ -616,33 +711,13 @@ module mq_growth_issue (
           .issue(source_admit && source_credit && (lane_target == lane_index)),
           .can_issue(lane_can_issue[lane_index]),
           .idle(lane_idle[lane_index]),
-          .in_valid(visit_valid_reg[2] && (visit_lane == lane_index) && (visit_kind != KIND_PROBE)),
-          .in_kind(visit_kind),
-          .in_addr(visit_addr),
-          .in_row_odd(visit_odd),
-          .in_layer_quotient(visit_layer_quotient),
-          .in_layer_remainder(visit_layer_remainder),
-          .in_row_quotient(visit_row_quotient),
-          .in_row_remainder(visit_row_remainder),
-          .in_slot(visit_slot),
-          .in_step(step),
-          .in_exists(visit_exists),
-          .in_boundary(visit_boundary),
-          .in_far_erased(visit_far_erased),
-          .in_measured(job_measured),
-          .in_adjust(visit_adjust),
-          .in_self(mem_self),
-          .in_near(mem_near),
-          .in_weights(weights_reg),
-          .wr_valid(lane_wr_valid[lane_index]),
-          .wr_layer_quotient(lane_wr_layer_quotient[lane_index*MQ_LAYER_W+:MQ_LAYER_W]),
-          .wr_layer_remainder(lane_wr_layer_remainder[lane_index*2+:2]),
-          .wr_row_quotient(lane_wr_row_quotient[lane_index*MQ_ROW_W+:MQ_ROW_W]),
-          .wr_row_remainder(lane_wr_row_remainder[lane_index*2+:2]),
-          .wr_mask(lane_wr_mask[lane_index*MQ_SLOTS+:MQ_SLOTS]),
-          .wr_data(lane_wr_data[lane_index*WORD_W+:WORD_W]),
-          .share_valid(share_valid[lane_index]),
-          .share_value(share_value[lane_index*MQ_RADIUS_W+:MQ_RADIUS_W]),
+          .measured(job_measured),
+          .edge_valid(edge_valid && (edge_lane == lane_index)),
+          .edge_counted(edge_counted),
+          .edge_addr(edge_addr),
+          .edge_row_odd(edge_row_odd),
+          .edge_code_high(edge_code_high),
+          .edge_code_low(edge_code_low),
           .un_valid(un_valid[lane_index]),
           .un_ready(un_ready[lane_index]),
           .un_a(un_a[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
@@ -650,8 +725,7 @@ module mq_growth_issue (
           .un_boundary(un_boundary[lane_index]),
           .recheck_valid(recheck_valid[lane_index]),
           .recheck_ready(recheck_pop[lane_index]),
-          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
-          .retired(lane_retired[lane_index])
+          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W])
       );
     end
   endgenerate
@@ -713,7 +787,7 @@ module mq_growth_issue (
   assign probe_credit = ({1'b0, probe_count} + {1'b0, probe_flight_reg}) < PROBE_DEPTH;
   assign probes_idle  = (probe_flight_reg == {PROBE_COUNT_W{1'b0}}) && !probe_valid;
 
-  wire lanes_idle = &lane_idle;
+  wire lanes_idle = (&lane_idle) && visit_idle;
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
                 !join_touch_valid && !probe_valid;
   assign busy = p1_valid_reg || p2_valid_reg;

@@ -4,15 +4,18 @@
 module mq_growth_radius (
     clk,
     rst_n,
-    cfg_distance,
     cfg_two_patches,
     job_measured,
-    job_merge_layer,
-    job_split_layer,
-    job_layers,
-    job_top_open,
-    job_bottom_open,
     peel_active,
+    peel_layer_quotient,
+    peel_layer_remainder,
+    peel_row_quotient,
+    peel_row_remainder,
+    peel_row_odd,
+    peel_slot,
+    peel_exists,
+    peel_boundary,
+    peel_far_erased,
     fill_select,
     fill_valid,
     fill_layer_quotient,
@@ -52,7 +55,6 @@ module mq_growth_radius (
     mem_wr_mask,
     mem_wr_data,
     nb_valid,
-    nb_addr,
     nb_rvalid,
     nb_self,
     nb_radius,
@@ -67,22 +69,24 @@ module mq_growth_radius (
   parameter LSX = 0;
   `include "mq_defs.vh"
 
-  localparam LANES = 2;
   localparam ENTRY_W = 7;
   localparam WORD_W = MQ_SLOTS * ENTRY_W;
   localparam ERASED_BIT = 4;
 
   input wire clk;
   input wire rst_n;
-  input wire [MQ_D_W-1:0] cfg_distance;
   input wire cfg_two_patches;
   input wire job_measured;
-  input wire [MQ_MLAYER_W-1:0] job_merge_layer;
-  input wire [MQ_MLAYER_W-1:0] job_split_layer;
-  input wire [MQ_LAYER_W-1:0] job_layers;
-  input wire job_top_open;
-  input wire job_bottom_open;
   input wire peel_active;
+  input wire [MQ_LAYER_W-1:0] peel_layer_quotient;
+  input wire [1:0] peel_layer_remainder;
+  input wire [MQ_ROW_W-1:0] peel_row_quotient;
+  input wire [1:0] peel_row_remainder;
+  input wire peel_row_odd;
+  input wire [MQ_SLOT_W-1:0] peel_slot;
+  input wire [MQ_DIRS-1:0] peel_exists;
+  input wire [MQ_DIRS-1:0] peel_boundary;
+  input wire [MQ_DIRS-1:0] peel_far_erased;
 
   input wire fill_select;
   input wire fill_valid;
@@ -100,13 +104,13 @@ module mq_growth_radius (
   input wire [MQ_ROW_W-1:0] clear_row_quotient;
   input wire [1:0] clear_row_remainder;
 
-  input wire [LANES-1:0] lane_wr_valid;
-  input wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
-  input wire [LANES*2-1:0] lane_wr_layer_remainder;
-  input wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
-  input wire [LANES*2-1:0] lane_wr_row_remainder;
-  input wire [LANES*MQ_SLOTS-1:0] lane_wr_mask;
-  input wire [LANES*WORD_W-1:0] lane_wr_data;
+  input wire lane_wr_valid;
+  input wire [MQ_LAYER_W-1:0] lane_wr_layer_quotient;
+  input wire [1:0] lane_wr_layer_remainder;
+  input wire [MQ_ROW_W-1:0] lane_wr_row_quotient;
+  input wire [1:0] lane_wr_row_remainder;
+  input wire [MQ_SLOTS-1:0] lane_wr_mask;
+  input wire [WORD_W-1:0] lane_wr_data;
 
   input wire visit_rd_valid;
   input wire [MQ_LAYER_W-1:0] visit_rd_layer_quotient;
@@ -128,7 +132,6 @@ module mq_growth_radius (
   output reg [WORD_W-1:0] mem_wr_data;
 
   input wire nb_valid;
-  input wire [MQ_VADDR_W-1:0] nb_addr;
   output wire nb_rvalid;
   output wire [ENTRY_W-1:0] nb_self;
   output reg [MQ_DIRS*MQ_RADIUS_W-1:0] nb_radius;
@@ -224,30 +227,7 @@ module mq_growth_radius (
   assign rc_full = 1'b0;
   assign rc_idle = !clear_write_reg;
 
-  // Read port
-  wire [MQ_LAYER_W-1:0] peel_layer;
-  wire [MQ_LAYER_W-1:0] peel_layer_quotient;
-  wire [1:0] peel_layer_remainder;
-  wire [MQ_ROW_W-1:0] peel_row;
-  wire [MQ_ROW_W-1:0] peel_row_quotient;
-  wire [1:0] peel_row_remainder;
-  wire [MQ_SLOT_W-1:0] peel_slot;
-
-  mq_growth_locate #(
-      .D_MAX(D_MAX),
-      .LSX  (LSX)
-  ) peel_locate (
-      .measured(job_measured),
-      .addr(nb_addr),
-      .layer(peel_layer),
-      .layer_quotient(peel_layer_quotient),
-      .layer_remainder(peel_layer_remainder),
-      .row(peel_row),
-      .row_quotient(peel_row_quotient),
-      .row_remainder(peel_row_remainder),
-      .slot(peel_slot)
-  );
-
+  // Read port. The peeler's reads are located by the issue.
   reg mem_rd_valid;
   reg [MQ_LAYER_W-1:0] mem_rd_layer_quotient;
   reg [1:0] mem_rd_layer_remainder;
@@ -265,7 +245,7 @@ module mq_growth_radius (
       mem_rd_layer_remainder = peel_layer_remainder;
       mem_rd_row_quotient = peel_row_quotient;
       mem_rd_row_remainder = peel_row_remainder;
-      mem_rd_row_odd = peel_row[0];
+      mem_rd_row_odd = peel_row_odd;
       mem_rd_slot = peel_slot;
       mem_rd_exists = {MQ_DIRS{1'b1}};
     end else begin
@@ -309,12 +289,12 @@ module mq_growth_radius (
   // Write port
   always @(*) begin
     mem_wr_valid = 1'b0;
-    mem_wr_layer_quotient = lane_wr_valid[1] ? lane_wr_layer_quotient[MQ_LAYER_W+:MQ_LAYER_W] : lane_wr_layer_quotient[0+:MQ_LAYER_W];
-    mem_wr_layer_remainder = lane_wr_valid[1] ? lane_wr_layer_remainder[2+:2] : lane_wr_layer_remainder[0+:2];
-    mem_wr_row_quotient = lane_wr_valid[1] ? lane_wr_row_quotient[MQ_ROW_W+:MQ_ROW_W] : lane_wr_row_quotient[0+:MQ_ROW_W];
-    mem_wr_row_remainder = lane_wr_valid[1] ? lane_wr_row_remainder[2+:2] : lane_wr_row_remainder[0+:2];
-    mem_wr_mask = lane_wr_valid[1] ? lane_wr_mask[MQ_SLOTS+:MQ_SLOTS] : lane_wr_mask[0+:MQ_SLOTS];
-    mem_wr_data = lane_wr_valid[1] ? lane_wr_data[WORD_W+:WORD_W] : lane_wr_data[0+:WORD_W];
+    mem_wr_layer_quotient = lane_wr_layer_quotient;
+    mem_wr_layer_remainder = lane_wr_layer_remainder;
+    mem_wr_row_quotient = lane_wr_row_quotient;
+    mem_wr_row_remainder = lane_wr_row_remainder;
+    mem_wr_mask = lane_wr_mask;
+    mem_wr_data = lane_wr_data;
     if (fill_select) begin
       mem_wr_valid = fill_valid;
       mem_wr_layer_quotient = fill_layer_quotient;
@@ -340,68 +320,25 @@ module mq_growth_radius (
       mem_wr_mask = clear_write_mask;
       mem_wr_data = {WORD_W{1'b0}};
     end else if (!clear_select) begin
-      mem_wr_valid = |lane_wr_valid;
+      mem_wr_valid = lane_wr_valid;
     end
   end
 
-  // peeler output mask
-  reg [MQ_LAYER_W-1:0] peel_layer_reg;
-  reg [MQ_ROW_W-1:0] peel_row_reg;
-  reg [MQ_SLOT_W-1:0] peel_slot_reg;
+  // Peeler output masks, from the issue's geometry one cycle after the read
   reg [MQ_DIRS-1:0] peel_mask_reg[0:1];
   reg [MQ_DIRS-1:0] peel_erased_mask_reg[0:1];
-  reg [MQ_NBR_W-1:0] peel_neighbour;
-  reg [MQ_NBR_MODES_W-1:0] peel_neighbour_modes;
   reg [MQ_DIRS-1:0] peel_mask_next;
   reg [MQ_DIRS-1:0] peel_erased_mask_next;
-  wire measured = (LSX != 0) && job_measured;
-  wire [MQ_MODES_W-1:0] peel_modes = mq_layer_modes(
-      peel_layer_reg, job_merge_layer, job_split_layer
-  );
 
+  // bottom-boundary and merge-boundary edges keep the erased bit of the
+  // detector they replace
   always @(*) begin
-    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
-      peel_neighbour = mq_neighbour(
-        cfg_distance,
-        job_layers,
-        job_top_open,
-        job_bottom_open,
-        peel_layer_reg,
-        peel_row_reg,
-        peel_slot_reg,
-        direction[MQ_DIR_W-1:0]
-      );
-      peel_neighbour_modes = mq_neighbour_modes(
-        cfg_distance,
-        job_layers,
-        job_top_open,
-        job_bottom_open,
-        measured,
-        peel_modes,
-        peel_layer_reg,
-        peel_row_reg,
-        peel_slot_reg,
-        direction[MQ_DIR_W-1:0]
-      );
-      // bottom-boundary and merge-boundary edges keep the erased bit of the
-      // detector they replace
-      if (LSX != 0) begin
-        peel_mask_next[direction] = peel_neighbour_modes[MQ_NBR_MODES_W-1] &&
-            !peel_neighbour_modes[MQ_NBR_MODES_W-2];
-        peel_erased_mask_next[direction] = peel_mask_next[direction] ||
-            mq_far_erased_used(peel_neighbour_modes, direction[MQ_DIR_W-1:0]);
-      end else begin
-        peel_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] && !peel_neighbour[MQ_NBR_W-2];
-        peel_erased_mask_next[direction] = peel_neighbour[MQ_NBR_W-1] &&
-            (!peel_neighbour[MQ_NBR_W-2] || MQ_DIRS_BELOW[direction]);
-      end
-    end
+    peel_mask_next = peel_exists & ~peel_boundary;
+    if (LSX != 0) peel_erased_mask_next = peel_mask_next | peel_far_erased;
+    else peel_erased_mask_next = peel_exists & (~peel_boundary | MQ_DIRS_BELOW);
   end
 
   always @(posedge clk) begin
-    peel_layer_reg <= peel_layer;
-    peel_row_reg <= peel_row;
-    peel_slot_reg <= peel_slot;
     peel_mask_reg[0] <= peel_mask_next;
     peel_mask_reg[1] <= peel_mask_reg[0];
     peel_erased_mask_reg[0] <= peel_erased_mask_next;

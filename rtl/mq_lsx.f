@@ -13,6 +13,7 @@ rtl/mq_weight_table.v
 rtl/mq_radius_mem.v
 rtl/mq_growth_lists.v
 rtl/mq_growth_locate.v
+rtl/mq_growth_visit.v
 rtl/mq_growth_lane.v
 rtl/mq_cluster_tracker.v
 rtl/mq_growth_stream.v

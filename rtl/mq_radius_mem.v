@@ -229,18 +229,6 @@ module mq_radius_mem (
     end
   endfunction
 
-  // {odd, even} entries of a padded row word for a visit
-  function automatic [PAIR_W-1:0] slot_pair;
-    input [PAD_SLOTS*ENTRY_W-1:0] word;
-    input odd;
-    input [MQ_SLOT_W-1:0] slot;
-    begin
-      slot_pair = {
-        half_entry(word, 1'b1, odd_index(odd, slot)), half_entry(word, 1'b0, even_index(odd, slot))
-      };
-    end
-  endfunction
-
   // {odd, even} entries of a row position with its half bit
   function automatic [PAIR_W-1:0] slot_pair_half;
     input [PAD_SLOTS*ENTRY_W-1:0] word;
@@ -415,9 +403,11 @@ module mq_radius_mem (
   wire [CODE_W-1:0] write_layer_up = code_step(write_layer_code, 1);
   wire [CODE_W-1:0] write_row_down = code_step(write_row_code, -1);
   wire [CODE_W-1:0] write_row_up = code_step(write_row_code, 1);
-  wire [PAD_SLOTS*ENTRY_W-1:0] write_padded = {
-    {((PAD_SLOTS - MQ_SLOTS) * ENTRY_W) {1'b0}}, wr_data
-  };
+  // Every write that can meet a read in flight carries one entry in all its
+  // slots (a lane's entry, or the zeros of a clear), so the forwarded value
+  // is the first entry. The row writes of the init and the load carry other
+  // words, but no read is in flight in those phases.
+  wire [ENTRY_W-1:0] write_entry = wr_data[ENTRY_W-1:0];
   wire [PAD_SLOTS-1:0] write_mask_padded = {{(PAD_SLOTS - MQ_SLOTS) {1'b0}}, wr_mask};
   // a write's own half is already in its mask
   /* verilator lint_off UNUSEDSIGNAL */
@@ -499,8 +489,7 @@ module mq_radius_mem (
   reg [MQ_DIRS-1:0] stage1_exists_reg;
   reg [MQ_DIRS-1:0] stage2_exists_reg;
   reg [CELLS-1:0] stage1_pending_reg;
-  reg [PAIR_W-1:0] stage1_pending_pair_reg;
-  reg [PAIR_W-1:0] stage1_pending_high_reg;
+  reg [ENTRY_W-1:0] stage1_pending_entry_reg;
   reg [2:0] stage1_residue_half_reg;
   reg [CELLS*ENTRY_W-1:0] stage2_cells_reg;
 
@@ -515,18 +504,6 @@ module mq_radius_mem (
   wire [CELLS-1:0] hit2 = forward_hits(
       stage2_layer_code_reg, stage2_row_code_reg, stage2_odd_reg, stage2_slot_reg
   );
-  wire [PAIR_W-1:0] write_pair0 = slot_pair(write_padded, rd_row_odd, rd_slot);
-  wire [PAIR_W-1:0] write_pair1 = slot_pair(write_padded, stage1_odd_reg, stage1_slot_reg);
-  wire [PAIR_W-1:0] write_pair2 = slot_pair(write_padded, stage2_odd_reg, stage2_slot_reg);
-  wire [PAIR_W-1:0] write_high0 = slot_pair_half(write_padded, rd_row_odd, rd_slot, 1'b1);
-  wire [PAIR_W-1:0] write_high1 = slot_pair_half(
-      write_padded, stage1_odd_reg, stage1_slot_reg, 1'b1
-  );
-  wire [PAIR_W-1:0] write_high2 = slot_pair_half(
-      write_padded, stage2_odd_reg, stage2_slot_reg, 1'b1
-  );
-  wire [POSITIONS-1:0] stage1_halves = position_halves(stage1_row_code_reg);
-  wire [POSITIONS-1:0] stage2_halves = position_halves(stage2_row_code_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -545,8 +522,7 @@ module mq_radius_mem (
     stage1_slot_reg <= rd_slot;
     stage1_exists_reg <= rd_exists;
     stage1_pending_reg <= hit0;
-    stage1_pending_pair_reg <= write_pair0;
-    stage1_pending_high_reg <= write_high0;
+    stage1_pending_entry_reg <= write_entry;
     stage1_residue_half_reg <= residue_half;
 
     stage2_layer_code_reg <= stage1_layer_code_reg;
@@ -612,26 +588,8 @@ module mq_radius_mem (
     for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
       stage1_cell = pair_cell(position_pair[cell_position(cell_index)], cell_kind(cell_index),
                               stage1_slot_reg[0]);
-      if (stage1_pending_reg[cell_index])
-        stage1_cell = pair_cell(
-          stage1_halves[cell_position(
-            cell_index
-          )] ? stage1_pending_high_reg : stage1_pending_pair_reg,
-          cell_kind(
-            cell_index
-          ),
-          stage1_slot_reg[0]
-        );
-      if (hit1[cell_index])
-        stage1_cell = pair_cell(
-          stage1_halves[cell_position(
-            cell_index
-          )] ? write_high1 : write_pair1,
-          cell_kind(
-            cell_index
-          ),
-          stage1_slot_reg[0]
-        );
+      if (stage1_pending_reg[cell_index]) stage1_cell = stage1_pending_entry_reg;
+      if (hit1[cell_index]) stage1_cell = write_entry;
       cells_next[cell_index*ENTRY_W+:ENTRY_W] = stage1_cell;
     end
   end
@@ -665,16 +623,7 @@ module mq_radius_mem (
   always @(*) begin
     for (cell_index = 0; cell_index < CELLS; cell_index = cell_index + 1) begin
       stage2_cell = stage2_cells_reg[cell_index*ENTRY_W+:ENTRY_W];
-      if (hit2[cell_index])
-        stage2_cell = pair_cell(
-          stage2_halves[cell_position(
-            cell_index
-          )] ? write_high2 : write_pair2,
-          cell_kind(
-            cell_index
-          ),
-          stage2_slot_reg[0]
-        );
+      if (hit2[cell_index]) stage2_cell = write_entry;
       cells_final[cell_index*ENTRY_W+:ENTRY_W] = stage2_cell;
     end
 

@@ -48,6 +48,7 @@ bind mq_growth mq_growth_checker #(
     .touched_size          (frontier.touched_count),
     .engine_state          (state_reg),
     .credit_stall          (issue.source_valid && !issue.source_admit),
+    .peel_issue            (peel_active_reg && issue.source_valid),
     .cd_valid              (cd_valid),
     .cd_wake               (cd_wake),
     .cd_delta              (cd_delta),

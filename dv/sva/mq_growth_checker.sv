@@ -45,6 +45,7 @@ module mq_growth_checker (
     touched_size,
     engine_state,
     credit_stall,
+    peel_issue,
     cd_valid,
     cd_wake,
     cd_delta,
@@ -101,7 +102,7 @@ module mq_growth_checker (
   input logic [2*VA-1:0] un_a;
   input logic [2*VA-1:0] un_b;
   input logic [1:0] un_boundary;
-  input logic [1:0] lane_wr_valid;
+  input logic lane_wr_valid;
   input logic mem_wr_valid;
   input logic [MQ_LAYER_W-1:0] mem_wr_layer_quotient;
   input logic [1:0] mem_wr_layer_remainder;
@@ -120,6 +121,7 @@ module mq_growth_checker (
   input logic [10:0] touched_size;
   input logic [4:0] engine_state;
   input logic credit_stall;
+  input logic peel_issue;
   input logic cd_valid;
   input logic cd_wake;
   input logic [1:0] cd_delta;
@@ -351,12 +353,13 @@ module mq_growth_checker (
   a_one_status_find :
   assert property (@(posedge clk) disable iff (!rst_n) sf_valid != 2'b11);
 
-  // Lane exclusivity
-  a_one_lane_write :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_valid != 2'b11);
+  // The peeler's reads borrow the issue's locate, so nothing is issued in the peel
+  a_no_issue_in_peel :
+  assert property (@(posedge clk) disable iff (!rst_n) !peel_issue);
 
+  // Lane writes
   a_lane_write_in_grow :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_wr_valid == 2'b00 || phase == PHASE_GROW);
+  assert property (@(posedge clk) disable iff (!rst_n) !lane_wr_valid || phase == PHASE_GROW);
 
   // Radius shadow. Inside a job a lane write never lowers a radius, which also
   // catches a sum that wrapped past 15 instead of saturating.
@@ -378,7 +381,7 @@ module mq_growth_checker (
     if (rst_n && mem_wr_valid && row_word < ROW_WORDS) begin
       for (int slot = 0; slot < MQ_SLOTS; slot++) begin
         if (mem_wr_mask[slot]) begin
-          if (lane_wr_valid != 2'b00) begin
+          if (lane_wr_valid) begin
             a_radius_monotonic :
             assert (mem_wr_data[slot*ENTRY_W+:MQ_RADIUS_W] >= shadow[row_word][slot]);
           end

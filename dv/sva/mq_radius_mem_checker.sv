@@ -121,6 +121,20 @@ module mq_radius_mem_checker #(
   a_answer_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rd_out_valid == request_valid[LATENCY-1]);
 
+  // Forwarding takes the first entry of a write, so every write that meets a
+  // read in flight must repeat one entry in all of its slots
+  logic uniform_write;
+
+  always_comb begin
+    uniform_write = 1'b1;
+    for (int slot = 1; slot < MQ_SLOTS; slot++)
+      if (wr_data[slot*ENTRY_W+:ENTRY_W] != wr_data[0+:ENTRY_W]) uniform_write = 1'b0;
+  end
+
+  a_forward_uniform :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && (rd_valid || request_valid[0] || request_valid[1]) |-> uniform_write);
+
   // Far entry of each direction, as (layer step, row step, slot step from w)
   function automatic void far_step(input int direction, output int layer_step,
                                    output int row_step, output int slot_step);
