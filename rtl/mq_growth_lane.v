@@ -31,8 +31,8 @@ module mq_growth_lane (
   parameter RECHECK_DEPTH = 8;
   `include "mq_defs.vh"
 
-  localparam QUEUE_DEPTH = 8;
-  localparam QUEUE_COUNT_W = 4;
+  localparam QUEUE_DEPTH = 4;
+  localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam QUEUE_W = MQ_VADDR_W + 1 + 2 * MQ_DIRS;
   localparam RECHECK_COUNT_W = $clog2(RECHECK_DEPTH + 1);
   localparam RESERVE_W = 4;
