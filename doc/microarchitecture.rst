@@ -424,7 +424,7 @@ Growth engine
 
 The first build kept every detector of a growing cluster on the frontier. We now keep only the detectors that still have an edge to grow, so the frontier holds the rim of each cluster instead of its whole body. Bit 6 of the radius word becomes the active flag. The load sets it for every defect and a mark visit sets it for every detector that joins a cluster. A lane clears it when it finds that every edge of the detector, boundary edges included, is grown, and from then on the radius of that detector is left alone (:doc:`decoder`, growth).
 
-A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
+A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (four entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
 
 The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that a queue of eight never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
@@ -553,6 +553,44 @@ total                                            23,507  13,226
 ===============================================  ======  ======
 
 The radius ports now have two locates, one for the neighbourhood reads of the peeler and one for its radius clears, in place of the clear queue and the answer mask. The visits see the same radii as before, so ``make perf PERF_ARGS="--total-rounds 1000"`` gives the same grow phase before and after (865.5 cycles per job on average, 1,615 at the 99th percentile), and the peel phase went from 1,727.1 to 1,726.2 cycles.
+
+Growth engine area
+~~~~~~~~~~~~~~~~~~
+
+``make area`` maps the growth engine alone (mq_growth at D_MAX = 17, the mem build) with the flow's liberty files, dont-use list, adder map and ABC script, exactly as ``make synth`` does, but it keeps every module, so that each instance's own standard cells and flip-flops can be counted (``syn/area.tcl`` and ``syn/area_report.py``). The regfile macros are black boxes. Nothing is optimized across a module boundary there, so the total is about 4,000 cells above what ``make synth`` gives the unit after its flat synthesis (21,452). The table is for comparing parts, and only ``make synth`` measures the budget of 17,000.
+
+The first column is the design before this work and the second the design described below, each as standard cells with the flip-flops among them in parentheses. A lane's FIFOs are listed apart from the lane.
+
+=============================================  ================  ==============
+part                                           before            after
+=============================================  ================  ==============
+visit stages of the lanes (mq_growth_visit)    5,132 (684)       2,281 (268)
+union queues of the lanes (mq_fifo)            3,058 (574)       1,512 (294)
+recheck queues of the lanes (mq_fifo)          1,274 (238)       654 (126)
+edge emitters of the lanes (mq_growth_lane)    in the first row  1,064 (152)
+probe queue (mq_fifo)                          1,181 (223)       1,184 (223)
+join queue (mq_fifo)                           327 (63)          327 (63)
+issue with its locate                          1,358 (423)       1,328 (423)
+radius memory (mq_radius_mem)                  3,997 (240)       3,672 (233)
+radius ports with their locates                1,293 (59)        827 (45)
+load (mq_growth_load)                          2,573 (442)       2,514 (442)
+frontier, lists, stream, status, tracker, top  5,357 (697)       5,376 (697)
+total                                          25,550 (3,643)    20,739 (2,966)
+=============================================  ================  ==============
+
+Before this work the FIFOs took 5,840 cells, about 5.5 cells per stored bit. An ASAP7 flip-flop has no enable, so every stored bit needs a hold multiplexer besides its share of the read multiplexer. The same mapping run by hand on the FIFOs alone (there is no make target for it) gave 1,548 cells for a shift-register FIFO of 8 x 34 bits and 1,523 for mq_fifo, so only fewer stored bits save area. The next largest parts were the two copies of the lane's visit stages, the radius memory's selection and forwarding, the load's layer word and the three address locates.
+
+One visit pipeline. The issue sends at most one visit per cycle, to one lane or the other, so the visit stages of the two lanes never held a valid visit in the same stage in the same cycle. We keep one copy (mq_growth_visit), which carries the lane bit of each visit, and a lane (mq_growth_lane) keeps only its union queue with its credit, its edge emitter and its recheck queue. A visit's entry write, share and retirement come out in the same cycle as before, so the radius memory's write port takes one lane write, and every share goes to the first share port of the cluster tracker. Grown edges enter the union queue of the visit's lane and release its credit there, as before.
+
+One entry forwarded. The lanes and the peeler's radius clears write one entry repeated over the row word, and the clear part writes zeros. The row writes of the init and the load are the only ones with different entries, and no read is in flight in those phases. A read therefore takes the first entry of the write for every entry the write's mask hits, in place of selecting the even and odd entries of the written row in each of its three stages. The bound checker of mq_radius_mem asserts that every write that meets a read in flight repeats one entry (``a_forward_uniform``).
+
+Peeler reads located by the issue. Nothing is issued during the peel, so the issue's locate takes ``nb_addr`` while ``peel_active`` is high. The radius ports build the peeler's output masks from the geometry of the issue's first stage, one cycle after the read, as the second locate and its own copy of the geometry did. The growth checker asserts that no visit is offered during the peel (``a_no_issue_in_peel``). The radius clears keep their own locate, because a clear and a neighbourhood read can come in the same cycle.
+
+Shorter queues. Each lane's union queue and recheck queue now hold four entries instead of eight. A visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. The recheck queue of two entries that ``growth_recheck_hold`` builds still holds the emitter, and four were never full in ``make perf``.
+
+Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone.
+
+Not cut. The union queues cannot go below four, and mq_fifo needs a power of two. The probe queue needs eight entries in flight for one probe per cycle. The load's layer word lets the next word wait in the history's read output, and reading the history row by row would lengthen the load. ``make synth`` was not run on this design.
 
 Peeler
 ~~~~~~
