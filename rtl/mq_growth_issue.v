@@ -125,8 +125,6 @@ module mq_growth_issue (
   localparam [KIND_W-1:0] KIND_RECHECK = 3'd6;
   localparam [KIND_W-1:0] KIND_PROBE = 3'd7;
   localparam FLAG_BIT = 6;
-  localparam PROBE_DEPTH = 8;
-  localparam PROBE_COUNT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -238,8 +236,6 @@ module mq_growth_issue (
 
   integer direction;
   integer recheck_lane;
-
-  wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   // Pipeline registers
   wire [LANES-1:0] lane_can_issue;
@@ -436,58 +432,35 @@ module mq_growth_issue (
     end
   end
 
-  // Geometry and layer classes of the visit. The mem build keeps the
-  // one-patch rule, where every layer is split.
-  wire measured = (LSX != 0) && job_measured;
-  wire [MQ_MODES_W-1:0] p1_modes = mq_layer_modes(p1_layer_reg, job_merge_layer, job_split_layer);
-  reg [MQ_NBR_W-1:0] neighbour;
-  reg [MQ_NBR_MODES_W-1:0] neighbour_modes;
-  reg [MQ_DIRS-1:0] exists_next;
-  reg [MQ_DIRS-1:0] boundary_next;
-  reg [MQ_DIRS-1:0] far_erased_next;
-  reg [1:0] class_next;
-  reg [1:0] class_up_next;
+  // Geometry and layer classes of the visit
+  wire [MQ_DIRS-1:0] exists_next;
+  wire [MQ_DIRS-1:0] boundary_next;
+  wire [MQ_DIRS-1:0] far_erased_next;
+  wire [1:0] class_next;
+  wire [1:0] class_up_next;
 
-  always @(*) begin
-    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
-      neighbour = mq_neighbour(
-        cfg_distance,
-        job_layers,
-        job_top_open,
-        job_bottom_open,
-        p1_layer_reg,
-        p1_row_reg,
-        p1_slot_reg,
-        direction[MQ_DIR_W-1:0]
-      );
-      neighbour_modes = mq_neighbour_modes(
-        cfg_distance,
-        job_layers,
-        job_top_open,
-        job_bottom_open,
-        measured,
-        p1_modes,
-        p1_layer_reg,
-        p1_row_reg,
-        p1_slot_reg,
-        direction[MQ_DIR_W-1:0]
-      );
-      if (LSX != 0) begin
-        exists_next[direction] = neighbour_modes[MQ_NBR_MODES_W-1];
-        boundary_next[direction] = neighbour_modes[MQ_NBR_MODES_W-2];
-        far_erased_next[direction] = mq_far_erased_used(neighbour_modes, direction[MQ_DIR_W-1:0]);
-      end else begin
-        exists_next[direction] = neighbour[MQ_NBR_W-1];
-        boundary_next[direction] = neighbour[MQ_NBR_W-2];
-        far_erased_next[direction] = 1'b0;
-      end
-    end
-    if (job_first && (p1_layer_reg == {MQ_LAYER_W{1'b0}})) class_next = MQ_CLASS_FIRST;
-    else if (job_final && (p1_layer_reg == top_layer)) class_next = MQ_CLASS_FINAL;
-    else class_next = MQ_CLASS_BULK;
-    if (job_final && (p1_layer_reg + 1'b1 == top_layer)) class_up_next = MQ_CLASS_FINAL;
-    else class_up_next = MQ_CLASS_BULK;
-  end
+  mq_growth_geometry #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) geometry (
+      .cfg_distance(cfg_distance),
+      .job_layers(job_layers),
+      .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
+      .job_first(job_first),
+      .job_final(job_final),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
+      .layer(p1_layer_reg),
+      .row(p1_row_reg),
+      .slot(p1_slot_reg),
+      .exists(exists_next),
+      .boundary(boundary_next),
+      .far_erased(far_erased_next),
+      .weight_class(class_next),
+      .weight_class_up(class_up_next)
+  );
 
   assign peel_layer_quotient = locate_layer_quotient;
   assign peel_layer_remainder = locate_layer_remainder;
@@ -534,6 +507,7 @@ module mq_growth_issue (
     end
   endfunction
 
+  wire measured = (LSX != 0) && job_measured;
   wire [MQ_VADDR_W-1:0] previous_offset = previous_addr_reg - p2_addr_reg;
 
   always @(*) begin
@@ -746,46 +720,25 @@ module mq_growth_issue (
     join_touch_addr <= visit_addr;
   end
 
-  // Probe answers. An entry whose detector is no longer active is dropped
-  // here, which is how complete detectors leave the lists.
-  wire probe_space;
-  wire [PROBE_COUNT_W-1:0] probe_count;
-  reg [PROBE_COUNT_W-1:0] probe_flight_reg;
-  wire probe_enter = source_admit && (source_kind == KIND_PROBE);
-  wire probe_leave = visit_valid_reg[2] && (visit_kind == KIND_PROBE);
-
-  mq_fifo #(
-      .DEPTH(PROBE_DEPTH),
-      .WIDTH(2 * MQ_VADDR_W)
-  ) probe_fifo (
+  // Probe answers
+  mq_growth_probe #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) probe (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(probe_leave && mem_self[FLAG_BIT]),
-      .s_ready(probe_space),
-      .s_data({visit_addr, visit_root_reg[2]}),
-      .m_valid(probe_valid),
-      .m_ready(probe_pop),
-      .m_data({probe_addr, probe_root}),
-      .count(probe_count)
+      .enter(source_admit && (source_kind == KIND_PROBE)),
+      .leave(visit_valid_reg[2] && (visit_kind == KIND_PROBE)),
+      .active(mem_self[FLAG_BIT]),
+      .leave_addr(visit_addr),
+      .leave_root(visit_root_reg[2]),
+      .credit(probe_credit),
+      .idle(probes_idle),
+      .probe_valid(probe_valid),
+      .probe_ready(probe_pop),
+      .probe_addr(probe_addr),
+      .probe_root(probe_root)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      probe_flight_reg <= {PROBE_COUNT_W{1'b0}};
-    end else begin
-      case ({
-        probe_enter, probe_leave
-      })
-        2'b10:   probe_flight_reg <= probe_flight_reg + 1'b1;
-        2'b01:   probe_flight_reg <= probe_flight_reg - 1'b1;
-        default: probe_flight_reg <= probe_flight_reg;
-      endcase
-    end
-  end
-
-  wire unused_probe_space = probe_space;
-  assign probe_credit = ({1'b0, probe_count} + {1'b0, probe_flight_reg}) < PROBE_DEPTH;
-  assign probes_idle  = (probe_flight_reg == {PROBE_COUNT_W{1'b0}}) && !probe_valid;
 
   wire lanes_idle = (&lane_idle) && visit_idle;
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&

@@ -10,9 +10,12 @@ rtl/mq_ingress.v
 rtl/mq_ingress_merge.v
 rtl/mq_history.v
 rtl/mq_weight_table.v
+rtl/mq_radius_address.v
 rtl/mq_radius_mem.v
 rtl/mq_growth_lists.v
 rtl/mq_growth_locate.v
+rtl/mq_growth_geometry.v
+rtl/mq_growth_probe.v
 rtl/mq_growth_visit.v
 rtl/mq_growth_lane.v
 rtl/mq_cluster_tracker.v

@@ -47,7 +47,6 @@ module mq_radius_mem (
   localparam BANK_ADDR_W = $clog2(LAYERS_BANK0 * ROWS_PER_BANK);
   localparam PAIR_W = 2 * ENTRY_W;
   localparam HALF_OFFSET = MQ_FOLD_SLOT / 2;
-  localparam RANGE_QUOTIENT = MQ_ROWS / 3;
 
   // {quotient, remainder} of a layer or a row, rows padded to the layer width
   localparam CODE_W = MQ_LAYER_W + 2;
@@ -284,82 +283,32 @@ module mq_radius_mem (
     end
   endfunction
 
-  // Bank addresses of the read. One bit above the bank address lets a row
-  // below zero wrap past every depth.
-  localparam CALC_W = BANK_ADDR_W + 1;
-  localparam [CALC_W-1:0] ROWS_PER_BANK_C = ROWS_PER_BANK[CALC_W-1:0];
+  // Bank addresses
+  wire [BANKS-1:0] read_enable;
+  wire [BANKS*BANK_ADDR_W-1:0] read_address;
+  wire [2:0] residue_half;
+  wire [3:0] write_bank;
+  wire [BANK_ADDR_W-1:0] write_address;
 
-  wire [CALC_W-1:0] centre_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, rd_layer_quotient} *
-      ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, rd_row_quotient};
-
-  reg [BANK_ADDR_W-1:0] read_address[0:BANKS-1];
-  reg [BANKS-1:0] read_enable;
-  reg [CALC_W-1:0] bank_word;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer depth_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Row of each residue around the read, before and after the fold
-  reg [CALC_W-1:0] residue_quotient[0:2];
-  reg [CALC_W-1:0] residue_folded[0:2];
-  reg [2:0] residue_half;
-  reg [2:0] residue_live;
-
-  always @(*) begin
-    for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-      residue_quotient[row_residue] = {{(CALC_W - MQ_ROW_W) {1'b0}}, rd_row_quotient};
-      if ((rd_row_remainder == 2'd2) && (row_residue == 0))
-        residue_quotient[row_residue] = residue_quotient[row_residue] + 1'b1;
-      if ((rd_row_remainder == 2'd0) && (row_residue == 2))
-        residue_quotient[row_residue] = residue_quotient[row_residue] - 1'b1;
-      residue_half[row_residue] = (LSX != 0) && (residue_quotient[row_residue] >= ROWS_PER_BANK_C);
-      residue_folded[row_residue] = residue_half[row_residue] ?
-          residue_quotient[row_residue] - ROWS_PER_BANK_C : residue_quotient[row_residue];
-      residue_live[row_residue] = (residue_quotient[row_residue] < RANGE_QUOTIENT[CALC_W-1:0]);
-    end
-  end
-
-  wire [CALC_W-1:0] centre_layer_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, rd_layer_quotient} *
-      ROWS_PER_BANK_C;
-
-  always @(*) begin
-    for (layer_residue = 0; layer_residue < 3; layer_residue = layer_residue + 1) begin
-      for (row_residue = 0; row_residue < 3; row_residue = row_residue + 1) begin
-        depth_count = bank_layers(layer_residue) * ROWS_PER_BANK;
-        if (LSX != 0) begin
-          // the range check takes the row before the fold
-          bank_word = centre_layer_word;
-          if ((rd_layer_remainder == 2'd2) && (layer_residue == 0))
-            bank_word = bank_word + ROWS_PER_BANK_C;
-          if ((rd_layer_remainder == 2'd0) && (layer_residue == 2))
-            bank_word = bank_word - ROWS_PER_BANK_C;
-          bank_word = bank_word + residue_folded[row_residue];
-          read_enable[layer_residue*3+row_residue] = rd_valid && residue_live[row_residue] &&
-              (bank_word < depth_count[CALC_W-1:0]);
-        end else begin
-          bank_word = centre_word;
-          if ((rd_layer_remainder == 2'd2) && (layer_residue == 0))
-            bank_word = bank_word + ROWS_PER_BANK_C;
-          if ((rd_layer_remainder == 2'd0) && (layer_residue == 2))
-            bank_word = bank_word - ROWS_PER_BANK_C;
-          if ((rd_row_remainder == 2'd2) && (row_residue == 0)) bank_word = bank_word + 1'b1;
-          if ((rd_row_remainder == 2'd0) && (row_residue == 2)) bank_word = bank_word - 1'b1;
-          read_enable[layer_residue*3+row_residue] = rd_valid && (bank_word < depth_count[CALC_W-1:0]);
-        end
-        read_address[layer_residue*3+row_residue] = bank_word[BANK_ADDR_W-1:0];
-      end
-    end
-  end
-
-  // Write decode
-  wire write_half = (LSX != 0) && (wr_row_quotient >= ROWS_PER_BANK[MQ_ROW_W-1:0]);
-  wire [MQ_ROW_W-1:0] write_row_quotient = write_half ? wr_row_quotient - ROWS_PER_BANK[MQ_ROW_W-1:0] :
-      wr_row_quotient;
-  wire [3:0] write_bank = {2'b00, wr_layer_remainder} * 4'd3 + {2'b00, wr_row_remainder};
-  wire [CALC_W-1:0] write_word = {{(CALC_W - MQ_LAYER_W) {1'b0}}, wr_layer_quotient} *
-      ROWS_PER_BANK_C + {{(CALC_W - MQ_ROW_W) {1'b0}}, write_row_quotient};
-  wire [BANK_ADDR_W-1:0] write_address = write_word[BANK_ADDR_W-1:0];
-  wire unused_write_word = write_word[CALC_W-1];
+  mq_radius_address #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) address (
+      .rd_valid(rd_valid),
+      .rd_layer_quotient(rd_layer_quotient),
+      .rd_layer_remainder(rd_layer_remainder),
+      .rd_row_quotient(rd_row_quotient),
+      .rd_row_remainder(rd_row_remainder),
+      .read_enable(read_enable),
+      .read_address(read_address),
+      .read_half(residue_half),
+      .wr_layer_quotient(wr_layer_quotient),
+      .wr_layer_remainder(wr_layer_remainder),
+      .wr_row_quotient(wr_row_quotient),
+      .wr_row_remainder(wr_row_remainder),
+      .write_bank(write_bank),
+      .write_address(write_address)
+  );
 
   reg [WORD_W-1:0] write_bit_mask;
 
@@ -386,7 +335,7 @@ module mq_radius_mem (
             .wr_data(wr_data),
             .wr_mask(write_bit_mask),
             .rd_en(read_enable[layer_index*3+row_index]),
-            .rd_addr(read_address[layer_index*3+row_index]),
+            .rd_addr(read_address[(layer_index*3+row_index)*BANK_ADDR_W+:BANK_ADDR_W]),
             .rd_data(bank_data[layer_index*3+row_index])
         );
       end
