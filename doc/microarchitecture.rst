@@ -169,8 +169,9 @@ The units are split into sub-modules, each in its own file:
 unit                   files
 =====================  ==========================================================================
 growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_growth_status,
-                       mq_growth_issue (the two mq_growth_lane instances), mq_growth_frontier
-                       (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
+                       mq_growth_issue (mq_growth_geometry, mq_growth_probe, mq_growth_visit and
+                       the two mq_growth_lane instances), mq_growth_frontier (mq_growth_lists,
+                       mq_growth_stream), mq_growth_radius (mq_radius_mem, mq_radius_address),
                        mq_growth_locate, mq_cluster_tracker
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_convert, mq_peeler_front, mq_peeler_claim,
@@ -586,9 +587,11 @@ One entry forwarded. The lanes and the peeler's radius clears write one entry re
 
 Peeler reads located by the issue. Nothing is issued during the peel, so the issue's locate takes ``nb_addr`` while ``peel_active`` is high. The radius ports build the peeler's output masks from the geometry of the issue's first stage, one cycle after the read, as the second locate and its own copy of the geometry did. The growth checker asserts that no visit is offered during the peel (``a_no_issue_in_peel``). The radius clears keep their own locate, because a clear and a neighbourhood read can come in the same cycle.
 
-Shorter queues. Each lane's union queue and recheck queue now hold four entries instead of eight. A visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. The recheck queue of two entries that ``growth_recheck_hold`` builds still holds the emitter, and four were never full in ``make perf``.
+Shorter queues. Each lane's union queue and recheck queue now hold four entries instead of eight. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` builds recheck queues of two entries, now beside union queues of four, and held a recheck in 1 cycle (88 with union queues of eight). The recheck queues of four were never full in ``make perf``.
 
 Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone.
+
+Files. The issue's geometry and layer classes moved to mq_growth_geometry and its probe answers to mq_growth_probe, and the radius memory's bank addresses to mq_radius_address, so that neither the issue nor the radius memory holds more than about 500 lines of logic. The geometry takes ``mq_neighbour_modes`` in both builds, which gives the one-patch neighbours in the mem build, where every layer is split, and the growth engine no longer calls ``mq_neighbour``.
 
 Not cut. The union queues cannot go below four, and mq_fifo needs a power of two. The probe queue needs eight entries in flight for one probe per cycle. The load's layer word lets the next word wait in the history's read output, and reading the history row by row would lengthen the load. ``make synth`` was not run on this design.
 

@@ -67,5 +67,8 @@ bind mq_growth_lane mq_growth_lane_checker #(
     .recheck_space(recheck_space),
     .emit_recheck (emit_recheck),
     .emit_have    (emit_have),
-    .recheck_count(recheck_count)
+    .recheck_count(recheck_count),
+    .edge_valid   (edge_valid),
+    .edge_counted (edge_counted),
+    .edge_push    (queue_push)
 );

@@ -6,7 +6,10 @@ module mq_growth_lane_checker (
     recheck_space,
     emit_recheck,
     emit_have,
-    recheck_count
+    recheck_count,
+    edge_valid,
+    edge_counted,
+    edge_push
 );
   parameter RECHECK_DEPTH = 8;
   parameter RECHECK_COUNT_W = 4;
@@ -18,6 +21,9 @@ module mq_growth_lane_checker (
   input logic emit_recheck;
   input logic emit_have;
   input logic [RECHECK_COUNT_W-1:0] recheck_count;
+  input logic edge_valid;
+  input logic edge_counted;
+  input logic edge_push;
 
   // No recheck is lost at a full queue
   a_recheck_kept :
@@ -30,5 +36,10 @@ module mq_growth_lane_checker (
 
   a_recheck_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(recheck_count) <= RECHECK_DEPTH);
+
+  // Marks and rechecks take no union credit, so they must never bring grown
+  // edges. A full recheck queue then always drains through the issue.
+  a_uncounted_no_edges :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_valid && !edge_counted |-> !edge_push);
 
 endmodule
