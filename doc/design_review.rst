@@ -545,3 +545,28 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
      - serious as reported, a gap in the text
      - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
      - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``
+
+Review of the growth engine's area
+----------------------------------
+
+The area work on the growth engine (:doc:`microarchitecture`, growth engine area) was read by a reviewer who had only the requirements and that text, while the RTL was being built. Each finding was checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 100
+     - With union queues of four, both lanes' queues full and each emitter holding an entry with five or more rechecks, the recheck queues fill. If a recheck needed a union credit, the issue could not send one, the emitters could not pop, and the grow phase would hang.
+     - serious as reported, a gap in the text
+     - None in the RTL. Marks and rechecks take no union credit and never bring grown edges, so a full recheck queue drains through the issue whatever the union queues hold. The text now says so, and the lane checker asserts it. ``growth_recheck_hold`` now runs recheck queues of two beside union queues of four. A directed case with an erased region in which one visit finishes five or more edges with rechecks in both lanes at once was not added.
+     - ``a_uncounted_no_edges`` in every growth and top-level simulation, ``growth_recheck_hold`` (a recheck held in 1 cycle), the testbench's cycle watchdog
+   * - 101
+     - The union queues of four leave a reaction time of 2,663 cycles at the 99th percentile in a run of 500 rounds, 2 cycles under the 2,665 of the target, and the tail grows with the length of the run. Taking that cut back alone would leave the growth engine about 1,200 cells over its area budget by a flat estimate (the 21,452 cells of make synth less the cells saved by make area).
+     - minor as reported
+     - The full ``make perf`` run (10,000 rounds) was made with the cut, and the text gives its figures beside those of the design before this work, which already missed the reaction target. The choice between the cut and its cycles is left open in :doc:`known_issues`.
+     - ``make perf PERF_ARGS=+growth_stats``

@@ -51,7 +51,7 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet.
    * - area (45,000 cells)
-     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area, which maps the unit alone with every module kept, gives it 20,739 cells against 25,550 before, and make synth has not been run on it.
+     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area, which maps the unit alone with every module kept, gives it 20,743 cells against 25,550 before, and make synth has not been run on it.
    * - setup before placement, full-size netlist
      - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
    * - CI time of about half an hour
@@ -113,7 +113,7 @@ Weaknesses
    * - one-patch geometry functions
      - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. The growth engine no longer calls them: its geometry (mq_growth_geometry) takes mq_neighbour_modes in both builds, and the peeler's reads take that geometry from the growth issue. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
    * - growth union queues of four
-     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full make perf run was not repeated.
+     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 821, 1,539 and 2,763 before the growth area work, so the reaction target stays missed by about 100 cycles. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
    * - second share port of the cluster tracker
      - Every share now comes from the growth engine's one visit pipeline on the first share port, and the second port is tied off. The tracker still takes two ports, and only a flat synthesis removes the unused compare.
    * - forwarding in the radius memory

@@ -565,19 +565,21 @@ The first column is the design before this work and the second the design descri
 =============================================  ================  ==============
 part                                           before            after
 =============================================  ================  ==============
-visit stages of the lanes (mq_growth_visit)    5,132 (684)       2,281 (268)
+visit stages of the lanes (mq_growth_visit)    5,132 (684)       2,060 (268)
 union queues of the lanes (mq_fifo)            3,058 (574)       1,512 (294)
 recheck queues of the lanes (mq_fifo)          1,274 (238)       654 (126)
 edge emitters of the lanes (mq_growth_lane)    in the first row  1,064 (152)
-probe queue (mq_fifo)                          1,181 (223)       1,184 (223)
+probe queue with its credit                    1,181 (223)       1,220 (227)
 join queue (mq_fifo)                           327 (63)          327 (63)
-issue with its locate                          1,358 (423)       1,328 (423)
-radius memory (mq_radius_mem)                  3,997 (240)       3,672 (233)
-radius ports with their locates                1,293 (59)        827 (45)
-load (mq_growth_load)                          2,573 (442)       2,514 (442)
-frontier, lists, stream, status, tracker, top  5,357 (697)       5,376 (697)
-total                                          25,550 (3,643)    20,739 (2,966)
+issue with its locate and geometry             1,358 (423)       1,632 (475)
+radius memory with its bank addresses          3,997 (240)       3,870 (233)
+radius ports with their locates                1,293 (59)        819 (45)
+load (mq_growth_load)                          2,573 (442)       2,165 (442)
+frontier, lists, stream, status, tracker, top  5,357 (697)       5,420 (697)
+total                                          25,550 (3,643)    20,743 (3,022)
 =============================================  ================  ==============
+
+Parts that this work did not change moved between runs by up to 400 cells (the load went from 2,573 to 2,514 and then to 2,165), because ABC maps each module in a different order once the hierarchy changes, so a difference of a few hundred cells in one part means little. The issue's own flip-flops rose by 52 when the geometry became a module of its own. The geometry's far-end erased bits are constant in the mem build, and the issue no longer sees that across the module boundary, so it keeps their pipeline registers (4 x 10 bits), which a flat synthesis removes. The mode terms of ``mq_neighbour_modes`` likewise stay in the count, because the merge and split layers are ports of mq_growth here and constants of the window manager in the mem build.
 
 Before this work the FIFOs took 5,840 cells, about 5.5 cells per stored bit. An ASAP7 flip-flop has no enable, so every stored bit needs a hold multiplexer besides its share of the read multiplexer. The same mapping run by hand on the FIFOs alone (there is no make target for it) gave 1,548 cells for a shift-register FIFO of 8 x 34 bits and 1,523 for mq_fifo, so only fewer stored bits save area. The next largest parts were the two copies of the lane's visit stages, the radius memory's selection and forwarding, the load's layer word and the three address locates.
 
@@ -589,7 +591,7 @@ Peeler reads located by the issue. Nothing is issued during the peel, so the iss
 
 Shorter queues. Each lane's union queue and recheck queue now hold four entries instead of eight. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` builds recheck queues of two entries, now beside union queues of four, and held a recheck in 1 cycle (88 with union queues of eight). The recheck queues of four were never full in ``make perf``.
 
-Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone.
+Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone. The full ``make perf PERF_ARGS=+growth_stats`` (10,000 rounds) on the design with all of these changes gave a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, a worst window of 7,361 cycles and a reaction time of 2,762 cycles at the 99th percentile, against 821, 1,539, 7,345 and 2,763 on the design before this work (see `Cycle budgets and area`_). The reaction target of 2,665 cycles was missed before and is missed by the same margin now.
 
 Files. The issue's geometry and layer classes moved to mq_growth_geometry and its probe answers to mq_growth_probe, and the radius memory's bank addresses to mq_radius_address, so that neither the issue nor the radius memory holds more than about 500 lines of logic. The geometry takes ``mq_neighbour_modes`` in both builds, which gives the one-patch neighbours in the mem build, where every layer is split, and the growth engine no longer calls ``mq_neighbour``.
 

@@ -139,3 +139,20 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 ======  ============================  =======  ==========================================================
 
 All three were killed. The rest of the table was not run again with them.
+
+The growth engine's area work then moved the lanes' visit stages into mq_growth_visit, the issue's layer classes into mq_growth_geometry and the radius memory's bank addresses into mq_radius_address, and added ports to mq_growth. Rows m03 and m17 kept their text and followed it, m03 into ``rtl/mq_growth_visit.v``. Rows m36 and m43 followed their text to new lines in the same files. Row m16's line now names the geometry's own signals (``layer`` and ``weight_class_up`` for ``p1_layer_reg`` and ``class_up_next``), so it was redrawn on that line with the same operator. The rows of the growth files were run on their own with a table of those rows:
+
+======  ================================  ====================  ==========================================================
+row     line                              test                  result
+======  ================================  ====================  ==========================================================
+m03     rtl/mq_growth_visit.v:352         growth_random_d3      survived, waived, proved equivalent again by ``equiv.sh``
+m13     rtl/mq_growth_locate.v:67         growth_random_d3      killed by 4 far radii that differ from the model
+m15     rtl/mq_growth_locate.v:84         growth_random_d3      killed by 6 radius words that differ from the model
+m16     rtl/mq_growth_geometry.v:79       growth_random_d3      killed by 13 radii that differ from the model
+m17     rtl/mq_growth.v:826               growth_random_d3      killed by an assertion at cycle 2,550
+m28     rtl/mq_growth_load.v:408          growth_random_d3      killed by a grow_error where grow_done was expected
+m36     rtl/mq_radius_mem.v:516           growth_random_d3      killed by an assertion at cycle 2,748
+m43     rtl/mq_growth_issue.v:565         growth_random_d3      killed by 18 radii that differ from the model
+======  ================================  ====================  ==========================================================
+
+growth_random_d3 passed on the unchanged RTL in the same run. The rest of the table was not run again.
