@@ -113,7 +113,7 @@ Weaknesses
    * - one-patch geometry functions
      - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. The growth engine no longer calls them: its geometry (mq_growth_geometry) takes mq_neighbour_modes in both builds, and the peeler's reads take that geometry from the growth issue. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
    * - growth union queues of four
-     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 821, 1,539 and 2,763 before the growth area work, so the reaction target stays missed by about 100 cycles. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
+     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539 and 2,763 with union queues of eight, so the reaction target stays missed by about 100 cycles. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
    * - second share port of the cluster tracker
      - Every share now comes from the growth engine's one visit pipeline on the first share port, and the second port is tied off. The tracker still takes two ports, and only a flat synthesis removes the unused compare.
    * - forwarding in the radius memory

@@ -591,7 +591,7 @@ Peeler reads located by the issue. Nothing is issued during the peel, so the iss
 
 Shorter queues. Each lane's union queue and recheck queue now hold four entries instead of eight. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` builds recheck queues of two entries, now beside union queues of four, and held a recheck in 1 cycle (88 with union queues of eight). The recheck queues of four were never full in ``make perf``.
 
-Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone. The full ``make perf PERF_ARGS=+growth_stats`` (10,000 rounds) on the design with all of these changes gave a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, a worst window of 7,361 cycles and a reaction time of 2,762 cycles at the 99th percentile, against 821, 1,539, 7,345 and 2,763 on the design before this work (see `Cycle budgets and area`_). The reaction target of 2,665 cycles was missed before and is missed by the same margin now.
+Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone. The full ``make perf PERF_ARGS=+growth_stats`` (10,000 rounds) on the design with all of these changes gave a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, a worst window of 7,361 cycles and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539, 7,345 and 2,763 with the same design and union queues of eight, which are the figures of the design before this work (see `Cycle budgets and area`_). The reaction target of 2,665 cycles was missed before and is missed by the same margin now.
 
 Files. The issue's geometry and layer classes moved to mq_growth_geometry and its probe answers to mq_growth_probe, and the radius memory's bank addresses to mq_radius_address, so that neither the issue nor the radius memory holds more than about 500 lines of logic. The geometry takes ``mq_neighbour_modes`` in both builds, which gives the one-patch neighbours in the mem build, where every layer is split, and the growth engine no longer calls ``mq_neighbour``.
 
