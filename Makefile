@@ -143,8 +143,10 @@ synth-%:
 	@python3 syn/synth_report.py $*=$(FLOW_DIR_$*)
 
 # Standard cells of one unit of the mem build at D_MAX = 17 by instance, with every module kept
-# and the mapping of make synth (syn/area.tcl). AREA_TOP names the unit's module.
+# and the mapping of make synth (syn/area.tcl). AREA_TOP names the unit's module, and AREA_FLAT=1
+# flattens it as make synth does.
 AREA_TOP ?= mq_growth
+AREA_FLAT ?= 0
 AREA_DIR = $(BUILD)/flow_area
 AREA_RESULTS = $(AREA_DIR)/results/asap7/$(AREA_TOP)/base
 
@@ -154,7 +156,7 @@ area:
 	$(MAKE) -C $(AREA_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$(AREA_TOP) results/asap7/$(AREA_TOP)/base/1_1_yosys_canonicalize.rtlil
 	$(MAKE) -C $(AREA_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		DESIGN_NAME=$(AREA_TOP) run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/area.tcl" > $(AREA_DIR)/area.log || \
+		DESIGN_NAME=$(AREA_TOP) AREA_FLAT=$(AREA_FLAT) run-yosys RUN_YOSYS_ARGS="-q -c $(CURDIR)/syn/area.tcl" > $(AREA_DIR)/area.log || \
 		{ cat $(AREA_DIR)/area.log; echo "area: the mapping failed, log in $(AREA_DIR)/area.log"; exit 1; }
 	@python3 syn/area_report.py $(AREA_RESULTS)/area.json $(AREA_TOP) | tee $(AREA_DIR)/area.txt
 

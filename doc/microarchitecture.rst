@@ -558,7 +558,7 @@ The radius ports now have two locates, one for the neighbourhood reads of the pe
 Growth engine area
 ~~~~~~~~~~~~~~~~~~
 
-``make area`` maps the growth engine alone (mq_growth at D_MAX = 17, the mem build) with the flow's liberty files, dont-use list, adder map and ABC script, exactly as ``make synth`` does, but it keeps every module, so that each instance's own standard cells and flip-flops can be counted (``syn/area.tcl`` and ``syn/area_report.py``). The regfile macros are black boxes. Nothing is optimized across a module boundary there, so the total is about 4,000 cells above what ``make synth`` gives the unit after its flat synthesis (21,452). The table is for comparing parts, and only ``make synth`` measures the budget of 17,000.
+``make area`` maps the growth engine alone (mq_growth at D_MAX = 17, the mem build) with the flow's liberty files, dont-use list, adder map and ABC script, exactly as ``make synth`` does, but it keeps every module, so that each instance's own standard cells and flip-flops can be counted (``syn/area.tcl`` and ``syn/area_report.py``). The regfile macros are black boxes. Nothing is optimized across a module boundary there, so the total is about 4,000 cells above what ``make synth`` gives the unit after its flat synthesis (21,452). ``make area AREA_FLAT=1`` flattens the unit first, as ``make synth`` does, and comes closer: 21,838 cells with 3,286 flip-flops before this work, the same flip-flops as ``make synth``. The 386 cells more come from the ports of mq_growth, which are constants of other units in the whole design. The table is for comparing parts, and only ``make synth`` measures the budget of 17,000.
 
 The first column is the design before this work and the second the design described below, each as standard cells with the flip-flops among them in parentheses. A lane's FIFOs are listed apart from the lane.
 
@@ -590,6 +590,8 @@ One entry forwarded. The lanes and the peeler's radius clears write one entry re
 Peeler reads located by the issue. Nothing is issued during the peel, so the issue's locate takes ``nb_addr`` while ``peel_active`` is high. The radius ports build the peeler's output masks from the geometry of the issue's first stage, one cycle after the read, as the second locate and its own copy of the geometry did. The growth checker asserts that no visit is offered during the peel (``a_no_issue_in_peel``). The radius clears keep their own locate, because a clear and a neighbourhood read can come in the same cycle.
 
 Shorter queues. Each lane's union queue and recheck queue now hold four entries instead of eight. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` builds recheck queues of two entries, now beside union queues of four, and held a recheck in 1 cycle (88 with union queues of eight). The recheck queues of four were never full in ``make perf``.
+
+Flat count. ``make area AREA_FLAT=1`` gives 19,367 cells with 2,893 flip-flops after this work, against 21,838 with 3,286 before, so the flat saving is 2,471 cells, about half of the 4,807 of the table. Most of the difference is the shared visit pipeline. The two lanes' visit stages took the same inputs apart from their valid bit and had no enables, so a flat synthesis already merged most of the second copy, and only the count with the hierarchy kept showed it twice. The queue cuts and the forwarding save in both counts. Scaled to ``make synth``, the growth engine comes to about 19,000 cells, still about 2,000 over its budget of 17,000.
 
 Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four (and of two) entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone. The full ``make perf PERF_ARGS=+growth_stats`` (10,000 rounds) on the design with all of these changes gave a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, a worst window of 7,361 cycles and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539, 7,345 and 2,763 with the same design and union queues of eight, which are the figures of the design before this work (see `Cycle budgets and area`_). The reaction target of 2,665 cycles was missed before and is missed by the same margin now.
 

@@ -5,8 +5,13 @@ read_rtlil $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil
 read_liberty -overwrite -setattr liberty_cell -lib {*}$::env(LIB_FILES)
 hierarchy -check -top $::env(DESIGN_NAME)
 
-# Keep every module, so each one's own cells can be counted
-setattr -mod -set keep_hierarchy 1 *
+# Keep every module, so each one's own cells can be counted, or flatten the
+# unit as make synth does when AREA_FLAT is 1
+if {[info exists ::env(AREA_FLAT)] && $::env(AREA_FLAT)} {
+  flatten
+} else {
+  setattr -mod -set keep_hierarchy 1 *
+}
 
 # Mapping as in the flow
 set lib_args {}
