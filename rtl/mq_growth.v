@@ -99,7 +99,7 @@ module mq_growth (
 
   parameter D_MAX = 17;
   parameter LSX = 0;
-  parameter RECHECK_DEPTH = 4;
+  parameter RECHECK_DEPTH = 2;
   // 0 only in the growth testbench, which has no peeler to retire clusters
   parameter PEEL_RETIRES = 1;
   `include "mq_defs.vh"
