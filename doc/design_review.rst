@@ -568,5 +568,5 @@ The area work on the growth engine (:doc:`microarchitecture`, growth engine area
    * - 101
      - The union queues of four leave a reaction time of 2,663 cycles at the 99th percentile in a run of 500 rounds, 2 cycles under the 2,665 of the target, and the tail grows with the length of the run. Taking that cut back alone would leave the growth engine about 1,200 cells over its area budget by a flat estimate (the 21,452 cells of make synth less the cells saved by make area).
      - minor as reported
-     - The full ``make perf`` run (10,000 rounds) was made with and without the cut. With it the reaction time at the 99th percentile is 2,762 cycles against 2,763 without, the grow phase 825.2 cycles on average against 820.6 and 1,546 at the 99th percentile against 1,539. Both miss the reaction target by about 100 cycles, as the design before this work did, and the text gives both. The cut stays, and :doc:`known_issues` lists its cost. The flat count (``make area AREA_FLAT=1``) later showed that the unit misses its area budget with the cut as well, by about 2,000 cells, because the shared visit pipeline saves far less there than the text first gave.
+     - The full ``make perf`` run (10,000 rounds) was made with and without the cut. With it the reaction time at the 99th percentile is 2,762 cycles against 2,763 without, the grow phase 825.2 cycles on average against 820.6 and 1,546 at the 99th percentile against 1,539. Both miss the reaction target by about 100 cycles, as the design before this work did, and the text gives both. The cut stays, and :doc:`known_issues` lists its cost. The flat count (``make area AREA_FLAT=1``) later showed that the unit misses its area budget with the cut as well, by about 1,650 cells, because the shared visit pipeline saves far less there than the text first gave.
      - ``make perf PERF_ARGS=+growth_stats``

@@ -567,19 +567,19 @@ part                                           before            after
 =============================================  ================  ==============
 visit stages of the lanes (mq_growth_visit)    5,132 (684)       2,060 (268)
 union queues of the lanes (mq_fifo)            3,058 (574)       1,512 (294)
-recheck queues of the lanes (mq_fifo)          1,274 (238)       654 (126)
+recheck queues of the lanes (mq_fifo)          1,274 (238)       296 (66)
 edge emitters of the lanes (mq_growth_lane)    in the first row  1,064 (152)
 probe queue with its credit                    1,181 (223)       1,220 (227)
 join queue (mq_fifo)                           327 (63)          327 (63)
 issue with its locate and geometry             1,358 (423)       1,632 (475)
 radius memory with its bank addresses          3,997 (240)       3,870 (233)
 radius ports with their locates                1,293 (59)        819 (45)
-load (mq_growth_load)                          2,573 (442)       2,165 (442)
-frontier, lists, stream, status, tracker, top  5,357 (697)       5,420 (697)
-total                                          25,550 (3,643)    20,743 (3,022)
+load (mq_growth_load)                          2,573 (442)       2,501 (442)
+frontier, lists, stream, status, tracker, top  5,357 (697)       5,393 (697)
+total                                          25,550 (3,643)    20,694 (2,962)
 =============================================  ================  ==============
 
-Parts that this work did not change moved between runs by up to 400 cells (the load went from 2,573 to 2,514 and then to 2,165), because ABC maps each module in a different order once the hierarchy changes, so a difference of a few hundred cells in one part means little. The issue's own flip-flops rose by 52 when the geometry became a module of its own. The geometry's far-end erased bits are constant in the mem build, and the issue no longer sees that across the module boundary, so it keeps their pipeline registers (4 x 10 bits), which a flat synthesis removes. The mode terms of ``mq_neighbour_modes`` likewise stay in the count, because the merge and split layers are ports of mq_growth here and constants of the window manager in the mem build.
+Parts that this work did not change moved between runs by up to 400 cells (the load gave 2,573, 2,514, 2,165 and 2,501 in four runs), because ABC maps each module in a different order once the hierarchy changes, so a difference of a few hundred cells in one part means little. The issue's own flip-flops rose by 52 when the geometry became a module of its own. The geometry's far-end erased bits are constant in the mem build, and the issue no longer sees that across the module boundary, so it keeps their pipeline registers (4 x 10 bits), which a flat synthesis removes. The mode terms of ``mq_neighbour_modes`` likewise stay in the count, because the merge and split layers are ports of mq_growth here and constants of the window manager in the mem build.
 
 Before this work the FIFOs took 5,840 cells, about 5.5 cells per stored bit. An ASAP7 flip-flop has no enable, so every stored bit needs a hold multiplexer besides its share of the read multiplexer. The same mapping run by hand on the FIFOs alone (there is no make target for it) gave 1,548 cells for a shift-register FIFO of 8 x 34 bits and 1,523 for mq_fifo, so only fewer stored bits save area. The next largest parts were the two copies of the lane's visit stages, the radius memory's selection and forwarding, the load's layer word and the three address locates.
 
@@ -591,7 +591,7 @@ Peeler reads located by the issue. Nothing is issued during the peel, so the iss
 
 Shorter queues. Each lane's union queue now holds four entries and its recheck queue two, instead of eight each. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` runs dense scenarios with recheck queues of two beside union queues of four and held a recheck in 1 cycle (88 with union queues of eight). ``growth_dense``, ``growth_block`` and the random tests never held one.
 
-Flat count. ``make area AREA_FLAT=1`` gives 19,367 cells with 2,893 flip-flops after this work, against 21,838 with 3,286 before, so the flat saving is 2,471 cells, about half of the 4,807 of the table. Most of the difference is the shared visit pipeline. The two lanes' visit stages took the same inputs apart from their valid bit and had no enables, so a flat synthesis already merged most of the second copy, and only the count with the hierarchy kept showed it twice. The queue cuts and the forwarding save in both counts. Scaled to ``make synth``, the growth engine comes to about 19,000 cells, still about 2,000 over its budget of 17,000.
+Flat count. ``make area AREA_FLAT=1`` gives 19,035 cells with 2,833 flip-flops after this work, against 21,838 with 3,286 before, so the flat saving is 2,803 cells, a little over half of the 4,856 of the table. Most of the difference is the shared visit pipeline. The two lanes' visit stages took the same inputs apart from their valid bit and had no enables, so a flat synthesis already merged most of the second copy, and only the count with the hierarchy kept showed it twice. The queue cuts and the forwarding save in both counts. Taken off the 21,452 cells of ``make synth``, that leaves the growth engine at about 18,650 cells, still about 1,650 over its budget of 17,000.
 
 Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four and then of two entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone. The full ``make perf PERF_ARGS=+growth_stats`` (10,000 rounds) on the design with all of these changes gave a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, a worst window of 7,361 cycles and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539, 7,345 and 2,763 with the same design and union queues of eight, which are the figures of the design before this work (see `Cycle budgets and area`_). The reaction target of 2,665 cycles was missed before and is missed by the same margin now.
 
