@@ -453,8 +453,8 @@ The organization of the pipelined peeler (:doc:`microarchitecture`, revised unit
    * - 58
      - A fully grown window at d = 17 with its root in layer 19 next to a space boundary. The breadth-first frontier reaches about 620 entries, above the 496 that the slow path's circular list can hold, so the append waits forever and the peel hangs.
      - serious
-     - None yet. The frontier of a search cannot be stored outside the list within the SRAM budget. The limit is 504 entries, the checker asserts that no append waits on it, and :doc:`known_issues` lists the hang.
-     - peeler_sl512 (a cluster of 4,222 detectors at d = 17 with its root in the middle layer stays below the limit). No test aims at the failing case.
+     - The frontier of a search cannot be stored outside the list within the SRAM budget. A cluster whose frontier reaches 488 entries in its first run is now peeled by the tree walk, which keeps the tree in the vertex words (rows 74 to 78). A later run of the chunked path still waits at 504 entries, and the checker asserts that it never does.
+     - peeler_sl512, where the fully grown d = 17 window with the model's widest search (514 entries) enters the walk with the full list, and peeler_sl32 and peeler_lsx_sl64, whose short lists send 167 and 84 clusters into the walk. A top-level test of the case is not part of this change.
    * - 59
      - A cluster of 400 entries followed by two of 2. The second's search ends while the first is still in its pass, a third search starts and overwrites the parity and boundary registers that the second's pass needs, and a fourth cluster can append into the second's entries.
      - serious as reported, not a fault of the RTL
@@ -545,6 +545,132 @@ The union-find unit of :doc:`microarchitecture` with one shared lane was read be
      - serious as reported, a gap in the text
      - None in the RTL. A pending halving write is dropped when the lane goes idle, and the load, the raw ports and the sweep write only while no union is in flight. The text now says so.
      - ``a_raw_while_idle`` and ``a_halve_over_child`` in every simulation, ``top_abort_phases``
+
+Review of the peeler's tree walk
+--------------------------------
+
+The sections Peeler, Slow path and Tree walk of :doc:`microarchitecture` were read by a reviewer who had only the requirements and that text, while the walk was being built. Each finding was checked against the RTL. None is a fault of the RTL as built, and each showed a gap in the text, which was closed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 74
+     - The last cluster of a job enters the walk after every other candidate has been dropped. The end-of-peel rule names no walk, so ``peel_done`` could rise while the walk still writes vertex words and edges. The same gap would sit between two runs of the chunked slow path.
+     - serious as reported, a gap in the text
+     - None in the RTL. The search flag of the cluster stays set through the walk and the restart flag between runs, and ``peel_done`` waits for both. The text now says so.
+     - ``a_walk_takes_over`` and ``a_done_words_clear`` in peeler_sl32 (167 walks) and peeler_lsx_sl64 (84 walks), and the chunked clusters of peeler_sl128
+   * - 75
+     - A later run of the chunked path meets a retired detector (word 0) before or at its stop. Read one way the claim waits forever, read another it claims the detector again, and a third reading ends the run before the defect bits of its frontier are rewritten.
+     - serious as reported, a gap in the text
+     - None in the RTL. From the stop on, a later run drops every far end without a claim write or an append and still issues every entry it appended. The text now states this rule with the case N = 513.
+     - ``a_retire_once``, ``a_claim_once_per_run`` and ``a_done_words_clear`` with the 33 chunked clusters of peeler_sl128 and the d = 17 cluster of 4,222 detectors in peeler_sl512, all bit-exact
+   * - 76
+     - A cluster enters the walk after its first run has counted an odd prefix of its defects. If the walk used those registers, an even cluster would emit a boundary edge it never found, or an odd one would end with an odd root.
+     - serious as reported, a gap in the text
+     - None in the RTL. The walk keeps its own parity and boundary registers, cleared when it starts. The text now says so.
+     - ``a_root_even`` and ``a_walk_odd_has_boundary`` on every walk of peeler_sl32 and peeler_lsx_sl64, with every correction against the model
+   * - 77
+     - The walk could start while the previous pass still has a retire clear in its write buffer, and the walk had no row in the bank priorities.
+     - minor
+     - None in the RTL. The walk waits for the pass to be idle, write buffer included. The text now says so and explains why the walk has no row.
+     - ``a_walk_runs_alone`` in peeler_sl32 and peeler_lsx_sl64
+   * - 78
+     - The cost figures did not follow from the text's own step costs (about 18 cycles per visit, not 14), and the worst case named a path-shaped cluster, which never enters the walk.
+     - minor
+     - The text now gives the measured 17.8 cycles per detector and level, the checked bound of 128 (N + 1)(D + 1) cycles, and the worst case for a cluster that enters the walk (D at most N - 244), with the wait it means for an abort.
+     - the walk figures of peeler_sl32 and peeler_lsx_sl64, ``a_walk_level_bounded``
+
+Review of the pass sequencing
+-----------------------------
+
+The text on the step rule of the growth engine (pass rule as built) and on the settling marks and the end of the pass in :doc:`microarchitecture` was read by a reviewer who had only the requirements and that text, while the RTL was being built. Each finding was checked against the RTL and the growth testbench. None showed a fault of the RTL, two showed gaps in the text, one corrected an argument, and one is a budget that stays missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 90
+     - The last union of a pass reports a delta of -2, or a wake, in the last cycle of the drain. The verdict taken in that cycle would miss it, so the next pass would skip its status part or its rewake part.
+     - serious as reported, a gap in the text
+     - None in the RTL. The drain ends only after two cycles in a row with the union-find unit idle and no delta or join presented, and the unit holds ``uf_idle`` low while it presents a delta, so every event of the pass is registered before the verdict. The text now says so, and two assertions check it.
+     - ``a_drain_end_no_wake`` and ``a_drain_end_quiet`` in every growth test and top-level test, and ``a_status_skip_safe``, which now also covers a pass that goes from its drain to the next grow part
+   * - 91
+     - In scan mode the pass would end in the drain without the scan settle part, so a detector completed by a later scan grow visit keeps its flag and grows again in the next pass.
+     - serious as reported, a gap in the text
+     - None in the RTL. In scan mode, and after an overflow in the pass, the drain goes to the scan settle part as before. The text now says that only a pass outside scan mode ends in the drain.
+     - The step rule check after every pass in growth_dense, growth_frontier_full and growth_lsx_scan, which take the slow path, and top_touched_overflow_d17
+   * - 92
+     - The grow budget of 700 cycles per job on average and 1,200 at the 99th percentile is still missed, and the text gave no figure after the change.
+     - serious, not fixed
+     - ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 793.1 cycles on average and 1,570 at the 99th percentile after the change (811.0 and 1,593 before), and the drain, rewake and settle parts take 48.8 cycles per pass (51.9 before). The text and :doc:`known_issues` give the figures and the miss. The faster options the reviewer lists were not built.
+     - ``make perf``
+   * - 93
+     - The text said that a grow visit which sees a later-visited far end's old radius offers a smaller share, but with a growing far end it offers a larger one (u and v across a weight of 8 after a step of 2, 3 offered where the rule gives 2).
+     - minor
+     - The text now states what holds: the later visit of an edge sees both ends as they stand after the pass and offers at most the rule's share, and the tracker keeps the smallest share. No check per edge was added.
+     - The step rule check after every pass of every growth test, which fails when a step exceeds the rule's smallest share
+   * - 94
+     - The testbench check as written would fail the first pass of every job, whose step is 0.
+     - minor, a gap in the text
+     - None in the testbench, which already requires every radius to stay 0 after the first pass. The text now says so.
+     - Every growth test
+
+
+Review of the control units' area
+---------------------------------
+
+The text on the area work of the window manager, the weight table and the register block (:doc:`microarchitecture`, window manager, weight table and register block) was read by a reviewer who had only the requirements and that text. Each finding was checked against the RTL. None is a fault of the RTL as built. Each showed a gap in the text, which was closed, and rows 114 and 115 also concern text that was there before this work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 110
+     - Held layers taken as the rounds accepted less the commit line go wrong if the two counts clear in different cycles, or if a commit of experiment A lands after B's FIRST has cleared them. A spurious backlog interrupt follows, and a hang if the backlog held the ingress.
+     - serious as reported, a gap in the text
+     - None in the RTL. Both counts clear in one cycle (rst_n, the FIRST handshake, the end of an abort or soft reset), as the removed held counter did, and ``ing_hold`` keeps B's FIRST out until A's last job has committed. The text now says so.
+     - The job queue's checker (its own round and line counts), ``top_back_to_back``, ``top_backlog_burst_d7`` and ``top_backlog_burst_d17``
+   * - 111
+     - The abort's ERROR record reads the ingress's code and round live. A FIRST taken before ``ing_hold`` rises, a hold released before the records leave, or an abort the window manager starts itself would give a wrong record or change TDATA under TVALID.
+     - serious as reported, a gap in the text
+     - None in the RTL. The ingress opens TREADY for a header only after two idle cycles, when the hold is up, and the hold lasts until the frame is idle after both records. The frame takes a record's fields at the request handshake. A watchdog end sends its own ERROR record. The text now says so, and a_abort_error_held asserts both fields stable from the cycle after ``ing_abort`` to the end of the abort.
+     - a_abort_error_held in every simulation, ``top_abort_phases``, ``top_abort_stalled_record``, ``top_malformed``, ``top_truncated_round``, ``top_lsx_merged_abort``
+   * - 112
+     - The down-counting watchdog idles at zero, its expired value, so an expiry check in the ``load_start`` cycle would end the first job after reset or after an expired job.
+     - serious as reported, a gap in the text
+     - None in the RTL. The load at ``load_start`` takes priority over the expiry check, as the clear of the earlier count did, so a job expires in the same cycle as before. The text now says so.
+     - ``top_watchdog``, ``top_lsx_merged_watchdog``, ``top_lsx_merged_watchdog_seam``, and every other top-level test, in which no job may expire
+   * - 113
+     - If the readiness count were loaded with 2d in the same convention as the reload with d, a window would become ready one round later than before.
+     - minor, a gap in the text
+     - None in the RTL. A round counts at ``ing_round_done``, long after the FIRST handshake that loads 2d, so every window is ready with the same round as before. The text now gives the convention.
+     - The job queue checker's a_offer_due and its other offer assertions against its own round count, in every top-level test
+   * - 114
+     - The text said c' equals c in every bulk layer, which is false for the bulk layer below FINAL. A design built from that sentence would read BULK weights for the edges into the final round.
+     - minor, text before this work
+     - None in the RTL, where the growth engine gives c' from the class of layer t + 1. The text now names the exception.
+     - ``weight_table`` (lane reads against the model's weights), ``top_weighted_random``, ``top_weighted_random_d3``
+   * - 115
+     - In the lsx build the 18-cycle sweep would write the 12-word odd-slot banks past their end, and the sweep length was given per d rather than per build.
+     - minor, text before this work
+     - None in the RTL, which enables a bank's sweep write only below its own depth. The text now says so and gives 36 cycles for the mem build and 18 for the lsx build, whatever DISTANCE is.
+     - The RAM checker's address range assertion, ``top_lsx_weight_table``, ``weight_table``
 
 Review of the growth engine's area
 ----------------------------------

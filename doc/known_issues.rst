@@ -22,16 +22,7 @@ Features not built
 Tests that fail
 ---------------
 
-These tests are listed in dv/known_failures.txt and run in every ``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - state
-   * - growth_pass_rule_d3, growth_pass_rule_d5, growth_pass_rule_d7, growth_lsx_pass_rule
-     - The random windows of the growth testbench, with the radii after every pass compared with the testbench's copy of the pass rule. The engine departs from the rule (:doc:`microarchitecture`, pass rule as built): a grow visit offers its shares with the radii it reads, so a share toward a detector visited later in the same pass, or from a cluster that a later union stops, is smaller than the rule's. The step is then smaller and the engine takes more passes, while every final radius and grown edge still matches the model. The first failure of each is job 31 at d = 3 (after pass 3, detector (0, 0, 0) at radius 3 where the rule gives 4), job 0 at d = 5, job 6 at d = 7, and job 11 of the one-patch jobs in the lsx build, which is the case (0, 0, 1) at radius 1 after pass 3 listed before. Exact shares would need them taken after the unions of each pass, which the skipped status parts rule out.
+No test is listed in dv/known_failures.txt. The four pass-rule tests came off it when the growth testbench began to check the step rule that the engine follows (:doc:`microarchitecture`, pass rule as built) instead of the exact pass rule.
 
 Targets not yet met or measured
 -------------------------------
@@ -43,15 +34,15 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,345 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (821 cycles per job on average and 1,539 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
+     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,293 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (803 cycles per job on average and 1,514 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed by 98 cycles. The same run measured 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,631 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take about 50 cycles against the 20 of the budget, and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed by 63 cycles. The same run measured 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,596 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 48.0 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
      - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet.
    * - area (45,000 cells)
-     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area AREA_FLAT=1, which maps the unit alone and flat, gives it 19,035 cells against 21,838 before, so the unit is likely still about 1,650 cells over its budget of 17,000. make synth has not been run on it.
+     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. The work on the control units was measured unit by unit with ``make synth-unit`` only (:doc:`microarchitecture`, "Cycle budgets and area"). It brought the window manager from 3,642 to 3,070 cells and the weight table from 3,147 to 2,778 by that count, and ``make synth`` has not run on it. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area AREA_FLAT=1, which maps the unit alone and flat, gives it 19,035 cells against 21,838 before, so the unit is likely still about 1,650 cells over its budget of 17,000. make synth has not been run on it.
    * - setup before placement, full-size netlist
      - Missed. make timing on the mem build at D_MAX = 17 gives a worst setup slack of -3,615.2 ps at the WC corner (total -1,909,383 ps, 1,890 failing endpoints) with the paths from rst_n left out. Of the failing endpoints, 1,761 are input pins of fakeregfile macros. The worst is a write-mask bit of the growth frontier's list RAM, where one inverter drives 52 mask pins (260 fF) and takes 3,018 ps. The worst flip-flop endpoint, in the radius memory's read stage, has -1,597.3 ps. These nets are not buffered before placement. The flow's resizer (``repair_design``) only resizes cells on an unplaced design, and after it the worst slack is still -2,357.9 ps with 424 failing endpoints. The flow's own floorplan stage of the layout at D_MAX = 11 reports -2,712.6 ps on the same kind of path. The lsx build was not timed before placement.
    * - CI time of about half an hour
@@ -77,7 +68,7 @@ Weaknesses
    * - frame update holds the stream
      - A FRAME payload beat with flips stays in the output register until its quarters are folded into the Pauli frame, one cycle per quarter with a flip and one more, so a dense record at d = 17 holds m_axis for about 30 cycles instead of 6. A FRAME_DATA read delays the update by a cycle. No test measures the stream rate.
    * - untimed paths of the frame and the registers
-     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep. None of these paths has been timed, because no layout ran after the change.
+     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep, and so do the job queue's window latency (a 4-to-1 stamp select and a 32-bit difference), its line and round counters and the window manager's watchdog and SEQ. None of these paths has been timed, because no layout or synthesis timing ran after the change.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union rate of one lane
@@ -86,12 +77,12 @@ Weaknesses
      - The growth and peeler unit testbenches never use an open-bottom window, so only the top-level tests cover that rule.
    * - abort during the peel
      - top_abort_peel_sweep sends ABORT headers at offsets swept over both peels of window 0 at d = 7, under traffic and backpressure, and passes: the records stop as specified, the frame holds only the records sent, and the next experiment decodes bit-exactly. A job peels about ten clusters at d = 7, and the search of one cluster overlaps the pass of the one before, so the test does not tell an abort in a search from one in a pass. The peel runs to its end after an abort, and the bound checkers assert that every vertex word the peel wrote is zero at peel_done and that every radius row is zero at the next load.
-   * - search frontier of the peeler's slow path
-     - The circular list of the slow path holds a breadth-first frontier of up to 504 entries. A review of the peeler text counted up to about 620 for a fully grown window at d = 17 with its root in the middle layers next to a space boundary. Such a search waits on the limit forever and the peel hangs, and no watchdog covers the peel phase. The checker's a_frontier_below_limit fires in simulation. The testbenches reached a cluster of 4,222 detectors with its root in the middle layer without hitting the limit, and no test aims at the case.
+   * - cost of the peeler's tree walk
+     - A cluster whose search frontier reaches 488 entries is peeled by the tree walk, which re-walks the tree above every level. It takes about 17.8 cycles per detector and level on the peeler testbench, at most 128 (N + 1)(D + 1) cycles by the checker's bound, so a fully grown d = 17 window whose frontier passes the limit with the full list takes 5.5 x 10^5 cycles (3,046 detectors of depth 15), one of 4,222 detectors and depth 18 takes 1.27 x 10^6 cycles, and the deepest cluster that can enter the walk at d = 17 up to 4.1 x 10^8 cycles at the measured rate. No watchdog covers the peel phase, and an abort waits for ``peel_done``, so the engine is held that long. The walk adds 1,698 cells to a peeler already over its budget. A later run of the chunked path that issued 16 or more entries later than the first run at the same append would still wait on the frontier limit and hang. No test built such a run, and the checker's a_later_run_below_limit would fire. Only the peeler testbench runs a window whose frontier passes the limit of the full list, and a top-level test of that case is not part of this change.
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address.
+     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through its own mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule
@@ -100,10 +91,16 @@ Weaknesses
      - make formal took 1,625 s in the last .ci/run, against the script's limit of 600 s per task. The tasks of the two-port forest proof (about 370 s for the proof and 400 s for its sums task at depth 17 on the unit's own runs) come closest to the limit, and on a machine busy with other builds they can pass it.
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
-   * - growth radii between passes
-     - Only the fold and merge-boundary tests and the four pass-rule tests compare the radii after every pass. The other growth tests compare the final radii and grown edges, because the engine's steps depart from the pass rule as listed under the tests that fail.
    * - timing of the two-patch paths
      - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
+   * - area of the window manager, the history and the registers
+     - ``make synth-unit`` gives 3,070, 1,137 and 2,298 cells, 6,505 together against the shared budget of 6,500. The history's RTL did not change and its figure moved from 1,105, and other unchanged units moved by up to 48 cells, so the three units are at their budget within the spread of the flow, not safely under it. The window latency of MAX_WINDOW_CYCLES (a 32-bit cycle count, four 32-bit stamps and a 32-bit difference, about 950 cells) and the seven 32-bit counters of the registers (about 1,430) are fixed by the interface.
+   * - area of the ingress
+     - Not cut. ``make synth-unit`` gives 2,003 and 2,020 cells on unchanged RTL against 2,000, and ``make synth`` gave 2,018. Ripple forms of its round compare and defect count made it larger, so no cut was kept.
+   * - abort record fields from the ingress
+     - The ERROR record of an abort takes its code and round from ``ing_error_code`` and ``ing_error_round`` instead of a copy in the window manager. This relies on the ingress taking no header while ``ing_hold`` is high, and the window manager's checker asserts with a_abort_error_held that both hold while the abort runs.
+   * - window latency register without reset
+     - The job queue's difference register of the window latency has no reset, because mq_csr takes it only with its valid bit. It holds X after reset until the first window's second commit, which the gate-level reset check from X would see on that internal net only. make gate was not run on this work.
    * - coverage exclusions by text
      - Each entry of dv/coverage_exclusions.txt names the text of its first line, and of its last line for a range, and the report fails when a named line no longer holds it. The lines between are not checked, so a body that grows inside its function keeps the old range until the last line moves too.
    * - gate-level check
@@ -111,7 +108,13 @@ Weaknesses
    * - layout report
      - syn/pnr_report.py and syn/pnr_corners.tcl were checked on report files written in the formats of the flow scripts and on the synthesis database, because no layout has reached ``finish`` since they were written. The first make pnr to finish will show whether the final reports read as expected. The routing DRC count is taken from the ``violation type`` entries of ``5_route_drc.rpt`` and compared with the router's metric.
    * - one-patch geometry functions
-     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The peeler's neighbour table, the commit filter and the commit boundary checker call them in the mem build, behind generate blocks that pick the form by LSX. Switching them takes more than a change of the call, because the two forms return fields of different widths and the generate blocks around them differ, and most of these units were being rewritten at the same time, so they were left as they are. The growth engine no longer calls them: its geometry (mq_growth_geometry) takes mq_neighbour_modes in both builds, and the peeler's reads take that geometry from the growth issue. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
+     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. No unit calls the one-patch forms any more. The commit filter and the commit boundary checker call the two-patch forms in both builds, and so do the peeler's units. The growth engine's geometry (mq_growth_geometry) takes mq_neighbour_modes in both builds, and the peeler's reads take that geometry from the growth issue. In one-patch mode ``mq_data_qubit_role`` now returns ``r * d + c`` for any column, which differs from its earlier result only for a column at or past d, which no one-patch edge has. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
+   * - back-to-back settling marks
+     - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7, growth_dense and growth_mark_pairs still pass, and growth_mark_pairs runs the same number of cycles, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
+   * - recheck hold coverage
+     - growth_recheck_hold must see a recheck held at a full queue of two entries. After the settling marks its two dense scenarios held none, so two more were added, and a recheck is now held in 3 of the test's 1.1 million cycles. A small change of issue timing can take that to 0 and fail the test without a fault.
+   * - step rule check
+     - The growth testbench checks after every pass that the step is between 1 and the rule's smallest share and is applied exactly, not which visit offered the smallest share. A share offered too large on one end of an edge is harmless while the other end offers the right one, and the check cannot tell these apart.
    * - growth union queues of four
      - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539 and 2,763 with union queues of eight, so the reaction target stays missed by about 100 cycles. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
    * - second share port of the cluster tracker

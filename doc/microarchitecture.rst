@@ -168,7 +168,8 @@ The units are split into sub-modules, each in its own file:
 =====================  ==========================================================================
 unit                   files
 =====================  ==========================================================================
-growth engine          mq_growth (phases, tracker instance), mq_growth_load, mq_growth_status,
+growth engine          mq_growth (sub-unit wiring, tracker instance), mq_growth_sequence (phases
+                       and parts of a pass), mq_growth_load, mq_growth_status,
                        mq_growth_issue (mq_growth_geometry, mq_growth_probe, mq_growth_visit and
                        the two mq_growth_lane instances), mq_growth_frontier (mq_growth_lists,
                        mq_growth_stream), mq_growth_radius (mq_radius_mem, mq_radius_address),
@@ -253,9 +254,9 @@ DNE    19:16 / 43:40  diagonal edge to (u - 1, east slot), layer below
 SB     23:20 / 47:44  space edge to the boundary on the south side
 =====  =============  ================================================
 
-The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity, and the word of (u, s) is at address ``(s >> 1) * HALF_ROWS + (u >> 1)`` of its bank, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
+The words are spread over twelve masked 1R1W RAMs, one per class, row parity and slot parity. When the even-slot and the odd-slot banks are equally deep, as in the mem build, the word of (u, s) is at address ``(u >> 1) * ceil(MQ_SLOTS / 2) + (s >> 1)`` of its bank. At d = 17 that is four slots per row, so the address is ``{u >> 1, s >> 1}`` and needs no adder. The lsx build, whose odd-slot banks are shorter, keeps ``(s >> 1) * HALF_ROWS + (u >> 1)``, where HALF_ROWS is MQ_ROWS / 2. At d = 17 every bank is 36 words deep, and the twelve banks hold the same 20.7 kbit as the six row-word RAMs they replace. In the lsx build the odd-slot banks are 12 words deep against 18, so the table stays at 8.6 kbit. We keep both types in one word because the reset sweep writes one word per bank and cycle. With the type in the address the sweep would take 72 cycles instead of 36, and a WEIGHT_DATA access soon after rst_n would see the difference as wait states.
 
-A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer), the same three words serve both. The ten weights come from these fields:
+A lane visit of (u, s) with class c and class above c' needs three words in each class: its own word (u, s) and the words of its two south neighbours (u + 1, w) and (u + 1, w + 1). The west slot w is s - 1 in odd rows and s in even rows. Row u + 1 has the other row parity, and w and w + 1 have different slot parities, so the three words always sit in three different banks of a class and one read of each is enough. When c and c' are the same class (every bulk layer except the one below FINAL, whose c' is FINAL), the same three words serve both. The growth engine gives c' from the class of layer t + 1 in every case. The ten weights come from these fields:
 
 =========  ==================  ===========================================
 direction  word                field
@@ -273,11 +274,11 @@ USE        c', (u + 1, w + 1)  DNW
 
 The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. Every RAM output is first cut to the half of the lane's type, and the own word and each of the five south and upper fields are then selected from these twelve halves, so the type multiplexers serve both selects. Cycle 2 registers the ten weights.
 
-An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. A read answers with its field of that half. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. Only the access's field of that half is registered, and a read answers with it. Because an access reads only without a lane request, every bank takes the lane's address whenever a lane request is present, read or not, and the access's address otherwise. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
 
 The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
-After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles (36 at d = 17, 18 at d = 11).
+After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles, 36 in the mem build and 18 in the lsx build whatever DISTANCE is. A bank takes the sweep's writes only below its own depth, so the shorter odd-slot banks of the lsx build are not written past their end.
 
 Frame unit
 ~~~~~~~~~~
@@ -297,7 +298,23 @@ The record side has two beat registers and no FIFO. A beat is issued into the be
 Register block
 ~~~~~~~~~~~~~~
 
-Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
+Most of mq_csr is its seven 32-bit counters and the read multiplexer, which the interface fixes. The flow maps every adder and comparator to a parallel-prefix tree, which a counter does not need, so the counter sums and the MAX_WINDOW_CYCLES compare are written as ripple chains. The read multiplexer first picks a word within each group of eight addresses (control, configuration, weight and frame access, counters) and then the group. A one-event counter stops at all ones by not counting. The chains are 32 cells deep, and their timing has not been measured. The range check of WEIGHT_ADDR is built once. Both of its uses fall in the setup phase, the written value of a WEIGHT_ADDR write and the stored address of a WEIGHT_DATA access, so the address picks its input. FRAME_SELECT holds the group, and FRAME_DATA comes from the frame unit in the access phase, as described under `Frame unit`_.
+
+Window manager
+~~~~~~~~~~~~~~
+
+The sequencer in mq_window_manager runs one job at a time. mq_job_queue counts the rounds in, keeps per type the commit line, the number of ready windows and the last-window flag, and offers the next job. mq_commit_filter classes the peeler's edges. Most of the unit's area is in a few counters, and we keep them small as follows.
+
+* Window readiness is a count of the rounds still missing, instead of the round number of the next window and a 17-bit compare. A round counts at ``ing_round_done``, when its last row is in the history. The FIRST handshake loads 2d, long before the FIRST round itself counts, and the round that makes a window ready reloads d. A window is therefore ready with the same round as before, which the job queue's checker asserts against its own count of rounds.
+* The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, so no count of its own is kept. Both counts clear in the same cycle, at rst_n, at the FIRST handshake and at the end of an abort or soft reset, and no commit of the old experiment comes after that cycle. The ingress holds a FIRST header until the last job of the experiment has committed (``ing_hold`` is high while an experiment runs after its final readout), and an abort or soft reset commits nothing. At most 3d + 1 layers are held, so the low seven bits of the difference are enough. The earlier held counter had the same clear.
+* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job expires when the count has reached zero. In the cycle of ``load_start`` the load takes priority over the expiry check, so the zero left by reset or by an expired job never ends the next job, and a job expires in the same cycle as with the earlier count up to WATCHDOG. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused, and it is never below 1,024.
+* The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error. It raises ``ing_abort`` after the last beat of the packet, and it opens TREADY for the next header only after two idle cycles in S_IDLE, by which time ``ing_hold`` is high. The hold stays up until the frame is idle after the ERROR and ABORT records, and the frame takes a record's fields at its request handshake. Only aborts raised by the ingress use these fields. A watchdog end sends its own ERROR record with code WATCHDOG and the job's round. The window manager's checker asserts a_abort_error_held, that both fields hold in every cycle from the one after ``ing_abort`` until the abort ends.
+* SEQ is one register, the sequence number of the running or last experiment, and a flag that a FIRST header was taken. The next number is that register plus the flag.
+* The sums and compares of these counters are ripple chains (``mq_ripple.vh``), like those of the registers.
+
+MAX_WINDOW_CYCLES needs the cycle in which each window became ready. The job queue keeps a free-running 32-bit cycle count, four stamps and the difference taken at the second type's commit. These 194 flip-flops and their adders are about 950 cells, a quarter of the unit, and the 32-bit register of :doc:`interface` fixes their width. The difference register has no reset, because mq_csr reads it only with its valid bit.
+
+The commit filter takes the two-patch forms ``mq_neighbour_modes`` and ``mq_data_qubit_role`` in both builds. The mem build passes SPLIT modes and no measured role, which give the one-patch results. In one patch a data qubit's column is always below d, so ``mq_data_qubit_role`` then takes ``r * d + c`` alone and the mem build keeps no other term.
 
 History and load
 ~~~~~~~~~~~~~~~~
@@ -427,7 +444,7 @@ The first build kept every detector of a growing cluster on the frontier. We now
 
 A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (two entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
 
-The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that the queue never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth, now also the default) and runs the dense block and two dense random scenarios. That test fails unless a recheck is held at least once, and it held one in 88 cycles. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that the queue never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth, now also the default) and runs the dense block and four dense random scenarios. That test fails unless a recheck is held at least once. With the settling marks described below it held one in 3 cycles, and the two scenarios it ran before held none, so two more were added (d = 7 and d = 9, event rate 0.45). With the settling marks and the shared visit pipeline together it holds one in 6 cycles. The hold is therefore rare, and the test only just covers it. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
 The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
 
@@ -435,7 +452,7 @@ In scan mode the touched list is walked instead. The scan grow visit grows only 
 
 The issue takes one visit per cycle and alternates the two lanes, and a visit goes to the other lane when its own lane has no union credit. With ``un_ready`` held high, a lane's union queue drains one edge per cycle, so the union credit stalls the issue only while the visits of a lane grow more than two edges each on average. A lane gets its neighbourhood three cycles after issue and writes its own radius entry one cycle after the data arrives. The radius memory merges writes into reads in flight (see `Radius memory and lanes`_), and the issue adds the step to a far end that was issued in the previous cycle. Together these make every visit see the radius written by every visit issued before it. A second visit per cycle is not built, because two visits would need the nine radius banks twice in one cycle.
 
-A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends.
+A pass runs the status, grow, drain, optional rewake and settle parts in order, and each part waits until the pipelines it feeds are empty. The first pass of a job has no status part, because its frontier holds only singleton defects, which all grow. Two parts overlap with their neighbours. While the union-find unit drains, the settle stream already walks the joins listed so far. A new run starts as soon as the issue has taken the mark visits of every listed join. The stream needs three cycles to its first entry, so every mark visit has written its flag before the settle visit of the same detector reads it. The settle part after the drain then covers only the last joins and the woken entries. The tracker gives its verdict combinationally once the union-find unit is idle, so the next pass usually starts in the cycle the settle part ends. Marks issued in the drain now settle their own detectors, and a pass without a wake ends in the drain (`Settling marks and the end of the pass`_).
 
 The status part cannot start the grow visits early. A union from a grow visit would change a cluster whose status find has not been made yet, and a recheck could drop a detector that must still take the step, while holding them back would need union queues as deep as a whole pass.
 
@@ -460,11 +477,26 @@ Sequencing. The same run splits a pass of 152.5 cycles into status 55.9 (for 38.
 
 With both changes ``make perf`` (10,011 rounds) measured 5.9 passes per job and a pass of 129.9 cycles: status 38.2, grow 49.2, drain 33.0, rewake 7.6 and settle 1.8 cycles, for 44.2 grow visits. Status parts ran in 3,230 of the 5,365 passes after a first pass, so 40 % were skipped. The grow phase came down from 929 to 773 cycles on average and from 1,683 to 1,460 at the 99th percentile, against budgets of 700 and 1,200. The drain now also holds the tail of the grow visits that used to end the grow part, and the drain, rewake and settle parts alone still take 42.4 cycles per pass, twice the 20 cycles of sequencing that the budget assumes.
 
-Pass rule as built. The engine departs from the pass rule above in how it finds the next step, and the growth testbench's own copy of the rule (``radii_by_pass``) follows the text. A grow visit offers its shares right after its own step, with the radii it reads. A far end of the same growing cluster, or of another growing cluster, that is visited later in the pass still has its old radius then, so the visit offers a smaller share toward it than the rule's radii after the pass would give, or a share for an edge that the later visit grows. A visit also offers shares for its cluster even when a later union of the pass stops that cluster. Both only make the step smaller, never larger, so every pass still stops at or before the next event of the unit steps, and the final radii and grown edges equal those of unit steps (every growth test and top-level test compares them with the model). The engine takes more passes with smaller steps than the rule would.
+Pass rule as built. The engine does not take the step of the pass rule above, and the rule it does follow is this. The first pass of a job takes step 0 and only collects shares. In every later pass the step s is at least 1 and at most the smallest share of the rule, taken on the radii and clusters at the start of the pass, and its application is exact: every detector of a growing cluster that has an edge not grown gains exactly s, and every other radius stays as it is. Because s never exceeds the rule's smallest share, no pass goes past the next event of the unit steps, so the final radii and grown edges equal those of unit steps.
 
-Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). The rule grows all four by 2 in its first pass. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule's second pass takes them to 4. The engine visits (2, 0, 0) before (2, 1, 0). Its visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so the engine's second pass takes the lone defects to 3 only. The listed case of the two-patch testbench (a one-patch d = 5 job, detector (0, 0, 1) at radius 1 after pass 3 where the copy gives 2) is the same departure, and ``growth_lsx_pass_rule`` reproduces it as job 11.
+The step can fall short of the rule's because a grow visit offers its shares right after its own step, with the radii it reads. A far end that is visited later in the pass still has its old radius then, and the visit's share toward it can be larger or smaller than the rule's. It is larger when the far end is growing too (two singletons u and v across an edge of weight 8 after a step of 2: u, visited first, offers (8 - 2 - 0) / 2 = 3 where the rule gives 2). It is smaller when the far end stops in this pass or the later visit grows the edge. What keeps the step within the rule is the later of the two visits of an edge. It reads both ends as they stand after the pass, through the write merge and the far-end adjustment, and offers the rule's share or a smaller one, and since the tracker keeps the smallest share, a larger share from the earlier end never counts. For an edge between a grown detector and one that joined in the pass, the later visit is the joined detector's settle visit or settling mark. The visits that offer a smaller share than the rule, and a visit that offers shares for its cluster although a later union of the pass stops that cluster, are what make the engine's step smaller.
 
-Offering exact shares would need the shares taken after the unions of a pass, for example by a visit of every growing frontier entry in the next status part, which the skipped status parts above rule out. We have not changed the engine. The tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows with the radii compared after every pass and fail on this departure, so they are listed in :doc:`known_issues`. The other growth tests compare the radii after every pass only in the fold and merge-boundary tests, as before.
+Take the case of the growth testbench: d = 3, uniform weights of 4, defects (0, 0, 0), (0, 3, 0), (2, 0, 0) and (2, 1, 0). Pass 2 grows all four by 2. Defects (2, 0, 0) and (2, 1, 0) meet and form an even cluster, and the two lone defects offer 2, so the rule would take them to 4 in pass 3. The engine visits (2, 0, 0) before (2, 1, 0). That visit still sees radius 0 across the edge of weight 4 and offers (4 - 2 - 0) / 2 = 1, so pass 3 takes the lone defects to 3 only, which is within the bounds above.
+
+We kept the engine as it is because exact shares need another walk of the frontier in every pass. The shares would have to be taken after the unions of the pass, with the final radii, for example by a visit of every growing frontier entry in the next status part, and that is the part the skipped status parts leave out. A walk costs about one cycle per frontier entry, which is 42.5 grow visits in a pass of 134 cycles in ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"``. Against that, the engine takes only 2 to 3 % more passes than the exact rule. The pass-rule tests count them on their random windows:
+
+====================  =============  ===========  ========================================
+test                  engine passes  rule passes  steps equal to the rule's smallest share
+====================  =============  ===========  ========================================
+growth_pass_rule_d3   1,004          982          582 of 604
+growth_pass_rule_d5   1,165          1,130        830 of 865
+growth_pass_rule_d7   1,258          1,229        1,028 of 1,058
+growth_lsx_pass_rule  581            579          428 of 431
+====================  =============  ===========  ========================================
+
+The pass counts include the engine's first pass, and the steps counted are those of the passes that grew a detector. An exact rule would save about one pass in forty and cost about a third of every pass, so we keep the engine's shares.
+
+The growth testbench checks this rule after every pass of every job in every growth unit test. After the first pass every radius must still be 0. For every later pass it forms the clusters from the radii after the previous pass, finds the detectors that must grow and the rule's smallest share, and requires the radii after the pass to be those radii plus one common step s on exactly those detectors, with s from 1 to that share. After the last pass no detector may be left to grow. The final radii and grown edges are compared with the model as before. The four tests ``growth_pass_rule_d3``, ``growth_pass_rule_d5``, ``growth_pass_rule_d7`` and ``growth_lsx_pass_rule`` run the random windows and the one-patch jobs of the two-patch testbench with this check and report how many passes the engine took against the rule.
 
 The peeler gets two new ports from the growth engine, and the clear becomes shorter after a peel.
 
@@ -508,6 +540,23 @@ total                                   6,998        4,975
 ======================================  ===========  =====
 
 ``make perf PERF_ARGS="--total-rounds 1000"`` gave a mean load of 101.3 cycles (100.9 with the previous design), a mean grow phase of 866.9 cycles (865.5) and a worst grow phase of 1,676 cycles (1,671). A tag now stays busy until its answer is taken, which costs the status parts little. Giving each bank four tags of its own would have removed the answer multiplexers of the tag registers, but it raised the mean grow phase to 911.9 cycles in the same run, so the eight tags stay shared.
+
+
+Settling marks and the end of the pass
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` splits a pass of 137.3 cycles into status 37.7, grow 47.5, drain 42.1, rewake 8.1 and settle 1.7 cycles. Most of the drain is the tail of the grow visits and the union-find unit's work on the unions of the pass. What follows the last join is pure latency: the join waits in the issue, its mark visit runs, a settle run starts three cycles after it, and its settle visit takes another seven cycles to offer its shares. Then the pass spends one cycle in the settle part even when there is nothing left to settle. This change removes both.
+
+Marks settle in the drain. The drain begins only when the grow stream is empty, so every mark visit issued in the drain comes after the last grow visit of the pass, and it reads the final radii of its neighbours through the far-end adjustment and the write merge, exactly as a settle visit does. Such a mark carries a settle bit to the visit pipeline (mq_growth_visit), which then does the settle visit's work in the same visit: it checks the detector against its edges, writes the active flag set or, when every edge is grown already, clear, and offers the detector's shares. A mark that finds its detector complete counts as a retirement, because its entry is on the frontier and the next status part must drop it. The settle runs of the drain cover only the joins whose marks were issued before the drain. The frontier counts those marks, and a run walks the list from the last settled entry up to that count, so a settle run no longer waits until the issue has taken every listed mark. The drain ends only once the last of these runs has been issued.
+
+Marks issued back to back. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. The issue already covers the same gap for a grow visit, whose step it adds to the matching far end of the next visit. A settling mark now takes that path as well, with a bit that tells the visit pipeline to set the far end's flag and add no step. A settle visit right behind a mark needs nothing, because the mark saw the settle visit's detector set and offers the smaller share itself.
+
+The pass ends in the drain. Outside scan mode, when the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. In scan mode, and after an overflow in the pass, the drain still goes to the scan settle part, which visits every touched detector with the final radii and is the only part that sets the flags exactly there.
+
+No event of the pass can arrive after the verdict. The drain ends only after two cycles in a row in which the union-find unit is idle and no delta and no join is presented, and the unit keeps ``uf_idle`` low in every cycle in which it presents a delta. The last delta or wake of the pass is therefore at least two cycles old in the verdict cycle, and the wake flag, the skip rule's event flag and the tracker's growing-cluster count have all taken it. The tracker's verdict is combinational on that count. The growth checker asserts that a pass which ends in its drain saw no wake (``a_drain_end_no_wake``) and no delta in its last two cycles (``a_drain_end_quiet``). The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
+
+The same run after this change gives a pass of 134.3 cycles: status 37.7, grow 47.5, drain 39.8, rewake 8.1 and settle 0.9 cycles, for the same 361 passes and 42.5 grow visits per pass. The drain, rewake and settle parts came down from 51.9 to 48.8 cycles per pass, and the grow phase from 811.0 to 793.1 cycles per job on average and from 1,593 to 1,570 at the 99th percentile, against budgets of 700 and 1,200 (`Cycle budgets and area`_). That is far from the 20 cycles of sequencing per pass that the budget assumes. A pass that skips its status part still spends about five cycles from its verdict to its first radius read (the stream's list read and the two issue stages) and eight from its last radius read to the verdict (the visit pipeline's share stages and one cycle to confirm the drain), the drain waits for the union-find unit, and the rewake part walks the whole dormant list after any wake. Taking the verdict before the last shares arrive, and loading the step only before the first grow visit of the next pass reaches its lane, would save about four cycles per pass. It was not built.
+
 
 
 Radius memory and lanes
@@ -602,7 +651,7 @@ Not cut. The union queues cannot go below four, and mq_fifo needs a power of two
 Peeler
 ~~~~~~
 
-The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables, no parent cache and no tree walk.
+The peeler works on one cluster at a time with two pipelines. The search pipeline builds the cluster's breadth-first tree in the search list and issues one detector per cycle, with several detectors in flight. The pass pipeline then reads the list back in reverse and emits the correction at one entry per cycle. The pass of a cluster runs while the next start point is checked and the next cluster is searched, because two clusters share no detector and no grown edge. The tree lives in the list, so the peeler has no neighbour tables and no parent cache. Only a cluster whose search frontier does not fit the list is peeled by the slow tree walk, which keeps the tree in the vertex words (`Tree walk`_).
 
 Search list
 ^^^^^^^^^^^
@@ -665,7 +714,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it), so a waiting claim never keeps a bank from the pass.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -704,6 +753,8 @@ priority  request
 5         the vertex-word read of a start point, with its evaluation
 ========  ==============================================================================
 
+The tree walk has no row, because it starts only when every requester above is idle and keeps them idle (see Tree walk).
+
 The neighbourhood port serves the issue stage, where search entries go ahead of start points, and then the overflow scan. The list's read port serves the pass before the issue queue's refill, and its write port serves the defect-bit rewrite before the append.
 
 Start points
@@ -718,13 +769,30 @@ A cluster whose search has ended stays the current search until its pass starts,
 Slow path
 ^^^^^^^^^
 
-A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root and stops appending at the first entry already passed, which leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
+A cluster of more than 512 entries finishes on the slow path. When the append reaches entry 512, the search sets ``peel_fallback`` for the job and goes on with the list as a circular queue, overwriting entries that have been issued. Once the search ends, the list holds the last 512 entries of the N, and the pass runs over them. Toggles for parents below that chunk stay in the vertex words, and the pending-parent register keeps its parent into the next chunk, because the children of one parent can straddle two chunks and a second write to the same word would lose one toggle. The search then runs again from the root, and once its appends reach the first entry already passed (the stop), it drops every further far end without a claim write or an append, whatever its word. It still issues and evaluates every entry it has appended, so every defect bit is rewritten, and it ends when that frontier is empty. This leaves the next 512 entries in the list, and so on, until the chunk that holds the root has been passed. For N = 1,200, run 0 searches all 1,200 entries and passes 688 to 1,199, run 1 passes 176 to 687, and run 2 passes 0 to 175 and emits the boundary edge.
 
 No new cluster starts until the pass of the chunk that holds the root has begun. Start points are still evaluated meanwhile, with the rule of a first run, so a retired detector (word 0) reads as claimed. The parity and the boundary registers come from run 0 only, and later runs leave them alone.
 
-Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector's edges lead only to entries at or above the stop index, which are not appended. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
+Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector was first reached at or after the stop in the first run, so a later run can reach it only after its own stop, where it is dropped. Take N = 513, where the root's children are entries 1 to 3 and retired by the first pass. Run 1 issues the root alone, its stop is entry 1, so the children are dropped although their words are 0, and the run ends with the root's entry. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. An append waits while the frontier is at that limit (504 entries), and a frontier that stayed there would stop the search, because the pipeline behind the claim stage cannot drain without appends. The checker asserts that an append never waits on this limit. The peeler testbench runs a d = 17 window in which one defect of the middle layer grows into a cluster of 4,222 detectors, with the full list, and no append waited there. This does not hold for every cluster. A review of this text counted a frontier of up to about 620 entries for a fully grown window at d = 17 with its root in the middle layers next to a space boundary, and such a search stops, so the peel hangs (:doc:`known_issues`).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of about 620 entries, and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
+
+Tree walk
+^^^^^^^^^
+
+The tree walk is a rare slow path with no throughput target, and it is built to be small. It runs one detector at a time through mq_peeler_walk, needs no list and no new RAM, and keeps the whole breadth-first tree in the vertex words. A walk word is {2'b11, T, 0, 7'b0, defect, parent direction}, with the toggle T in bit 13, the defect bit in bit 4 and the direction to the search parent in bits 3:0 (15 at the root). The children of a detector u are then exactly the neighbours v whose word is a walk word with the parent direction pointing back to u. The walk moves down to the first such child in direction order, and it moves up through the parent direction, reading the parent's word again and resuming its scan after the direction that led down. It needs no stack, only the current detector's coordinates and address, its depth and the level.
+
+The breadth-first order of one level is the preorder of the tree restricted to that level when children are taken in direction order. The detectors of level k + 1 are claimed by those of level k in their order, each in direction order, and the preorder visits them in the same order. The walk therefore searches by levels. For k = 0, 1, 2 and so on, it walks the tree down to depth k and expands every detector of depth k in preorder, as the search pipeline would. The detector goes through the front for its neighbourhood and weights, its own word gets its defect bit, and every far end of a grown edge whose word is not a walk word is claimed with a walk word that points back. The walk keeps the cluster's parity and the first detector with a grown boundary edge in search order, with its lowest boundary direction, in registers of its own that are cleared when it starts, and only its own evaluations set them. The registers of the first run hold a prefix of the cluster and are not used. A level that claims nothing ends the search, and its k is the depth D of the tree.
+
+The pass then runs by levels from k = D down to 1. The walk goes down to depth k, and each detector there has the parity defect XOR T, XOR 1 if it is the boundary detector of an odd cluster. An odd detector emits the edge to its parent. Every detector of depth k is retired as in the pass pipeline, with a radius clear on ``rc_addr`` and its vertex word written to 0. The walk then moves up, and the read of the parent's word on the way up also writes the word back with T flipped when the child was odd. The parent sits at depth k - 1, which is passed in the next level, so every toggle of a parent has landed before its own parity is formed. A retired word is 0, which is not a walk word, so later levels never go down into it. The root is passed last, and if the cluster is odd it emits the remembered boundary edge. The order of the detectors within a level does not change the result, so the pass scans in the same direction order as the search.
+
+Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction SE, defects r and b, and no grown boundary edge. Level 0 expands r and claims a with parent direction SW. Level 1 walks from r to a and claims b with parent direction NW. Level 2 walks r, a, b, expands b and claims nothing, so D = 2. The pass of level 2 walks down to b. b is odd, emits (b, NW) and is retired, and the way up writes a's word with T = 1. The pass of level 1 finds a with T = 1 and no defect, so a emits (a, SW), is retired and flips r's T. The root r then has its defect and T = 1, so it ends even, and the correction is the path from b to r.
+
+Entry. The walk limit first shows in the first run of a cluster, before any chunk of it is passed. From that cycle the first run claims nothing more, and it drains its pipeline. The walk starts once the run is idle, the pass of the previous cluster has ended with its write buffer empty and its correction FIFO is empty, so the walk has the vertex words, the front, the weights, ``rc_*`` and ``ce_*`` to itself. The words of the first run are 0 and every other cluster's words are union-find words or 0, so a word that is not a walk word counts as unclaimed, in the same way as the later runs of the chunked slow path use their run bit E. The previous cluster's pass may still run alongside the first run, exactly as it does for any cluster, and the walk only waits for its end. No new cluster starts while the walk runs, and start points are not evaluated then. A start point that was evaluated before, and that the first run did not reach because it stopped early, is marked claimed by the walk's claim of its address, exactly as by any claim. A start point evaluated after the walk finds a retired word of 0 and a cleared defect bit. ``peel_fallback`` is set for the job.
+
+Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's six cycles and four per grown edge. On the peeler testbench (``dv/unit/peeler/run.sh 32``) a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
+
+Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). With the full list, a fully grown d = 17 window whose frontier passed the limit walked 3,046 detectors of depth 15 in 5.5 x 10^5 cycles, and with a list of 32 entries the fully grown window with its defect in the middle walked 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
 
 Abort and reset
 ^^^^^^^^^^^^^^^
@@ -734,7 +802,7 @@ An abort does not cut the peel short. The commit filter drops every edge of the 
 End of the peel
 ^^^^^^^^^^^^^^^
 
-``peel_done`` rises once the candidates are exhausted, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high.
+``peel_done`` rises once the candidates are exhausted, no cluster is being searched, walked or waiting for a later run of the slow path, both pipelines and the write buffer are empty, the correction FIFO has drained and ``rc_idle`` is high. A cluster counts as searched from its root's claim until its last chunk's pass has started or its walk has emitted its last edge, so neither the gap between two runs nor the walk lets ``peel_done`` rise.
 
 Cycles and area
 ^^^^^^^^^^^^^^^
@@ -756,10 +824,24 @@ The jobs of this run hold 38 clusters of 3 entries on average (at most 65), so t
 
 Yosys alone, with the flow's mapping onto the ASAP7 cells (the script of ``syn/units.tcl`` applied to the peeler's files), counts 11,493 cells with 2,054 flip-flops, where the peeler of the second build gives 5,774 cells with 732 flip-flops under the same script (``make synth`` reported 5,786). The flip-flops are mostly entries in flight, by our count of the registers: the eight-entry pass window (about 410), the four front stages with their direction flags and answers (about 370), the evaluation FIFO and the claim window (about 370), the start FIFO with its evaluations and the claim history (about 150), and the issue queue and the search registers (about 400). ``make synth`` was not run on this design.
 
+The tree walk adds 1,698 cells and 173 flip-flops under the same script, for 13,136 cells with 2,227 flip-flops (11,438 with 2,054 without the walk, on the same sources otherwise). mq_peeler_walk alone maps to 1,416 cells with 158 flip-flops, which are the current detector, the depth and the level, the boundary detector and the output edge. The rest is the multiplexing of the front, the vertex-word ports, ``rc_*`` and ``ce_*`` in mq_peeler. The peeler is thus further over its budget of 4,500 cells. ``make synth`` was not run.
+
+The walk's cycles come from the peeler testbench with short lists, which send most large clusters into the walk:
+
+=====================================================  =======  ============  ================  =====================
+run                                                    walks    detectors     cycles a walk     cycles per detector
+                                                                on average    on average        and level
+=====================================================  =======  ============  ================  =====================
+``dv/unit/peeler/run.sh 32``, d = 3 to 17              167      114.1         30,631.7          17.82
+``dv/unit/peeler/run.sh 64 lsx``, d = 3 to 11          84       754.9         558,873.7         18.17
+=====================================================  =======  ============  ================  =====================
+
+The longest walk of the first run is the fully grown d = 17 window, 4,222 detectors of depth 18 in 1,265,657 cycles, where the chunked slow path of the full list took 175,792 cycles for the whole peel. The longest of the second run took 2,610,871 cycles for 1,602 detectors of depth 76. With the full list of 512 entries (``dv/unit/peeler/run.sh 512``), one window enters the walk. It is the fully grown d = 17 window whose defect in the middle layer, next to a space boundary, gives the model's search its widest frontier (514 entries), and its cluster of 3,046 detectors and depth 15 took 545,821 cycles in the walk (11.2 per detector and level) and 568,973 cycles for the whole peel. No other cluster of that testbench entered the walk, and the cycles of the normal path and of the chunked path are those given above.
+
 Checks
 ^^^^^^
 
-The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``.
+The bound checker asserts that a detector is claimed at most once in each search run, that the pass retires every entry of a cluster exactly once, that the root ends even, that every vertex word the peel wrote is 0 at ``peel_done`` and that ``peel_done`` comes with ``rc_idle``. The tree walk counts as a search run of its own and its retires as those of a pass, so the same assertions cover it. For the slow path the checker also asserts that a later run of the chunked path never waits on the frontier limit (a_later_run_below_limit), that a cluster handed to the walk has been walked by ``peel_done`` (a_walk_takes_over), that no other requester of the vertex words, the list or ``ce_*`` is active while the walk runs (a_walk_runs_alone), that an odd walked cluster has a boundary detector, that every detector the walk claimed is retired and every peel word is 0 when the walk ends (a_walk_done_retired, a_walk_done_words_clear), and that no level of the walk takes more than 64 cycles per detector claimed so far (a_walk_level_bounded).
 
 =============================  =========  ==============================================================
 port                           direction  meaning
@@ -983,7 +1065,7 @@ The neighbour table keeps a third flag per direction in the lsx build, set for a
 Commit filter, window manager and frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. mq_data_qubit takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
+Commit filter. The edge class comes from mq_neighbour with the modes. A merge-boundary DN, DNW or DNE is not a time boundary, so each one toggles its own detector when t_m + 1 is the commit line, and a DNW or DNE also flips its data qubit in round t_m, as the commit table of :doc:`decoder` gives. The seam time boundary and the seam-end USW and USE edges toggle nothing, because their far detector does not exist. ``mq_data_qubit_role`` takes ``job_measured`` and maps the local (a, b) to the global (r, c) of the role's frame (for O, r = d - 1 - b and c = a), and then to the FRAME bit, which is ``r * d + c`` in A, ``d^2 + r * d + c - d - 1`` in B and ``2d^2 + r`` on the strip. The square d^2 is registered from ``cfg_distance``, and 2d^2 is its shift. ``fl_cut`` becomes ``fl_cut[1:0]``, one bit per patch:
 
 ========================  ===============================  ===================================
 basis role                A's cut                          B's cut
@@ -1094,39 +1176,39 @@ Cycle budgets and area
 
 The customer's targets at d = 17 and p = 0.1 % are a window's two jobs within 9,061 cycles of the window becoming ready, the logical record within 2,665 cycles of the last readout beat at the 99th percentile, and under 200 kbit of SRAM and 45,000 cells. The phase budgets are estimates for an average job (about 70 defects, 300 touched detectors, 600 frontier visits and ten passes), not targets. ``make perf`` runs the customer's case (10,011 rounds in 108 shots, one round every 533 cycles, noise-derived weights) and measures every phase of every committed job.
 
-The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler and the union-find unit of one lane.
+The budgets below are those of the second revision, as mean and 99th percentile, and ``make perf`` prints them beside its figures. The figures are those of ``make perf`` on the design with the skipped status parts, the pipelined peeler, the union-find unit of one lane and the settling marks.
 
 =======  ============  =====  ===============  =====================================================
 phase    budget        mean   99th percentile  what sets it
 =======  ============  =====  ===============  =====================================================
 load     150 / 150     104    133              one layer word per read, one flagged detector per
                                                cycle
-grow     700 / 1,200   821    1,539            6.0 passes per job at 138.1 cycles each, of which
-                                               43.5 are grow visits, and a status part in 3,241 of
-                                               the 5,385 passes after a first pass
+grow     700 / 1,200   803    1,514            6.0 passes per job at 135.1 cycles each, of which
+                                               43.5 are grow visits, and a status part in 3,242 of
+                                               the 5,387 passes after a first pass
 peel     400 / 750     661    994              about 38 clusters of 3 detectors per job, searched one
                                                after another at about 17 cycles each
 clear    100 / 150     84     118              the defect list after a peel
 =======  ============  =====  ===============  =====================================================
 
-The same run measured a worst window of 7,345 cycles (mean 3,651), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,478, 2,763 and 3,015 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 98 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
+The same run measured a worst window of 7,293 cycles (mean 3,612), so the throughput target of 9,061 cycles is met, and the largest backlog was 5 layers. The reaction times were 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile, so the reaction target of 2,665 cycles at the 99th percentile is missed by 63 cycles. Before the settling marks the same run gave a grow phase of 821 cycles (1,539 at the 99th percentile), passes of 138.1 cycles and reaction times of 1,478, 2,763 and 3,015 cycles. Before the pipelined peeler, with the skipped status parts and the two union lanes, the same run gave a worst window of 11,484 cycles and a reaction time of 5,038 cycles at the 99th percentile, with a peel of 1,744 cycles per job (2,798 at the 99th percentile). The one union lane costs the grow phase about 6 % (773 cycles per job with two lanes).
 
-The slowest grow phase of the run took 2,143 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,568 to 2,143 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (about 50 cycles per pass together).
+The slowest grow phase of the run took 2,116 cycles in 9 passes, with 6 status parts, 482 grow visits and a frontier of up to 94 detectors, and its peel took 987 cycles. The ten slowest took 1,531 to 2,116 cycles with 356 to 482 grow visits each, so no job comes near the 47 passes and 7,634 visits measured before the revision, and the grow visits alone use about a quarter of the slowest grow phase. The rest is the status part (one probe per frontier entry and cycle) and the drain, rewake and settle parts (48.0 cycles per pass together: drain 39.6, rewake 7.4 and settle 1.0).
 
 Reaction time. ``make perf`` splits every reaction time at the phases of the basis type's last job: the wait for the jobs ahead of it, its load, its grow phase (from load done), its peel (from grow done), and the time from its peel to the LOGICAL record.
 
 ==========================  =====  ===============  ============================
 part                        mean   99th percentile  in the 99th-percentile shot
 ==========================  =====  ===============  ============================
-wait for the jobs ahead     238    1,557            51
+wait for the jobs ahead     232    1,540            51
 load                        83     120              127
-grow                        670    1,569            1,631
+grow                        653    1,532            1,596
 peel                        522    896              947
 to the LOGICAL record       7      7                7
-reaction                                            2,763
+reaction                                            2,728
 ==========================  =====  ===============  ============================
 
-With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,631 cycles in the grow phase of its last job, so the grow phase now sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
+With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,596 cycles in the grow phase of its last job (1,631 before the settling marks), so the grow phase sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 
@@ -1182,6 +1264,24 @@ total           42,500   55,345
 ==============  =======  ======  ======
 
 The budgets leave about 2,500 cells of the 45,000 for the flow's buffers. Only the frame and the history meet theirs. The pipelined peeler holds about 2,000 flip-flops of entries in flight and takes back most of what the union-find unit gave up.
+
+Area of the control units. ``make synth-unit UNIT=<instance>`` maps one unit of the mem build at d = 17 as ``make synth`` maps it, with the macros as black boxes, but without the flow's flat synthesis of the whole block. On the RTL before this work its figures were within 2 % of those of ``make synth``, either way. The work below changed the window manager, the registers and the weight table, and left the ingress, the history and the frame as they were, so their figures show the spread between runs.
+
+==============  =======  ======  ======  ============  ===========
+unit            budget   before  after   flops before  flops after
+==============  =======  ======  ======  ============  ===========
+window manager           3,642   3,070   483           419
+registers                2,330   2,298   357           357
+history                  1,105   1,137   81            81
+three together  6,500    7,077   6,505
+weight table    3,000    3,147   2,778   131           111
+ingress         2,000    2,003   2,020   243           243
+frame           2,500    2,189   2,148   229           229
+==============  =======  ======  ======  ============  ===========
+
+With ``UNIT_FLAT=0`` the window manager splits into its own logic (917 cells with 138 flip-flops before, 692 with 99 after), the job queue (2,094 with 294, then 1,655 with 269) and the commit filter (793 with 51, then 754 with 51). The window latency of MAX_WINDOW_CYCLES is about 950 cells of the job queue, measured by tying its value to zero, and the interface fixes it (see `Window manager`_). The ingress splits into its own logic (1,195 cells with 182 flip-flops), the walk (558 with 49), the round RAMs' row logic (252) and the header checks (217), 2,222 in all, because kept instances are not optimized across their ports. Most of the registers are the counters, about 1,430 cells by the same method. In the lsx build at D_MAX = 11, ``make synth-unit SYNTH_BUILD=lsx`` gives the window manager 4,182 cells before and 3,663 after, the registers 2,374 and 2,357, and the weight table 3,341 and 3,167.
+
+The cuts that held up are the ripple chains and down counters of the job queue and the sequencer, the held layers taken from the commit lines, one SEQ register, the abort code and round read from the ingress, the fast path of ``mq_data_qubit_role`` in one patch, and in the weight table the word address by row at d = 17, the accessed field alone held and the lane addresses shared by parity pair. Other rewrites that keep the logic the same moved the count by up to 100 cells either way, for example a ripple compare of the round in the ingress header (+102) or a ripple defect count in the ingress (+72), so they were not kept. The three units that share 6,500 cells reach it only within that spread, and the ingress stays at its budget, as :doc:`known_issues` lists.
 
 Departures from the customer's plan
 -----------------------------------

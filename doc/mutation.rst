@@ -91,7 +91,7 @@ All four were killed, none was waived and none survived. The rest of the table w
 
 The Pauli frame reader and the area work on the frame, the register block and the history moved the lines of m04, m06, m08 and m09. Their text still stands, so each row follows it to its new line, and no row was redrawn. The history has no row. The four rows were run again on their own with a filtered copy of the table (``TABLE=<copy> dv/mutants/run.sh``), with the clean runs of both tests:
 
-======  ============================  =======  =====================  ===================================================
+======  ============================  =======  =====================  ==========================================================
 row     line                          class    test                   result
 ======  ============================  =======  =====================  ==========================================================
 m04     rtl/mq_frame.v:254            control  top_back_to_back_d5    killed, a FRAME payload read as zero
@@ -140,9 +140,6 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 
 All three were killed. The rest of the table was not run again with them.
 
-The growth engine's area work then moved the lanes' visit stages into mq_growth_visit, the issue's layer classes into mq_growth_geometry and the radius memory's bank addresses into mq_radius_address, and added ports to mq_growth. Rows m03 and m17 kept their text and followed it, m03 into ``rtl/mq_growth_visit.v``. Rows m36 and m43 followed their text to new lines in the same files. Row m16's line now names the geometry's own signals (``layer`` and ``weight_class_up`` for ``p1_layer_reg`` and ``class_up_next``), so it was redrawn on that line with the same operator. The rows of the growth files were run on their own with a table of those rows:
-
-======  ================================  ====================  ==========================================================
 row     line                              test                  result
 ======  ================================  ====================  ==========================================================
 m03     rtl/mq_growth_visit.v:352         growth_random_d3      survived, waived, proved equivalent again by ``equiv.sh``
@@ -156,3 +153,58 @@ m43     rtl/mq_growth_issue.v:565         growth_random_d3      killed by 18 rad
 ======  ================================  ====================  ==========================================================
 
 growth_random_d3 passed on the unchanged RTL in the same run. The rest of the table was not run again.
+=======
+The tree walk of the peeler's slow path added lines to mq_peeler and a file of its own, mq_peeler_walk. The text of m24 now stands twice in mq_peeler, and the row keeps the line of the chunked path's overflow, the one it named before. Rows m24 and m44 follow their text to new lines, and m45's line did not move. Two rows were drawn over the new file with ``TABLE=<copy> FIRST_ID=46 UNITS=rtl/mq_peeler_walk.v dv/mutants/draw.sh 1 1``, which named peeler_sl512 for both. That test never enters the walk, so both rows name peeler_sl32, whose short list sends most large clusters into it. The five peeler rows were run on their own with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh``, with the clean runs of their four tests (262 s, every test passed on the unchanged RTL):
+
+======  ==============================  =======  ==================  ==========================================================
+row     line                            class    test                result
+======  ==============================  =======  ==================  ==========================================================
+m24     rtl/mq_peeler.v:758             control  peeler_sl128        killed: a cluster over the list without peel_fallback
+m44     rtl/mq_peeler.v:825             data     peeler_sl512        killed: a_later_run_below_limit in a later run of the
+                                                                     chunked path
+m45     rtl/mq_peeler_front.v:155       data     peeler_lsx_sl512    killed: a far erased bit differs from the model's edge
+m46     rtl/mq_peeler_walk.v:392        control  peeler_sl32         killed by the testbench's cycle watchdog, because the pass
+                                                                     levels count up and the walk never reaches the root
+m47     rtl/mq_peeler_walk.v:221        data     peeler_sl32         killed: a_walk_odd_has_boundary, because the scan never
+                                                                     finds a child and the walk stays at the root
+======  ==============================  =======  ==================  ==========================================================
+
+The rest of the table was not run again with them.
+
+The settling marks and the split of the part sequencing out of mq_growth moved the lines of seven rows without changing their text, so each follows its text to its new line. Row m17 now names ``rtl/mq_growth_sequence.v``, where its line went with the sequencing. Where the text of m20 stands twice in the frontier, the row keeps the status part's list write, as before. The seven rows were run one at a time, each with a table of its own row as ``TABLE`` for ``dv/mutants/run.sh``, and the test each names passed on the unchanged RTL in the same run:
+
+======  ==============================  ====================  ==========================================================
+row     line                            test                  result
+======  ==============================  ====================  ==========================================================
+m03     rtl/mq_growth_lane.v:381        growth_random_d3      survived, waived as proved equivalent
+m16     rtl/mq_growth_issue.v:464       growth_random_d3      killed by the step rule check (a radius grown in a pass
+                                                              where the rule grows none)
+m17     rtl/mq_growth_sequence.v:270    growth_random_d3      killed by an assertion
+m20     rtl/mq_growth_frontier.v:303    growth_random_d3      killed by the step rule check (a detector left out of a
+                                                              pass's step)
+m23     rtl/mq_growth_frontier.v:286    growth_frontier_full  killed by the step rule check
+m31     rtl/mq_cluster_tracker.v:136    growth_random_d3      killed by an assertion
+m43     rtl/mq_growth_issue.v:566       growth_random_d3      killed by the step rule check
+======  ==============================  ====================  ==========================================================
+
+No row names a line of the settling marks or of the end of the pass in the drain, and no row was drawn for them. The rest of the table was not run again with them.
+
+The area work on the control units moved the lines of m01, m06, m09, m26 and m33 and left m10 where it was. Their text still stands, so each row follows it to its new line. Where the text of m01 stands three times, the row keeps the watchdog error request, as before. The new alignment of the job queue's clear block added a space to the text of m26, and the row's old and new text now carry it. The commit filter has no row. The six rows of the changed units were run again on their own, with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` and the clean runs of their four tests, which passed (1,114 s, two jobs at a time):
+
+======  ============================  =======  =====================  ==========================================================
+row     line                          class    test                   result
+======  ============================  =======  =====================  ==========================================================
+m01     rtl/mq_window_manager.v:617   control  top_watchdog           killed by the cycle watchdog (records never sent)
+m06     rtl/mq_csr.v:447              control  top_registers          killed, a_wait_bounded in the APB checker
+m09     rtl/mq_csr.v:517              data     top_registers          survived, waived, equiv.sh m09 proved it again
+m10     rtl/mq_job_queue.v:165        control  top_preempt            killed, a_offer_last in the job queue checker
+m26     rtl/mq_job_queue.v:145        data     top_preempt            killed, a_raw_parity in the job queue checker
+m33     rtl/mq_weight_table.v:461     control  top_weighted_random    killed, a_response_held in the weight table checker
+======  ============================  =======  =====================  ==========================================================
+
+The rest of the table was not run again with them.
+
+The growth engine's area work then moved the lanes' visit stages into mq_growth_visit, the issue's layer classes into mq_growth_geometry and the radius memory's bank addresses into mq_radius_address, and added ports to mq_growth. Rows m03 and m17 kept their text and followed it, m03 into ``rtl/mq_growth_visit.v``. Rows m36 and m43 followed their text to new lines in the same files. Row m16's line now names the geometry's own signals (``layer`` and ``weight_class_up`` for ``p1_layer_reg`` and ``class_up_next``), so it was redrawn on that line with the same operator. The rows of the growth files were run on their own with a table of those rows:
+
+======  ================================  ====================  ===================================================
+The settling marks and the growth engine's area work were then merged. The settle bit and the flag-only bit went into mq_growth_visit, which holds the visit stages that carried them in the lane, so m03 moved from line 352 to line 360 of ``rtl/mq_growth_visit.v``, and m43 from line 565 to line 577 of ``rtl/mq_growth_issue.v``. Rows m16 and m36 keep the lines of the area work and m17 the line of the sequencing, and the text of every row still stands on its line.

@@ -10,6 +10,7 @@ module mq_growth_visit (
     in_valid,
     in_lane,
     in_kind,
+    in_settle,
     in_addr,
     in_row_odd,
     in_layer_quotient,
@@ -22,6 +23,7 @@ module mq_growth_visit (
     in_boundary,
     in_far_erased,
     in_adjust,
+    in_adjust_flag_only,
     in_self,
     in_near,
     in_weights,
@@ -71,6 +73,7 @@ module mq_growth_visit (
   input wire in_valid;
   input wire in_lane;
   input wire [KIND_W-1:0] in_kind;
+  input wire in_settle;
   input wire [MQ_VADDR_W-1:0] in_addr;
   input wire in_row_odd;
   input wire [MQ_LAYER_W-1:0] in_layer_quotient;
@@ -83,6 +86,7 @@ module mq_growth_visit (
   input wire [MQ_DIRS-1:0] in_boundary;
   input wire [MQ_DIRS-1:0] in_far_erased;
   input wire [MQ_DIRS-1:0] in_adjust;
+  input wire in_adjust_flag_only;
   input wire [ENTRY_W-1:0] in_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] in_near;
   input wire [MQ_DIRS*MQ_WEIGHT_W-1:0] in_weights;
@@ -130,6 +134,7 @@ module mq_growth_visit (
   reg a_valid_reg;
   reg a_lane_reg;
   reg [KIND_W-1:0] a_kind_reg;
+  reg a_mark_settle_reg;
   reg [MQ_VADDR_W-1:0] a_addr_reg;
   reg a_row_odd_reg;
   reg [MQ_LAYER_W-1:0] a_layer_quotient_reg;
@@ -163,7 +168,8 @@ module mq_growth_visit (
     radius_new = saturated_sum(in_self[MQ_RADIUS_W-1:0], step_used);
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       far_radius = in_near[direction*ENTRY_W+:MQ_RADIUS_W];
-      if (in_adjust[direction]) far_radius = saturated_sum(far_radius, in_step);
+      if (in_adjust[direction] && !in_adjust_flag_only)
+        far_radius = saturated_sum(far_radius, in_step);
       far_radius_next[direction*MQ_RADIUS_W+:MQ_RADIUS_W] = far_radius;
       far_flag_next[direction] = in_near[direction*ENTRY_W+FLAG_BIT] || in_adjust[direction];
       // Erasure puts the weight to 0, which grows at the first unit of radius. A
@@ -189,6 +195,7 @@ module mq_growth_visit (
   always @(posedge clk) begin
     a_lane_reg <= in_lane;
     a_kind_reg <= in_kind;
+    a_mark_settle_reg <= in_settle && (in_kind == KIND_MARK);
     a_addr_reg <= in_addr;
     a_row_odd_reg <= in_row_odd;
     a_layer_quotient_reg <= in_layer_quotient;
@@ -208,12 +215,14 @@ module mq_growth_visit (
   end
 
   // Entry write. Grow visits always write, because a recheck may already have
-  // cleared the flag of a detector that still has to take this step.
+  // cleared the flag of a detector that still has to take this step. A mark
+  // that settles leaves the flag clear when its detector is complete already,
+  // and that counts as a retirement, because the entry is on the frontier.
   reg [ENTRY_W-1:0] entry_new;
   reg complete;
   wire check_kind = (a_kind_reg == KIND_GROW) || (a_kind_reg == KIND_SILENT) || (a_kind_reg == KIND_SETTLE) ||
                     (a_kind_reg == KIND_RECHECK);
-  wire retire = check_kind && a_active_reg && complete;
+  wire retire = ((check_kind && a_active_reg) || a_mark_settle_reg) && complete;
   assign retired = a_valid_reg && retire;
 
   // a folded O row keeps its entries in the upper half of the word
@@ -264,7 +273,8 @@ module mq_growth_visit (
   reg [MQ_RADIUS_W-1:0] far_radius_b;
   reg [(MQ_DIRS+1)*MQ_RADIUS_W-1:0] share_next;
   reg [MQ_DIRS-1:0] recheck_next;
-  wire offer = !complete && ((a_kind_reg == KIND_GROW) || ((a_kind_reg == KIND_SETTLE) && a_active_reg));
+  wire offer = !complete && ((a_kind_reg == KIND_GROW) || ((a_kind_reg == KIND_SETTLE) && a_active_reg) ||
+                             a_mark_settle_reg);
 
   always @(*) begin
     gap = {(MQ_RADIUS_W + 2) {1'b0}};

@@ -24,6 +24,7 @@ rtl/mq_growth_status.v
 rtl/mq_growth_issue.v
 rtl/mq_growth_load.v
 rtl/mq_growth_radius.v
+rtl/mq_growth_sequence.v
 rtl/mq_growth.v
 rtl/mq_uf_lane.v
 rtl/mq_uf_status.v
@@ -33,6 +34,7 @@ rtl/mq_peeler_convert.v
 rtl/mq_peeler_front.v
 rtl/mq_peeler_claim.v
 rtl/mq_peeler_pass.v
+rtl/mq_peeler_walk.v
 rtl/mq_peeler.v
 rtl/mq_commit_filter.v
 rtl/mq_job_queue.v
