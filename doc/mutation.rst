@@ -207,4 +207,25 @@ The rest of the table was not run again with them.
 The growth engine's area work then moved the lanes' visit stages into mq_growth_visit, the issue's layer classes into mq_growth_geometry and the radius memory's bank addresses into mq_radius_address, and added ports to mq_growth. Rows m03 and m17 kept their text and followed it, m03 into ``rtl/mq_growth_visit.v``. Rows m36 and m43 followed their text to new lines in the same files. Row m16's line now names the geometry's own signals (``layer`` and ``weight_class_up`` for ``p1_layer_reg`` and ``class_up_next``), so it was redrawn on that line with the same operator. The rows of the growth files were run on their own with a table of those rows:
 
 ======  ================================  ====================  ===================================================
-The settling marks and the growth engine's area work were then merged. The settle bit and the flag-only bit went into mq_growth_visit, which holds the visit stages that carried them in the lane, so m03 moved from line 352 to line 360 of ``rtl/mq_growth_visit.v``, and m43 from line 565 to line 577 of ``rtl/mq_growth_issue.v``. Rows m16 and m36 keep the lines of the area work and m17 the line of the sequencing, and the text of every row still stands on its line.
+The settling marks and the growth engine's area work were then merged. The settle bit and the flag-only bit went into mq_growth_visit, which holds the visit stages that carried them in the lane, so m03 moved from line 352 to line 362 of ``rtl/mq_growth_visit.v``, and m43 from line 565 to line 578 of ``rtl/mq_growth_issue.v``. Rows m16 and m36 keep the lines of the area work and m17 the line of the sequencing, and the text of every row still stands on its line. The eleven rows of the growth files were run on the merged design with a table of those rows as ``TABLE`` for ``dv/mutants/run.sh``, four jobs at a time. In that run m03 and m43 still named the lines before the formatting of the merge and came out stale, so the two were run again on their own with their lines corrected. growth_random_d3 and growth_frontier_full passed on the unchanged RTL in both runs:
+
+======  ================================  ====================  ==========================================================
+row     line                              test                  result
+======  ================================  ====================  ==========================================================
+m03     rtl/mq_growth_visit.v:362         growth_random_d3      survived, waived, ``equiv.sh m03`` proved it again
+m13     rtl/mq_growth_locate.v:67         growth_random_d3      killed by 4 far radii that differ from the model
+m15     rtl/mq_growth_locate.v:84         growth_random_d3      killed by the step rule check (step 0 in pass 2)
+m16     rtl/mq_growth_geometry.v:79       growth_random_d3      killed by the step rule check (a radius grown in a pass
+                                                                where the rule grows none)
+m17     rtl/mq_growth_sequence.v:270      growth_random_d3      killed by an assertion at cycle 2,543
+m20     rtl/mq_growth_frontier.v:303      growth_random_d3      killed by the step rule check (a detector left out of a
+                                                                pass's step)
+m23     rtl/mq_growth_frontier.v:286      growth_frontier_full  killed by the step rule check
+m28     rtl/mq_growth_load.v:408          growth_random_d3      killed by a grow_error where grow_done was expected
+m31     rtl/mq_cluster_tracker.v:136      growth_random_d3      killed by an assertion at cycle 2,483
+m36     rtl/mq_radius_mem.v:516           growth_random_d3      killed by an assertion at cycle 2,748
+m43     rtl/mq_growth_issue.v:578         growth_random_d3      killed by the step rule check (a detector left out of a
+                                                                pass's step)
+======  ================================  ====================  ==========================================================
+
+No row names a line of the settle bit or the flag-only bit in mq_growth_visit, and no row was drawn for them. The rest of the table was not run again.
