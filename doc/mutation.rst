@@ -140,20 +140,6 @@ m37     rtl/mq_uf_lane.v:174          data     no uf_idle within 20,000 cycles o
 
 All three were killed. The rest of the table was not run again with them.
 
-row     line                              test                  result
-======  ================================  ====================  ==========================================================
-m03     rtl/mq_growth_visit.v:352         growth_random_d3      survived, waived, proved equivalent again by ``equiv.sh``
-m13     rtl/mq_growth_locate.v:67         growth_random_d3      killed by 4 far radii that differ from the model
-m15     rtl/mq_growth_locate.v:84         growth_random_d3      killed by 6 radius words that differ from the model
-m16     rtl/mq_growth_geometry.v:79       growth_random_d3      killed by 13 radii that differ from the model
-m17     rtl/mq_growth.v:826               growth_random_d3      killed by an assertion at cycle 2,550
-m28     rtl/mq_growth_load.v:408          growth_random_d3      killed by a grow_error where grow_done was expected
-m36     rtl/mq_radius_mem.v:516           growth_random_d3      killed by an assertion at cycle 2,748
-m43     rtl/mq_growth_issue.v:565         growth_random_d3      killed by 18 radii that differ from the model
-======  ================================  ====================  ==========================================================
-
-growth_random_d3 passed on the unchanged RTL in the same run. The rest of the table was not run again.
-=======
 The tree walk of the peeler's slow path added lines to mq_peeler and a file of its own, mq_peeler_walk. The text of m24 now stands twice in mq_peeler, and the row keeps the line of the chunked path's overflow, the one it named before. Rows m24 and m44 follow their text to new lines, and m45's line did not move. Two rows were drawn over the new file with ``TABLE=<copy> FIRST_ID=46 UNITS=rtl/mq_peeler_walk.v dv/mutants/draw.sh 1 1``, which named peeler_sl512 for both. That test never enters the walk, so both rows name peeler_sl32, whose short list sends most large clusters into it. The five peeler rows were run on their own with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh``, with the clean runs of their four tests (262 s, every test passed on the unchanged RTL):
 
 ======  ==============================  =======  ==================  ==========================================================
@@ -206,7 +192,21 @@ The rest of the table was not run again with them.
 
 The growth engine's area work then moved the lanes' visit stages into mq_growth_visit, the issue's layer classes into mq_growth_geometry and the radius memory's bank addresses into mq_radius_address, and added ports to mq_growth. Rows m03 and m17 kept their text and followed it, m03 into ``rtl/mq_growth_visit.v``. Rows m36 and m43 followed their text to new lines in the same files. Row m16's line now names the geometry's own signals (``layer`` and ``weight_class_up`` for ``p1_layer_reg`` and ``class_up_next``), so it was redrawn on that line with the same operator. The rows of the growth files were run on their own with a table of those rows:
 
-======  ================================  ====================  ===================================================
+======  ================================  ====================  ==========================================================
+row     line                              test                  result
+======  ================================  ====================  ==========================================================
+m03     rtl/mq_growth_visit.v:352         growth_random_d3      survived, waived, proved equivalent again by ``equiv.sh``
+m13     rtl/mq_growth_locate.v:67         growth_random_d3      killed by 4 far radii that differ from the model
+m15     rtl/mq_growth_locate.v:84         growth_random_d3      killed by 6 radius words that differ from the model
+m16     rtl/mq_growth_geometry.v:79       growth_random_d3      killed by 13 radii that differ from the model
+m17     rtl/mq_growth.v:826               growth_random_d3      killed by an assertion at cycle 2,550
+m28     rtl/mq_growth_load.v:408          growth_random_d3      killed by a grow_error where grow_done was expected
+m36     rtl/mq_radius_mem.v:516           growth_random_d3      killed by an assertion at cycle 2,748
+m43     rtl/mq_growth_issue.v:565         growth_random_d3      killed by 18 radii that differ from the model
+======  ================================  ====================  ==========================================================
+
+growth_random_d3 passed on the unchanged RTL in the same run. The rest of the table was not run again.
+
 The settling marks and the growth engine's area work were then merged. The settle bit and the flag-only bit went into mq_growth_visit, which holds the visit stages that carried them in the lane, so m03 moved from line 352 to line 362 of ``rtl/mq_growth_visit.v``, and m43 from line 565 to line 578 of ``rtl/mq_growth_issue.v``. Rows m16 and m36 keep the lines of the area work and m17 the line of the sequencing, and the text of every row still stands on its line. The eleven rows of the growth files were run on the merged design with a table of those rows as ``TABLE`` for ``dv/mutants/run.sh``, four jobs at a time. In that run m03 and m43 still named the lines before the formatting of the merge and came out stale, so the two were run again on their own with their lines corrected. growth_random_d3 and growth_frontier_full passed on the unchanged RTL in both runs:
 
 ======  ================================  ====================  ==========================================================
