@@ -34,9 +34,9 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,293 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (803 cycles per job on average and 1,514 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
+     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,295 cycles against 9,061 and a largest backlog of 4 layers. The grow phase stays over its budget (807 cycles per job on average and 1,518 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed by 63 cycles. The same run measured 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,596 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 48.0 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed by 61 cycles. The same run measured 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,594 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
@@ -116,7 +116,7 @@ Weaknesses
    * - step rule check
      - The growth testbench checks after every pass that the step is between 1 and the rule's smallest share and is applied exactly, not which visit offered the smallest share. A share offered too large on one end of an edge is harmless while the other end offers the right one, and the check cannot tell these apart.
    * - growth union queues of four
-     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539 and 2,763 with union queues of eight, so the reaction target stays missed by about 100 cycles. With the settling marks merged in, the 500-round run gives 796.8 cycles on average and 1,587 at most, against 793.1 and 1,570 with the settling marks and union queues of eight, and the full run was not repeated. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
+     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539 and 2,763 with union queues of eight, so the reaction target stays missed by about 100 cycles. With the settling marks merged in, the 500-round run gives 796.8 cycles on average and 1,587 at most, against 793.1 and 1,570 with the settling marks and union queues of eight. The full run on the merged design gives 806.7 and 1,518 at the 99th percentile, against 803 and 1,514, and a reaction time of 2,726 cycles at the 99th percentile, against 2,728. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
    * - second share port of the cluster tracker
      - Every share now comes from the growth engine's one visit pipeline on the first share port, and the second port is tied off. The tracker still takes two ports, and only a flat synthesis removes the unused compare.
    * - forwarding in the radius memory

@@ -648,7 +648,7 @@ Files. The issue's geometry and layer classes moved to mq_growth_geometry and it
 
 Not cut. The union queues cannot go below four, and mq_fifo needs a power of two. The probe queue needs eight entries in flight for one probe per cycle. The load's layer word lets the next word wait in the history's read output, and reading the history row by row would lengthen the load. ``make synth`` was not run on this design.
 
-With the settling marks. The settling marks (`Settling marks and the end of the pass`_) were built on the lanes' visit stages while this work moved them, and the two were then merged. The settle bit and the flag-only bit now travel with the visit from the issue into mq_growth_visit, which does the settle work of a mark there, and the lanes are unchanged. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` on the merged design gives a grow phase of 796.8 cycles on average and 1,587 at most, 134.9 cycles per pass (drain 36.2, rewake 8.1 and settle 0.9), a worst window of 5,928 cycles and a reaction time of 2,623 cycles at the 99th percentile. The settling marks alone gave 793.1 cycles on average and this work alone 815.6, so the union queues of four still cost about 4 cycles per job. ``growth_recheck_hold`` holds a recheck in 6 cycles of the merged design. ``make area`` was not run on it, and the settle bit and the flag-only bit with their delay stages add about a dozen flip-flops to the figures above.
+With the settling marks. The settling marks (`Settling marks and the end of the pass`_) were built on the lanes' visit stages while this work moved them, and the two were then merged. The settle bit and the flag-only bit now travel with the visit from the issue into mq_growth_visit, which does the settle work of a mark there, and the lanes are unchanged. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` on the merged design gives a grow phase of 796.8 cycles on average and 1,587 at most, 134.9 cycles per pass (drain 36.2, rewake 8.1 and settle 0.9), a worst window of 5,928 cycles and a reaction time of 2,623 cycles at the 99th percentile. The settling marks alone gave 793.1 cycles on average and this work alone 815.6, so the union queues of four still cost about 4 cycles per job. The full run on the merged design is given in `Cycle budgets and area`_. ``growth_recheck_hold`` holds a recheck in 6 cycles of the merged design. ``make area`` was not run on it, and the settle bit and the flag-only bit with their delay stages add about a dozen flip-flops to the figures above.
 
 Peeler
 ~~~~~~
@@ -1211,6 +1211,8 @@ reaction                                            2,728
 ==========================  =====  ===============  ============================
 
 With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,596 cycles in the grow phase of its last job (1,631 before the settling marks), so the grow phase sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
+
+The tables above are those of the design before the growth engine's area work was merged in (`Growth engine area`_). On the merged design the same run gives a grow phase of 807 cycles per job on average and 1,518 at the 99th percentile, passes of 135.8 cycles (drain 35.8, rewake 7.4 and settle 1.0), a worst window of 7,295 cycles (mean 3,621), a largest backlog of 4 layers and reaction times of 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile. The 99th-percentile shot waits 51 cycles and spends 1,594 cycles in the grow phase of its last job. The load, peel and clear figures do not change.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 

@@ -497,10 +497,10 @@ module mq_growth_issue (
   end
 
   // The visit issued one cycle earlier writes its radius after this visit has
-  // read the memory, so a grown far end there is added in by the lane. A mark
-  // that settles in the drain is passed on in the same way, with its flag set
-  // and no step, because two neighbours marked back to back would otherwise
-  // each see the other free and offer the whole weight as a share.
+  // read the memory, so the visit pipeline adds in a grown far end there. A
+  // mark that settles in the drain is passed on the same way, with its flag
+  // set and no step, because two neighbours marked back to back would
+  // otherwise each see the other free and offer the whole weight as a share.
   reg previous_grow_reg;
   reg previous_mark_reg;
   reg [MQ_VADDR_W-1:0] previous_addr_reg;

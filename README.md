@@ -55,10 +55,10 @@ make lint elab formal coverage mutants test
 | logic, lsx build at d = 11 | 58,701 standard cells after synthesis (7,218 flip-flops) on the design before the pipelined peeler, the one union lane and the frame reader; not run since | | `make synth` |
 | setup before placement, mem build at d = 17 | worst slack -3,615 ps at WC with rst_n left out, 1,890 failing endpoints (1,761 at macro pins), on nets not yet buffered | no negative slack | `make timing` |
 | clock, mem build at D_MAX = 11 in ASAP7, on the design before the pipelined peeler, the one union lane and the frame reader | setup met after clock-tree synthesis (worst slack 0.59 ps, 1,875.4 ps, 533.2 MHz), no hold violation; worst setup slack -35.0 ps after global routing; detailed routing stopped at 70 % of its first iteration | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
-| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,293 cycles from a window becoming ready to its second job's end (mean 3,612) | 9,061 cycles | `make perf` |
-| largest backlog, same run | 5 layers | one window (17 layers) | `make perf` |
-| reaction time at d = 17, same run | 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 51 cycles and spends 1,596 in the grow phase of its last job | 2,665 cycles at the 99th percentile | `make perf` |
-| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 803 / 1,514, peel 661 / 994, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,295 cycles from a window becoming ready to its second job's end (mean 3,621) | 9,061 cycles | `make perf` |
+| largest backlog, same run | 4 layers | one window (17 layers) | `make perf` |
+| reaction time at d = 17, same run | 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 51 cycles and spends 1,594 in the grow phase of its last job | 2,665 cycles at the 99th percentile | `make perf` |
+| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 807 / 1,518, peel 661 / 994, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
 | logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds, 43,750 to 307,500 shots per case (25 % of the sized run) | ratio 1.08 / 1.13 at d = 5, 1.16 / 1.17 at d = 7, 1.18 / 1.21 at d = 9 (X / Z basis), 95 % half-widths 0.050 to 0.060; rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
 | line and branch coverage of rtl/ | 99.6 % lines, 99.5 % branches | 90 % | `make coverage` |
 | unit and top-level tests | 127 pass, bit-exact against the model on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 4 growth tests fail as known issues (radii between passes against the testbench's copy of the pass rule) | bit-exact | `make test` |
