@@ -648,7 +648,7 @@ Files. The issue's geometry and layer classes moved to mq_growth_geometry and it
 
 Not cut. The union queues cannot go below four, and mq_fifo needs a power of two. The probe queue needs eight entries in flight for one probe per cycle. The load's layer word lets the next word wait in the history's read output, and reading the history row by row would lengthen the load. ``make synth`` was not run on this design.
 
-With the settling marks. The settling marks (`Settling marks and the end of the pass`_) were built on the lanes' visit stages while this work moved them, and the two were then merged. The settle bit and the flag-only bit now travel with the visit from the issue into mq_growth_visit, which does the settle work of a mark there, and the lanes are unchanged. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` on the merged design gives a grow phase of 796.8 cycles on average and 1,587 at most, 134.9 cycles per pass (drain 36.2, rewake 8.1 and settle 0.9), a worst window of 5,928 cycles and a reaction time of 2,623 cycles at the 99th percentile. The settling marks alone gave 793.1 cycles on average and this work alone 815.6, so the union queues of four still cost about 4 cycles per job. The full run on the merged design is given in `Cycle budgets and area`_. ``growth_recheck_hold`` holds a recheck in 6 cycles of the merged design. ``make area`` was not run on it, and the settle bit and the flag-only bit with their delay stages add about a dozen flip-flops to the figures above.
+With the settling marks. The settling marks (`Settling marks and the end of the pass`_) were built on the lanes' visit stages while this work moved them, and the two were then merged. The settle bit and the flag-only bit now travel with the visit from the issue into mq_growth_visit, which does the settle work of a mark there, and the lanes are unchanged. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` on the merged design gives a grow phase of 796.8 cycles on average and 1,587 at most, 134.9 cycles per pass (drain 36.2, rewake 8.1 and settle 0.9), a worst window of 5,928 cycles and a reaction time of 2,623 cycles at the 99th percentile. The settling marks alone gave 793.1 cycles on average and this work alone 815.6, so the union queues of four still cost about 4 cycles per job. The full run on the merged design is given in `Cycle budgets and area`_. ``growth_recheck_hold`` holds a recheck in 6 cycles of the merged design. ``make area AREA_FLAT=1`` gives the merged unit 19,072 cells with 2,853 flip-flops, 37 cells and 20 flip-flops more than this work alone gave, for the settling marks' bits, delay stages and counters. Taken off the 21,452 cells of ``make synth`` as above, that leaves the growth engine at about 18,690 cells, about 1,690 over its budget.
 
 Peeler
 ~~~~~~
