@@ -627,6 +627,31 @@ The text on the step rule of the growth engine (pass rule as built) and on the s
      - Every growth test
 
 
+Review of the growth engine's area
+----------------------------------
+
+The area work on the growth engine (:doc:`microarchitecture`, growth engine area) was read by a reviewer who had only the requirements and that text, while the RTL was being built. Each finding was checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 100
+     - With union queues of four, both lanes' queues full and each emitter holding an entry with five or more rechecks, the recheck queues fill. If a recheck needed a union credit, the issue could not send one, the emitters could not pop, and the grow phase would hang.
+     - serious as reported, a gap in the text
+     - None in the RTL. Marks and rechecks take no union credit and never bring grown edges, so a full recheck queue drains through the issue whatever the union queues hold. The text now says so, and the lane checker asserts it. ``growth_recheck_hold`` now runs recheck queues of two beside union queues of four. A directed case with an erased region in which one visit finishes five or more edges with rechecks in both lanes at once was not added.
+     - ``a_uncounted_no_edges`` in every growth and top-level simulation, ``growth_recheck_hold`` (a recheck held in 1 cycle), the testbench's cycle watchdog
+   * - 101
+     - The union queues of four leave a reaction time of 2,663 cycles at the 99th percentile in a run of 500 rounds, 2 cycles under the 2,665 of the target, and the tail grows with the length of the run. Taking that cut back alone would leave the growth engine about 1,200 cells over its area budget by a flat estimate (the 21,452 cells of make synth less the cells saved by make area).
+     - minor as reported
+     - The full ``make perf`` run (10,000 rounds) was made with and without the cut. With it the reaction time at the 99th percentile is 2,762 cycles against 2,763 without, the grow phase 825.2 cycles on average against 820.6 and 1,546 at the 99th percentile against 1,539. Both miss the reaction target by about 100 cycles, as the design before this work did, and the text gives both. The cut stays, and :doc:`known_issues` lists its cost. The flat count (``make area AREA_FLAT=1``) later showed that the unit misses its area budget with the cut as well, by about 1,650 cells, because the shared visit pipeline saves far less there than the text first gave.
+     - ``make perf PERF_ARGS=+growth_stats``
+
 Review of the control units' area
 ---------------------------------
 
@@ -672,7 +697,6 @@ The text on the area work of the window manager, the weight table and the regist
      - None in the RTL, which enables a bank's sweep write only below its own depth. The text now says so and gives 36 cycles for the mem build and 18 for the lsx build, whatever DISTANCE is.
      - The RAM checker's address range assertion, ``top_lsx_weight_table``, ``weight_table``
 
-
 Review of the peeler's area
 ---------------------------
 
@@ -707,4 +731,3 @@ The sections Search pipeline and Tree walk of :doc:`microarchitecture`, with the
      - minor
      - Cycles and area now gives one table of the peeler's cells and flip-flops by sub-module before and after the cuts from one script, and the frontier is the model's 514 entries.
      - ``dv/unit/peeler/area.sh``
-

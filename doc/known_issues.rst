@@ -34,15 +34,15 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,293 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (803 cycles per job on average and 1,514 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
+     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,295 cycles against 9,061 and a largest backlog of 4 layers. The grow phase stays over its budget (807 cycles per job on average and 1,518 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed by 63 cycles. The same run measured 1,437, 2,728 and 2,940 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,596 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 48.0 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed by 61 cycles. The same run measured 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,594 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
      - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet. The layout set-up of the mem build (syn/config_pnr.mk) is now D_MAX = 7, because detailed routing at D_MAX = 11 took 16 GB, and no layout at D_MAX = 7 has been read here.
    * - area (45,000 cells)
-     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. The work on the control units was measured unit by unit with ``make synth-unit`` only (:doc:`microarchitecture`, "Cycle budgets and area"). It brought the window manager from 3,642 to 3,070 cells and the weight table from 3,147 to 2,778 by that count, and ``make synth`` has not run on it.
+     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. The work on the control units was measured unit by unit with ``make synth-unit`` only (:doc:`microarchitecture`, "Cycle budgets and area"). It brought the window manager from 3,642 to 3,070 cells and the weight table from 3,147 to 2,778 by that count, and ``make synth`` has not run on it. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area AREA_FLAT=1, which maps the unit alone and flat, gives it 19,035 cells against 21,838 before, and 19,072 once the settling marks were merged in, so the unit is likely still about 1,690 cells over its budget of 17,000. make synth has not been run on it.
    * - setup before placement, full-size netlist
      - Missed. make timing-mem now buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,852 buffers, no cell resized), and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. The worst setup slack at WC is -103.5 ps at 20 ends, every one a read enable or read address bit of the growth engine's radius memory macros, from the peeler's tail pointer through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk the same run gave 4.4 ps with no failing end, against -3,654.5 ps and 2,182 failing ends without the buffering, and a cross-check that placed every cell at one point and ran the flow's own post-placement repair_design gave -0.7 ps at 5 ends (the peeler's tail pointer to the write mask of union-find bank 1), although its buffer trees come out as long chains because every sink sits at the same point. make timing-lsx on the lsx build at D_MAX = 11 fails by 480.2 ps at 167 ends, mostly the radius memory's read stage and the read address and enable of its macros (24 to 32 logic cells), then the growth issue slots, the radius unit's peel and clear slots and 24 ends of the union-find unit's forward data from the peeler's tree walk (:doc:`verification` lists them).
    * - CI time of about half an hour
@@ -110,10 +110,16 @@ Weaknesses
    * - layout report
      - No layout has reached ``finish`` since syn/pnr_report.py and syn/pnr_corners.tcl were written. The report script was checked against the formats of the installed flow on reports, a metrics file, constraints and a netlist that the flow's own report procedure wrote from the synthesized mem netlist, and it fails when any file, section or figure is missing. Two things were not seen: whether the router writes an empty ``5_route_drc.rpt`` after a clean route (the script fails if the file is absent), and ``6_corners.rpt`` on a routed database. The max slew and max cap counts are printed but do not fail the report.
    * - one-patch geometry functions
-     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. The commit filter and the commit boundary checker now call the two-patch forms in both builds. The growth issue, the growth radius and the peeler's neighbour table still call the one-patch forms in the mem build, behind generate blocks that pick the form by LSX. In one-patch mode ``mq_data_qubit_role`` now returns ``r * d + c`` for any column, which differs from its earlier result only for a column at or past d, which no one-patch edge has. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
+     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. No unit calls the one-patch forms any more. The commit filter and the commit boundary checker call the two-patch forms in both builds, and so do the peeler's units. The growth engine's geometry (mq_growth_geometry) takes mq_neighbour_modes in both builds, and the peeler's reads take that geometry from the growth issue. In one-patch mode ``mq_data_qubit_role`` now returns ``r * d + c`` for any column, which differs from its earlier result only for a column at or past d, which no one-patch edge has. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
    * - back-to-back settling marks
      - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7, growth_dense and growth_mark_pairs still pass, and growth_mark_pairs runs the same number of cycles, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
    * - recheck hold coverage
      - growth_recheck_hold must see a recheck held at a full queue of two entries. After the settling marks its two dense scenarios held none, so two more were added, and a recheck is now held in 3 of the test's 1.1 million cycles. A small change of issue timing can take that to 0 and fail the test without a fault.
    * - step rule check
      - The growth testbench checks after every pass that the step is between 1 and the rule's smallest share and is applied exactly, not which visit offered the smallest share. A share offered too large on one end of an edge is harmless while the other end offers the right one, and the check cannot tell these apart.
+   * - growth union queues of four
+     - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539 and 2,763 with union queues of eight, so the reaction target stays missed by about 100 cycles. With the settling marks merged in, the 500-round run gives 796.8 cycles on average and 1,587 at most, against 793.1 and 1,570 with the settling marks and union queues of eight. The full run on the merged design gives 806.7 and 1,518 at the 99th percentile, against 803 and 1,514, and a reaction time of 2,726 cycles at the 99th percentile, against 2,728. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
+   * - second share port of the cluster tracker
+     - Every share now comes from the growth engine's one visit pipeline on the first share port, and the second port is tied off. The tracker still takes two ports, and only a flat synthesis removes the unused compare.
+   * - forwarding in the radius memory
+     - A read takes the first entry of every write that meets it in flight, which is right only because the lanes and the clears repeat one entry over the row and no read is in flight during the init and the load. ``a_forward_uniform`` in the radius memory's checker catches a write that breaks this in simulation, and nothing checks it formally.

@@ -170,8 +170,9 @@ unit                   files
 =====================  ==========================================================================
 growth engine          mq_growth (sub-unit wiring, tracker instance), mq_growth_sequence (phases
                        and parts of a pass), mq_growth_load, mq_growth_status,
-                       mq_growth_issue (the two mq_growth_lane instances), mq_growth_frontier
-                       (mq_growth_lists, mq_growth_stream), mq_growth_radius (mq_radius_mem),
+                       mq_growth_issue (mq_growth_geometry, mq_growth_probe, mq_growth_visit and
+                       the two mq_growth_lane instances), mq_growth_frontier (mq_growth_lists,
+                       mq_growth_stream), mq_growth_radius (mq_radius_mem, mq_radius_address),
                        mq_growth_locate, mq_cluster_tracker
 union-find unit        mq_union_find, mq_uf_lane, mq_uf_status
 peeler                 mq_peeler, mq_peeler_scan, mq_peeler_convert, mq_peeler_front, mq_peeler_claim,
@@ -441,9 +442,9 @@ Growth engine
 
 The first build kept every detector of a growing cluster on the frontier. We now keep only the detectors that still have an edge to grow, so the frontier holds the rim of each cluster instead of its whole body. Bit 6 of the radius word becomes the active flag. The load sets it for every defect and a mark visit sets it for every detector that joins a cluster. A lane clears it when it finds that every edge of the detector, boundary edges included, is grown, and from then on the radius of that detector is left alone (:doc:`decoder`, growth).
 
-A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (eight entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
+A lane checks completeness on the radii it has just read. That is exact for a settle visit, because nothing grows in the settle part. A grow visit sees the new radius of every detector issued before it but the old radius of later ones, so a later visit can finish the last edge of a detector that has already been visited. To catch this, each lane queues the far end of every newly grown edge whose far end is active (two entries per lane). The issue takes these recheck visits after joins and ahead of streamed entries, and they need no union credit. A recheck only ever clears the flag.
 
-The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that a queue of eight never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth) and runs the dense block and four dense random scenarios. That test fails unless a recheck is held at least once. With the settling marks described below it held one in 3 cycles, and the two scenarios it ran before held none, so two more were added (d = 7 and d = 9, event rate 0.45). The hold is therefore rare, and the test only just covers it. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
+The recheck queue is filled by the lane's edge emitter, one entry with each edge it sends to the union port, and not by the visit. When the queue is full, the emitter holds the edge until an entry leaves, so no recheck is dropped. The queue cannot deadlock, because it drains through the issue and not through the lane. The issue takes a recheck in every cycle without a join, sends it to either lane and needs no credit for it, and joins leave the join queue at one per cycle for the same reason. Nothing bounds how full the queue gets, because the two lanes' emitters can add two entries in a cycle while the one issue serves joins first. The unit test ``growth_block`` loads every slot of rows 4 and 5 in layers 10 and 11 at d = 17 (weights all 1, then all 2, both types). An edge between two loaded defects is newly grown only once, by the end visited first with weights of 1 and by the end visited second with weights of 2, so the visits of one row and layer grow five edges each to active far ends and the others about two. The lane checker asserts that no recheck is offered to a full queue without being held, and the test compares every radius and grown edge with the model. It reports the cycles in which a recheck was held, which is 0 in that test, in ``growth_dense`` and in the random tests, so those tests do not show that the queue never fills. The hold is therefore exercised by ``growth_recheck_hold``, which builds the engine with a recheck queue of two entries (parameter RECHECK_DEPTH of mq_growth, now also the default) and runs the dense block and four dense random scenarios. That test fails unless a recheck is held at least once. With the settling marks described below it held one in 3 cycles, and the two scenarios it ran before held none, so two more were added (d = 7 and d = 9, event rate 0.45). With the settling marks and the shared visit pipeline together it holds one in 6 cycles. The hold is therefore rare, and the test only just covers it. In a pass with s = 1 a recheck can clear a detector before its own grow visit, which must still grow it, so in the normal path a grow visit grows its detector whatever the flag says. Only a detector with an ungrown edge can be on the frontier at that point, because the status part below drops the others.
 
 The status and rewake parts send each list entry through the visit pipeline as a probe before its status find. The probe reads the radius word, and an entry with a clear flag is dropped, so complete detectors leave the frontier and the dormant list within one pass. The probe adds about six cycles of latency to each of these parts and no throughput cost, because the radius memory is otherwise idle there.
 
@@ -546,15 +547,15 @@ Settling marks and the end of the pass
 
 ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` splits a pass of 137.3 cycles into status 37.7, grow 47.5, drain 42.1, rewake 8.1 and settle 1.7 cycles. Most of the drain is the tail of the grow visits and the union-find unit's work on the unions of the pass. What follows the last join is pure latency: the join waits in the issue, its mark visit runs, a settle run starts three cycles after it, and its settle visit takes another seven cycles to offer its shares. Then the pass spends one cycle in the settle part even when there is nothing left to settle. This change removes both.
 
-Marks settle in the drain. The drain begins only when the grow stream is empty, so every mark visit issued in the drain comes after the last grow visit of the pass, and it reads the final radii of its neighbours through the far-end adjustment and the write merge, exactly as a settle visit does. Such a mark carries a settle bit to its lane, and the lane then does the settle visit's work in the same visit: it checks the detector against its edges, writes the active flag set or, when every edge is grown already, clear, and offers the detector's shares. A mark that finds its detector complete counts as a retirement, because its entry is on the frontier and the next status part must drop it. The settle runs of the drain cover only the joins whose marks were issued before the drain. The frontier counts those marks, and a run walks the list from the last settled entry up to that count, so a settle run no longer waits until the issue has taken every listed mark. The drain ends only once the last of these runs has been issued.
+Marks settle in the drain. The drain begins only when the grow stream is empty, so every mark visit issued in the drain comes after the last grow visit of the pass, and it reads the final radii of its neighbours through the far-end adjustment and the write merge, exactly as a settle visit does. Such a mark carries a settle bit to the visit pipeline (mq_growth_visit), which then does the settle visit's work in the same visit: it checks the detector against its edges, writes the active flag set or, when every edge is grown already, clear, and offers the detector's shares. A mark that finds its detector complete counts as a retirement, because its entry is on the frontier and the next status part must drop it. The settle runs of the drain cover only the joins whose marks were issued before the drain. The frontier counts those marks, and a run walks the list from the last settled entry up to that count, so a settle run no longer waits until the issue has taken every listed mark. The drain ends only once the last of these runs has been issued.
 
-Marks issued back to back. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. The issue already covers the same gap for a grow visit, whose step it adds to the matching far end of the next visit. A settling mark now takes that path as well, with a bit that tells the lane to set the far end's flag and add no step. A settle visit right behind a mark needs nothing, because the mark saw the settle visit's detector set and offers the smaller share itself.
+Marks issued back to back. A visit cannot see the flag written by the visit issued one cycle before it, because that write lands after its answer is formed. Two settling marks of neighbouring detectors issued back to back would each see the other free and offer the whole weight as a share instead of half of it, which could make the step too large. The issue already covers the same gap for a grow visit, whose step it adds to the matching far end of the next visit. A settling mark now takes that path as well, with a bit that tells the visit pipeline to set the far end's flag and add no step. A settle visit right behind a mark needs nothing, because the mark saw the settle visit's detector set and offers the smaller share itself.
 
 The pass ends in the drain. Outside scan mode, when the drain ends with no woken cluster reported, the settle part would walk an empty range, so the pass ends in the last cycle of the drain instead, with the verdict taken in that cycle. With a woken cluster the rewake and settle parts run as before, and the settle part walks only the woken entries. In scan mode, and after an overflow in the pass, the drain still goes to the scan settle part, which visits every touched detector with the final radii and is the only part that sets the flags exactly there.
 
 No event of the pass can arrive after the verdict. The drain ends only after two cycles in a row in which the union-find unit is idle and no delta and no join is presented, and the unit keeps ``uf_idle`` low in every cycle in which it presents a delta. The last delta or wake of the pass is therefore at least two cycles old in the verdict cycle, and the wake flag, the skip rule's event flag and the tracker's growing-cluster count have all taken it. The tracker's verdict is combinational on that count. The growth checker asserts that a pass which ends in its drain saw no wake (``a_drain_end_no_wake``) and no delta in its last two cycles (``a_drain_end_quiet``). The growth checker's ``a_status_skip_safe`` now also covers a pass that goes from its drain straight to the next grow part.
 
-The same run after this change gives a pass of 134.3 cycles: status 37.7, grow 47.5, drain 39.8, rewake 8.1 and settle 0.9 cycles, for the same 361 passes and 42.5 grow visits per pass. The drain, rewake and settle parts came down from 51.9 to 48.8 cycles per pass, and the grow phase from 811.0 to 793.1 cycles per job on average and from 1,593 to 1,570 at the 99th percentile, against budgets of 700 and 1,200 (`Cycle budgets and area`_). That is far from the 20 cycles of sequencing per pass that the budget assumes. A pass that skips its status part still spends about five cycles from its verdict to its first radius read (the stream's list read and the two issue stages) and eight from its last radius read to the verdict (the lane's share stages and one cycle to confirm the drain), the drain waits for the union-find unit, and the rewake part walks the whole dormant list after any wake. Taking the verdict before the last shares arrive, and loading the step only before the first grow visit of the next pass reaches its lane, would save about four cycles per pass. It was not built.
+The same run after this change gives a pass of 134.3 cycles: status 37.7, grow 47.5, drain 39.8, rewake 8.1 and settle 0.9 cycles, for the same 361 passes and 42.5 grow visits per pass. The drain, rewake and settle parts came down from 51.9 to 48.8 cycles per pass, and the grow phase from 811.0 to 793.1 cycles per job on average and from 1,593 to 1,570 at the 99th percentile, against budgets of 700 and 1,200 (`Cycle budgets and area`_). That is far from the 20 cycles of sequencing per pass that the budget assumes. A pass that skips its status part still spends about five cycles from its verdict to its first radius read (the stream's list read and the two issue stages) and eight from its last radius read to the verdict (the visit pipeline's share stages and one cycle to confirm the drain), the drain waits for the union-find unit, and the rewake part walks the whole dormant list after any wake. Taking the verdict before the last shares arrive, and loading the step only before the first grow visit of the next pass reaches its lane, would save about four cycles per pass. It was not built.
 
 
 
@@ -602,6 +603,52 @@ total                                            23,507  13,226
 ===============================================  ======  ======
 
 The radius ports now have two locates, one for the neighbourhood reads of the peeler and one for its radius clears, in place of the clear queue and the answer mask. The visits see the same radii as before, so ``make perf PERF_ARGS="--total-rounds 1000"`` gives the same grow phase before and after (865.5 cycles per job on average, 1,615 at the 99th percentile), and the peel phase went from 1,727.1 to 1,726.2 cycles.
+
+Growth engine area
+~~~~~~~~~~~~~~~~~~
+
+``make area`` maps the growth engine alone (mq_growth at D_MAX = 17, the mem build) with the flow's liberty files, dont-use list, adder map and ABC script, exactly as ``make synth`` does, but it keeps every module, so that each instance's own standard cells and flip-flops can be counted (``syn/area.tcl`` and ``syn/area_report.py``). The regfile macros are black boxes. Nothing is optimized across a module boundary there, so the total is about 4,000 cells above what ``make synth`` gives the unit after its flat synthesis (21,452). ``make area AREA_FLAT=1`` flattens the unit first, as ``make synth`` does, and comes closer: 21,838 cells with 3,286 flip-flops before this work, the same flip-flops as ``make synth``. The 386 cells more come from the ports of mq_growth, which are constants of other units in the whole design. The table is for comparing parts, and only ``make synth`` measures the budget of 17,000.
+
+The first column is the design before this work and the second the design described below, each as standard cells with the flip-flops among them in parentheses. A lane's FIFOs are listed apart from the lane.
+
+=============================================  ================  ==============
+part                                           before            after
+=============================================  ================  ==============
+visit stages of the lanes (mq_growth_visit)    5,132 (684)       2,060 (268)
+union queues of the lanes (mq_fifo)            3,058 (574)       1,512 (294)
+recheck queues of the lanes (mq_fifo)          1,274 (238)       296 (66)
+edge emitters of the lanes (mq_growth_lane)    in the first row  1,064 (152)
+probe queue with its credit                    1,181 (223)       1,220 (227)
+join queue (mq_fifo)                           327 (63)          327 (63)
+issue with its locate and geometry             1,358 (423)       1,632 (475)
+radius memory with its bank addresses          3,997 (240)       3,870 (233)
+radius ports with their locates                1,293 (59)        819 (45)
+load (mq_growth_load)                          2,573 (442)       2,501 (442)
+frontier, lists, stream, status, tracker, top  5,357 (697)       5,393 (697)
+total                                          25,550 (3,643)    20,694 (2,962)
+=============================================  ================  ==============
+
+Parts that this work did not change moved between runs by up to 400 cells (the load gave 2,573, 2,514, 2,165 and 2,501 in four runs), because ABC maps each module in a different order once the hierarchy changes, so a difference of a few hundred cells in one part means little. The issue's own flip-flops rose by 52 when the geometry became a module of its own. The geometry's far-end erased bits are constant in the mem build, and the issue no longer sees that across the module boundary, so it keeps their pipeline registers (4 x 10 bits), which a flat synthesis removes. The mode terms of ``mq_neighbour_modes`` likewise stay in the count, because the merge and split layers are ports of mq_growth here and constants of the window manager in the mem build.
+
+Before this work the FIFOs took 5,840 cells, about 5.5 cells per stored bit. An ASAP7 flip-flop has no enable, so every stored bit needs a hold multiplexer besides its share of the read multiplexer. The same mapping run by hand on the FIFOs alone (there is no make target for it) gave 1,548 cells for a shift-register FIFO of 8 x 34 bits and 1,523 for mq_fifo, so only fewer stored bits save area. The next largest parts were the two copies of the lane's visit stages, the radius memory's selection and forwarding, the load's layer word and the three address locates.
+
+One visit pipeline. The issue sends at most one visit per cycle, to one lane or the other, so the visit stages of the two lanes never held a valid visit in the same stage in the same cycle. We keep one copy (mq_growth_visit), which carries the lane bit of each visit, and a lane (mq_growth_lane) keeps only its union queue with its credit, its edge emitter and its recheck queue. A visit's entry write, share and retirement come out in the same cycle as before, so the radius memory's write port takes one lane write, and every share goes to the first share port of the cluster tracker. Grown edges enter the union queue of the visit's lane and release its credit there, as before.
+
+One entry forwarded. The lanes and the peeler's radius clears write one entry repeated over the row word, and the clear part writes zeros. The row writes of the init and the load are the only ones with different entries, and no read is in flight in those phases. A read therefore takes the first entry of the write for every entry the write's mask hits, in place of selecting the even and odd entries of the written row in each of its three stages. The bound checker of mq_radius_mem asserts that every write that meets a read in flight repeats one entry (``a_forward_uniform``).
+
+Peeler reads located by the issue. Nothing is issued during the peel, so the issue's locate takes ``nb_addr`` while ``peel_active`` is high. The radius ports build the peeler's output masks from the geometry of the issue's first stage, one cycle after the read, as the second locate and its own copy of the geometry did. The growth checker asserts that no visit is offered during the peel (``a_no_issue_in_peel``). The radius clears keep their own locate, because a clear and a neighbourhood read can come in the same cycle.
+
+Shorter queues. Each lane's union queue now holds four entries and its recheck queue two, instead of eight each. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` runs dense scenarios with recheck queues of two beside union queues of four and held a recheck in 1 cycle (88 with union queues of eight). ``growth_dense``, ``growth_block`` and the random tests never held one.
+
+Flat count. ``make area AREA_FLAT=1`` gives 19,035 cells with 2,833 flip-flops after this work, against 21,838 with 3,286 before, so the flat saving is 2,803 cells, a little over half of the 4,856 of the table. Most of the difference is the shared visit pipeline. The two lanes' visit stages took the same inputs apart from their valid bit and had no enables, so a flat synthesis already merged most of the second copy, and only the count with the hierarchy kept showed it twice. The queue cuts and the forwarding save in both counts. Taken off the 21,452 cells of ``make synth``, that leaves the growth engine at about 18,650 cells, still about 1,650 over its budget of 17,000.
+
+Results are unchanged, and the shared pipeline and the forwarding change no cycle. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gave exactly the same figures with the first three changes and with recheck queues of four and then of two entries: a grow phase of 811.0 cycles on average and 1,593 at most, 137.3 cycles per pass and a reaction time of 2,649 cycles at the 99th percentile. Union queues of four raised the grow phase to 815.6 cycles on average (4.6 more per job) and 1,619 at most, the pass to 138.1 cycles, the reaction time at the 99th percentile to 2,663 cycles and the worst window from 5,986 to 5,995 cycles. That queue saves 1,546 cells by ``make area``, and it is a commit of its own, so it can be taken back alone. The full ``make perf PERF_ARGS=+growth_stats`` (10,000 rounds) on the design with all of these changes gave a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, a worst window of 7,361 cycles and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539, 7,345 and 2,763 with the same design and union queues of eight, which are the figures of the design before this work (see `Cycle budgets and area`_). The reaction target of 2,665 cycles was missed before and is missed by the same margin now.
+
+Files. The issue's geometry and layer classes moved to mq_growth_geometry and its probe answers to mq_growth_probe, and the radius memory's bank addresses to mq_radius_address, so that neither the issue nor the radius memory holds more than about 500 lines of logic. The geometry takes ``mq_neighbour_modes`` in both builds, which gives the one-patch neighbours in the mem build, where every layer is split, and the growth engine no longer calls ``mq_neighbour``.
+
+Not cut. The union queues cannot go below four, and mq_fifo needs a power of two. The probe queue needs eight entries in flight for one probe per cycle. The load's layer word lets the next word wait in the history's read output, and reading the history row by row would lengthen the load. ``make synth`` was not run on this design.
+
+With the settling marks. The settling marks (`Settling marks and the end of the pass`_) were built on the lanes' visit stages while this work moved them, and the two were then merged. The settle bit and the flag-only bit now travel with the visit from the issue into mq_growth_visit, which does the settle work of a mark there, and the lanes are unchanged. ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` on the merged design gives a grow phase of 796.8 cycles on average and 1,587 at most, 134.9 cycles per pass (drain 36.2, rewake 8.1 and settle 0.9), a worst window of 5,928 cycles and a reaction time of 2,623 cycles at the 99th percentile. The settling marks alone gave 793.1 cycles on average and this work alone 815.6, so the union queues of four still cost about 4 cycles per job. The full run on the merged design is given in `Cycle budgets and area`_. ``growth_recheck_hold`` holds a recheck in 6 cycles of the merged design. ``make area AREA_FLAT=1`` gives the merged unit 19,072 cells with 2,853 flip-flops, 37 cells and 20 flip-flops more than this work alone gave, for the settling marks' bits, delay stages and counters. Taken off the 21,452 cells of ``make synth`` as above, that leaves the growth engine at about 18,690 cells, about 1,690 over its budget.
 
 Peeler
 ~~~~~~
@@ -1205,6 +1252,8 @@ reaction                                            2,728
 ==========================  =====  ===============  ============================
 
 With the pipelined peel the wait is no longer the largest part. The 99th-percentile shot waits 51 cycles and then spends 1,596 cycles in the grow phase of its last job (1,631 before the settling marks), so the grow phase sets the reaction time, and a grow phase within its budget of 1,200 cycles at the 99th percentile would meet the target.
+
+The tables above are those of the design before the growth engine's area work was merged in (`Growth engine area`_). On the merged design the same run gives a grow phase of 807 cycles per job on average and 1,518 at the 99th percentile, passes of 135.8 cycles (drain 35.8, rewake 7.4 and settle 1.0), a worst window of 7,295 cycles (mean 3,621), a largest backlog of 4 layers and reaction times of 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile. The 99th-percentile shot waits 51 cycles and spends 1,594 cycles in the grow phase of its last job. The load, peel and clear figures do not change.
 
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 

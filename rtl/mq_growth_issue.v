@@ -26,6 +26,17 @@ module mq_growth_issue (
     part_scan_grow,
     part_flush,
     part_probe,
+    peel_active,
+    nb_addr,
+    peel_layer_quotient,
+    peel_layer_remainder,
+    peel_row_quotient,
+    peel_row_remainder,
+    peel_row_odd,
+    peel_slot,
+    peel_exists,
+    peel_boundary,
+    peel_far_erased,
     stream_valid,
     stream_addr,
     stream_root,
@@ -103,7 +114,7 @@ module mq_growth_issue (
   localparam JOIN_DEPTH = 4;
   localparam ERASED_BIT = 4;
 
-  // visit kinds, shared with mq_growth_lane
+  // visit kinds, shared with mq_growth_visit
   localparam KIND_W = 3;
   localparam [KIND_W-1:0] KIND_GROW = 3'd0;
   localparam [KIND_W-1:0] KIND_MARK = 3'd1;
@@ -114,8 +125,6 @@ module mq_growth_issue (
   localparam [KIND_W-1:0] KIND_RECHECK = 3'd6;
   localparam [KIND_W-1:0] KIND_PROBE = 3'd7;
   localparam FLAG_BIT = 6;
-  localparam PROBE_DEPTH = 8;
-  localparam PROBE_COUNT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -138,6 +147,18 @@ module mq_growth_issue (
   input wire part_scan_grow;
   input wire part_flush;
   input wire part_probe;
+
+  input wire peel_active;
+  input wire [MQ_VADDR_W-1:0] nb_addr;
+  output wire [MQ_LAYER_W-1:0] peel_layer_quotient;
+  output wire [1:0] peel_layer_remainder;
+  output wire [MQ_ROW_W-1:0] peel_row_quotient;
+  output wire [1:0] peel_row_remainder;
+  output wire peel_row_odd;
+  output wire [MQ_SLOT_W-1:0] peel_slot;
+  output wire [MQ_DIRS-1:0] peel_exists;
+  output wire [MQ_DIRS-1:0] peel_boundary;
+  output wire [MQ_DIRS-1:0] peel_far_erased;
 
   input wire stream_valid;
   input wire [MQ_VADDR_W-1:0] stream_addr;
@@ -179,13 +200,13 @@ module mq_growth_issue (
   input wire [ENTRY_W-1:0] mem_self;
   input wire [MQ_DIRS*ENTRY_W-1:0] mem_near;
 
-  output wire [LANES-1:0] lane_wr_valid;
-  output wire [LANES*MQ_LAYER_W-1:0] lane_wr_layer_quotient;
-  output wire [LANES*2-1:0] lane_wr_layer_remainder;
-  output wire [LANES*MQ_ROW_W-1:0] lane_wr_row_quotient;
-  output wire [LANES*2-1:0] lane_wr_row_remainder;
-  output wire [LANES*MQ_SLOTS-1:0] lane_wr_mask;
-  output wire [LANES*WORD_W-1:0] lane_wr_data;
+  output wire lane_wr_valid;
+  output wire [MQ_LAYER_W-1:0] lane_wr_layer_quotient;
+  output wire [1:0] lane_wr_layer_remainder;
+  output wire [MQ_ROW_W-1:0] lane_wr_row_quotient;
+  output wire [1:0] lane_wr_row_remainder;
+  output wire [MQ_SLOTS-1:0] lane_wr_mask;
+  output wire [WORD_W-1:0] lane_wr_data;
 
   output wire clear_valid;
   output wire [MQ_LAYER_W-1:0] clear_layer_quotient;
@@ -215,8 +236,6 @@ module mq_growth_issue (
 
   integer direction;
   integer recheck_lane;
-
-  wire [MQ_LAYER_W-1:0] top_layer = job_layers - 1'b1;
 
   // Pipeline registers
   wire [LANES-1:0] lane_can_issue;
@@ -272,12 +291,16 @@ module mq_growth_issue (
   wire [1:0] locate_row_remainder;
   wire [MQ_SLOT_W-1:0] locate_slot;
 
+  // The peeler's neighbourhood reads borrow the locate, and one cycle later the
+  // geometry of the first stage. Nothing is issued during the peel.
+  wire [MQ_VADDR_W-1:0] locate_addr = peel_active ? nb_addr : source_addr;
+
   mq_growth_locate #(
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) issue_locate (
       .measured(job_measured),
-      .addr(source_addr),
+      .addr(locate_addr),
       .layer(locate_layer),
       .layer_quotient(locate_layer_quotient),
       .layer_remainder(locate_layer_remainder),
@@ -412,58 +435,45 @@ module mq_growth_issue (
     end
   end
 
-  // Geometry and layer classes of the visit. The mem build keeps the
-  // one-patch rule, where every layer is split.
-  wire measured = (LSX != 0) && job_measured;
-  wire [MQ_MODES_W-1:0] p1_modes = mq_layer_modes(p1_layer_reg, job_merge_layer, job_split_layer);
-  reg [MQ_NBR_W-1:0] neighbour;
-  reg [MQ_NBR_MODES_W-1:0] neighbour_modes;
-  reg [MQ_DIRS-1:0] exists_next;
-  reg [MQ_DIRS-1:0] boundary_next;
-  reg [MQ_DIRS-1:0] far_erased_next;
-  reg [1:0] class_next;
-  reg [1:0] class_up_next;
+  // Geometry and layer classes of the visit
+  wire [MQ_DIRS-1:0] exists_next;
+  wire [MQ_DIRS-1:0] boundary_next;
+  wire [MQ_DIRS-1:0] far_erased_next;
+  wire [1:0] class_next;
+  wire [1:0] class_up_next;
 
-  always @(*) begin
-    for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
-      neighbour = mq_neighbour(
-        cfg_distance,
-        job_layers,
-        job_top_open,
-        job_bottom_open,
-        p1_layer_reg,
-        p1_row_reg,
-        p1_slot_reg,
-        direction[MQ_DIR_W-1:0]
-      );
-      neighbour_modes = mq_neighbour_modes(
-        cfg_distance,
-        job_layers,
-        job_top_open,
-        job_bottom_open,
-        measured,
-        p1_modes,
-        p1_layer_reg,
-        p1_row_reg,
-        p1_slot_reg,
-        direction[MQ_DIR_W-1:0]
-      );
-      if (LSX != 0) begin
-        exists_next[direction] = neighbour_modes[MQ_NBR_MODES_W-1];
-        boundary_next[direction] = neighbour_modes[MQ_NBR_MODES_W-2];
-        far_erased_next[direction] = mq_far_erased_used(neighbour_modes, direction[MQ_DIR_W-1:0]);
-      end else begin
-        exists_next[direction] = neighbour[MQ_NBR_W-1];
-        boundary_next[direction] = neighbour[MQ_NBR_W-2];
-        far_erased_next[direction] = 1'b0;
-      end
-    end
-    if (job_first && (p1_layer_reg == {MQ_LAYER_W{1'b0}})) class_next = MQ_CLASS_FIRST;
-    else if (job_final && (p1_layer_reg == top_layer)) class_next = MQ_CLASS_FINAL;
-    else class_next = MQ_CLASS_BULK;
-    if (job_final && (p1_layer_reg + 1'b1 == top_layer)) class_up_next = MQ_CLASS_FINAL;
-    else class_up_next = MQ_CLASS_BULK;
-  end
+  mq_growth_geometry #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) geometry (
+      .cfg_distance(cfg_distance),
+      .job_layers(job_layers),
+      .job_top_open(job_top_open),
+      .job_bottom_open(job_bottom_open),
+      .job_first(job_first),
+      .job_final(job_final),
+      .job_measured(job_measured),
+      .job_merge_layer(job_merge_layer),
+      .job_split_layer(job_split_layer),
+      .layer(p1_layer_reg),
+      .row(p1_row_reg),
+      .slot(p1_slot_reg),
+      .exists(exists_next),
+      .boundary(boundary_next),
+      .far_erased(far_erased_next),
+      .weight_class(class_next),
+      .weight_class_up(class_up_next)
+  );
+
+  assign peel_layer_quotient = locate_layer_quotient;
+  assign peel_layer_remainder = locate_layer_remainder;
+  assign peel_row_quotient = locate_row_quotient;
+  assign peel_row_remainder = locate_row_remainder;
+  assign peel_row_odd = locate_row[0];
+  assign peel_slot = locate_slot;
+  assign peel_exists = exists_next;
+  assign peel_boundary = boundary_next;
+  assign peel_far_erased = far_erased_next;
 
   always @(posedge clk) begin
     begin
@@ -487,10 +497,10 @@ module mq_growth_issue (
   end
 
   // The visit issued one cycle earlier writes its radius after this visit has
-  // read the memory, so a grown far end there is added in by the lane. A mark
-  // that settles in the drain is passed on in the same way, with its flag set
-  // and no step, because two neighbours marked back to back would otherwise
-  // each see the other free and offer the whole weight as a share.
+  // read the memory, so the visit pipeline adds in a grown far end there. A
+  // mark that settles in the drain is passed on the same way, with its flag
+  // set and no step, because two neighbours marked back to back would
+  // otherwise each see the other free and offer the whole weight as a share.
   reg previous_grow_reg;
   reg previous_mark_reg;
   reg [MQ_VADDR_W-1:0] previous_addr_reg;
@@ -505,13 +515,15 @@ module mq_growth_issue (
     end
   endfunction
 
+  wire measured = (LSX != 0) && job_measured;
   wire [MQ_VADDR_W-1:0] previous_offset = previous_addr_reg - p2_addr_reg;
 
   always @(*) begin
     for (direction = 0; direction < MQ_DIRS; direction = direction + 1) begin
       adjust_next[direction] = (previous_grow_reg || previous_mark_reg) && p2_exists_reg[direction] &&
                                !p2_boundary_reg[direction] &&
-                               (previous_offset == far_offset(measured, p2_row_reg[0], direction[MQ_DIR_W-1:0]));
+                               (previous_offset == far_offset(measured, p2_row_reg[0],
+                                                              direction[MQ_DIR_W-1:0]));
     end
   end
 
@@ -612,11 +624,71 @@ module mq_growth_issue (
   wire [MQ_DIRS-1:0] visit_boundary = visit[MQ_DIRS+:MQ_DIRS];
   wire [MQ_DIRS-1:0] visit_adjust = visit[0+:MQ_DIRS];
 
-  // Lanes
-  genvar lane_index;
-  wire [LANES-1:0] lane_retired;
+  // Visit pipeline, shared by the lanes because one visit arrives per cycle
+  wire visit_share_valid;
+  wire [MQ_RADIUS_W-1:0] visit_share_value;
+  wire visit_idle;
+  wire edge_valid;
+  wire edge_lane;
+  wire edge_counted;
+  wire [MQ_VADDR_W-1:0] edge_addr;
+  wire edge_row_odd;
+  wire [MQ_DIRS-1:0] edge_code_high;
+  wire [MQ_DIRS-1:0] edge_code_low;
 
-  assign retire = |lane_retired;
+  mq_growth_visit #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) visit_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(visit_valid_reg[2] && (visit_kind != KIND_PROBE)),
+      .in_lane(visit_lane),
+      .in_kind(visit_kind),
+      .in_settle(visit_settle_reg[2]),
+      .in_addr(visit_addr),
+      .in_row_odd(visit_odd),
+      .in_layer_quotient(visit_layer_quotient),
+      .in_layer_remainder(visit_layer_remainder),
+      .in_row_quotient(visit_row_quotient),
+      .in_row_remainder(visit_row_remainder),
+      .in_slot(visit_slot),
+      .in_step(step),
+      .in_exists(visit_exists),
+      .in_boundary(visit_boundary),
+      .in_far_erased(visit_far_erased),
+      .in_adjust(visit_adjust),
+      .in_adjust_flag_only(visit_flag_only_reg[2]),
+      .in_self(mem_self),
+      .in_near(mem_near),
+      .in_weights(weights_reg),
+      .wr_valid(lane_wr_valid),
+      .wr_layer_quotient(lane_wr_layer_quotient),
+      .wr_layer_remainder(lane_wr_layer_remainder),
+      .wr_row_quotient(lane_wr_row_quotient),
+      .wr_row_remainder(lane_wr_row_remainder),
+      .wr_mask(lane_wr_mask),
+      .wr_data(lane_wr_data),
+      .share_valid(visit_share_valid),
+      .share_value(visit_share_value),
+      .edge_valid(edge_valid),
+      .edge_lane(edge_lane),
+      .edge_counted(edge_counted),
+      .edge_addr(edge_addr),
+      .edge_row_odd(edge_row_odd),
+      .edge_code_high(edge_code_high),
+      .edge_code_low(edge_code_low),
+      .idle(visit_idle),
+      .retired(retire)
+  );
+
+  // Every share now comes from the one pipeline, so the second port of the
+  // tracker stays idle.
+  assign share_valid = {{(LANES - 1) {1'b0}}, visit_share_valid};
+  assign share_value = {LANES{visit_share_value}};
+
+  // Union queues and emitters
+  genvar lane_index;
 
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
@@ -630,35 +702,13 @@ module mq_growth_issue (
           .issue(source_admit && source_credit && (lane_target == lane_index)),
           .can_issue(lane_can_issue[lane_index]),
           .idle(lane_idle[lane_index]),
-          .in_valid(visit_valid_reg[2] && (visit_lane == lane_index) && (visit_kind != KIND_PROBE)),
-          .in_kind(visit_kind),
-          .in_settle(visit_settle_reg[2]),
-          .in_addr(visit_addr),
-          .in_row_odd(visit_odd),
-          .in_layer_quotient(visit_layer_quotient),
-          .in_layer_remainder(visit_layer_remainder),
-          .in_row_quotient(visit_row_quotient),
-          .in_row_remainder(visit_row_remainder),
-          .in_slot(visit_slot),
-          .in_step(step),
-          .in_exists(visit_exists),
-          .in_boundary(visit_boundary),
-          .in_far_erased(visit_far_erased),
-          .in_measured(job_measured),
-          .in_adjust(visit_adjust),
-          .in_adjust_flag_only(visit_flag_only_reg[2]),
-          .in_self(mem_self),
-          .in_near(mem_near),
-          .in_weights(weights_reg),
-          .wr_valid(lane_wr_valid[lane_index]),
-          .wr_layer_quotient(lane_wr_layer_quotient[lane_index*MQ_LAYER_W+:MQ_LAYER_W]),
-          .wr_layer_remainder(lane_wr_layer_remainder[lane_index*2+:2]),
-          .wr_row_quotient(lane_wr_row_quotient[lane_index*MQ_ROW_W+:MQ_ROW_W]),
-          .wr_row_remainder(lane_wr_row_remainder[lane_index*2+:2]),
-          .wr_mask(lane_wr_mask[lane_index*MQ_SLOTS+:MQ_SLOTS]),
-          .wr_data(lane_wr_data[lane_index*WORD_W+:WORD_W]),
-          .share_valid(share_valid[lane_index]),
-          .share_value(share_value[lane_index*MQ_RADIUS_W+:MQ_RADIUS_W]),
+          .measured(job_measured),
+          .edge_valid(edge_valid && (edge_lane == lane_index)),
+          .edge_counted(edge_counted),
+          .edge_addr(edge_addr),
+          .edge_row_odd(edge_row_odd),
+          .edge_code_high(edge_code_high),
+          .edge_code_low(edge_code_low),
           .un_valid(un_valid[lane_index]),
           .un_ready(un_ready[lane_index]),
           .un_a(un_a[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
@@ -666,8 +716,7 @@ module mq_growth_issue (
           .un_boundary(un_boundary[lane_index]),
           .recheck_valid(recheck_valid[lane_index]),
           .recheck_ready(recheck_pop[lane_index]),
-          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W]),
-          .retired(lane_retired[lane_index])
+          .recheck_addr(recheck_addr[lane_index*MQ_VADDR_W+:MQ_VADDR_W])
       );
     end
   endgenerate
@@ -688,48 +737,27 @@ module mq_growth_issue (
     join_touch_addr <= visit_addr;
   end
 
-  // Probe answers. An entry whose detector is no longer active is dropped
-  // here, which is how complete detectors leave the lists.
-  wire probe_space;
-  wire [PROBE_COUNT_W-1:0] probe_count;
-  reg [PROBE_COUNT_W-1:0] probe_flight_reg;
-  wire probe_enter = source_admit && (source_kind == KIND_PROBE);
-  wire probe_leave = visit_valid_reg[2] && (visit_kind == KIND_PROBE);
-
-  mq_fifo #(
-      .DEPTH(PROBE_DEPTH),
-      .WIDTH(2 * MQ_VADDR_W)
-  ) probe_fifo (
+  // Probe answers
+  mq_growth_probe #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) probe (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(probe_leave && mem_self[FLAG_BIT]),
-      .s_ready(probe_space),
-      .s_data({visit_addr, visit_root_reg[2]}),
-      .m_valid(probe_valid),
-      .m_ready(probe_pop),
-      .m_data({probe_addr, probe_root}),
-      .count(probe_count)
+      .enter(source_admit && (source_kind == KIND_PROBE)),
+      .leave(visit_valid_reg[2] && (visit_kind == KIND_PROBE)),
+      .active(mem_self[FLAG_BIT]),
+      .leave_addr(visit_addr),
+      .leave_root(visit_root_reg[2]),
+      .credit(probe_credit),
+      .idle(probes_idle),
+      .probe_valid(probe_valid),
+      .probe_ready(probe_pop),
+      .probe_addr(probe_addr),
+      .probe_root(probe_root)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      probe_flight_reg <= {PROBE_COUNT_W{1'b0}};
-    end else begin
-      case ({
-        probe_enter, probe_leave
-      })
-        2'b10:   probe_flight_reg <= probe_flight_reg + 1'b1;
-        2'b01:   probe_flight_reg <= probe_flight_reg - 1'b1;
-        default: probe_flight_reg <= probe_flight_reg;
-      endcase
-    end
-  end
-
-  wire unused_probe_space = probe_space;
-  assign probe_credit = ({1'b0, probe_count} + {1'b0, probe_flight_reg}) < PROBE_DEPTH;
-  assign probes_idle  = (probe_flight_reg == {PROBE_COUNT_W{1'b0}}) && !probe_valid;
-
-  wire lanes_idle = &lane_idle;
+  wire lanes_idle = (&lane_idle) && visit_idle;
   assign idle = !p1_valid_reg && !p2_valid_reg && (visit_valid_reg == 3'b000) && lanes_idle && !join_valid &&
                 !join_touch_valid && !probe_valid;
   assign busy = p1_valid_reg || p2_valid_reg;

@@ -48,6 +48,7 @@ bind mq_growth mq_growth_checker #(
     .touched_size          (frontier.touched_count),
     .engine_state          (state),
     .credit_stall          (issue.source_valid && !issue.source_admit),
+    .peel_issue            (peel_active && issue.source_valid),
     .cd_valid              (cd_valid),
     .cd_wake               (cd_wake),
     .cd_delta              (cd_delta),
@@ -66,5 +67,8 @@ bind mq_growth_lane mq_growth_lane_checker #(
     .recheck_space(recheck_space),
     .emit_recheck (emit_recheck),
     .emit_have    (emit_have),
-    .recheck_count(recheck_count)
+    .recheck_count(recheck_count),
+    .edge_valid   (edge_valid),
+    .edge_counted (edge_counted),
+    .edge_push    (queue_push)
 );
