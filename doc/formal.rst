@@ -195,7 +195,7 @@ The proof runs the window manager with its job queue and commit filter at d = 3 
 Commit boundary
 ---------------
 
-The checker ``mq_commit_boundary_checker`` is bound to ``mq_decoder`` and uses the documented signals between the window manager, the union-find load port, the peeler and the frame. For each job it records the loaded defects (``ld_addr``), and for each correction edge on ``ce_*`` it flips the parity of both ends (one end for a boundary edge) in two accumulators: one for every edge and one for the committed edges, whose lower layer is below ``job_commit_layers``. It also keeps the parity of the toggles sent to the history and of the flips sent to the frame per round and qubit, next to the flips the committed edges call for. The far end of an edge, its data qubit and the lower layer come from ``mq_neighbour`` and ``mq_data_qubit`` in ``rtl/mq_defs.vh``, the geometry of the specification. In the lsx build they come from ``mq_neighbour_modes`` with the job's layer modes and from ``mq_data_qubit_role``, and addresses take the row stride of the job's role. In one-patch mode these give the same result.
+The checker ``mq_commit_boundary_checker`` is bound to ``mq_decoder`` and uses the documented signals between the window manager, the union-find load port, the peeler and the frame. For each job it records the loaded defects (``ld_addr``), and for each correction edge on ``ce_*`` it flips the parity of both ends (one end for a boundary edge) in two accumulators: one for every edge and one for the committed edges, whose lower layer is below ``job_commit_layers``. It also keeps the parity of the toggles sent to the history and of the flips sent to the frame per round and qubit, next to the flips the committed edges call for. The far end of an edge, its data qubit and the lower layer come from ``mq_neighbour_modes`` with the job's layer modes and from ``mq_data_qubit_role`` in ``rtl/mq_defs.vh``, the geometry of the specification, and addresses take the row stride of the job's role. In the mem build every layer is split, and these give the one-patch geometry.
 
 At the commit pulse, after the filter has drained, it checks the following, except for a job ended by the watchdog, which commits without a peel.
 

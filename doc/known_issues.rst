@@ -109,8 +109,6 @@ Weaknesses
      - make gate runs one top-level test (top_random_d3_x_cc, d = 3) on the synthesized mem netlist. The Verilator build is two-state, takes our own flip-flop models and has no bound checkers, so only the scoreboard checks it. The Icarus reset check holds every input idle and makes no APB access. The netlist is the synthesis result, before the layout's buffering and resizing, and the lsx netlist is not checked.
    * - layout report
      - No layout has reached ``finish`` since syn/pnr_report.py and syn/pnr_corners.tcl were written. The report script was checked against the formats of the installed flow on reports, a metrics file, constraints and a netlist that the flow's own report procedure wrote from the synthesized mem netlist, and it fails when any file, section or figure is missing. Two things were not seen: whether the router writes an empty ``5_route_drc.rpt`` after a clean route (the script fails if the file is absent), and ``6_corners.rpt`` on a routed database. The max slew and max cap counts are printed but do not fail the report.
-   * - one-patch geometry functions
-     - mq_defs.vh still holds mq_neighbour and mq_data_qubit beside their two-patch versions (mq_neighbour_modes, mq_data_qubit_role), which give the same results in one-patch mode. No unit calls the one-patch forms any more. The commit filter and the commit boundary checker call the two-patch forms in both builds, and so do the peeler's units. The growth engine's geometry (mq_growth_geometry) takes mq_neighbour_modes in both builds, and the peeler's reads take that geometry from the growth issue. In one-patch mode ``mq_data_qubit_role`` now returns ``r * d + c`` for any column, which differs from its earlier result only for a column at or past d, which no one-patch edge has. mq_vaddr and mq_far_offset are gone, and the payload beat counts are written once, in mq_defs.vh.
    * - back-to-back settling marks
      - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7, growth_dense and growth_mark_pairs still pass, and growth_mark_pairs runs the same number of cycles, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
    * - recheck hold coverage

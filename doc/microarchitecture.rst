@@ -26,7 +26,7 @@ Parameters and addressing
 
 Every unit takes the parameters D_MAX (17 in the mem build, 11 in the lsx build) and LSX (0 in the mem build, 1 in the lsx build) and includes ``mq_defs.vh``. Work memories are addressed by window address ``l * MQ_VPL + u * MQ_PATCH_SLOTS + s`` with the strides of D_MAX, so window layer l, row u and slot s need no multiply by the live d. At d = 17 this is dense (4,896 detectors in 34 layers). The lsx build's two-patch mode gives each type its own row stride (`Two-patch mode`_).
 
-The live distance, the window height ``layers`` (1 to 2d), the open-top and open-bottom flags and the type travel with each job. ``mq_neighbour`` gives the far end of any direction, and ``mq_data_qubit`` the data qubit of a space or diagonal direction, both as in :doc:`decoder`.
+The live distance, the window height ``layers`` (1 to 2d), the open-top and open-bottom flags and the type travel with each job. ``mq_neighbour_modes`` gives the far end of any direction, and ``mq_data_qubit_role`` the data qubit of a space or diagonal direction, both as in :doc:`decoder`. Both take the layer modes and the role of the lsx build (`Two-patch mode`_), and in the mem build they give the one-patch geometry.
 
 Memories
 --------
