@@ -40,7 +40,7 @@ Targets not yet met or measured
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - Not shown after routing. make pnr-mem ran at the start of this work on the mem build at D_MAX = 11 as it stood before the pipelined peeler, the union-find unit of one lane, the frame reader and the skipped status parts (48,402 cells after synthesis). After clock-tree synthesis setup was met at both corners of the report with a worst slack of 0.59 ps (shortest period 1,875.4 ps, 533.2 MHz) and no hold violation. After global routing the worst setup slack was -35.0 ps (total -720.6 ps) on the write-mask input of a union-find bank macro. Detailed routing reached 70 % of its first iteration with 5,310 violations after 22 minutes at 16.3 GB and was stopped so that the synthesis and the tests of the new design could run. No layout of the design as it is now, and no layout of the lsx build, has run, so syn/pnr_report.py has not read a finished layout yet. The layout set-up of the mem build (syn/config_pnr.mk) is now D_MAX = 7, because detailed routing at D_MAX = 11 took 16 GB, and no layout at D_MAX = 7 has been read here.
+     - Missed after two attempts, and listed. Neither layout reached the end of detailed routing. The second attempt, make pnr-mem at D_MAX = 7 with four threads, ran on the design as it stood before the tree walk, the settling marks and the area cuts of the growth engine, the peeler and the control units (42,444 cells after synthesis). After detailed placement the worst setup slack was 12.3 ps, after clock-tree synthesis 3.76 ps, and after global routing -0.32 ps (532.9 MHz), with no hold violation at any of these steps. Detailed routing spent 1,204 s in pin access, ended its first iteration with 11,740 violations and reached 15.6 GB, and it was stopped in its second iteration at 6,520 violations, after about 55 minutes of routing, so that the synthesis and the CI run of the final design could have the machine. The first attempt (D_MAX = 11, on the design before the pipelined peeler) met setup after clock-tree synthesis with 0.59 ps, had -35.0 ps after global routing and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build and none of the design as it is now has run, so syn/pnr_report.py has not read a finished layout.
    * - area (45,000 cells)
      - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. The work on the control units was measured unit by unit with ``make synth-unit`` only (:doc:`microarchitecture`, "Cycle budgets and area"). It brought the window manager from 3,642 to 3,070 cells and the weight table from 3,147 to 2,778 by that count, and ``make synth`` has not run on it. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area AREA_FLAT=1, which maps the unit alone and flat, gives it 19,035 cells against 21,838 before, and 19,072 once the settling marks were merged in, so the unit is likely still about 1,690 cells over its budget of 17,000. make synth has not been run on it.
    * - setup before placement, full-size netlist
