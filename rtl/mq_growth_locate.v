@@ -1,6 +1,6 @@
 // Window address to layer, row and slot, with the mod-3 bank split of each.
-// The row comes from one of two constant row tables, picked by the stride of
-// the job's role.
+// The row comes from a constant row table whose stride is picked by the job's
+// role.
 module mq_growth_locate (
     measured,
     addr,
@@ -40,9 +40,10 @@ module mq_growth_locate (
   // the mem build has no measured type
   wire measured_rows = (LSX != 0) && measured;
 
+  localparam TABLE_ROWS = (MQ_ROWS > MQ_PATCH_ROWS) ? MQ_ROWS : MQ_PATCH_ROWS;
+
   reg [MQ_LAYERS:0] layer_above;
-  reg [MQ_ROWS:0] row_above;
-  reg [MQ_PATCH_ROWS:0] measured_above;
+  reg [TABLE_ROWS:0] row_above;
   reg [MQ_VADDR_W-1:0] layer_base;
   reg [ROW_BASE_W-1:0] in_layer;
   reg [ROW_BASE_W-1:0] row_base;
@@ -85,43 +86,21 @@ module mq_growth_locate (
     row_remainder = 2'd0;
     row_base = {ROW_BASE_W{1'b0}};
 
-    // rows of the other type, and of one patch
-    row_above = {(MQ_ROWS + 1) {1'b0}};
-    for (index = 0; index < MQ_ROWS; index = index + 1) begin
-      start = index * MQ_PATCH_SLOTS;
-      row_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
+    // rows at the stride of the role, d slots for the measured type
+    row_above = {(TABLE_ROWS + 1) {1'b0}};
+    for (index = 0; index < TABLE_ROWS; index = index + 1) begin
+      start = measured_rows ? index * MQ_SLOTS : index * MQ_PATCH_SLOTS;
+      if (measured_rows ? (index < MQ_PATCH_ROWS) : (index < MQ_ROWS))
+        row_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
     end
     quotient  = 0;
     remainder = 0;
-    for (index = 0; index < MQ_ROWS; index = index + 1) begin
-      if (row_above[index] && !row_above[index+1] && !measured_rows) begin
+    for (index = 0; index < TABLE_ROWS; index = index + 1) begin
+      if (row_above[index] && !row_above[index+1]) begin
         row = row | index[MQ_ROW_W-1:0];
         row_quotient = row_quotient | quotient[MQ_ROW_W-1:0];
         row_remainder = row_remainder | remainder[1:0];
-        start = index * MQ_PATCH_SLOTS;
-        row_base = row_base | start[ROW_BASE_W-1:0];
-      end
-      remainder = remainder + 1;
-      if (remainder == 3) begin
-        remainder = 0;
-        quotient  = quotient + 1;
-      end
-    end
-
-    // rows of the measured type
-    measured_above = {(MQ_PATCH_ROWS + 1) {1'b0}};
-    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
-      start = index * MQ_SLOTS;
-      measured_above[index] = (in_layer >= start[ROW_BASE_W-1:0]);
-    end
-    quotient  = 0;
-    remainder = 0;
-    for (index = 0; index < MQ_PATCH_ROWS; index = index + 1) begin
-      if (measured_above[index] && !measured_above[index+1] && measured_rows) begin
-        row = row | index[MQ_ROW_W-1:0];
-        row_quotient = row_quotient | quotient[MQ_ROW_W-1:0];
-        row_remainder = row_remainder | remainder[1:0];
-        start = index * MQ_SLOTS;
+        start = measured_rows ? index * MQ_SLOTS : index * MQ_PATCH_SLOTS;
         row_base = row_base | start[ROW_BASE_W-1:0];
       end
       remainder = remainder + 1;
