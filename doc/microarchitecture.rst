@@ -1328,6 +1328,26 @@ With ``UNIT_FLAT=0`` the window manager splits into its own logic (917 cells wit
 
 The cuts that held up are the ripple chains and down counters of the job queue and the sequencer, the held layers taken from the commit lines, one SEQ register, the abort code and round read from the ingress, the fast path of ``mq_data_qubit_role`` in one patch, and in the weight table the word address by row at d = 17, the accessed field alone held and the lane addresses shared by parity pair. Other rewrites that keep the logic the same moved the count by up to 100 cells either way, for example a ripple compare of the round in the ingress header (+102) or a ripple defect count in the ingress (+72), so they were not kept. The three units that share 6,500 cells reach it only within that spread, and the ingress stays at its budget, as :doc:`known_issues` lists.
 
+Area of the design as it is now. ``make synth-mem`` on the design with the tree walk, the settling marks and the area cuts of the growth engine, the peeler and the control units gives 50,930 standard cells with 6,974 flip-flops after the flow's flat synthesis, and 45 regfile macros of 299.3 kbit. By unit with the hierarchy kept, against the budgets of the second revision:
+
+==============  =======  ======  ======  ======
+unit            budget   before  cells   flops
+==============  =======  ======  ======  ======
+ingress         2,000    2,018   1,982   243
+weight table    3,000    3,161   2,765   111
+growth engine   17,000   21,452  19,042  2,853
+union-find      7,000    7,879   7,955   861
+peeler          4,500    11,503  11,969  1,925
+frame           2,500    2,141   2,052   229
+window manager  3,000    3,648   3,056   419
+history         1,500    1,085   1,208   81
+registers       2,000    2,290   2,304   357
+top glue                 168     168     0
+total           42,500   55,345  52,501
+==============  =======  ======  ======  ======
+
+The second column is the run before this work. The total of 45,000 cells is missed by 5,930 cells after the flat synthesis. The ingress, the weight table and the frame meet their budgets. The window manager, the history and the registers come to 6,568 against their shared 6,500, and the union-find unit did not change (its figure moves by about 80 cells between runs). The growth engine came down by 2,410 cells and is 2,042 over its budget. The peeler holds the tree walk (about 1,100 cells) and the cuts of its pipelines, and it is 7,469 over, the largest single miss. The history's RTL did not change, so its 123 more cells are the spread of the flow.
+
 Departures from the customer's plan
 -----------------------------------
 

@@ -5,7 +5,7 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 ```
             +-------------+    +-------------+          +------------------------------+
  s_axis --->| mq_ingress  |--->| mq_history  |--------->| mq_growth                    |
- (rounds)   | reorder,XOR |    | 3d+1 layers |   load   |  radius memory, two lanes,   |
+ (rounds)   | reorder,XOR |    | 3d+1 layers |   load   |  radius memory, visit pipe,  |
             +-------------+    +-------------+          |  frontier and touched lists  |
                    |               ^  toggles           |  mq_cluster_tracker          |
                    v               |                    +------------------------------+
@@ -26,8 +26,8 @@ Moulins-QEC is a streaming weighted union-find decoder for the rotated surface c
 - Rotated surface code of odd distance d set at run time: 3 to 17 in the mem build (`mq_decoder_mem`), 3 to 11 in the lsx build (`mq_decoder_lsx`).
 - Ingress of FIRST, BULK, FINAL and ABORT round packets in the controller's ancilla order, with per-stabilizer erasure flags and the final layer recomputed from the data readout. Malformed packets are discarded through TLAST and reported.
 - Weighted union-find with 4-bit weights per edge for space, time and diagonal edges, per type and for first, bulk and final layers, written over APB.
-- Growth by passes that give exactly the results of unit steps, with a frontier of the detectors that still have an edge to grow, one lane visit per cycle, and a status part that is skipped after a pass in which no cluster stopped growing. Union by size with path halving on one pipelined union lane that serves the two growth lanes in turn.
-- Peeling in the fixed order of the specification by two pipelines: a breadth-first search that issues one detector per cycle into a search list, and a pass that reads the list back in reverse and emits the correction, started from the defects that the load lists in address order, with each detector's work-memory words cleared as the pass retires it.
+- Growth by passes that reach exactly the results of unit steps, with a frontier of the detectors that still have an edge to grow, one visit per cycle through one visit pipeline shared by two union queues, and a status part that is skipped after a pass in which no cluster stopped growing. Union by size with path halving on one pipelined union lane that serves both union queues in turn.
+- Peeling in the fixed order of the specification by two pipelines: a breadth-first search that issues one detector per cycle into a search list, and a pass that reads the list back in reverse and emits the correction, started from the defects that the load lists in address order, with each detector's work-memory words cleared as the pass retires it. A cluster larger than the list is searched again in chunks, and one whose breadth-first frontier does not fit the list is peeled by a slow tree walk in the union-find words, so every cluster gets the specification's correction.
 - A history of whole-layer words written through the macros' write mask, so a 34-layer load at d = 17 takes about 100 cycles.
 - Sliding windows of 2d layers committing d, carry across the commit line, an open top for the last window of the non-basis type and an open bottom for its first window, preemption of the other type's job by a final readout.
 - Per-round FRAME records, the LOGICAL record, ERROR and ABORT records, soft reset at packet boundaries, and the Pauli frame readable over APB (FRAME_SELECT and FRAME_DATA, 16 data qubits of both types per read).
