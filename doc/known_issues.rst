@@ -36,21 +36,21 @@ Targets not yet met or measured
    * - throughput at d = 17, p = 0.1 %
      - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,295 cycles against 9,061 and a largest backlog of 4 layers. The grow phase stays over its budget (807 cycles per job on average and 1,518 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed by 61 cycles. The same run measured 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th (2,763 at the 99th percentile before the settling marks). At the 99th percentile the grow phase of the last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,594 cycles in the grow phase of its last job. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed after two attempts, by 61 cycles, and listed. make perf measured 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The grow phase of the basis type's last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,594 cycles in the grow phase of its last job and 947 in its peel. The first attempt skipped status parts and handed the grow part over to the drain early (2,763 cycles), and the second made the marks of the drain settle their detectors and ended a pass in its drain (2,728 cycles, 2,726 with the area cuts of the growth engine). The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
      - Missed after two attempts, and listed. Neither layout reached the end of detailed routing. The second attempt, make pnr-mem at D_MAX = 7 with four threads, ran on the design as it stood before the tree walk, the settling marks and the area cuts of the growth engine, the peeler and the control units (42,444 cells after synthesis). After detailed placement the worst setup slack was 12.3 ps, after clock-tree synthesis 3.76 ps, and after global routing -0.32 ps (532.9 MHz), with no hold violation at any of these steps. Detailed routing spent 1,204 s in pin access, ended its first iteration with 11,740 violations and reached 15.6 GB, and it was stopped in its second iteration at 6,520 violations, after about 55 minutes of routing, so that the synthesis and the CI run of the final design could have the machine. The first attempt (D_MAX = 11, on the design before the pipelined peeler) met setup after clock-tree synthesis with 0.59 ps, had -35.0 ps after global routing and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build and none of the design as it is now has run, so syn/pnr_report.py has not read a finished layout.
    * - area (45,000 cells)
-     - Missed. make synth-mem on the design as it is now gives 54,131 standard cells (7,618 flip-flops) after the flow's flat synthesis, and 55,345 by unit with the hierarchy kept, against 54,072 and 55,423 before this work. By unit against the budgets of the second revision: growth engine 21,452 (17,000), peeler 11,503 (4,500), union-find 7,879 (7,000), window manager 3,648 (3,000), weight table 3,161 (3,000), registers 2,290 (2,000), frame 2,141 (2,500, met with the frame reader), ingress 2,018 (2,000), history 1,085 (1,500, met). The union-find unit came down by 4,839 cells and the frame by 876, but the pipelined peeler doubled the peeler, so the total hardly moved. The growth engine's area work waits for the grow-phase work, and the peeler's pipelines hold about 2,000 flip-flops of entries in flight. The work on the control units was measured unit by unit with ``make synth-unit`` only (:doc:`microarchitecture`, "Cycle budgets and area"). It brought the window manager from 3,642 to 3,070 cells and the weight table from 3,147 to 2,778 by that count, and ``make synth`` has not run on it. After that run the growth engine was cut (:doc:`microarchitecture`, growth engine area): make area AREA_FLAT=1, which maps the unit alone and flat, gives it 19,035 cells against 21,838 before, and 19,072 once the settling marks were merged in, so the unit is likely still about 1,690 cells over its budget of 17,000. make synth has not been run on it.
+     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 50,930 standard cells (6,974 flip-flops) after the flow's flat synthesis and 52,501 by unit with the hierarchy kept, against 54,131 and 55,345 at the start of this work. The largest units and their budgets: peeler 11,969 (4,500), growth engine 19,042 (17,000), union-find 7,955 (7,000), window manager 3,056, registers 2,304 and history 1,208 (6,568 together against 6,500). The ingress (1,982), the weight table (2,765) and the frame (2,052) meet theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
-     - Missed. make timing-mem now buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,852 buffers, no cell resized), and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. The worst setup slack at WC is -103.5 ps at 20 ends, every one a read enable or read address bit of the growth engine's radius memory macros, from the peeler's tail pointer through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk the same run gave 4.4 ps with no failing end, against -3,654.5 ps and 2,182 failing ends without the buffering, and a cross-check that placed every cell at one point and ran the flow's own post-placement repair_design gave -0.7 ps at 5 ends (the peeler's tail pointer to the write mask of union-find bank 1), although its buffer trees come out as long chains because every sink sits at the same point. make timing-lsx on the lsx build at D_MAX = 11 fails by 480.2 ps at 167 ends, mostly the radius memory's read stage and the read address and enable of its macros (24 to 32 logic cells), then the growth issue slots, the radius unit's peel and clear slots and 24 ends of the union-find unit's forward data from the peeler's tree walk (:doc:`verification` lists them).
+     - Missed after two attempts, and listed. make timing-mem buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,430 buffers on the design as it is now, no cell resized), and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is -191.2 ps, with a total of -4,767.2 ps at 45 ends. Every failing end is a read address or read enable pin of the growth engine's radius memory macros, reached from one flip-flop of the growth engine through 29 to 31 logic cells and 19 to 23 buffers. The start flip-flop has a name that synthesis generated, so the report does not tell which register it is. On the design before the tree walk and the area cuts the same run gave 4.4 ps with no failing end, and with the tree walk alone -103.5 ps at 20 ends from the peeler's tail pointer into the same macro pins. make timing-lsx at D_MAX = 11 failed by 480.2 ps at 167 ends on the design before the area cuts, mostly the radius memory's read stage and the read address and enable of its macros (24 to 32 logic cells), and was not run again.
    * - CI time of about half an hour
      - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. make formal now runs the proof tasks side by side. Its one run since, with four jobs on a shared machine at a load of 15 to 26, took 1,005 s. On an idle machine with eight jobs the step should take about as long as its longest task (about 400 s), and .ci/run about 40 minutes, still over the target. The rest is coverage, mutants and test, which already run side by side, and .ci/run has not been repeated.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
    * - peeler area (4,500 cells)
-     - Missed. make synth-mem gives the pipelined peeler 11,503 cells with 2,054 flip-flops, against 5,786 and 732 for the peeler of the second build. Most of the flip-flops hold entries in flight in the two pipelines. The tree walk and four area cuts came after that run, and make synth-mem was not run again. ``dv/unit/peeler/area.sh``, which maps the peeler alone with its sub-modules kept apart, gives 12,879 cells with 1,984 flip-flops after the cuts against 14,078 and 2,277 before them. Most of what is left is logic around the entries in flight, and the FIFO depths were not reduced. On the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth, and the occupancy of the correction FIFO in the decoder was not measured.
+     - Missed. make synth-mem gives the peeler 11,969 cells with 1,925 flip-flops, against 11,503 and 2,054 at the start of this work. The tree walk added about 1,400 cells, and the area cuts of the pipelines took back about 1,200 by the peeler's own count (``dv/unit/peeler/area.sh``, 14,078 cells before the cuts and 12,879 after). Most of what is left is logic around the entries in flight: the 8:1 selects of the pass window, the address compares and the address arithmetic of each stage. The FIFO depths were not reduced, because on the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth.
    * - union-find area (7,000 cells)
      - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,879 cells with 861 flip-flops on the design as it is now (7,781 on the design it was built on), 879 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
    * - SRAM macro capacity
