@@ -14,25 +14,6 @@ if {[info exists ::env(AREA_FLAT)] && $::env(AREA_FLAT)} {
 }
 
 # Mapping as in the flow
-set lib_args {}
-foreach lib $::env(LIB_FILES) {
-  lappend lib_args -liberty $lib
-}
-set dont_use_args {}
-foreach cell $::env(DONT_USE_CELLS) {
-  lappend dont_use_args -dont_use $cell
-}
-set constr $::env(OBJECTS_DIR)/area_abc.constr
-set file [open $constr w]
-puts $file "set_driving_cell $::env(ABC_DRIVER_CELL)\nset_load $::env(ABC_LOAD_IN_FF)"
-close $file
-
-synth -top $::env(DESIGN_NAME) {*}$::env(SYNTH_ARGS) -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
-techmap -map $::env(LATCH_MAP_FILE)
-dfflibmap {*}$lib_args {*}$dont_use_args
-opt
-setundef -zero
-abc -script $::env(SCRIPTS_DIR)/[expr {$::env(ABC_AREA) ? "abc_area.script" : "abc_speed.script"}] {*}$lib_args {*}$dont_use_args -constr $constr \
-  -D [string trim [exec cat $::env(SDC_FILE_CLOCK_PERIOD)]]
-opt_clean -purge
+source [file join [file dirname [info script]] map.tcl]
+set lib_args [mq_map $::env(DESIGN_NAME) $::env(OBJECTS_DIR)/area_abc.constr]
 write_json $::env(RESULTS_DIR)/area.json
