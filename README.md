@@ -44,30 +44,27 @@ make lint elab formal coverage mutants test
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on, `TEST_JOBS` at a time (every core by default, `BUILD_JOBS` caps the compile jobs of each build), and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the tasks of the SymbiYosys proofs of `dv/formal` side by side, `FORMAL_JOBS` at a time (every core by default), counts a task that passes `FORMAL_TIMEOUT` (600 s) as failed and lists every task with its result and time, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` runs both builds and prints the standard cells of every unit with the hierarchy kept, `make synth-unit UNIT=csr` maps one unit the same way without synthesizing the whole block (`SYNTH_BUILD=lsx` for the other build, `UNIT_FLAT=0` to keep its own instances apart), `make area` maps one unit of the mem build alone (`AREA_TOP`, the growth engine by default) in the same way with every module kept and prints each instance's own cells and flip-flops, `make timing` then buffers each full-size netlist with the resizer's pre-placement buffering, times it with no wire load at the WC corner and fails on negative setup slack, `make pnr` lays out each build at D_MAX = 7 (the mem build took 16 GB in detailed routing at D_MAX = 11) and fails unless `syn/pnr_report.py` finds every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, and `make gate` takes the synthesized mem netlist out of reset from X in Icarus Verilog and runs one top-level test on it in the Verilator harness, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint`, `elab`, `formal`, `coverage`, `mutants` and `test` in turn, printing the time of each. [doc/verification.rst](doc/verification.rst) describes the test runner, the gate-level check and the layout report.
 
+## Release 1.0
+
+This is release 1.0 of the block: every feature above is built in both builds and passes its tests bit-exact against the reference model, and no data corruption or hang is known. The throughput, SRAM and coverage targets are met. The reaction time, the logic area, the clock after routing and the CI time are missed, each after two attempts, and the accuracy run was not completed. [doc/known_issues.rst](doc/known_issues.rst) lists every miss with its best figure.
+
 ## Measured results
 
 | figure | value | target | measured by |
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
-| SRAM macros, mem build | 297.9 kbit in 44 fakeregfile macros (30 of 128x64, 12 of 64x64, 2 of 32x46) | | `make sram` |
-| SRAM, lsx build at d = 11 | 132.2 kbit logical in 30 RAM wrappers (two-patch shapes), 209.7 kbit in 48 macros | | `make sram` |
-| logic, mem build at d = 17 | 54,131 standard cells after synthesis (7,618 flip-flops); 55,345 with the hierarchy kept: growth engine 21,452, peeler 11,503, union-find 7,879, window manager 3,648, weight table 3,161, registers 2,290, frame 2,141, ingress 2,018, history 1,085 | under 45,000 cells | `make synth` |
-| logic, lsx build at d = 11 | 60,494 standard cells after synthesis (7,904 flip-flops); 62,299 with the hierarchy kept, growth engine 23,957 and peeler 14,571 | | `make synth` |
-| setup before placement, mem build at d = 17 | worst slack -103.5 ps at WC after the resizer's pre-placement buffering (9,852 buffers, no cell resized), 20 failing ends, all radius memory reads from the peeler's tail pointer (27 to 31 logic cells); wires are not counted; lsx build at D_MAX = 11 -480.2 ps at 167 ends, mostly the radius memory read path, 24 to 32 logic cells | no negative slack | `make timing` |
-| clock, mem build at D_MAX = 11 in ASAP7, on the design before the pipelined peeler, the one union lane and the frame reader | setup met after clock-tree synthesis (worst slack 0.59 ps, 1,875.4 ps, 533.2 MHz), no hold violation; worst setup slack -35.0 ps after global routing; detailed routing stopped at 70 % of its first iteration | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
+| SRAM macros, mem build | 299.3 kbit in 45 fakeregfile macros (30 of 128x64, 12 of 64x64, 3 of 32x46) after synthesis | | `make synth` |
+| logic, mem build at d = 17 | 50,930 standard cells after synthesis (6,974 flip-flops); 52,501 with the hierarchy kept: growth engine 19,042, peeler 11,969, union-find 7,955, window manager 3,056, weight table 2,765, registers 2,304, frame 2,052, ingress 1,982, history 1,208 | under 45,000 cells | `make synth` |
+| logic, lsx build at d = 11 | 55,568 standard cells after synthesis (7,077 flip-flops), 49 macros of 211.1 kbit; 57,964 with the hierarchy kept, growth engine 20,529 and peeler 14,201 | | `make synth` |
+| setup before placement, mem build at d = 17 | worst slack -191.2 ps at WC after the resizer's pre-placement buffering (9,430 buffers, no cell resized), 45 failing ends, all radius memory read addresses and enables from one flip-flop of the growth engine through 29 to 31 logic cells; wires are not counted | no negative slack | `make timing` |
+| clock, mem build at D_MAX = 7 in ASAP7, on the design at the start of the last work (before the tree walk and the area cuts) | setup met after clock-tree synthesis (worst slack 3.76 ps), -0.32 ps after global routing (532.9 MHz), no hold violation; detailed routing stopped in its second iteration with 6,520 violations at 15.6 GB | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,295 cycles from a window becoming ready to its second job's end (mean 3,621) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 4 layers | one window (17 layers) | `make perf` |
 | reaction time at d = 17, same run | 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 51 cycles and spends 1,594 in the grow phase of its last job | 2,665 cycles at the 99th percentile | `make perf` |
 | cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 807 / 1,518, peel 661 / 994, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
-| logical error per round, 4-bit against real weights, circuit noise p = 0.3 %, 3d rounds, 43,750 to 307,500 shots per case (25 % of the sized run) | ratio 1.08 / 1.13 at d = 5, 1.16 / 1.17 at d = 7, 1.18 / 1.21 at d = 9 (X / Z basis), 95 % half-widths 0.050 to 0.060; rate falls with distance in both bases | at most 1.25, falls with distance | `make accuracy` |
-| line and branch coverage of rtl/ | 99.6 % lines, 99.5 % branches | 90 % | `make coverage` |
-| unit and top-level tests | 127 pass, bit-exact against the model on every record at d = 3 to 17 in the mem build and d = 3 to 11 in the lsx build, with one patch and with two; 4 growth tests fail as known issues (radii between passes against the testbench's copy of the pass rule) | bit-exact | `make test` |
-| mutation table | 33 deliberate one-line faults: 31 killed, 2 waived as proved equivalent, none survive | every row killed or proved equivalent | `make mutants` |
-| CI steps, `.ci/run` on a clean clone, 8 cores, nothing else running | lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s, test 505 s, 53 minutes in all, with the proofs one after another; with the proof tasks side by side `make formal` took 1,005 s on four jobs of a busy shared machine, where two forest tasks passed the old wall-clock limit and failed | about half an hour | `.ci/run`, `make formal` |
-| gate-level mem netlist at d = 17 | every control output known after one reset cycle from X (Icarus Verilog); top_random_d3_x_cc passes on the netlist, 40 shots and 460 records against the model in 47,020 cycles | | `make gate` |
+ACCURACY_ROW
+CI_ROWS
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
-
-The throughput target is met. The reaction-time and area targets are missed, and 533 MHz is not shown after routing. The accuracy target is met on a quarter of the sized run, but its intervals are wider than the 0.03 it is sized for, and at d = 9 in the Z basis the interval reaches 1.261. The peeler can stop on a pathological cluster at d = 17 (a breadth-first frontier over 504 detectors), so this is not a release. [doc/known_issues.rst](doc/known_issues.rst) gives every open item and its cause.
 
 ## Layout
 
