@@ -696,19 +696,22 @@ Search pipeline
 =========  =====  ===============================================================================
 stage      cycle  work
 =========  =====  ===============================================================================
-issue      0      pop the issue queue, form the address, request the neighbourhood read
-weights    1      request the weight word
-wait       2
-answers    3      register the neighbourhood and weight answers, and form the existence, boundary
+issue      0      pop the issue queue, form the address and register the neighbourhood request
+read       1      request the neighbourhood read from the request register
+weights    2      request the weight word
+wait       3
+answers    4      register the neighbourhood and weight answers, and form the existence, boundary
                   and far-erased flags of the ten directions with mq_neighbour_modes
-evaluate   4      find the grown edges and grown boundary edges, rewrite the entry's defect bit,
+evaluate   5      find the grown edges and grown boundary edges, rewrite the entry's defect bit,
                   note the first boundary detector and the cluster parity, and queue the detector
                   for the stream if it has a grown edge other than the one to its parent
-stream     5 on   one far end per cycle, in direction order: address by mq_far_offset_stride,
+stream     6 on   one far end per cycle, in direction order: address by mq_far_offset_stride,
                   coordinates by mq_neighbour_modes, and a read of its vertex word
 claim      +2     one far end per cycle, in stream order: an unclaimed far end gets a claim write,
                   an append and a place in the issue queue
 =========  =====  ===============================================================================
+
+Request register. The neighbourhood port of the growth engine turns the window address back into layer and row quotients and remainders and forms nine bank addresses from them in the cycle of the request (`Radius memory and lanes`_). Without a register the issue's choice among the issue queue, a start point and the tree walk, the window address of mq_vaddr_stride, that conversion and the bank address arithmetic made one path into the macros' read address and enable pins, and ``make timing-mem`` failed by 345.7 ps on it (from the walk's state register, 27 to 32 logic cells). The peeler therefore registers ``nb_valid`` and ``nb_addr`` before the port. The choice between the front and the scan is made in front of the register, as before, so the scan issues only in a cycle in which the front does not. The port keeps its fixed latency of three cycles, so the front sees its answers four cycles after the issue, the weight word is requested one cycle later to meet them, and the front holds five detectors, one more than before. The scan's tags of the reads in flight are one stage longer in the same way. Every result and the order of the search stay as they were: the request register is in front of every neighbourhood read, so reads keep their order, and the claim window, which sees the far ends after the evaluate stage, is not affected. The cost is one cycle more from an issue to its evaluation, which adds about one cycle per level of each cluster's search tree, and a lower issue rate. The issue waits until the four-entry evaluation FIFO can take the detector and every detector between the issue and the evaluation, so with five stages instead of four it takes at most four detectors in six cycles instead of four in five. A detector with many grown edges to leaves fills the issue queue at one claim per cycle, and then the issue sets the pace. The peeler testbench and ``make perf`` give the peel with the register (`Cycles and area`_).
 
 The issue queue holds four entries in flip-flops. A claim goes straight into it while it has room and no appended entry waits in the list. Otherwise the claim only appends, and the queue is refilled from the list in order, in cycles in which the pass does not read the list. The list RAM thus takes one append and one read per cycle, and the search never needs a list read to issue a detector that was claimed while the queue had room.
 
@@ -716,7 +719,7 @@ A far end's defect bit is not known when it is claimed, because only its own nei
 
 The claim window holds up to four far ends between their read and their claim. When the claim stage claims an address, every far end in the window with the same address is marked claimed, including one whose read goes out in the same cycle (the RAM returns the old word then). The order of claims is therefore exactly that of the specification's sequential search. Take detectors x (index 3) and y (index 4) with grown edges to the same unclaimed z. The read of z for y goes out one cycle after the one for x, before x's claim write. The claim stage claims z for x, marks y's far end z as claimed, and y skips it.
 
-The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take every detector in flight. The search issues and evaluates its entries in list order, and a run starts only when no search detector is in the front, so the evaluate stage takes a detector's entry number from a count of the search's evaluations, and neither the issue queue nor the front carries it. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
+The evaluate stage hands detectors with grown edges to the stream through a four-entry FIFO, and the issue stage issues only while that FIFO can take the issued detector and every detector in the front stages after it, the one in the evaluate stage included. The search issues and evaluates its entries in list order, and a run starts only when no search detector is in the front, so the evaluate stage takes a detector's entry number from a count of the search's evaluations, and neither the issue queue nor the front carries it. In the first search run of a cluster, and only there, the evaluate stage keeps the cluster's parity (the sum of its defect bits) and the entry number within the cluster (13 bits), the coordinates and the lowest grown boundary direction of the first detector in search order that has a grown boundary edge. A claim requests its bank only in a cycle in which its append can go too (the write port is free, and neither the previous cluster's pass nor the frontier limit holds it, the walk limit in a first run), so a waiting claim never keeps a bank from the pass.
 
 Pass pipeline
 ^^^^^^^^^^^^^
@@ -762,7 +765,7 @@ The neighbourhood port serves the issue stage, where search entries go ahead of 
 Start points
 ^^^^^^^^^^^^
 
-Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. A candidate's address is converted to coordinates in two cycles, and the front then evaluates it like any detector, in a cycle in which the issue queue is empty, together with a read of its vertex word at the lowest priority. A defect goes into the two-entry start FIFO with its grown edges and its lowest grown boundary direction, and it is marked claimed if its word was claimed (0 or 2'b11 in bits 15:14) or if a claim of the same address came after the read. While it waits, every claim of its address marks it too. A marked head is dropped at once. When no search is running, an unmarked head becomes the root of a new cluster: it gets a claim write and the append of entry 0 with its defect bit set, and its grown edges go straight to the stream, so a cluster starts without a read or an issue of its own. The evaluation of the next start points thus overlaps the search of the current cluster and the pass of the cluster before.
+Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. A candidate's address is converted to coordinates in two cycles, and the front then evaluates it like any detector, in a cycle in which the issue queue is empty, with a read of its vertex word in the issue cycle at the lowest priority. It issues only in a cycle in which that read is granted and the start FIFO can take it and every start point still in the front. A defect goes into the two-entry start FIFO with its grown edges and its lowest grown boundary direction, and it is marked claimed if its word was claimed (0 or 2'b11 in bits 15:14) or if a claim of the same address came after the read. While it waits, every claim of its address marks it too. A marked head is dropped at once. When no search is running, an unmarked head becomes the root of a new cluster: it gets a claim write and the append of entry 0 with its defect bit set, and its grown edges go straight to the stream, so a cluster starts without a read or an issue of its own. The evaluation of the next start points thus overlaps the search of the current cluster and the pass of the cluster before.
 
 An early evaluation stays valid, because the only radius words that change during the peel are those of retired detectors, and an edge to a detector of another cluster is not grown before or after its retire. A candidate whose cluster has been retired fails the defect check, and one whose cluster is still being searched or passed has a claimed vertex word or gets marked. Because claimed words stay claimed, no order between the retire clears and the reads of a start point can make a claimed detector look free.
 
@@ -777,7 +780,7 @@ No new cluster starts until the pass of the chunk that holds the root has begun.
 
 Every run repeats the order of the first, because the detectors it searches keep their radius words, and the retired ones can only have lost grown edges. A retired detector was first reached at or after the stop in the first run, so a later run can reach it only after its own stop, where it is dropped. Take N = 513, where the root's children are entries 1 to 3 and retired by the first pass. Run 1 issues the root alone, its stop is entry 1, so the children are dropped although their words are 0, and the run ends with the root's entry. From run 1 on, a claim writes {2'b11, T, E, 12'b0} with the run's bit E and the toggle T that the read returned, and a word counts as claimed only with E of the current run. A run starts only after the previous pass has ended, so no toggle is written while a run reads it.
 
-The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to five more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of 514 entries in the model's search (`Cycles and area`_), and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most nine (the four stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most nine entries. A first run that stayed below 488 therefore keeps every later run below 497, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
+The circular queue must hold the search frontier, the entries between the issue stage and the last append, plus 8 entries of margin, because up to six more detectors can be issued while one waits for its defect-bit rewrite. No fixed list holds every frontier. A fully grown window at d = 17 with its root in the middle layers next to a space boundary has a frontier of 514 entries in the model's search (`Cycles and area`_), and grown edges can form any subgraph of the lattice, so a tree whose leaves sit at one depth can put a third of the window into one level. A cluster whose frontier reaches the walk limit in its first run therefore leaves the list and finishes in the tree walk below. The walk limit is 16 entries below the frontier limit (488 and 504 entries of a 512-entry list). A later run of the chunked slow path repeats the first run's order up to an earlier stop. When an entry is appended, the detectors issued but not yet expanded are at most ten (the five stages from issue to evaluation, the four-entry evaluation FIFO and the detector in the stream), so at the same append the frontiers of two runs differ by at most ten entries. A first run that stayed below 488 therefore keeps every later run below 498, and the checker asserts that a later run never waits on the limit (a_later_run_below_limit).
 
 Tree walk
 ^^^^^^^^^
@@ -792,7 +795,7 @@ Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction
 
 Entry. The walk limit first shows in the first run of a cluster, before any chunk of it is passed. From that cycle the first run claims nothing more, and it drains its pipeline. The walk starts once the run is idle, the pass of the previous cluster has ended with its write buffer empty and its correction FIFO is empty, so the walk has the vertex words, the front, the weights, ``rc_*`` and ``ce_*`` to itself. The words of the first run are 0 and every other cluster's words are union-find words or 0, so a word that is not a walk word counts as unclaimed, in the same way as the later runs of the chunked slow path use their run bit E. The previous cluster's pass may still run alongside the first run, exactly as it does for any cluster, and the walk only waits for its end. No new cluster starts while the walk runs, and start points are not evaluated then. A start point that was evaluated before, and that the first run did not reach because it stopped early, is marked claimed by the walk's claim of its address, exactly as by any claim. A start point evaluated after the walk finds a retired word of 0 and a cleared defect bit. ``peel_fallback`` is set for the job.
 
-Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's six cycles and four per grown edge. On the peeler testbench (``dv/unit/peeler/run.sh 32``) a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
+Cost. A level of the search or of the pass visits every detector of depth at most k once. A visit above the level scans the ten directions with one word read per cycle, and the move down to it and back up adds about seven cycles, with the reads that the move cut short, so such a visit takes about 18 cycles. An expansion adds the front's seven cycles and four per grown edge. On the peeler testbench (``dv/unit/peeler/run.sh 32``) a walk took 17.8 cycles per detector and level, N (D + 1) for a cluster of N detectors and depth D (`Cycles and area`_). The checker bounds every level at 64 cycles per detector claimed so far, so a walk takes at most 128 (N + 1)(D + 1) cycles.
 
 Only a cluster whose frontier reached 488 entries enters the walk. The frontier spans at most two adjacent levels, so one level holds at least 244 detectors and D is at most N - 244. A path-shaped cluster has a frontier of one entry and never enters the walk. At d = 17 (N = 4,896, D at most 4,652) the checked bound is 2.9 x 10^9 cycles (5.5 s at 533 MHz) and the measured rate gives 4.1 x 10^8 cycles (0.76 s). With the full list, a fully grown d = 17 window whose frontier passed the limit walked 3,046 detectors of depth 15 in 5.5 x 10^5 cycles, and with a list of 32 entries the fully grown window with its defect in the middle walked 4,222 detectors of depth 18 in 1.27 x 10^6 cycles. The peel phase has no watchdog, and an abort waits for ``peel_done``, so the engine is held for as long as the walk runs.
 

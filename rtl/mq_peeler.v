@@ -105,8 +105,8 @@ module mq_peeler (
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_W = MQ_LAYER_W + MQ_ROW_W + MQ_SLOT_W + MQ_DIR_W;
   localparam START_DEPTH = 2;
-  localparam CLAIM_HISTORY = 4;
-  localparam STAGES_START = 4;
+  localparam CLAIM_HISTORY = 5;
+  localparam STAGES_START = 5;
 
   input wire clk;
   input wire rst_n;
@@ -355,7 +355,7 @@ module mq_peeler (
   // claimed flag until the evaluation
   reg [STAGES_START:1] start_flight_reg;
   reg [1:0] start_bank_reg;
-  reg start_claimed_reg[3:4];
+  reg start_claimed_reg[3:STAGES_START];
   wire [MQ_UF_W-1:0] start_word = ra_rdata[start_bank_reg[1]*MQ_UF_W+:MQ_UF_W];
 
   always @(posedge clk) begin
@@ -367,12 +367,13 @@ module mq_peeler (
     start_bank_reg <= {start_bank_reg[0], staged_addr_reg[0]};
     start_claimed_reg[3] <= (start_word == {MQ_UF_W{1'b0}}) || (start_word[MQ_UF_W-1-:2] == 2'b11);
     start_claimed_reg[4] <= start_claimed_reg[3];
+    start_claimed_reg[5] <= start_claimed_reg[4];
   end
 
   reg start_seen;
 
   always @(*) begin
-    start_seen = start_claimed_reg[4] || (claim_now && (claim_now_addr == eval_addr));
+    start_seen = start_claimed_reg[STAGES_START] || (claim_now && (claim_now_addr == eval_addr));
     for (past = 0; past < CLAIM_HISTORY; past = past + 1) begin
       if (history_valid_reg[past] && (history_addr_reg[past] == eval_addr)) start_seen = 1'b1;
     end
@@ -394,7 +395,7 @@ module mq_peeler (
   wire root_claim;
   wire [1:0] start_count = {1'b0, start_valid_reg[0]} + {1'b0, start_valid_reg[1]};
   wire [2:0] starts_in_front = {2'b00, start_flight_reg[1]} + {2'b00, start_flight_reg[2]} +
-      {2'b00, start_flight_reg[3]} + {2'b00, start_flight_reg[4]};
+      {2'b00, start_flight_reg[3]} + {2'b00, start_flight_reg[4]} + {2'b00, start_flight_reg[5]};
   wire start_head_valid = start_valid_reg[start_head_reg];
   wire start_head_claimed = start_claimed_mark_reg[start_head_reg];
   wire [MQ_VADDR_W-1:0] start_head_addr = start_addr_reg[start_head_reg];
@@ -1056,9 +1057,20 @@ module mq_peeler (
     end
   endgenerate
 
-  // Neighbourhood port: issue stage, then overflow scan
-  assign nb_valid = front_issue || scan_issue;
-  assign nb_addr = front_issue ? issue_addr : scan_addr;
+  // Neighbourhood requests are registered, because the growth engine turns
+  // the address into bank addresses in the cycle of the request.
+  reg nb_valid_reg;
+  reg [MQ_VADDR_W-1:0] nb_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) nb_valid_reg <= 1'b0;
+    else nb_valid_reg <= front_issue || scan_issue;
+  end
+
+  always @(posedge clk) nb_addr_reg <= front_issue ? issue_addr : scan_addr;
+
+  assign nb_valid = nb_valid_reg;
+  assign nb_addr  = nb_addr_reg;
 
   assign peel_done = done_reg;
   assign peel_fallback = done_reg && fallback_reg;

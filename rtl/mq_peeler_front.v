@@ -1,9 +1,9 @@
 // Front of the peeler's search pipeline. A detector issued in cycle 0 has its
-// neighbourhood read requested at once and its weight word in cycle 1. Both
-// answers are registered in cycle 3, together with the existence, boundary and
-// far-erased flags of its ten directions, and cycle 4 finds the grown edges,
-// so a new detector can be issued every cycle. Start points take the
-// same way in the cycles the search leaves free, marked as such.
+// neighbourhood read go out from the peeler's request register in cycle 1 and
+// its weight word in cycle 2. Both answers are registered in cycle 4, together
+// with the existence, boundary and far-erased flags of its ten directions, and
+// cycle 5 finds the grown edges. Start points take the same way in the cycles
+// the search leaves free, marked as such.
 module mq_peeler_front (
     clk,
     rst_n,
@@ -59,8 +59,9 @@ module mq_peeler_front (
   // radius + radius + weight complement + 1
   localparam MARGIN_W = MQ_WEIGHT_W + 2;
 
-  localparam STAGES = 4;
-  localparam ANSWER_STAGE = 3;
+  localparam STAGES = 5;
+  localparam ANSWER_STAGE = 4;
+  localparam WEIGHT_STAGE = 2;
 
   input wire clk;
   input wire rst_n;
@@ -145,7 +146,7 @@ module mq_peeler_front (
 
   assign issue_addr = mq_vaddr_stride(measured, issue_layer, issue_row, issue_slot);
 
-  // Direction flags of the cycle-3 detector
+  // Direction flags of the cycle-4 detector
   wire [MQ_MODES_W-1:0] modes = (LSX != 0) ? mq_layer_modes(
       layer_reg[ANSWER_STAGE], job_merge_layer, job_split_layer
   ) : {MQ_MODES_W{1'b0}};
@@ -204,7 +205,7 @@ module mq_peeler_front (
       parent_dir_reg[stage] <= parent_dir_reg[stage-1];
     end
 
-    // answers and flags of the cycle-3 detector
+    // answers and flags of the cycle-4 detector
     exists_reg <= exists_next;
     boundary_reg <= boundary_next;
     erased_used_reg <= erased_used_next;
@@ -214,18 +215,20 @@ module mq_peeler_front (
     weights_reg <= wrd_weights;
   end
 
-  // Weight word of the cycle-1 detector. The layer above is never layer 0,
+  // Weight word of the cycle-2 detector. The layer above is never layer 0,
   // and a detector never lies above the top.
-  assign wrd_valid = valid_reg[1];
+  assign wrd_valid = valid_reg[WEIGHT_STAGE];
   assign wrd_type = job_type;
-  assign wrd_row = row_reg[1];
-  assign wrd_slot = slot_reg[1];
-  assign wrd_class = layer_class(layer_reg[1]);
-  assign wrd_class_up = ((layer_reg[1] == top_layer - 1'b1) && job_final) ? MQ_CLASS_FINAL : MQ_CLASS_BULK;
+  assign wrd_row = row_reg[WEIGHT_STAGE];
+  assign wrd_slot = slot_reg[WEIGHT_STAGE];
+  assign wrd_class = layer_class(layer_reg[WEIGHT_STAGE]);
+  assign wrd_class_up = ((layer_reg[WEIGHT_STAGE] == top_layer - 1'b1) && job_final) ? MQ_CLASS_FINAL :
+      MQ_CLASS_BULK;
 
-  assign in_flight = {2'b00, valid_reg[1]} + {2'b00, valid_reg[2]} + {2'b00, valid_reg[3]} + {2'b00, valid_reg[4]};
+  assign in_flight = {2'b00, valid_reg[1]} + {2'b00, valid_reg[2]} + {2'b00, valid_reg[3]} + {2'b00, valid_reg[4]} +
+      {2'b00, valid_reg[5]};
 
-  // Grown edges of the cycle-4 detector. A boundary edge has no far end, so
+  // Grown edges of the cycle-5 detector. A boundary edge has no far end, so
   // its far radius is taken as zero and the same test serves both kinds. An
   // edge of weight 0 needs growth 1, and x + f >= t is made as
   // x + f + ~t + 1 >= 2^MQ_WEIGHT_W, which needs one carry chain.

@@ -62,17 +62,20 @@ module mq_peeler_scan (
   input wire cand_ready;
   output wire [MQ_VADDR_W-1:0] cand_addr;
 
-  // Read tags, one stage per cycle of latency
-  reg [2:0] nb_tag_valid_reg;
-  reg [2:0] nb_tag_scan_reg;
-  reg [MQ_VADDR_W-1:0] nb_tag_addr_reg[0:2];
+  // Read tags, one stage per cycle of latency, the peeler's request
+  // register included
+  localparam NB_LATENCY = 4;
+
+  reg [NB_LATENCY-1:0] nb_tag_valid_reg;
+  reg [NB_LATENCY-1:0] nb_tag_scan_reg;
+  reg [MQ_VADDR_W-1:0] nb_tag_addr_reg[0:NB_LATENCY-1];
   reg [1:0] dl_tag_reg;
 
-  wire nb_back = nb_tag_valid_reg[2] && nb_rvalid;
-  wire nb_back_scan = nb_back && nb_tag_scan_reg[2];
+  wire nb_back = nb_tag_valid_reg[NB_LATENCY-1] && nb_rvalid;
+  wire nb_back_scan = nb_back && nb_tag_scan_reg[NB_LATENCY-1];
   wire dl_back = dl_tag_reg[1] && dl_rvalid;
 
-  assign nb_back_engine = nb_back && !nb_tag_scan_reg[2];
+  assign nb_back_engine = nb_back && !nb_tag_scan_reg[NB_LATENCY-1];
 
   // Position in the list or the window
   reg list_active_reg;
@@ -96,7 +99,8 @@ module mq_peeler_scan (
   wire cand_in_ready;
   wire [CAND_COUNT_W-1:0] cand_count;
   wire [CAND_COUNT_W-1:0] scan_in_flight = {2'b00, nb_tag_valid_reg[0] && nb_tag_scan_reg[0]} +
-      {2'b00, nb_tag_valid_reg[1] && nb_tag_scan_reg[1]} + {2'b00, nb_tag_valid_reg[2] && nb_tag_scan_reg[2]};
+      {2'b00, nb_tag_valid_reg[1] && nb_tag_scan_reg[1]} + {2'b00, nb_tag_valid_reg[2] && nb_tag_scan_reg[2]} +
+      {2'b00, nb_tag_valid_reg[3] && nb_tag_scan_reg[3]};
   wire [CAND_COUNT_W-1:0] list_in_flight = {2'b00, dl_tag_reg[0]} + {2'b00, dl_tag_reg[1]};
   wire room = (cand_count + scan_in_flight + list_in_flight) < CAND_DEPTH;
   wire cand_push = (nb_back_scan && nb_defect) || dl_back;
@@ -115,7 +119,7 @@ module mq_peeler_scan (
       .rst_n  (rst_n),
       .s_valid(cand_push),
       .s_ready(cand_in_ready),
-      .s_data (dl_back ? dl_addr : nb_tag_addr_reg[2]),
+      .s_data (dl_back ? dl_addr : nb_tag_addr_reg[NB_LATENCY-1]),
       .m_valid(cand_valid),
       .m_ready(cand_ready),
       .m_data (cand_addr),
@@ -159,19 +163,20 @@ module mq_peeler_scan (
   // Tag pipelines
   always @(posedge clk) begin
     if (!rst_n) begin
-      nb_tag_valid_reg <= 3'b000;
+      nb_tag_valid_reg <= {NB_LATENCY{1'b0}};
       dl_tag_reg <= 2'b00;
     end else begin
-      nb_tag_valid_reg <= {nb_tag_valid_reg[1:0], engine_nb || scan_issue};
+      nb_tag_valid_reg <= {nb_tag_valid_reg[NB_LATENCY-2:0], engine_nb || scan_issue};
       dl_tag_reg <= {dl_tag_reg[0], dl_valid};
     end
   end
 
   always @(posedge clk) begin
-    nb_tag_scan_reg <= {nb_tag_scan_reg[1:0], !engine_nb};
+    nb_tag_scan_reg <= {nb_tag_scan_reg[NB_LATENCY-2:0], !engine_nb};
     nb_tag_addr_reg[0] <= scan_addr_reg;
     nb_tag_addr_reg[1] <= nb_tag_addr_reg[0];
     nb_tag_addr_reg[2] <= nb_tag_addr_reg[1];
+    nb_tag_addr_reg[3] <= nb_tag_addr_reg[2];
   end
 
 endmodule
