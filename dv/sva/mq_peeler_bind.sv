@@ -59,6 +59,7 @@ bind mq_peeler mq_peeler_checker #(
     .search_entries(tail_reg),
     .frontier_wait(claim_wanted && later_run_reg && !(frontier < FRONTIER_LIMIT)),
     .walk_trigger (walk_trigger),
+    .start_overflow(start_push && start_valid_reg[start_tail_reg]),
     .walk_start   (walk_start),
     .walk_done    (walk_done),
     .walk_running (walk_running_reg),

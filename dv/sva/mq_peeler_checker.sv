@@ -59,6 +59,7 @@ module mq_peeler_checker #(
     search_entries,
     frontier_wait,
     walk_trigger,
+    start_overflow,
     walk_start,
     walk_done,
     walk_running,
@@ -134,6 +135,7 @@ module mq_peeler_checker #(
   input logic [MQ_VADDR_W-1:0] search_entries;
   input logic frontier_wait;
   input logic walk_trigger;
+  input logic start_overflow;
   input logic walk_start;
   input logic walk_done;
   input logic walk_running;
@@ -318,6 +320,10 @@ module mq_peeler_checker #(
   // limit.
   a_later_run_below_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !frontier_wait);
+
+  // A start point issues only while the start FIFO has room for it.
+  a_start_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_overflow);
 
   logic walk_pending;
 
