@@ -731,3 +731,43 @@ The sections Search pipeline and Tree walk of :doc:`microarchitecture`, with the
      - minor
      - Cycles and area now gives one table of the peeler's cells and flip-flops by sub-module before and after the cuts from one script, and the frontier is the model's 514 entries.
      - ``dv/unit/peeler/area.sh``
+
+Review of the peeler's request register
+---------------------------------------
+
+The request register in front of the neighbourhood port, with the search pipeline, start points and tree walk sections of :doc:`microarchitecture` around it, was read by a reviewer who had only the requirements, the port's interface and that text. No case gave a wrong correction or claim order. Each finding was checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 124
+     - A cluster starts with one candidate left in the two-entry start FIFO, and three start points issue in the first cycles, while the issue queue is still empty. The text held no start point for room in the start FIFO, so the second would meet a full FIFO and a defect would be lost.
+     - serious as reported, a gap in the text before this work
+     - None in the RTL, which issues a start point only while the FIFO can take it and every start point in the front, now five stages. The text states that rule and that the vertex word is read in the issue cycle. A new assertion fails on a push into a full start FIFO, and it fires in peeler_sl512 when the room check allows two more start points.
+     - ``a_start_fifo_room`` in every peeler test and top-level test
+   * - 125
+     - Read literally, "every detector in the front" left out the one in the evaluate stage, so a fifth detector could issue into a full evaluation FIFO.
+     - minor, wording before this work
+     - None in the RTL, whose count of the front includes the evaluate stage. The text now says so.
+     - the evaluation FIFO's own checker (no push when full) in every peeler test
+   * - 126
+     - The slow path's margin and frontier bound still counted four front stages: five more detectors issued while one waits for its rewrite, at most nine in flight, later runs below 497.
+     - minor
+     - The counts are now six, ten and 498, still within the 8-entry margin and the 504-entry limit.
+     - ``a_later_run_below_limit`` in peeler_sl128 and peeler_sl32
+   * - 127
+     - A root whose ten grown edges lead to leaves fills the issue queue at one claim per cycle, so the issue, at four detectors in six cycles, sets the pace there. The text said the stream always does.
+     - minor, performance only
+     - The text now names that case. The peel cost of the register is measured, not argued.
+     - peeler testbench cycles and ``make perf`` (:doc:`microarchitecture`, cycles and area)
+   * - 128
+     - If the choice between the front and the scan were made after the register, a scan tag could advance for a read that the port did not take, and the scan's answer would be lost.
+     - none in the design
+     - The choice is made in front of the register, as the text now says, and the scan's tags are one stage longer.
+     - the peels after a touched-list overflow in peeler_sl512 and top_touched_overflow_d17
