@@ -755,7 +755,7 @@ The request register in front of the neighbourhood port, with the search pipelin
      - Read literally, "every detector in the front" left out the one in the evaluate stage, so a fifth detector could issue into a full evaluation FIFO.
      - minor, wording before this work
      - None in the RTL, whose count of the front includes the evaluate stage. The text now says so.
-     - the evaluation FIFO's own checker (no push when full) in every peeler test
+     - the FIFO checker (no push into a full FIFO) on the evaluation FIFO in every top-level test
    * - 126
      - The slow path's margin and frontier bound still counted four front stages: five more detectors issued while one waits for its rewrite, at most nine in flight, later runs below 497.
      - minor
