@@ -812,7 +812,7 @@ End of the peel
 Cycles and area
 ^^^^^^^^^^^^^^^
 
-On the peeler testbench (``dv/unit/peeler/run.sh 512``, sixteen d = 17 windows of 70 defects and 366.2 cluster detectors each) a window's peel takes 1,397.6 cycles, 3.8 per cluster detector, where the peeler of the second build took 4,763.9, or 13.0. A least-squares line through every cluster's cycles against its size gives 2.64 cycles per cluster detector and 9.5 per cluster for the search, from the root's claim to the end of its search, and 1.07 cycles per cluster detector and 7.9 per cluster for the pass. The search streams one far end per cycle, and a detector has about 2.6 of them, because every grown edge other than the one to its parent is read. The cycles per cluster are mostly the latency of a breadth-first level, about nine cycles from a claim through the issue queue, the issue stage, the evaluation and the stream to the next claim.
+On the peeler testbench (``dv/unit/peeler/run.sh 512``, sixteen d = 17 windows of 70 defects and 366.2 cluster detectors each) a window's peel takes 1,397.6 cycles, 3.8 per cluster detector, where the peeler of the second build took 4,763.9, or 13.0. A least-squares line through every cluster's cycles against its size gives 2.64 cycles per cluster detector and 9.5 per cluster for the search, from the root's claim to the end of its search, and 1.07 cycles per cluster detector and 7.9 per cluster for the pass. The search streams one far end per cycle, and a detector has about 2.6 of them, because every grown edge other than the one to its parent is read. The cycles per cluster are mostly the latency of a breadth-first level, about nine cycles from a claim through the issue queue, the issue stage, the evaluation and the stream to the next claim. The request register in front of the neighbourhood port (`Search pipeline`_) adds a cycle to that latency. With it the same run gives 1,484.9 cycles a window, 2.79 cycles per cluster detector and 10.6 per cluster for the search, and the same figures for the pass, and ``dv/unit/peeler/run.sh 32`` gives 5,402,414 cycles in all against 5,339,167.
 
 ``make perf`` measured the peel per job as follows. The second attempt is the start points evaluated ahead in the front.
 

@@ -291,16 +291,12 @@ module mq_growth_issue (
   wire [1:0] locate_row_remainder;
   wire [MQ_SLOT_W-1:0] locate_slot;
 
-  // The peeler's neighbourhood reads borrow the locate, and one cycle later the
-  // geometry of the first stage. Nothing is issued during the peel.
-  wire [MQ_VADDR_W-1:0] locate_addr = peel_active ? nb_addr : source_addr;
-
   mq_growth_locate #(
       .D_MAX(D_MAX),
       .LSX  (LSX)
   ) issue_locate (
       .measured(job_measured),
-      .addr(locate_addr),
+      .addr(source_addr),
       .layer(locate_layer),
       .layer_quotient(locate_layer_quotient),
       .layer_remainder(locate_layer_remainder),
@@ -308,6 +304,28 @@ module mq_growth_issue (
       .row_quotient(locate_row_quotient),
       .row_remainder(locate_row_remainder),
       .slot(locate_slot)
+  );
+
+  // The peeler's neighbourhood reads have a locate of their own, because a
+  // shared one puts a path from the visit sources into the radius memory's
+  // read address. They borrow the geometry of the first stage one cycle
+  // later, and nothing is issued during the peel.
+  wire [MQ_LAYER_W-1:0] peel_layer;
+  wire [MQ_ROW_W-1:0] peel_row;
+
+  mq_growth_locate #(
+      .D_MAX(D_MAX),
+      .LSX  (LSX)
+  ) peel_locate (
+      .measured(job_measured),
+      .addr(nb_addr),
+      .layer(peel_layer),
+      .layer_quotient(peel_layer_quotient),
+      .layer_remainder(peel_layer_remainder),
+      .row(peel_row),
+      .row_quotient(peel_row_quotient),
+      .row_remainder(peel_row_remainder),
+      .slot(peel_slot)
   );
 
   // A visit takes its lane's union queue credit when it enters, so the issue
@@ -425,13 +443,13 @@ module mq_growth_issue (
       p1_kind_reg <= source_kind;
       p1_addr_reg <= source_addr;
       p1_root_reg <= stream_root;
-      p1_layer_reg <= locate_layer;
+      p1_layer_reg <= peel_active ? peel_layer : locate_layer;
       p1_layer_quotient_reg <= locate_layer_quotient;
       p1_layer_remainder_reg <= locate_layer_remainder;
-      p1_row_reg <= locate_row;
+      p1_row_reg <= peel_active ? peel_row : locate_row;
       p1_row_quotient_reg <= locate_row_quotient;
       p1_row_remainder_reg <= locate_row_remainder;
-      p1_slot_reg <= locate_slot;
+      p1_slot_reg <= peel_active ? peel_slot : locate_slot;
     end
   end
 
@@ -465,12 +483,7 @@ module mq_growth_issue (
       .weight_class_up(class_up_next)
   );
 
-  assign peel_layer_quotient = locate_layer_quotient;
-  assign peel_layer_remainder = locate_layer_remainder;
-  assign peel_row_quotient = locate_row_quotient;
-  assign peel_row_remainder = locate_row_remainder;
-  assign peel_row_odd = locate_row[0];
-  assign peel_slot = locate_slot;
+  assign peel_row_odd = peel_row[0];
   assign peel_exists = exists_next;
   assign peel_boundary = boundary_next;
   assign peel_far_erased = far_erased_next;
