@@ -771,3 +771,48 @@ The request register in front of the neighbourhood port, with the search pipelin
      - none in the design
      - The choice is made in front of the register, as the text now says, and the scan's tags are one stage longer.
      - the peels after a touched-list overflow in peeler_sl512 and top_touched_overflow_d17
+
+Review of the peeler's own locate
+---------------------------------
+
+The paragraph that gives the peeler's neighbourhood reads a locate of their own again, with the radius memory's read and clear paragraphs around it, was read by a reviewer who had only the requirements, the port's interface and that text. Each finding was checked against the RTL. None is a fault of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 129
+     - If the radius memory routed the nine bank words by first-stage remainders of the issue, a peeler read after a visit at other remainders would get the wrong radii.
+     - serious as reported, a gap in the text
+     - None in the RTL. The remainders go to the radius memory with the read, from the peeler's locate, and its stages carry them. The text now says so.
+     - every peeler read of the top-level tests, bit-exact against the model
+   * - 130
+     - A visit still in the issue pipeline when ``peel_active`` rises would take the peeler's geometry and meet a radius clear on the write port.
+     - serious as reported, not a fault of the change
+     - None. The grow phase ends at a pass verdict, after the pass has drained, and the growth checker asserts that no visit is offered during the peel and that no lane writes outside the grow phase.
+     - ``a_no_issue_in_peel`` and ``a_lane_write_in_grow`` in every top-level test
+   * - 131
+     - A radius clear in the last peel cycle could meet the clear phase's first row write.
+     - minor, not a fault of the change
+     - None. ``rc_idle`` falls in the cycle of the clear's write, and the peeler's checker asserts that ``peel_done`` comes only after its clears.
+     - ``a_done_after_clears`` in every peeler and top-level test
+   * - 132
+     - An abort that dropped ``peel_active`` with a registered request still at the port would give an answer with the issue's geometry.
+     - minor, not a fault of the change
+     - None. An abort waits for ``peel_done``, so the peel phase never ends with a request in flight.
+     - top_abort_peel_sweep
+   * - 133
+     - A radius clear zeroes the erased and defect bits of a retired detector, so a later read of its neighbour sees the edge at its table weight instead of 0.
+     - minor, not a fault of the change
+     - None. The clear can only remove grown edges, because the radius and the erased bit both go to 0, and an edge to a retired detector of another cluster was not grown before the clear either.
+     - the peeler tests that search the next cluster during the pass of the one before, bit-exact against the model
+   * - 134
+     - The text did not say whether the read cycles of the port count from the peeler's issue or from ``nb_valid`` at the port.
+     - minor
+     - The text now counts from ``nb_valid`` at the port.
+     - none needed

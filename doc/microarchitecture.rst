@@ -636,7 +636,7 @@ One visit pipeline. The issue sends at most one visit per cycle, to one lane or 
 
 One entry forwarded. The lanes and the peeler's radius clears write one entry repeated over the row word, and the clear part writes zeros. The row writes of the init and the load are the only ones with different entries, and no read is in flight in those phases. A read therefore takes the first entry of the write for every entry the write's mask hits, in place of selecting the even and odd entries of the written row in each of its three stages. The bound checker of mq_radius_mem asserts that every write that meets a read in flight repeats one entry (``a_forward_uniform``).
 
-Peeler reads located by the issue. Nothing is issued during the peel, so the issue's locate takes ``nb_addr`` while ``peel_active`` is high. The radius ports build the peeler's output masks from the geometry of the issue's first stage, one cycle after the read, as the second locate and its own copy of the geometry did. The growth checker asserts that no visit is offered during the peel (``a_no_issue_in_peel``). The radius clears keep their own locate, because a clear and a neighbourhood read can come in the same cycle. This cut was undone when the design was first timed with it. A shared locate is a path from the visit sources (the status results, the streams and the lists) through the locate into the radius memory's read address, which STA times although ``peel_active`` selects the locate's input on one side and the read address on the other, and ``make timing-mem`` failed by 113.5 ps on it once the peeler's requests were registered (`Search pipeline`_). The peeler's reads therefore have a locate of their own again, about 358 cells by ``make area``, and only the first-stage layer, row and slot that feed the geometry take the peeler's coordinates while ``peel_active`` is high. Moving the peeler's request register behind a shared locate, into the growth engine, would save that locate with the same latency, but the path from the peeler's issue through the locate would then have to meet the clock into that register. It was not tried.
+Peeler reads located by the issue. Nothing is issued during the peel, so the issue's locate takes ``nb_addr`` while ``peel_active`` is high. The radius ports build the peeler's output masks from the geometry of the issue's first stage, one cycle after the read, as the second locate and its own copy of the geometry did. The growth checker asserts that no visit is offered during the peel (``a_no_issue_in_peel``). The radius clears keep their own locate, because a clear and a neighbourhood read can come in the same cycle. This cut was undone when the design was first timed with it. A shared locate is a path from the visit sources (the status results, the streams and the lists) through the locate into the radius memory's read address, which STA times although ``peel_active`` selects the locate's input on one side and the read address on the other, and ``make timing-mem`` failed by 113.5 ps on it once the peeler's requests were registered (`Search pipeline`_). The peeler's reads therefore have a locate of their own again, about 358 cells by ``make area``. Its quotients and remainders go to the radius memory with the read, which carries them through its own stages for the bank routing and the write forwarding, and only the first-stage layer, row and slot that feed the geometry take the peeler's coordinates while ``peel_active`` is high. Cycles at the port are counted from ``nb_valid`` as the port sees it, one cycle after the peeler's issue. Moving the peeler's request register behind a shared locate, into the growth engine, would save that locate with the same latency, but the path from the peeler's issue through the locate would then have to meet the clock into that register. It was not tried.
 
 Shorter queues. Each lane's union queue now holds four entries and its recheck queue two, instead of eight each. A grow, settle, report or scan visit still takes its union credit at issue and gives it back about seven cycles later, so four credits per lane allow the alternating issue one visit per cycle only while the queues are nearly empty. Marks and rechecks take no credit and never bring grown edges, which the lane checker asserts (``a_uncounted_no_edges``). A full recheck queue that holds the emitter therefore still drains through the issue, which takes a recheck in every cycle without a join, however full the union queues are. ``growth_recheck_hold`` runs dense scenarios with recheck queues of two beside union queues of four and held a recheck in 1 cycle (88 with union queues of eight). ``growth_dense``, ``growth_block`` and the random tests never held one.
 
