@@ -34,23 +34,23 @@ Targets not yet met or measured
    * - target
      - state
    * - throughput at d = 17, p = 0.1 %
-     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,295 cycles against 9,061 and a largest backlog of 4 layers. The grow phase stays over its budget (807 cycles per job on average and 1,518 at the 99th percentile, against 700 and 1,200), and so does the peel (661 and 994, against 400 and 750), as listed below.
+     - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,380 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (806.7 cycles per job on average and 1,518 at the 99th percentile, against 700 and 1,200), and so does the peel (706.7 and 1,060, against 400 and 750), as listed below.
    * - reaction time at d = 17
-     - Missed after two attempts, by 61 cycles, and listed. make perf measured 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The grow phase of the basis type's last job sets it: the shot at the 99th percentile waited 51 cycles for the jobs ahead and spent 1,594 cycles in the grow phase of its last job and 947 in its peel. The first attempt skipped status parts and handed the grow part over to the drain early (2,763 cycles), and the second made the marks of the drain settle their detectors and ended a pass in its drain (2,728 cycles, 2,726 with the area cuts of the growth engine). The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
+     - Missed after two attempts, by 118 cycles, and listed. make perf measured 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The shot at the 99th percentile waited 1,597 cycles for the jobs ahead and spent 587 cycles in the grow phase of its last job and 523 in its peel. Over all shots the 99th percentile of the wait is 1,597 cycles, of the last job's grow phase 1,547 and of its peel 951. With 108 shots the 99th percentile is the second-slowest shot, so the part that sets it changes between runs: before the register below, that shot waited 51 cycles and spent 1,594 in its grow phase. The first attempt skipped status parts and handed the grow part over to the drain early (2,763 cycles), and the second made the marks of the drain settle their detectors and ended a pass in its drain (2,728 cycles, 2,726 with the area cuts of the growth engine, the best figure). The register in front of the peeler's neighbourhood reads, which the clock needs (:doc:`microarchitecture`, search pipeline), then added a cycle per level of every cluster's search and took the 99th percentile to 2,783 cycles. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
      - Missed after two attempts, and listed. Neither layout reached the end of detailed routing. The second attempt, make pnr-mem at D_MAX = 7 with four threads, ran on the design as it stood before the tree walk, the settling marks and the area cuts of the growth engine, the peeler and the control units (42,444 cells after synthesis). After detailed placement the worst setup slack was 12.3 ps, after clock-tree synthesis 3.76 ps, and after global routing -0.32 ps (532.9 MHz), with no hold violation at any of these steps. Detailed routing spent 1,204 s in pin access, ended its first iteration with 11,740 violations and reached 15.6 GB, and it was stopped in its second iteration at 6,520 violations, after about 55 minutes of routing, so that the synthesis and the CI run of the final design could have the machine. The first attempt (D_MAX = 11, on the design before the pipelined peeler) met setup after clock-tree synthesis with 0.59 ps, had -35.0 ps after global routing and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build and none of the design as it is now has run, so syn/pnr_report.py has not read a finished layout.
    * - area (45,000 cells)
-     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 50,930 standard cells (6,974 flip-flops) after the flow's flat synthesis and 52,501 by unit with the hierarchy kept, against 54,131 and 55,345 at the start of this work. The largest units and their budgets: peeler 11,969 (4,500), growth engine 19,042 (17,000), union-find 7,955 (7,000), window manager 3,056, registers 2,304 and history 1,208 (6,568 together against 6,500). The ingress (1,982), the weight table (2,765) and the frame (2,052) meet theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
+     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,650 standard cells (7,048 flip-flops) after the flow's flat synthesis and 52,902 by unit with the hierarchy kept, against 54,131 and 55,345 at the start of this work. The best figure, 50,771 after the flat synthesis, was the design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,268 (4,500), growth engine 19,256 (17,000), union-find 7,801 (7,000), window manager 3,056, registers 2,304 and history 1,188 (6,548 together against 6,500). The ingress (2,018), the weight table (2,791) and the frame (2,052) are within about 30 cells of theirs, which is the spread of the flow. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
      - Missed after two attempts, and listed. make timing-mem buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,430 buffers on the design as it is now, no cell resized), and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is -191.2 ps, with a total of -4,767.2 ps at 45 ends. Every failing end is a read address or read enable pin of the growth engine's radius memory macros, reached from one flip-flop of the growth engine through 29 to 31 logic cells and 19 to 23 buffers. The start flip-flop has a name that synthesis generated, so the report does not tell which register it is. On the design before the tree walk and the area cuts the same run gave 4.4 ps with no failing end, and with the tree walk alone -103.5 ps at 20 ends from the peeler's tail pointer into the same macro pins. make timing-lsx at D_MAX = 11 failed by 480.2 ps at 167 ends on the design before the area cuts, mostly the radius memory's read stage and the read address and enable of its macros (24 to 32 logic cells), and was not run again.
    * - CI time of about half an hour
      - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. make formal now runs the proof tasks side by side. Its one run since, with four jobs on a shared machine at a load of 15 to 26, took 1,005 s. On an idle machine with eight jobs the step should take about as long as its longest task (about 400 s), and .ci/run about 40 minutes, still over the target. The rest is coverage, mutants and test, which already run side by side, and .ci/run has not been repeated.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
-     - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 17 cycles sets the peel. make perf on the design as it is now gives the same 661 and 994 cycles.
+     - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. The register in front of the neighbourhood reads, which the clock needs, adds a cycle to every level of a search, and make perf on the design as it is now gives 706.7 and 1,060 cycles. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 18 cycles sets the peel.
    * - peeler area (4,500 cells)
-     - Missed. make synth-mem gives the peeler 11,969 cells with 1,925 flip-flops, against 11,503 and 2,054 at the start of this work. The tree walk added about 1,400 cells, and the area cuts of the pipelines took back about 1,200 by the peeler's own count (``dv/unit/peeler/area.sh``, 14,078 cells before the cuts and 12,879 after). Most of what is left is logic around the entries in flight: the 8:1 selects of the pass window, the address compares and the address arithmetic of each stage. The FIFO depths were not reduced, because on the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth.
+     - Missed. make synth-mem gives the peeler 12,268 cells with 1,999 flip-flops, against 11,503 and 2,054 at the start of this work. The tree walk added about 1,400 cells, the area cuts of the pipelines took back about 1,200 by the peeler's own count (``dv/unit/peeler/area.sh``, 14,078 cells before the cuts and 12,879 after), and the request register with the fifth front stage added about 300. Most of what is left is logic around the entries in flight: the 8:1 selects of the pass window, the address compares and the address arithmetic of each stage. The FIFO depths were not reduced, because on the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth.
    * - union-find area (7,000 cells)
      - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,879 cells with 861 flip-flops on the design as it is now (7,781 on the design it was built on), 879 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
    * - SRAM macro capacity
@@ -102,7 +102,7 @@ Weaknesses
    * - abort record fields from the ingress
      - The ERROR record of an abort takes its code and round from ``ing_error_code`` and ``ing_error_round`` instead of a copy in the window manager. This relies on the ingress taking no header while ``ing_hold`` is high, and the window manager's checker asserts with a_abort_error_held that both hold while the abort runs.
    * - window latency register without reset
-     - The job queue's difference register of the window latency has no reset, because mq_csr takes it only with its valid bit. It holds X after reset until the first window's second commit, which the gate-level reset check from X would see on that internal net only. make gate was not run on this work.
+     - The job queue's difference register of the window latency has no reset, because mq_csr takes it only with its valid bit. It holds X after reset until the first window's second commit, which the gate-level reset check from X would see on that internal net only. make gate-reset passes on the netlist of the design as it is now, because it checks only the control outputs.
    * - coverage exclusions by text
      - Each entry of dv/coverage_exclusions.txt names the text of its first line, and of its last line for a range, and the report fails when a named line no longer holds it. The lines between are not checked, so a body that grows inside its function keeps the old range until the last line moves too.
    * - gate-level check

@@ -243,3 +243,20 @@ m43     rtl/mq_growth_issue.v:578         growth_random_d3      killed by the st
 ======  ================================  ====================  ==========================================================
 
 No row names a line of the settle bit or the flag-only bit in mq_growth_visit, and no row was drawn for them. The rest of the table was not run again.
+
+The peeler's neighbourhood requests were then registered, its front got a fifth stage and the scan's read tags a fourth, and the peeler's reads got their own locate in the growth issue. Rows m24, m44, m45 and m43 follow their text to new lines, and m46 and m47 did not move. Row m48 was drawn over the scan with ``FIRST_ID=48 UNITS=rtl/mq_peeler_scan.v dv/mutants/draw.sh 1 0``, which picked the new tag register and named peeler_sl512, whose windows include touched-list overflows. The seven rows were run on their own with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` (137 s), and all seven were killed:
+
+======  ================================  ====================  ==========================================================
+row     line                              test                  result
+======  ================================  ====================  ==========================================================
+m24     rtl/mq_peeler.v:772               peeler_sl128          killed: no peel_fallback with a 128-word search list
+m43     rtl/mq_growth_issue.v:591         growth_random_d3      killed by the step rule check (a detector left at its radius)
+m44     rtl/mq_peeler.v:839               peeler_sl512          killed by an assertion at cycle 276,293
+m45     rtl/mq_peeler_front.v:151         peeler_lsx_sl512      killed: a far erased bit differs from the model's edge
+m46     rtl/mq_peeler_walk.v:379          peeler_sl32           killed by the testbench's cycle watchdog (no peel_done)
+m47     rtl/mq_peeler_walk.v:208          peeler_sl32           killed by an assertion at cycle 50,410
+m48     rtl/mq_peeler_scan.v:169          peeler_sl512          killed: a detector of a cluster found by the overflow
+                                                                scan was not retired
+======  ================================  ====================  ==========================================================
+
+make test passed on the changed RTL before this run (141 passed, 0 failed). The rest of the table was not run again.
