@@ -44,7 +44,7 @@ Targets not yet met or measured
    * - area (45,000 cells)
      - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,650 standard cells (7,048 flip-flops) after the flow's flat synthesis and 52,902 by unit with the hierarchy kept, against 54,131 and 55,345 at the start of this work. The best figure, 50,771 after the flat synthesis, was the design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,268 (4,500), growth engine 19,256 (17,000), union-find 7,801 (7,000), window manager 3,056, registers 2,304 and history 1,188 (6,548 together against 6,500). The ingress (2,018), the weight table (2,791) and the frame (2,052) are within about 30 cells of theirs, which is the spread of the flow. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
-     - Missed after two attempts, and listed. make timing-mem buffers the full-size netlist at D_MAX = 17 with the resizer's pre-placement buffering before it times it (9,430 buffers on the design as it is now, no cell resized), and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is -191.2 ps, with a total of -4,767.2 ps at 45 ends. Every failing end is a read address or read enable pin of the growth engine's radius memory macros, reached from one flip-flop of the growth engine through 29 to 31 logic cells and 19 to 23 buffers. The start flip-flop has a name that synthesis generated, so the report does not tell which register it is. On the design before the tree walk and the area cuts the same run gave 4.4 ps with no failing end, and with the tree walk alone -103.5 ps at 20 ends from the peeler's tail pointer into the same macro pins. make timing-lsx at D_MAX = 11 failed by 480.2 ps at 167 ends on the design before the area cuts, mostly the radius memory's read stage and the read address and enable of its macros (24 to 32 logic cells), and was not run again.
+     - Met before placement, after two attempts that missed it. make timing buffers each full-size netlist (mem at D_MAX = 17, lsx at D_MAX = 11) with the resizer's pre-placement buffering before it times it, and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is 344.1 ps in the mem build (9,643 buffers, no failing end, no end within a tenth of the period) and 52.6 ps in the lsx build (10,303 buffers, no failing end, 57 ends within a tenth of the period, the worst into the growth issue's first-stage slot from a visit source through its locate). Before the fix the mem build failed by 345.7 ps at 80 ends, on a path from the peeler's issue choice (the tree walk's state register) through the window address, the growth engine's locate and the bank address arithmetic into the radius memory's read address and enable pins (27 to 32 logic cells). Registering the peeler's requests left a failure of 113.5 ps at 15 ends from the growth engine's status results through the locate that the peeler's reads shared with the visits, and a locate of the peeler's own removed it (:doc:`microarchitecture`, search pipeline and peeler reads located by the issue). The lsx build had failed by 480.2 ps at 167 ends on the design before the area cuts, mostly on the same read address and enable.
    * - CI time of about half an hour
      - Missed. The last .ci/run on a clean clone, with nothing else running on eight cores, took 53 minutes: lint 16 s, elab 21 s, formal 1,625 s, coverage 382 s, mutants 613 s and test 505 s. make formal now runs the proof tasks side by side. Its one run since, with four jobs on a shared machine at a load of 15 to 26, took 1,005 s. On an idle machine with eight jobs the step should take about as long as its longest task (about 400 s), and .ci/run about 40 minutes, still over the target. The rest is coverage, mutants and test, which already run side by side, and .ci/run has not been repeated.
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
@@ -68,7 +68,7 @@ Weaknesses
    * - frame update holds the stream
      - A FRAME payload beat with flips stays in the output register until its quarters are folded into the Pauli frame, one cycle per quarter with a flip and one more, so a dense record at d = 17 holds m_axis for about 30 cycles instead of 6. A FRAME_DATA read delays the update by a cycle. No test measures the stream rate.
    * - untimed paths of the frame and the registers
-     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep, and so do the job queue's window latency (a 4-to-1 stamp select and a 32-bit difference), its line and round counters and the window manager's watchdog and SEQ. None of these paths has been timed, because no layout or synthesis timing ran after the change.
+     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep, and so do the job queue's window latency (a 4-to-1 stamp select and a 32-bit difference), its line and round counters and the window manager's watchdog and SEQ. make timing now times them before placement, and none of them is within a tenth of the period there, but their timing with wires is not known, because no layout has reached routing with them.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union rate of one lane
@@ -84,7 +84,7 @@ Weaknesses
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - No synthesis timing or layout of the pipelined peeler was run. Long paths are expected from a claim decision through the bank grant into the union-find address, and from the stream's direction select through mq_neighbour_modes and the far-address add into the same address. The tree walk adds a path from its direction select through the 2:1 multiplexer in front of the stream stage's mq_neighbour_modes and far-address add into the same address, and the walk's answers decide its next read in the same cycle. The stream's own path through that logic gains the same multiplexer.
+     - make timing times the pipelined peeler and the tree walk before placement with the rest of the block, and after the request register no end in or from the peeler is within a tenth of the period in the mem build, and 7 ends from the peeler into the growth engine are in the lsx build. Their timing with wires is not known, and the paths through the claim stage's bank grant into the union-find address and through the stream's mq_neighbour_modes and far-address add remain the longest of the peeler.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule
@@ -94,7 +94,7 @@ Weaknesses
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - timing of the two-patch paths
-     - No layout or timing of the lsx build was run. New paths there are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register.
+     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (52.6 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. No layout of the lsx build was run, so their timing with wires is not known.
    * - area of the window manager, the history and the registers
      - ``make synth-unit`` gives 3,070, 1,137 and 2,298 cells, 6,505 together against the shared budget of 6,500. The history's RTL did not change and its figure moved from 1,105, and other unchanged units moved by up to 48 cells, so the three units are at their budget within the spread of the flow, not safely under it. The window latency of MAX_WINDOW_CYCLES (a 32-bit cycle count, four 32-bit stamps and a 32-bit difference, about 950 cells) and the seven 32-bit counters of the registers (about 1,430) are fixed by the interface.
    * - area of the ingress
