@@ -84,7 +84,7 @@ Weaknesses
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - make timing times the pipelined peeler and the tree walk before placement with the rest of the block, and after the request register no end in or from the peeler is within a tenth of the period in the mem build, and 7 ends from the peeler into the growth engine are in the lsx build. Their timing with wires is not known, and the paths through the claim stage's bank grant into the union-find address and through the stream's mq_neighbour_modes and far-address add remain the longest of the peeler.
+     - make timing times the pipelined peeler and the tree walk before placement with the rest of the block, and after the request register no end in or from the peeler is within a tenth of the period in the mem build, and 7 ends from the peeler into the growth engine are in the lsx build. Their timing with wires is not known.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule
