@@ -822,6 +822,7 @@ peeler                                                 mean        99th percenti
 second build, one detector at a time                   1,744       2,798
 pipelines, start point read through the stream         1,061.4     1,496
 start points evaluated ahead, start FIFO               661.2       994
+request register in front of the neighbourhood reads   706.7       1,060
 budget                                                 400         750
 =====================================================  ==========  ====================
 
@@ -1258,6 +1259,8 @@ With the pipelined peel the wait is no longer the largest part. The 99th-percent
 
 The tables above are those of the design before the growth engine's area work was merged in (`Growth engine area`_). On the merged design the same run gives a grow phase of 807 cycles per job on average and 1,518 at the 99th percentile, passes of 135.8 cycles (drain 35.8, rewake 7.4 and settle 1.0), a worst window of 7,295 cycles (mean 3,621), a largest backlog of 4 layers and reaction times of 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile. The 99th-percentile shot waits 51 cycles and spends 1,594 cycles in the grow phase of its last job. The load, peel and clear figures do not change.
 
+The peeler's request register (`Search pipeline`_), which the clock needs, adds a cycle to every level of a search. ``make perf`` on the design as it is now gives a peel of 706.7 cycles per job on average and 1,060 at the 99th percentile, a worst window of 7,380 cycles (mean 3,719), a largest backlog of 5 layers and reaction times of 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile. The load, grow and clear figures do not change. The 99th-percentile shot is now one that waits 1,597 cycles for the jobs ahead and spends 587 cycles in its grow phase and 523 in its peel.
+
 ``make synth`` reports the standard cells of every unit of the mem build at d = 17 with the hierarchy kept, after the flow's own flat synthesis. The second column is the last report before the area revision.
 
 ==============  =======  ======  ======  ======
@@ -1350,6 +1353,8 @@ total           42,500   55,345  52,501
 ==============  =======  ======  ======  ======
 
 The second column is the run before this work. The total of 45,000 cells is missed by 5,930 cells after the flat synthesis. The ingress, the weight table and the frame meet their budgets. The window manager, the history and the registers come to 6,568 against their shared 6,500, and the union-find unit did not change (its figure moves by about 80 cells between runs). The growth engine came down by 2,410 cells and is 2,042 over its budget. The peeler holds the tree walk (about 1,100 cells) and the cuts of its pipelines, and it is 7,469 over, the largest single miss. The history's RTL did not change, so its 123 more cells are the spread of the flow.
+
+The request register of the peeler's neighbourhood reads and the peeler's own locate in the growth issue (`Search pipeline`_ and `Growth engine area`_) were added after this table for the clock. ``make synth-mem`` then gives 51,650 standard cells with 7,048 flip-flops after the flat synthesis, and by unit the peeler 12,268 (1,999 flip-flops), the growth engine 19,256, the union-find unit 7,801 and 52,902 in all, and ``make timing-mem`` meets setup before placement with 344.1 ps of slack. The other units moved by at most 136 cells, which is the spread of the flow.
 
 Departures from the customer's plan
 -----------------------------------
