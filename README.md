@@ -54,14 +54,14 @@ This is release 1.0 of the block: every feature above is built in both builds an
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 299.3 kbit in 45 fakeregfile macros (30 of 128x64, 12 of 64x64, 3 of 32x46) after synthesis | | `make synth` |
-| logic, mem build at d = 17 | 50,930 standard cells after synthesis (6,974 flip-flops); 52,501 with the hierarchy kept: growth engine 19,042, peeler 11,969, union-find 7,955, window manager 3,056, weight table 2,765, registers 2,304, frame 2,052, ingress 1,982, history 1,208 | under 45,000 cells | `make synth` |
-| logic, lsx build at d = 11 | 55,568 standard cells after synthesis (7,077 flip-flops), 49 macros of 211.1 kbit; 57,964 with the hierarchy kept, growth engine 20,529 and peeler 14,201 | | `make synth` |
-| setup before placement, mem build at d = 17 | worst slack -191.2 ps at WC after the resizer's pre-placement buffering (9,430 buffers, no cell resized), 45 failing ends, all radius memory read addresses and enables from one flip-flop of the growth engine through 29 to 31 logic cells; wires are not counted | no negative slack | `make timing` |
+| logic, mem build at d = 17 | 51,650 standard cells after synthesis (7,048 flip-flops); 52,902 with the hierarchy kept: growth engine 19,256, peeler 12,268, union-find 7,801, window manager 3,056, weight table 2,791, registers 2,304, frame 2,052, ingress 2,018, history 1,188 | under 45,000 cells | `make synth` |
+| logic, lsx build at d = 11 | 56,536 standard cells after synthesis (7,151 flip-flops), 49 macros of 211.1 kbit; 58,394 with the hierarchy kept, growth engine 21,082 and peeler 14,147 | | `make synth` |
+| setup before placement, full size | worst slack 344.1 ps (mem build, d = 17) and 52.6 ps (lsx build, d = 11) at WC after the resizer's pre-placement buffering, no failing end; wires are not counted | no negative slack | `make timing` |
 | clock, mem build at D_MAX = 7 in ASAP7, on the design at the start of the last work (before the tree walk and the area cuts) | setup met after clock-tree synthesis (worst slack 3.76 ps), -0.32 ps after global routing (532.9 MHz), no hold violation; detailed routing stopped in its second iteration with 6,520 violations at 15.6 GB | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
-| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,295 cycles from a window becoming ready to its second job's end (mean 3,621) | 9,061 cycles | `make perf` |
-| largest backlog, same run | 4 layers | one window (17 layers) | `make perf` |
-| reaction time at d = 17, same run | 1,442, 2,726 and 2,948 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 51 cycles and spends 1,594 in the grow phase of its last job | 2,665 cycles at the 99th percentile | `make perf` |
-| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 807 / 1,518, peel 661 / 994, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
+| worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,380 cycles from a window becoming ready to its second job's end (mean 3,719) | 9,061 cycles | `make perf` |
+| largest backlog, same run | 5 layers | one window (17 layers) | `make perf` |
+| reaction time at d = 17, same run | 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 1,597 cycles for the jobs ahead and spends 587 in the grow phase and 523 in the peel of its last job | 2,665 cycles at the 99th percentile | `make perf` |
+| cycles per job at d = 17, same run (mean / 99th percentile) | load 104 / 133, grow 807 / 1,518, peel 707 / 1,060, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
 ACCURACY_ROW
 CI_ROWS
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
