@@ -1,9 +1,9 @@
 // Front of the peeler's search pipeline. A detector issued in cycle 0 has its
-// neighbourhood read go out from the peeler's request register in cycle 1 and
-// its weight word in cycle 2. Both answers are registered in cycle 4, together
-// with the existence, boundary and far-erased flags of its ten directions, and
-// cycle 5 finds the grown edges. Start points take the same way in the cycles
-// the search leaves free, marked as such.
+// neighbourhood read sent from the peeler's request register in cycle 1 and
+// its weight word requested in cycle 2. Both answers are registered in cycle
+// 4, together with the existence, boundary and far-erased flags of its ten
+// directions, and cycle 5 finds the grown edges. Start points take the same
+// way in the cycles the search leaves free, marked as such.
 module mq_peeler_front (
     clk,
     rst_n,
