@@ -40,7 +40,7 @@ Targets not yet met or measured
    * - accuracy run too short for its interval
      - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
-     - Missed after two attempts, and listed. Neither layout reached the end of detailed routing. The second attempt, make pnr-mem at D_MAX = 7 with four threads, ran on the design as it stood before the tree walk, the settling marks and the area cuts of the growth engine, the peeler and the control units (42,444 cells after synthesis). After detailed placement the worst setup slack was 12.3 ps, after clock-tree synthesis 3.76 ps, and after global routing -0.32 ps (532.9 MHz), with no hold violation at any of these steps. Detailed routing spent 1,204 s in pin access, ended its first iteration with 11,740 violations and reached 15.6 GB, and it was stopped in its second iteration at 6,520 violations, after about 55 minutes of routing, so that the synthesis and the CI run of the final design could have the machine. The first attempt (D_MAX = 11, on the design before the pipelined peeler) met setup after clock-tree synthesis with 0.59 ps, had -35.0 ps after global routing and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build and none of the design as it is now has run, so syn/pnr_report.py has not read a finished layout.
+     - Missed after two attempts, and listed. No layout reached the end of detailed routing, so syn/pnr_report.py has not read a finished layout and the clock after routing is not shown. The last run, make pnr-mem at D_MAX = 7 with four threads on the design as it is now (40,471 cells after synthesis), had a worst setup slack of 199.4 ps after detailed placement, 110.1 ps after clock-tree synthesis and 2.82 ps after global routing (533.8 MHz), with no setup, hold, slew or capacitance violation after global routing. It was stopped in the pin access of detailed routing, so that the accuracy run and the CI run could have the machine. The run before it, on the design before the peeler's request register and its own locate, had -12.8 ps after detailed placement and 2.51 ps after clock-tree synthesis, and it was stopped in global routing. The second attempt (D_MAX = 7, on the design before the tree walk and the area cuts) had 3.76 ps after clock-tree synthesis and -0.32 ps after global routing, ended the first iteration of detailed routing with 11,740 violations at 15.6 GB and was stopped in the second at 6,520 violations after about 55 minutes of routing. The first attempt (D_MAX = 11, on the design before the pipelined peeler) had 0.59 ps after clock-tree synthesis and -35.0 ps after global routing, and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build has run, and the BC corner was never reached.
    * - area (45,000 cells)
      - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,650 standard cells (7,048 flip-flops) after the flow's flat synthesis and 52,902 by unit with the hierarchy kept, against 54,131 and 55,345 at the start of this work. The best figure, 50,771 after the flat synthesis, was the design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,268 (4,500), growth engine 19,256 (17,000), union-find 7,801 (7,000), window manager 3,056, registers 2,304 and history 1,188 (6,548 together against 6,500). The ingress (2,018), the weight table (2,791) and the frame (2,052) are within about 30 cells of theirs, which is the spread of the flow. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist

@@ -57,7 +57,7 @@ This is release 1.0 of the block: every feature above is built in both builds an
 | logic, mem build at d = 17 | 51,650 standard cells after synthesis (7,048 flip-flops); 52,902 with the hierarchy kept: growth engine 19,256, peeler 12,268, union-find 7,801, window manager 3,056, weight table 2,791, registers 2,304, frame 2,052, ingress 2,018, history 1,188 | under 45,000 cells | `make synth` |
 | logic, lsx build at d = 11 | 56,536 standard cells after synthesis (7,151 flip-flops), 49 macros of 211.1 kbit; 58,394 with the hierarchy kept, growth engine 21,082 and peeler 14,147 | | `make synth` |
 | setup before placement, full size | worst slack 344.1 ps (mem build, d = 17) and 52.6 ps (lsx build, d = 11) at WC after the resizer's pre-placement buffering, no failing end; wires are not counted | no negative slack | `make timing` |
-| clock, mem build at D_MAX = 7 in ASAP7, on the design at the start of the last work (before the tree walk and the area cuts) | setup met after clock-tree synthesis (worst slack 3.76 ps), -0.32 ps after global routing (532.9 MHz), no hold violation; detailed routing stopped in its second iteration with 6,520 violations at 15.6 GB | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
+| clock, mem build at D_MAX = 7 in ASAP7 | worst setup slack 110.1 ps after clock-tree synthesis and 2.82 ps after global routing (533.8 MHz), no setup, hold, slew or capacitance violation; stopped at the start of detailed routing, so routing is not finished | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 %, one round every 533 cycles, 10,011 rounds in 108 shots | 7,380 cycles from a window becoming ready to its second job's end (mean 3,719) | 9,061 cycles | `make perf` |
 | largest backlog, same run | 5 layers | one window (17 layers) | `make perf` |
 | reaction time at d = 17, same run | 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 1,597 cycles for the jobs ahead and spends 587 in the grow phase and 523 in the peel of its last job | 2,665 cycles at the 99th percentile | `make perf` |
