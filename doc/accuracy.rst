@@ -36,22 +36,22 @@ Two options help to find where the difference comes from. ``--split 1`` decodes 
 Results
 -------
 
-The sized run was started with ``--log`` on four threads of the shared machine, next to other builds, and it finished about 25 % of every point in 1 h 42 min. We stopped it there and report that share as a run of its own, ``make accuracy ACCURACY_ARGS="--scale 0.25 --resume FILE"`` with the log as FILE. It holds chunks 0 to 43 at d = 5 X, 0 to 231 at d = 9 X and so on, with the last chunk of each point cut to the shots of the scale. Rates are logical errors per round in units of 1e-4, and the error columns count shots.
+The full run, ``make accuracy ACCURACY_ARGS="--threads 6 --log FILE"``, decoded all 3,300 chunks on six threads of the shared machine, next to other builds, in 5,972 s. Rates are logical errors per round in units of 1e-4, and the error columns count shots.
 
-=  =====  =======  ======  ======  =====  =================  =========  ===================  ==========  =============
-d  basis  shots    4-bit   real    both   4-bit rate (95 %)  real rate  ratio (95 %)         half-width  ratio <= 1.25
-=  =====  =======  ======  ======  =====  =================  =========  ===================  ==========  =============
-5  X       43,750  604     559     470    9.32 (8.61-10.10)  8.62       1.082 (1.028-1.138)  0.055       pass
-5  Z       51,250  660     583     500    8.69 (8.05-9.38)   7.67       1.134 (1.079-1.192)  0.057       pass
-7  X       92,500  646     559     479    3.35 (3.10-3.62)   2.89       1.157 (1.099-1.218)  0.060       pass
-7  Z       97,500  735     629     539    3.62 (3.36-3.89)   3.09       1.170 (1.114-1.229)  0.057       pass
-9  X      232,500  869     738     626    1.39 (1.30-1.48)   1.18       1.178 (1.125-1.234)  0.055       pass
-9  Z      307,500  1191    985     828    1.44 (1.36-1.52)   1.19       1.210 (1.161-1.261)  0.050       pass
-=  =====  =======  ======  ======  =====  =================  =========  ===================  ==========  =============
+=  =====  =========  ======  ======  =====  =================  =========  ===================  ==========  =============
+d  basis  shots      4-bit   real    both   4-bit rate (95 %)  real rate  ratio (95 %)         half-width  ratio <= 1.25
+=  =====  =========  ======  ======  =====  =================  =========  ===================  ==========  =============
+5  X        175,000  2383    2186    1888   9.20 (8.83-9.57)   8.43       1.091 (1.065-1.118)  0.027       pass
+5  Z        205,000  2788    2495    2173   9.18 (8.85-9.53)   8.21       1.119 (1.093-1.145)  0.026       pass
+7  X        370,000  2787    2399    2067   3.61 (3.48-3.75)   3.11       1.163 (1.134-1.192)  0.029       pass
+7  Z        390,000  2854    2473    2114   3.51 (3.38-3.64)   3.04       1.155 (1.127-1.184)  0.028       pass
+9  X        930,000  3479    2950    2478   1.39 (1.34-1.44)   1.18       1.180 (1.152-1.208)  0.028       pass
+9  Z      1,230,000  4571    3816    3215   1.38 (1.34-1.42)   1.15       1.199 (1.174-1.224)  0.025       pass
+=  =====  =========  ======  ======  =====  =================  =========  ===================  ==========  =============
 
-Every ratio is at most 1.25, and the 4-bit rate per round falls with each step of distance in both bases, from 9.32 to 3.35 to 1.39 (X) and from 8.69 to 3.62 to 1.44 (Z), with intervals that do not overlap. So the target is met on this run. The half-widths are 0.050 to 0.060, not the 0.03 that the full run is sized for, and the upper ends of the intervals at d = 9 reach 1.234 (X) and 1.261 (Z). A run of four times as many shots, the full one, would halve them. The run was not long enough to say whether the d = 9 ratio in the Z basis lies below 1.25 with 95 % confidence, only that its best estimate (1.210) does.
+Every ratio is at most 1.25, and so is the upper end of every interval (1.224 at most, at d = 9 in the Z basis). Every half-width is at most 0.03, as the run was sized. The 4-bit rate per round falls with each step of distance in both bases, from 9.20 to 3.61 to 1.39 (X) and from 9.18 to 3.51 to 1.38 (Z), with intervals that do not overlap. So the target is met on the whole run, with the 4-bit weight derivation of :doc:`verification` unchanged.
 
-The earlier run of 80,000 shots per basis at d = 9 measured 1.265 in the Z basis, and a disjoint set of shots gave 1.168. Both lie inside the spread that the paired interval gives for that many shots (a half-width of about 0.11), and the new run contains the first of them as its chunks 0 to 79. The weight derivation was therefore not changed.
+An earlier run of the same chunks, stopped at about 25 % of every point, gave 1.210 at d = 9 in the Z basis with an interval up to 1.261, and an earlier run of 80,000 shots per basis at d = 9 measured 1.265 there, while a disjoint set of shots gave 1.168. All three lie inside the spread that the paired interval gives for their number of shots, and the full run contains the first of them as its chunks 0 to 79.
 
 Where the 4-bit decoder loses
 -----------------------------

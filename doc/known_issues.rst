@@ -37,8 +37,6 @@ Targets not yet met or measured
      - Met. make perf (10,011 rounds in 108 shots, one round every 533 cycles) measured a worst window of 7,380 cycles against 9,061 and a largest backlog of 5 layers. The grow phase stays over its budget (806.7 cycles per job on average and 1,518 at the 99th percentile, against 700 and 1,200), and so does the peel (706.7 and 1,060, against 400 and 750), as listed below.
    * - reaction time at d = 17
      - Missed after two attempts, by 118 cycles, and listed. make perf measured 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The shot at the 99th percentile waited 1,597 cycles for the jobs ahead and spent 587 cycles in the grow phase of its last job and 523 in its peel. Over all shots the 99th percentile of the wait is 1,597 cycles, of the last job's grow phase 1,547 and of its peel 951. With 108 shots the 99th percentile is the second-slowest shot, so the part that sets it changes between runs: before the register below, that shot waited 51 cycles and spent 1,594 in its grow phase. The first attempt skipped status parts and handed the grow part over to the drain early (2,763 cycles), and the second made the marks of the drain settle their detectors and ended a pass in its drain (2,728 cycles, 2,726 with the area cuts of the growth engine, the best figure). The register in front of the peeler's neighbourhood reads, which the clock needs (:doc:`microarchitecture`, search pipeline), then added a cycle per level of every cluster's search and took the 99th percentile to 2,783 cycles. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
-   * - accuracy run too short for its interval
-     - make accuracy is sized for a half-width of at most 0.03 on every 4-bit to real-weight ratio (about 3.3 million shots, some 30,000 CPU seconds). On the shared machine it was stopped after 25 % of every point, where the half-widths are 0.050 to 0.060. Every ratio is at most 1.25 there (1.210 at d = 9 in the Z basis), but the upper end of the d = 9 Z-basis interval is 1.261, so that case is not yet shown below 1.25 with 95 % confidence. The full run has not been made. About two thirds of the extra errors of the 4-bit decoder come from growth in whole radius steps and one third from rounding (:doc:`accuracy`).
    * - 533 MHz in ASAP7
      - Missed after two attempts, and listed. No layout reached the end of detailed routing, so syn/pnr_report.py has not read a finished layout and the clock after routing is not shown. The last run, make pnr-mem at D_MAX = 7 with four threads on the design as it is now (40,471 cells after synthesis), had a worst setup slack of 199.4 ps after detailed placement, 110.1 ps after clock-tree synthesis and 2.82 ps after global routing (533.8 MHz), with no setup, hold, slew or capacitance violation after global routing. It was stopped in the pin access of detailed routing, so that the accuracy run and the CI run could have the machine. The run before it, on the design before the peeler's request register and its own locate, had -12.8 ps after detailed placement and 2.51 ps after clock-tree synthesis, and it was stopped in global routing. The second attempt (D_MAX = 7, on the design before the tree walk and the area cuts) had 3.76 ps after clock-tree synthesis and -0.32 ps after global routing, ended the first iteration of detailed routing with 11,740 violations at 15.6 GB and was stopped in the second at 6,520 violations after about 55 minutes of routing. The first attempt (D_MAX = 11, on the design before the pipelined peeler) had 0.59 ps after clock-tree synthesis and -35.0 ps after global routing, and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build has run, and the BC corner was never reached.
    * - area (45,000 cells)
