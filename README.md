@@ -46,7 +46,7 @@ make lint elab formal coverage mutants test
 
 ## Release 1.0
 
-This is release 1.0 of the block: every feature above is built in both builds and passes its tests bit-exact against the reference model, and no data corruption or hang is known. The throughput, SRAM and coverage targets are met. The reaction time, the logic area, the clock after routing and the CI time are missed, each after two attempts, and the accuracy run was not completed. [doc/known_issues.rst](doc/known_issues.rst) lists every miss with its best figure.
+This is release 1.0 of the block: every feature above is built in both builds and passes its tests bit-exact against the reference model, and no data corruption or hang is known. The throughput, SRAM, accuracy and coverage targets are met, and both builds meet setup before placement. The reaction time and the logic area are missed, each after two attempts, and the clock after routing is not shown, because no layout has finished detailed routing on this machine. A cluster whose search frontier does not fit the search list is peeled by a slow tree walk, which at d = 17 can hold the engine for up to 4.1 x 10^8 cycles at its measured rate (about 0.8 s at 533 MHz) and no watchdog covers the peel. [doc/known_issues.rst](doc/known_issues.rst) lists every miss with its best figure.
 
 ## Measured results
 
