@@ -39,13 +39,13 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-21 by ``.ci/run``, with the pipelined peeler, the union-find unit of one lane and the frame reader, and 117 tests passing, none failing and the four growth pass-rule tests failing as known (:doc:`known_issues`). The model self-tests run no RTL and are left out. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-21 by ``.ci/run`` on the release design, with 130 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3655 / 3669      99.6 %
-branches    4514 / 4536      99.5 %
+lines       3772 / 3795      99.4 %
+branches    4693 / 4727      99.3 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -53,11 +53,11 @@ The least covered files were:
 ============================  ======  ========
 file                          lines   branches
 ============================  ======  ========
-``mq_window_manager.v``       94.5 %  94.3 %
-``mq_csr.v``                  100 %   98.8 %
-``mq_growth.v``               100 %   99.4 %
-``mq_weight_table.v``         100 %   99.5 %
-``mq_frame.v``                99.5 %  99.6 %
+``mq_window_manager.v``       93.2 %  93.2 %
+``mq_radius_mem.v``           97.7 %  97.6 %
+``mq_csr.v``                  100 %   98.9 %
+``mq_frame.v``                99.5 %  99.2 %
+``mq_peeler_walk.v``          99.3 %  99.5 %
 ============================  ======  ========
 
 Among the window manager's uncovered lines are an abort or soft reset that arrives while the MERGED request waits, and the mem build's exit from STATE_MERGED, a state that build never enters. The other uncovered lines were not analysed one by one. The report lists the ``.v`` files of ``rtl/``, so the body of the 1R1W RAM wrappers (``mq_ram_1r1w_body.vh``) and the functions of ``mq_defs.vh``, which are included into other files, are not in these totals.
@@ -84,10 +84,10 @@ The target also prints the cover counts that the tests write to their logs. Of t
 ==================================  ===================================================  =====================
 cover point                         where it is counted                                  last run
 ==================================  ===================================================  =====================
-FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 94, in 14 of 55 tests
-logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              50, in 23 of 55 tests
-LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  14
+FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 301, in 23 of 93 tests
+logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              100, in 27 of 93 tests
+LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  11
 abort taken while the sink stalls   ``COVER abort_taken_during_stall``                   1
 ==================================  ===================================================  =====================
 
-A LOGICAL record for every R from 1 to 3d and last windows of every height from 2 to 2d layers are not printed by the harness, so they are not collected. The sweeps of ``top_final_phase`` and ``top_final_phase_d5`` are built to reach them. No peel fallback was seen at the top level (``fallback`` is 0 in all 19 tests that read it), and the peeler unit test with the four-word search list is where it is exercised. The checkers contain no ``cover property``, so the coverage data holds no user points.
+A LOGICAL record for every R from 1 to 3d and last windows of every height from 2 to 2d layers are not printed by the harness, so they are not collected. The sweeps of ``top_final_phase`` and ``top_final_phase_d5`` are built to reach them. No peel fallback was seen at the top level (``fallback`` is 0 in all 19 tests that read it), and the peeler unit tests with search lists of 128 and 32 entries are where it is exercised. The checkers contain no ``cover property``, so the coverage data holds no user points.
