@@ -5,20 +5,22 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 ``dv/mutants/draw.sh`` drew 30 lines once with shuf on a fixed seed, 15 in control logic and 15 in datapath, spread over the units, and picked each fault from a fixed list of operators (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&`` and ``|``, a dropped ``~`` or ``!``, a flipped one-bit constant, an index plus one, a dropped last OR term). A later draw only adds rows.
 
-Results of the last ``make mutants`` on the final RTL (511 s in ``.ci/run``, after the two-patch units were built), which passes and is part of CI:
+Results of the last ``make mutants``, run by ``.ci/run`` on the release design (786 s), which passes and is part of CI:
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
 ==========  =====  ======================================================================================
-killed      31     m01, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m17, m18, m19, m20, m23, m24,
-                   m26, m28, m29, m31, m33, m34, m35, m36, m37, m38, m39, m41, m42, m43
+killed      34     m01, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m17, m18, m19, m20, m23, m24,
+                   m26, m28, m31, m33, m34, m36, m37, m38, m39, m41, m42, m43, m44, m45, m46, m47, m48
 waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh`` on their
                    current lines
 survived    0
-removed     10     m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
-                   m02, m07, m14, m21, m22, m25, m27 and m32, whose lines are gone from rebuilt units,
-                   and m40, proved equivalent when both waivers were taken (below)
+removed     12     m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
+                   m02, m07, m14, m21, m22, m25, m27, m29, m32 and m35, whose lines are gone from rebuilt
+                   units, and m40, proved equivalent when both waivers were taken (below)
 ==========  =====  ======================================================================================
+
+Every test the table uses passed on the unchanged RTL in the same run. The paragraphs below record how the rows moved with each change of the RTL.
 
 The two-patch units moved most lines again. Rows whose text still stands followed it, and m01 and m05, whose text now stands more than once, were set on the line that keeps the old role (the watchdog error request of the window manager, and the end of the ingress's row emission). Row m25's line in the growth issue now calls ``far_offset`` with the job's role, so m25 was removed and m43 drawn in the same file and class with ``UNITS=rtl/mq_growth_issue.v dv/mutants/draw.sh 0 1``.
 
