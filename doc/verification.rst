@@ -169,37 +169,35 @@ variable          default         effect
 
 A test passes only when it exits cleanly with its own ``PASS NAME`` line. A time-out, a crash, a build failure or a log with no PASS line is a failure, also for a test listed in ``dv/known_failures.txt``. The logs are kept in ``build/tests/NAME.log``. On a shared machine ``make test TEST_JOBS=4 BUILD_JOBS=1`` keeps the run to four compile jobs, and ``make coverage COVERAGE_JOBS=4 BUILD_JOBS=1`` does the same for the coverage run.
 
-``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone with nothing else running on the eight cores, took 53 minutes:
+``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the release design with an empty HOME, took 45 minutes on the eight cores of the build machine. Six short top-level runs of 300 shots shared the machine with it during the proofs, and nothing else ran:
 
 ==================  ==============
 step                time
 ==================  ==============
-``make lint``       16 s
-``make elab``       21 s
-``make formal``     1,625 s
-``make coverage``   382 s
-``make mutants``    613 s
-``make test``       505 s
+``make lint``       17 s
+``make elab``       20 s
+``make formal``     406 s
+``make coverage``   728 s
+``make mutants``    786 s
+``make test``       654 s
 ==================  ==============
 
-``make formal`` now runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail.
-
-We ran ``make formal`` once with the tasks side by side, with four jobs on the shared machine while other builds kept it at a load of 15 to 26, and with the earlier wall-clock limit of 600 s per task. The step took 1,005 s and failed, because the ``prove`` and ``sums`` tasks of mq_union_find reached that limit. The other 16 tasks passed:
+``make formal`` runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail. In the run above every task passed, and the step took as long as its two longest tasks:
 
 ================================  ======  ======  ======
 proof                             prove   sums    cover
 ================================  ======  ======  ======
-mq_commit_filter                  23 s            12 s
-mq_fifo                           3 s             1 s
-mq_history                        136 s           255 s
-mq_job_queue                      60 s            26 s
-mq_union_find                     601 s   600 s   281 s
-mq_union_find_one_port            482 s   274 s   174 s
-mq_window_manager                 333 s           80 s
-mq_window_manager_two_patches     253 s           8 s
+mq_commit_filter                  15 s            11 s
+mq_fifo                           3 s             2 s
+mq_history                        64 s            119 s
+mq_job_queue                      26 s            11 s
+mq_union_find                     401 s   402 s   155 s
+mq_union_find_one_port            204 s   118 s   68 s
+mq_window_manager                 112 s           25 s
+mq_window_manager_two_patches     128 s           6 s
 ================================  ======  ======  ======
 
-With the limit on CPU time, the two tasks were then run again on their own on the same busy machine, and both passed: ``prove`` in 388 s of CPU time (603 s of wall-clock time) and ``sums`` in 371 s (586 s). The task times of the run add up to 3,602 s, against 1,625 s for the whole step when the proofs ran one after another on the idle machine, so every task ran a little over twice as slowly as it would alone. On eight idle cores the step should take about as long as its longest task, about 400 s (``sums`` of mq_union_find), which would bring ``.ci/run`` to about 40 minutes. That is an estimate, and ``.ci/run`` has not been repeated. The test, coverage and mutation steps already run side by side on every core. Each row of the mutation table builds its own testbench from scratch, and a compiler cache shared by the rows could shorten that step, but we did not try it.
+The tasks add up to 1,870 s, against 1,625 s for the whole step when the proofs ran one after another. The coverage and mutation steps are now the longest. Both build their testbenches again from scratch (the coverage builds with instrumentation, and each mutation row in its own copy), and a compiler cache shared by the builds could shorten them, but we did not try it.
 
 Gate-level check
 ----------------
