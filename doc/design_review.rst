@@ -725,7 +725,7 @@ The sections Search pipeline and Tree walk of :doc:`microarchitecture`, with the
      - The text named the claim stage for the shared logic, while the stage table puts it in the stream stage, and the stream's path through it gains a multiplexer.
      - minor
      - The text names the stream stage in mq_peeler_claim, and :doc:`known_issues` lists the longer path among those that synthesis timing must check.
-     - not covered, ``make timing`` was not run
+     - ``make timing``, in which no end of the mem build lies within a tenth of the period on the release design
    * - 123
      - The cell and flip-flop figures were two counts for one design and did not show the flag cut, and a d = 17 frontier was given as about 620 in one place and 514 in another.
      - minor
