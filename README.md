@@ -42,7 +42,7 @@ See [doc/known_issues.rst](doc/known_issues.rst) for every open item.
 make lint elab formal coverage mutants test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on, `TEST_JOBS` at a time (every core by default, `BUILD_JOBS` caps the compile jobs of each build), and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the tasks of the SymbiYosys proofs of `dv/formal` side by side, `FORMAL_JOBS` at a time (every core by default), counts a task that passes `FORMAL_TIMEOUT` (600 s) as failed and lists every task with its result and time, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` runs both builds and prints the standard cells of every unit with the hierarchy kept, `make synth-unit UNIT=csr` maps one unit the same way without synthesizing the whole block (`SYNTH_BUILD=lsx` for the other build, `UNIT_FLAT=0` to keep its own instances apart), `make area` maps one unit of the mem build alone (`AREA_TOP`, the growth engine by default) in the same way with every module kept and prints each instance's own cells and flip-flops, `make timing` then buffers each full-size netlist with the resizer's pre-placement buffering, times it with no wire load at the WC corner and fails on negative setup slack, `make pnr` lays out each build at D_MAX = 7 (the mem build took 16 GB in detailed routing at D_MAX = 11) and fails unless `syn/pnr_report.py` finds every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, and `make gate` takes the synthesized mem netlist out of reset from X in Icarus Verilog and runs one top-level test on it in the Verilator harness, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint`, `elab`, `formal`, `coverage`, `mutants` and `test` in turn, printing the time of each. [doc/verification.rst](doc/verification.rst) describes the test runner, the gate-level check and the layout report.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make test` runs every test in `dv/tests.list` with the bound checkers on, `TEST_JOBS` at a time (every core by default, `BUILD_JOBS` caps the compile jobs of each build), and ends with a `N passed, N failed` line, `make elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets, `make formal` runs the tasks of the SymbiYosys proofs of `dv/formal` side by side, `FORMAL_JOBS` at a time (every core by default), counts a task that passes `FORMAL_TIMEOUT` (600 s of CPU time per process) as failed and lists every task with its result and time, and `make coverage` measures line and branch coverage of `rtl/` over the same tests and fails below 90 %. `make mutants` applies each deliberate one-line fault of `dv/mutants/mutants.tsv` to its own copy of the RTL and runs the test that must catch it. `make accuracy` and `make perf` run outside CI. `make sram` lists every RAM wrapper instance with its logical bits and the macros it maps to, and totals the macros that synthesis keeps (it reads the macro libraries of the OpenROAD flow, so it needs `FLOW_HOME` like `make synth`). `make synth` and `make pnr` run the OpenROAD flow on ASAP7 (not part of CI). `make synth` runs both builds and prints the standard cells of every unit with the hierarchy kept, `make synth-unit UNIT=csr` maps one unit the same way without synthesizing the whole block (`SYNTH_BUILD=lsx` for the other build, `UNIT_FLAT=0` to keep its own instances apart), `make area` maps one unit of the mem build alone (`AREA_TOP`, the growth engine by default) in the same way with every module kept and prints each instance's own cells and flip-flops, `make timing` then buffers each full-size netlist with the resizer's pre-placement buffering, times it with no wire load at the WC corner and fails on negative setup slack, `make pnr` lays out each build at D_MAX = 7 (the mem build took 16 GB in detailed routing at D_MAX = 11) and fails unless `syn/pnr_report.py` finds every net routed, no router DRC violation and no negative setup or hold slack at WC and BC, and `make gate` takes the synthesized mem netlist out of reset from X in Icarus Verilog and runs one top-level test on it in the Verilator harness, and `make perf` runs the customer's d = 17 case and prints the window, backlog, reaction and phase figures. The tools are Verilator 5.052, slang 11, Yosys 0.69 with `read_slang` and the OpenROAD flow scripts, as installed on the build machine. `.ci/run` installs the Debian packages it needs and calls `make lint`, `elab`, `formal`, `coverage`, `mutants` and `test` in turn, printing the time of each. [doc/verification.rst](doc/verification.rst) describes the test runner, the gate-level check and the layout report.
 
 ## Release 1.0
 
