@@ -1,4 +1,4 @@
-# Technology mapping of the flow's synthesis, shared by the unit tables
+# Technology mapping of the flow's synthesis, shared by the unit tables and the peeler's area script
 proc mq_map {top constr} {
   set lib_args {}
   foreach lib $::env(LIB_FILES) {

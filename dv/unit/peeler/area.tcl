@@ -26,26 +26,8 @@ foreach unit $units {
 }
 flatten
 
-set lib_args {}
-foreach lib $::env(LIB_FILES) {
-  lappend lib_args -liberty $lib
-}
-set dont_use_args {}
-foreach cell $::env(DONT_USE_CELLS) {
-  lappend dont_use_args -dont_use $cell
-}
-set constr $out/abc.constr
-set file [open $constr w]
-puts $file "set_driving_cell $::env(ABC_DRIVER_CELL)\nset_load $::env(ABC_LOAD_IN_FF)"
-close $file
-
-synth -top mq_peeler -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
-techmap -map $::env(LATCH_MAP_FILE)
-dfflibmap {*}$lib_args {*}$dont_use_args
-opt
-setundef -zero
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args -constr $constr -D 1876
-opt_clean -purge
+source $root/syn/map.tcl
+mq_map mq_peeler $out/abc.constr
 
 proc count {selection} {
   set list [string trim [tee -q -s result.string select -list {*}$selection]]
