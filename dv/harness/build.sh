@@ -36,5 +36,5 @@ verilator --cc --exe --build -j 0 -O2 --x-assign unique --x-initial unique \
   $extra_flags "$@" \
   "$harness/mq_main.cpp" "$harness/mq_tb.cpp" "$harness/mq_scoreboard.cpp" "$harness/mq_tests.cpp" \
   "$harness/mq_monitor.cpp" "$harness/mq_perf.cpp" "$harness/mq_directed.cpp" "$harness/mq_surgery_tests.cpp" \
-  "$harness/mq_release_tests.cpp" "$harness/mq_frontier_tests.cpp" \
+  "$harness/mq_release_tests.cpp" "$harness/mq_frontier_tests.cpp" "$harness/mq_stop_tests.cpp" "$harness/mq_port_tests.cpp" \
   $extra_sources -o mq_tb

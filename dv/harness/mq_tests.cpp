@@ -1070,6 +1070,8 @@ int run_test(Testbench &tb) {
   if (run_surgery(tb, test, result)) return result;
   if (run_release(tb, test, result)) return result;
   if (run_frontier(tb, test, result)) return result;
+  if (run_stop(tb, test, result)) return result;
+  if (run_port(tb, test, result)) return result;
   throw TestFailure("unknown test " + test);
 }
 

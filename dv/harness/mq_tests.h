@@ -29,5 +29,7 @@ bool run_directed(Testbench &tb, const std::string &test, int &result);
 bool run_surgery(Testbench &tb, const std::string &test, int &result);
 bool run_release(Testbench &tb, const std::string &test, int &result);
 bool run_frontier(Testbench &tb, const std::string &test, int &result);
+bool run_stop(Testbench &tb, const std::string &test, int &result);
+bool run_port(Testbench &tb, const std::string &test, int &result);
 
 }  // namespace mq
