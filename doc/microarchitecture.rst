@@ -55,6 +55,8 @@ total                                                                           
 
 The figures are logical bits of the RAM wrappers as ``make sram`` reports them. The lsx build has the two-patch shapes of `Two-patch mode`_. The same report lists the macros that ``syn/mq_ram_1r1w_macro.v`` and ``syn/mq_ram_sp_macro.v`` pick for each wrapper, and in the mem build synthesis keeps 45 of them (30 of 128 x 64, 12 of 64 x 64 and 3 of 32 x 46, 299.3 kbit of capacity), the Pauli frame's one 32 x 46 macro included. FIFOs and queues are flip-flops. The ingress kept its rounds in flip-flop rings until the area revision, which moved them into two small RAMs. Three figures differ from the first budget, and the sum stays under 200 kbit. The weight table grows from 16.5 k to 20.7 k, because one lane visit needs the weights of all ten directions in one access. The radius memory carries the defect bit, so the peeler needs no access to the history. The Pauli frame moved from flip-flops into a RAM of its own. The weight table and the frame are described under `Revised units`_.
 
+Every 1R1W RAM wrapper returns the old word when a read meets a write to the same address in the same cycle, and keeps its output while it is not read. The block depends on both, so a macro behind a wrapper must provide them. The ASAP7 fakeregfile macros define neither, so the ASAP7 mapping (``syn/mq_ram_1r1w_macro.v``) and the gate-level macro models in ``dv/gate`` assume them.
+
 Inter-unit signals
 ------------------
 
@@ -96,7 +98,7 @@ Read port, fixed latency of two cycles, one request per cycle: ``hrd_valid``, ``
 Weight table read port
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Fixed latency of two cycles, one request per cycle. In: ``wrd_valid``, ``wrd_type``, ``wrd_row``, ``wrd_slot``, ``wrd_class``, ``wrd_class_up``. Out: ``wrd_rvalid`` and ``wrd_weights [10 * 4]``, the weights of directions 0 to 9 (direction k in bits 4k + 3 to 4k). Space-boundary weights come in the space direction and the time-boundary weight in UP. Erasure is not applied. APB access comes from mq_csr on ``wt_req_valid``, ``wt_req_ready``, ``wt_req_write``, ``wt_req_addr`` (the WEIGHT_ADDR fields), ``wt_req_data``, answered by ``wt_rsp_valid`` and ``wt_rsp_data``. The weight table initializes every weight to 1 after rst_n and reports ``wt_init_busy``.
+Fixed latency of two cycles, one request per cycle. In: ``wrd_valid``, ``wrd_type``, ``wrd_row``, ``wrd_slot``, ``wrd_class``, ``wrd_class_up``. Out: ``wrd_rvalid`` and ``wrd_weights [10 * 4]``, the weights of directions 0 to 9 (direction k in bits 4k + 3 to 4k). Space-boundary weights come in the space direction and the time-boundary weight in UP. Erasure is not applied. APB access comes from mq_csr on ``wt_req_valid``, ``wt_req_ready``, ``wt_req_write``, ``wt_req_addr`` (the WEIGHT_ADDR fields), ``wt_req_data``, answered by ``wt_rsp_valid`` and ``wt_rsp_data``. The weight table initializes every weight to 2 after rst_n and reports ``wt_init_busy``.
 
 Window manager to engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -232,6 +234,8 @@ The Z plaquette of step t in global row i sits in local row 2t + 1 when i is eve
 
 After a clean packet the ingress raises X row d and then sends Z rows 0 to d, one per cycle. Each Z row is read one cycle ahead, word 0 in the cycle the finished walk is seen and word u + 1 in the cycle row u goes to the row register, so a row is always waiting at the RAM output. Its events are ``cur ^ prev`` (the FIRST rules as for X), and its events and erasures are both masked to the live slots, because slots beyond d hold whatever an earlier distance or the reset state left there. In the cycle row u goes to the row register, its ``cur`` field is written into its ``prev`` field through the mask, so the previous raw round never needs a copy. Rows above d are still stepped through at two rows a cycle without being sent, which keeps the end of a round at the same cycle as with the row rings of the earlier design. A malformed packet or a soft reset can leave the two RAMs holding parts of different rounds, but the next experiment starts with a FIRST round, which ignores ``prev``.
 
+A soft reset stops the walk at once, so a beat that is being walked never finishes and TREADY would stay low for the next beat. A soft reset in S_PAYLOAD therefore moves to S_DISCARD in any cycle, with or without a payload step, and the rest of the packet is taken and dropped through its TLAST. A payload step on the TLAST beat goes to S_IDLE instead, and so does S_DISCARD on the TLAST beat that is in the beat register when it is entered. The soft reset clears a pending abort, so a packet that had already failed its checks is discarded silently, and the discard goes on after the soft reset when the source holds back TLAST. Headers are not taken while the soft reset runs (TREADY at a header tests ``soft_reset_req``), so the interrupted packet is never resumed and the next packet is never mistaken for its rest.
+
 Final round. The FINAL packet runs the same walk, with the data readout as elements. In step t of global row i the elements are the bits of data row i at columns 2t and 2t + 1. A shift register of MQ_ROWS bits takes them in and gives out the same columns of data row i - 1, and the column 2t - 1 of both rows is kept from the step before. Each plaquette at (i, j) then has its four corners at hand, and the parity of those corners takes the place of the outcome. The register and the two kept bits are cleared by every header that starts a walk, so data row -1 reads as zeros in global row 0, and the X plaquettes of that row see only their two corners in data row 0. Bits left behind by a FINAL packet that ended early, or by the initial state after rst_n, never reach a parity. Only the basis type's rows are sent (X rows during the walk, or Z rows after it), with events ``cur ^ prev``, which is the final layer, and no erasures. The raw parity on the cut is summed in the same steps, from column 0 for the X basis and from data row d - 1 for the Z basis.
 
 At d = 17 a stabilizer packet takes the 162 steps, one idle cycle per beat and 19 rows after the walk, and the FINAL packet the 162 steps and at most 18 rows. Both fit in the 533 cycles of a syndrome round.
@@ -274,11 +278,13 @@ USE        c', (u + 1, w + 1)  DNW
 
 The read has three stages. In cycle 0 we compute one address for each row and slot parity, which the three classes share, and enable the RAMs of classes c and c' whose bank holds one of the three words. A south word outside the grid (row u + 1 past MQ_ROWS - 1, slot -1 or the slot after the last) is not read, and its direction then carries a stale value. Those directions have no edge or take SB instead, so the lanes never use it. In cycle 1 the class, the type, the two parities and the boundary flags are registered. Every RAM output is first cut to the half of the lane's type, and the own word and each of the five south and upper fields are then selected from these twelve halves, so the type multiplexers serve both selects. Cycle 2 registers the ten weights.
 
-An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. Only the access's field of that half is registered, and a read answers with it. Because an access reads only without a lane request, every bank takes the lane's address whenever a lane request is present, read or not, and the access's address otherwise. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic, and they wait for a gap.
+An APB access decodes WEIGHT_ADDR into row, slot and field as before, which gives the bank {class, row parity, slot parity}, the word address and one of the twelve fields of the word. It reads the word in a cycle without a lane request, so the type cut and the own-word select are free in the next cycle and pick up the half of the access's type for it. Only the access's field of that half is registered, and a read answers with it. Because an access reads only without a lane request, every bank takes the lane's address whenever a lane request is present, read or not, and the access's address otherwise. A write replaces only its field, with the weight repeated across the word and the write mask on the field's four bits, so no read-modify-write of the word is needed. The write keeps the cycle of the earlier write-back, and every access keeps its number of wait states. A lane read in the cycle of the write still gets the old word, and the next one gets the new word. WEIGHT_DATA writes are refused while BUSY is 1, so only reads can meet lane traffic.
+
+The lanes of a grow pass read the table in every cycle, and so can the peeler's search, so a read that waited for a natural gap could wait for the whole pass. While an access waits in its issue state, the table raises ``wt_gap``. The growth engine's issue then admits no visit, and the peeler issues no search, start or tree-walk read. Both read the table two cycles after their issue, so the lane request is gone two cycles after ``wt_gap`` rises and the access reads then. An access therefore finds its slot at most two cycles after it reaches the issue state, and a WEIGHT_DATA access outside the initialization sweep completes within 16 wait states whatever the engine does. Each access costs the engine at most three bubbles.
 
 The DIAG entries of boundary data qubits have no owning detector, so we keep them in the north fields of row 0, which no edge uses. Entry index a goes to slot a >> 2 and field NW, NE, DNW or DNE for a mod 4 equal to 0, 1, 2 or 3. In each type only one boundary qubit of a row a lacks a detector in row a + 1, and the two types share a word, so the d entries of a class end in slot (d - 1) >> 2. That is slot 4 of 8 at d = 17 and slot 2 of 5 at d = 11. Such an entry reads back what was written and is never used by a lane. Where any entry is stored depends on d.
 
-After rst_n the table writes weight 1 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles, 36 in the mem build and 18 in the lsx build whatever DISTANCE is. A bank takes the sweep's writes only below its own depth, so the shorter odd-slot banks of the lsx build are not written past their end.
+After rst_n the table writes weight 2 to every field of all twelve banks in parallel, one address per cycle, so ``wt_init_busy`` is high for HALF_ROWS * ceil(MQ_SLOTS / 2) cycles, 36 in the mem build and 18 in the lsx build whatever DISTANCE is. A bank takes the sweep's writes only below its own depth, so the shorter odd-slot banks of the lsx build are not written past their end.
 
 Frame unit
 ~~~~~~~~~~
@@ -293,7 +299,9 @@ mq_csr raises ``frame_read`` in the setup phase of a FRAME_DATA read, with ``fra
 
 The flip read-modify-write writes back in the cycle the commit buffer returns the word. A flip is taken only when the flip before it is not in that cycle (``fl_ready`` is low for a cycle after every flip), so every read sees the write before it and no forwarding register is needed. The valid and cut bits still pass through two stages, so the record engine waits for in-flight flips (``flips_empty``) and the logical accumulator toggles in the same cycles as before. Flips come from the peel's corrections, a few per window, so taking one every other cycle costs nothing that the syndrome cycle can see.
 
-The record side has two beat registers and no FIFO. A beat is issued into the beat stage only when the stage will be free in the next cycle, that is, when it is empty or its beat moves on into the output register. A payload beat waits in the stage as the commit-buffer output, which moves only with a read, and nothing else reads the buffer meanwhile, because flips and requests are taken only while the stage is empty. A header beat is built from the record fields again while it waits, because no request or round step can reach those fields then. Only the logical accumulator can be cleared meanwhile (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. The output register takes the beat when it is empty or its beat is taken, so a record still streams at one beat per cycle. The stage's move depends on TREADY in the same cycle, which is a path from the m_axis input through the issue decision to the commit-buffer address. We replaced the four-entry beat FIFO and its credits with this stage to save area, and beats now leave two cycles earlier than before.
+The record side has two beat registers and no FIFO. A beat is issued into the beat stage only when the stage will be free in the next cycle, that is, when it is empty or its beat moves on into the output register. A payload beat waits in the stage as the commit-buffer output, which moves only with a read, and nothing else reads the buffer meanwhile, because flips and requests are taken only while the stage is empty. A header beat is built from the record fields again while it waits, because no request or round step can reach those fields then. Only the logical accumulator can be cleared meanwhile (by ``fr_start`` or ``fr_drop``), so the two header bits that depend on it are registered at issue. The output register takes the beat when it is empty or its beat is taken, so a record still streams at one beat per cycle. The stage's move depends on TREADY in the same cycle, which is a path from the m_axis input through the issue decision to the commit-buffer address.
+
+A record that has not presented its header must not start after the request that drops it, which is the cycle in which the aborting packet's last beat is taken or the CTRL.SOFT_RESET write completes. The drop itself reaches the unit as ``fr_drop`` up to three cycles later, after the ingress has checked the packet and the window manager has started the abort. The frame therefore takes ``stop_request``, the handshake of any beat with TLAST on s_axis or a CTRL write with SOFT_RESET set, in the cycle it happens. From that cycle a header in the beat stage does not move into the output register for three more cycles (a three-bit shift register of the request), nor while ``dropping`` is high, which it is from ``fr_drop`` until the drop state ends. ERROR and ABORT requests are taken only after that, so their headers are never held. When the drop arrives the held header is discarded, and a FRAME record whose header was discarded goes to the drop state without issuing its payload, so no payload beat leaves without its header. A payload beat is never held, because its record has started. A request that the window manager has not handed over is withdrawn in the cycle the stop starts (``request_valid`` tests ``start_abort`` and ``start_soft``), and one taken in that cycle reaches the drop with the stage. The frame checker asserts that ``fr_drop`` arrives while the window is still open or the frame is idle (a_drop_in_stop_window), because the window has no cycle to spare. A waiting header leaves four cycles after the last packet end before it, so short packets back to back can hold it longer, and records are a few per round, so the stream rate does not change. The request is combinational from s_axis_tvalid, s_axis_tlast and the APB access phase, so these inputs now also reach the output register's load enable. We replaced the four-entry beat FIFO and its credits with this stage to save area, and beats now leave two cycles earlier than before.
 
 Register block
 ~~~~~~~~~~~~~~
@@ -308,6 +316,7 @@ The sequencer in mq_window_manager runs one job at a time. mq_job_queue counts t
 * Window readiness is a count of the rounds still missing, instead of the round number of the next window and a 17-bit compare. A round counts at ``ing_round_done``, when its last row is in the history. The FIRST handshake loads 2d, long before the FIRST round itself counts, and the round that makes a window ready reloads d. A window is therefore ready with the same round as before, which the job queue's checker asserts against its own count of rounds.
 * The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, so no count of its own is kept. Both counts clear in the same cycle, at rst_n, at the FIRST handshake and at the end of an abort or soft reset, and no commit of the old experiment comes after that cycle. The ingress holds a FIRST header until the last job of the experiment has committed (``ing_hold`` is high while an experiment runs after its final readout), and an abort or soft reset commits nothing. At most 3d + 1 layers are held, so the low seven bits of the difference are enough. The earlier held counter had the same clear.
 * The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job expires when the count has reached zero. In the cycle of ``load_start`` the load takes priority over the expiry check, so the zero left by reset or by an expired job never ends the next job, and a job expires in the same cycle as with the earlier count up to WATCHDOG. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused, and it is never below 1,024.
+* A stop can start in the cycle a phase ends. Every phase end and the commit therefore test ``stopping`` together with ``start_abort`` and ``start_soft`` of the same cycle, so a job that is being stopped goes to its clear instead of starting its next phase. Without this the grow phase of a stopped job started and was abandoned in the same cycle.
 * The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error. It raises ``ing_abort`` after the last beat of the packet, and it opens TREADY for the next header only after two idle cycles in S_IDLE, by which time ``ing_hold`` is high. The hold stays up until the frame is idle after the ERROR and ABORT records, and the frame takes a record's fields at its request handshake. Only aborts raised by the ingress use these fields. A watchdog end sends its own ERROR record with code WATCHDOG and the job's round. The window manager's checker asserts a_abort_error_held, that both fields hold in every cycle from the one after ``ing_abort`` until the abort ends.
 * SEQ is one register, the sequence number of the running or last experiment, and a flag that a FIRST header was taken. The next number is that register plus the flag.
 * The sums and compares of these counters are ripple chains (``mq_ripple.vh``), like those of the registers.

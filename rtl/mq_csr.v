@@ -27,6 +27,7 @@ module mq_csr #(
     cfg_merge_xx,
     cfg_two_patches,
     soft_reset_req,
+    soft_reset_write,
     soft_reset_done,
     apb_write_active,
     wt_req_valid,
@@ -87,6 +88,7 @@ module mq_csr #(
   output wire cfg_merge_xx;
   output wire cfg_two_patches;
   output wire soft_reset_req;
+  output wire soft_reset_write;
   input wire soft_reset_done;
   output wire apb_write_active;
   output wire wt_req_valid;
@@ -633,6 +635,7 @@ module mq_csr #(
   assign cfg_merge_xx      = merge_xx_reg;
   assign cfg_two_patches   = two_patches;
   assign soft_reset_req    = soft_reset_reg;
+  assign soft_reset_write  = write_ctrl && s_apb_pwdata[0];
 
   // FRAME_DATA is read from the frame RAM in the setup phase and arrives
   // in the access phase, so it is not captured here.

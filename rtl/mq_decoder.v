@@ -73,6 +73,7 @@ module mq_decoder #(
   wire cfg_merge_xx;
   wire cfg_two_patches;
   wire soft_reset_req;
+  wire soft_reset_write;
   wire soft_reset_done;
   wire apb_write_active;
 
@@ -87,6 +88,8 @@ module mq_decoder #(
   wire row_final;
   wire hist_space;
   wire ing_first;
+  wire ing_packet_end;
+  wire record_stop = ing_packet_end || soft_reset_write;
   wire ing_round_done;
   wire ing_final_done;
   wire [1:0] ing_raw_parity;
@@ -176,6 +179,7 @@ module mq_decoder #(
   wire wt_rsp_valid;
   wire [MQ_WEIGHT_W-1:0] wt_rsp_data;
   wire wt_init_busy;
+  wire wt_gap;
 
   // job control
   wire job_type;
@@ -360,6 +364,7 @@ module mq_decoder #(
       .cfg_merge_xx          (cfg_merge_xx),
       .cfg_two_patches       (cfg_two_patches),
       .soft_reset_req        (soft_reset_req),
+      .soft_reset_write      (soft_reset_write),
       .soft_reset_done       (soft_reset_done),
       .apb_write_active      (apb_write_active),
       .wt_req_valid          (wt_req_valid),
@@ -428,6 +433,7 @@ module mq_decoder #(
       .row_final       (row_final),
       .hist_space      (hist_space),
       .ing_first       (ing_first),
+      .ing_packet_end  (ing_packet_end),
       .ing_round_done  (ing_round_done),
       .ing_final_done  (ing_final_done),
       .ing_raw_parity  (ing_raw_parity),
@@ -503,7 +509,8 @@ module mq_decoder #(
       .wt_req_data (wt_req_data),
       .wt_rsp_valid(wt_rsp_valid),
       .wt_rsp_data (wt_rsp_data),
-      .wt_init_busy(wt_init_busy)
+      .wt_init_busy(wt_init_busy),
+      .wt_gap      (wt_gap)
   );
 
   mq_growth #(
@@ -543,6 +550,7 @@ module mq_decoder #(
       .hrd_rvalid  (hrd_rvalid),
       .hrd_events  (hrd_events),
       .hrd_erasures(hrd_erasures),
+      .weight_gap  (wt_gap),
       .wrd_valid   (grow_wrd_valid),
       .wrd_type    (grow_wrd_type),
       .wrd_row     (grow_wrd_row),
@@ -689,6 +697,7 @@ module mq_decoder #(
       .ra_wdata     (peel_ra_wdata),
       .ra_rvalid    (uf_ra_rvalid),
       .ra_rdata     (uf_ra_rdata),
+      .weight_gap   (wt_gap),
       .wrd_valid    (peel_wrd_valid),
       .wrd_type     (peel_wrd_type),
       .wrd_row      (peel_wrd_row),
@@ -841,6 +850,7 @@ module mq_decoder #(
       .rq_raw_parity  (rq_raw_parity),
       .rq_seq         (rq_seq),
       .fr_drop        (fr_drop),
+      .stop_request   (record_stop),
       .fr_idle        (fr_idle),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tvalid  (m_axis_tvalid),

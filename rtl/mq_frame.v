@@ -34,6 +34,7 @@ module mq_frame #(
     rq_raw_parity,
     rq_seq,
     fr_drop,
+    stop_request,
     fr_idle,
     m_axis_tdata,
     m_axis_tvalid,
@@ -73,6 +74,7 @@ module mq_frame #(
   input wire rq_raw_parity;
   input wire [MQ_SEQ_W-1:0] rq_seq;
   input wire fr_drop;
+  input wire stop_request;
   output wire fr_idle;
   output wire [63:0] m_axis_tdata;
   output wire m_axis_tvalid;
@@ -190,6 +192,8 @@ module mq_frame #(
   wire                     stage_free = !beat1_valid_reg || out_load;
   wire                     is_frame = (kind_reg == MQ_REC_FRAME);
   wire                     dropping = drop_pending_reg || fr_drop;
+  wire                     header_waiting = beat1_valid_reg && !beat1_from_ram_reg;
+  wire                     header_discard = header_waiting && dropping;
   wire                     header_issue = (state_reg == STATE_HEADER) && stage_free && !dropping;
   wire                     payload_issue = (state_reg == STATE_PAYLOAD) && stage_free;
   wire                     payload_last = (word_reg == last_word_reg);
@@ -327,8 +331,11 @@ module mq_frame #(
           end
         end
 
+        // a FRAME record whose header never left the beat stage
         STATE_PAYLOAD: begin
-          if (payload_issue) begin
+          if (header_discard) begin
+            state_reg <= STATE_DROP;
+          end else if (payload_issue) begin
             word_reg <= word_reg + 1'b1;
             if (payload_last) begin
               records_left_reg <= records_left_reg - 1'b1;
@@ -450,8 +457,23 @@ module mq_frame #(
   always @(posedge clk) begin
     if (!rst_n) beat1_valid_reg <= 1'b0;
     else if (beat_issue) beat1_valid_reg <= 1'b1;
-    else if (out_load) beat1_valid_reg <= 1'b0;
+    else if (out_load || header_discard) beat1_valid_reg <= 1'b0;
   end
+
+  // Stop window. An aborting packet or a soft reset reaches us as fr_drop up
+  // to three cycles after its last beat or its CTRL write, so a header waits
+  // in the beat stage from any packet end or soft reset write until the drop
+  // would have arrived. A record that has not presented its header by the
+  // request is then never started.
+  localparam STOP_SPAN = 3;
+  reg [STOP_SPAN-1:0] stop_window_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) stop_window_reg <= {STOP_SPAN{1'b0}};
+    else stop_window_reg <= {stop_window_reg[STOP_SPAN-2:0], stop_request};
+  end
+
+  wire header_held = header_waiting && (stop_request || (stop_window_reg != {STOP_SPAN{1'b0}}) || dropping);
 
   always @(posedge clk) begin
     if (beat_issue) begin
@@ -469,7 +491,7 @@ module mq_frame #(
   wire frame_hold;
   wire out_take = out_valid_reg && m_axis_tready;
 
-  assign out_load = beat1_valid_reg && (!out_valid_reg || m_axis_tready) && !frame_hold;
+  assign out_load = beat1_valid_reg && (!out_valid_reg || m_axis_tready) && !frame_hold && !header_held;
 
   always @(posedge clk) begin
     if (!rst_n) out_valid_reg <= 1'b0;

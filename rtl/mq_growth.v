@@ -72,6 +72,7 @@ module mq_growth (
     ra_write,
     ra_addr,
     ra_wdata,
+    weight_gap,
     nb_valid,
     nb_addr,
     nb_rvalid,
@@ -206,6 +207,7 @@ module mq_growth (
   output wire [MQ_VADDR_W-1:0] ra_addr;
   output wire [MQ_UF_W-1:0] ra_wdata;
 
+  input wire weight_gap;
   input wire nb_valid;
   input wire [MQ_VADDR_W-1:0] nb_addr;
   output wire nb_rvalid;
@@ -463,6 +465,7 @@ module mq_growth (
       .part_flush(state == S_FLUSH),
       .part_probe((state == S_STATUS) || (state == S_REWAKE)),
       .peel_active(peel_active),
+      .weight_gap(weight_gap),
       .nb_addr(nb_addr),
       .peel_layer_quotient(peel_layer_quotient),
       .peel_layer_remainder(peel_layer_remainder),

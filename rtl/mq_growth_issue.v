@@ -27,6 +27,7 @@ module mq_growth_issue (
     part_flush,
     part_probe,
     peel_active,
+    weight_gap,
     nb_addr,
     peel_layer_quotient,
     peel_layer_remainder,
@@ -149,6 +150,7 @@ module mq_growth_issue (
   input wire part_probe;
 
   input wire peel_active;
+  input wire weight_gap;
   input wire [MQ_VADDR_W-1:0] nb_addr;
   output wire [MQ_LAYER_W-1:0] peel_layer_quotient;
   output wire [1:0] peel_layer_remainder;
@@ -367,7 +369,9 @@ module mq_growth_issue (
     result_take = 1'b0;
     result_drop = 1'b0;
     source_credit = 1'b1;
-    if (join_valid) begin
+    if (weight_gap) begin
+      // a bubble for a register read of the weight table
+    end else if (join_valid) begin
       source_valid = 1'b1;
       source_credit = 1'b0;
       source_kind = KIND_MARK;

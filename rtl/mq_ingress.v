@@ -41,6 +41,7 @@ module mq_ingress #(
     row_final,
     hist_space,
     ing_first,
+    ing_packet_end,
     ing_round_done,
     ing_final_done,
     ing_raw_parity,
@@ -104,6 +105,7 @@ module mq_ingress #(
   output wire row_final;
   input wire hist_space;
   output wire ing_first;
+  output wire ing_packet_end;
   output wire ing_round_done;
   output wire ing_final_done;
   output wire [1:0] ing_raw_parity;
@@ -485,12 +487,14 @@ module mq_ingress #(
         end
       end
 
+      // The walk stops during a soft reset, so the rest of the packet is
+      // discarded at once and TREADY opens for it.
       S_PAYLOAD: begin
-        if (payload_step) begin
+        if (soft_reset_req) begin
+          state_next = (payload_step && beat_last_reg) ? S_IDLE : S_DISCARD;
+        end else if (payload_step) begin
           payload_index_next = payload_index_reg + 1'b1;
-          if (soft_reset_req) begin
-            state_next = beat_last_reg ? S_IDLE : S_DISCARD;
-          end else if (payload_end && beat_last_reg) begin
+          if (payload_end && beat_last_reg) begin
             state_next = S_FINISH;
           end else if (payload_end) begin
             error_code_next = MQ_ERR_LATE_TLAST;
@@ -583,10 +587,12 @@ module mq_ingress #(
       row_early_next = !x_row_last;
     end
 
-    // The history is being emptied, so a waiting row is dropped
+    // The history is being emptied, so a waiting row is dropped, and a
+    // packet discarded across the soft reset ends without an abort
     if (soft_reset_req) begin
       row_valid_next = 1'b0;
       running_next   = 1'b0;
+      abort_pending_next = 1'b0;
     end
   end
 
@@ -720,6 +726,7 @@ module mq_ingress #(
   assign ing_round_done = round_done_reg;
   assign ing_final_done = final_done_reg;
   assign ing_abort = abort_pulse_reg;
+  assign ing_packet_end = beat_fire && s_axis_tlast;
   assign ing_error_code = error_code_reg;
   assign ing_error_round = error_round_reg;
   assign ev_round = round_done_reg || final_done_reg;

@@ -38,6 +38,7 @@ module mq_peeler (
     nb_self,
     nb_radius,
     nb_erased,
+    weight_gap,
     wrd_valid,
     wrd_type,
     wrd_row,
@@ -143,6 +144,7 @@ module mq_peeler (
   input wire [MQ_DIRS*MQ_RADIUS_W-1:0] nb_radius;
   input wire [MQ_DIRS-1:0] nb_erased;
 
+  input wire weight_gap;
   output wire wrd_valid;
   output wire wrd_type;
   output wire [MQ_ROW_W-1:0] wrd_row;
@@ -467,8 +469,9 @@ module mq_peeler (
 
   // Search front
 
-  wire search_issue = queue_out_valid && (front_flight < eval_room);
-  wire start_read_valid = staged_reg && !queue_out_valid && !walk_running_reg && (front_flight < eval_room) &&
+  // A waiting register read of the weight table takes the slot
+  wire search_issue = queue_out_valid && !weight_gap && (front_flight < eval_room);
+  wire start_read_valid = staged_reg && !queue_out_valid && !walk_running_reg && !weight_gap && (front_flight < eval_room) &&
       (({1'b0, start_count} + starts_in_front) < START_DEPTH);
   wire start_read_grant;
   assign start_issue = start_read_valid && start_read_grant;
@@ -982,6 +985,7 @@ module mq_peeler (
       .busy(walk_busy),
       .done(walk_done),
       .level_start(walk_level_start),
+      .issue_hold(weight_gap),
       .issue_valid(walk_issue),
       .issue_layer(walk_issue_layer),
       .issue_row(walk_issue_row),

@@ -16,6 +16,7 @@ module mq_peeler_walk (
     busy,
     done,
     level_start,
+    issue_hold,
     issue_valid,
     issue_layer,
     issue_row,
@@ -94,6 +95,7 @@ module mq_peeler_walk (
   output wire done;
   output wire level_start;
 
+  input wire issue_hold;
   output wire issue_valid;
   output wire [MQ_LAYER_W-1:0] issue_layer;
   output wire [MQ_ROW_W-1:0] issue_row;
@@ -282,7 +284,7 @@ module mq_peeler_walk (
         DOWN: state_reg <= VISIT;
         UP: state_reg <= at_root ? LEVEL : UP_WAIT;
         UP_WAIT: if (answer_valid) state_reg <= SCAN;
-        EXPAND: state_reg <= EVALUATE;
+        EXPAND: if (!issue_hold) state_reg <= EVALUATE;
         EVALUATE: if (eval_valid) state_reg <= CLAIM;
         CLAIM: state_reg <= claim_read ? CLAIM_WAIT : UP;
         CLAIM_WAIT: if (answer_valid) state_reg <= CLAIM;
@@ -395,7 +397,7 @@ module mq_peeler_walk (
   assign done = (state_reg == FINISH) && !edge_valid_reg;
   assign level_start = (state_reg == VISIT) && at_root;
 
-  assign issue_valid = state_reg == EXPAND;
+  assign issue_valid = (state_reg == EXPAND) && !issue_hold;
   assign issue_layer = layer_reg;
   assign issue_row = row_reg;
   assign issue_slot = slot_reg;

@@ -27,7 +27,8 @@ module mq_weight_table (
     wt_req_data,
     wt_rsp_valid,
     wt_rsp_data,
-    wt_init_busy
+    wt_init_busy,
+    wt_gap
 );
 
   parameter D_MAX = 17;
@@ -87,8 +88,9 @@ module mq_weight_table (
   localparam [ACCESS_W-1:0] ACCESS_READ = 3'd3;
   localparam [ACCESS_W-1:0] ACCESS_MODIFY = 3'd4;
 
-  localparam [MQ_WEIGHT_W-1:0] WEIGHT_ONE = 1;
-  localparam [WORD_W-1:0] WORD_ONES = {(2 * FIELDS) {WEIGHT_ONE}};
+  // Weight 2 everywhere grows every edge by half edges
+  localparam [MQ_WEIGHT_W-1:0] WEIGHT_RESET = 2;
+  localparam [WORD_W-1:0] WORD_RESET = {(2 * FIELDS) {WEIGHT_RESET}};
 
   input wire clk;
   input wire rst_n;
@@ -113,6 +115,7 @@ module mq_weight_table (
   output wire wt_rsp_valid;
   output wire [MQ_WEIGHT_W-1:0] wt_rsp_data;
   output wire wt_init_busy;
+  output wire wt_gap;
 
   integer field;
   genvar bank;
@@ -530,7 +533,7 @@ module mq_weight_table (
   always @(*) begin
     if (init_busy_reg) begin
       ram_wr_addr = init_addr_reg;
-      ram_wr_data = WORD_ONES;
+      ram_wr_data = WORD_RESET;
       ram_wr_mask = {WORD_W{1'b1}};
     end else begin
       ram_wr_addr = access_word_reg;
@@ -545,5 +548,8 @@ module mq_weight_table (
   assign wt_rsp_valid = wt_rsp_valid_reg;
   assign wt_rsp_data  = wt_rsp_data_reg;
   assign wt_init_busy = init_busy_reg;
+
+  // The lanes leave a read slot free while an access waits for one
+  assign wt_gap       = (access_state_reg == ACCESS_ISSUE) && access_ok_reg;
 
 endmodule

@@ -315,6 +315,9 @@ module mq_window_manager #(
   wire                  start_soft = soft_reset_req && !soft_reg && (state_reg != STATE_INIT);
   wire                  start_abort = ing_abort && !stopping && (state_reg != STATE_INIT);
 
+  // A stop that starts in the cycle a phase ends must not start the next phase
+  wire                  stop_now = stopping || start_abort || start_soft;
+
   // Sequencer
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -369,7 +372,7 @@ module mq_window_manager #(
         end
 
         STATE_IDLE: begin
-          if (stopping || start_abort || start_soft) begin
+          if (stop_now) begin
             state_reg <= STATE_STOPPED;
           end else if (job_available) begin
             job_type_reg          <= choose_type;
@@ -390,7 +393,7 @@ module mq_window_manager #(
 
         STATE_LOAD: begin
           if (load_done) begin
-            if (stopping || preempt_reg || preempt_now) begin
+            if (stop_now || preempt_reg || preempt_now) begin
               clear_start_reg <= 1'b1;
               state_reg       <= STATE_CLEAR;
             end else if (job_expired_reg) begin
@@ -405,7 +408,7 @@ module mq_window_manager #(
 
         STATE_GROW: begin
           if (grow_done) begin
-            if (stopping || preempt_reg || preempt_now) begin
+            if (stop_now || preempt_reg || preempt_now) begin
               clear_start_reg <= 1'b1;
               state_reg       <= STATE_CLEAR;
             end else if (grow_error || job_expired_reg) begin
@@ -424,7 +427,7 @@ module mq_window_manager #(
 
         // every flip and toggle of the job is out before the commit line moves
         STATE_DRAIN: begin
-          if (stopping) begin
+          if (stop_now) begin
             clear_start_reg <= 1'b1;
             state_reg       <= STATE_CLEAR;
           end else if (filter_empty) begin
@@ -433,7 +436,7 @@ module mq_window_manager #(
         end
 
         STATE_COMMIT: begin
-          if (stopping) begin
+          if (stop_now) begin
             clear_start_reg <= 1'b1;
             state_reg       <= STATE_CLEAR;
           end else begin
@@ -448,7 +451,7 @@ module mq_window_manager #(
         STATE_MERGED: begin
           if (LSX == 0) begin
             state_reg <= STATE_IDLE;
-          end else if (stopping) begin
+          end else if (stop_now) begin
             clear_start_reg <= 1'b1;
             state_reg       <= STATE_CLEAR;
           end else if (request_take) begin
@@ -457,7 +460,7 @@ module mq_window_manager #(
         end
 
         STATE_LOGICAL, STATE_FRAME, STATE_JOB_ERROR: begin
-          if (stopping) begin
+          if (stop_now) begin
             clear_start_reg <= 1'b1;
             state_reg       <= STATE_CLEAR;
           end else if (request_take) begin
@@ -473,7 +476,7 @@ module mq_window_manager #(
         end
 
         STATE_CLEAR: begin
-          if (clear_done) state_reg <= stopping ? STATE_STOPPED : STATE_IDLE;
+          if (clear_done) state_reg <= stop_now ? STATE_STOPPED : STATE_IDLE;
         end
 
         // no job left: finish the abort or start the soft reset sweep
@@ -558,7 +561,7 @@ module mq_window_manager #(
   // one's plus one, or 0 before the first.
   wire [31:0] seq_sum = mq_ripple_step({{(32 - MQ_SEQ_W) {1'b0}}, seq_reg}, seq_seen_reg);
   wire [MQ_SEQ_W-1:0] seq_next = seq_sum[MQ_SEQ_W-1:0];
-  wire commit_valid = commit_now && !stopping;
+  wire commit_valid = commit_now && !stop_now;
   wire experiment_end = (state_reg == STATE_IDLE) && experiment_complete && fr_idle && !stopping;
 
   always @(posedge clk) begin
@@ -601,20 +604,20 @@ module mq_window_manager #(
     request_code  = 8'd0;
     case (state_reg)
       STATE_LOGICAL: begin
-        request_valid = !stopping;
+        request_valid = !stop_now;
         request_kind  = MQ_REC_LOGICAL;
         request_round = cfg_rounds;
       end
-      STATE_FRAME: request_valid = !stopping;
+      STATE_FRAME: request_valid = !stop_now;
       STATE_MERGED: begin
         if (LSX != 0) begin
-          request_valid = !stopping;
+          request_valid = !stop_now;
           request_kind  = MQ_REC_MERGED;
           request_round = mc_merge_round;
         end
       end
       STATE_JOB_ERROR: begin
-        request_valid = !stopping;
+        request_valid = !stop_now;
         request_kind  = MQ_REC_ERROR;
         request_code  = MQ_ERR_WATCHDOG;
       end
@@ -765,7 +768,7 @@ module mq_window_manager #(
       reg [MQ_MLAYER_W-1:0] split_layer_reg;
       reg patch_reg;
 
-      wire job_start = (state_reg == STATE_IDLE) && !(stopping || start_abort || start_soft) && job_available;
+      wire job_start = (state_reg == STATE_IDLE) && !stop_now && job_available;
       wire measured_type = cfg_merge_xx ? MQ_TYPE_X : MQ_TYPE_Z;
 
       always @(posedge clk) begin

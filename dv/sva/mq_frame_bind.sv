@@ -28,5 +28,8 @@ bind mq_frame mq_frame_checker #(
     .frame_hold       (frame_hold),
     .out_load         (out_load),
     .update_write     (update_write_reg),
-    .update_write_addr(5'(update_write_addr))
+    .update_write_addr(5'(update_write_addr)),
+    .fr_drop          (fr_drop),
+    .stop_request     (stop_request),
+    .stop_window      (stop_window_reg)
 );

@@ -28,7 +28,10 @@ module mq_frame_checker #(
     frame_hold,
     out_load,
     update_write,
-    update_write_addr
+    update_write_addr,
+    fr_drop,
+    stop_request,
+    stop_window
 );
 
   `include "mq_defs.vh"
@@ -59,8 +62,15 @@ module mq_frame_checker #(
   input logic out_load;
   input logic update_write;
   input logic [4:0] update_write_addr;
+  input logic fr_drop;
+  input logic stop_request;
+  input logic [2:0] stop_window;
 
   localparam int FRAME_GROUPS = (MQ_QUBITS + 15) / 16;
+
+  // A drop reaches the frame while its request still holds headers back
+  a_drop_in_stop_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !fr_drop || stop_request || (stop_window != 3'd0) || fr_idle);
 
   logic started;
   logic stall_last;

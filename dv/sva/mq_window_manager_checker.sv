@@ -235,8 +235,9 @@ module mq_window_manager_checker #(
   a_merged_in_two_patches :
   assert property (@(posedge clk) disable iff (!rst_n) !(rq_valid && rq_kind == MQ_REC_MERGED) || cfg_two_patches);
 
+  // MERGE_CFG may change between jobs, so the descriptor is checked only in a job
   a_measured_in_two_patches :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_measured || cfg_two_patches);
+  assert property (@(posedge clk) disable iff (!rst_n) !job_measured || cfg_two_patches || phase == PHASE_IDLE);
 
   a_logical_patch_order :
   assert property (@(posedge clk) disable iff (!rst_n) !logical_take || (rq_patch == logical_b_owed));

@@ -65,6 +65,7 @@ module frame_tb (
       .rq_raw_parity  (rq_raw_parity),
       .rq_seq         (rq_seq),
       .fr_drop        (fr_drop),
+      .stop_request   (1'b0),
       .fr_idle        (fr_idle),
       .m_axis_tdata   (m_axis_tdata),
       .m_axis_tvalid  (m_axis_tvalid),

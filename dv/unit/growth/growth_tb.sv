@@ -186,6 +186,7 @@ module growth_tb #(
       .hrd_rvalid  (hrd_rvalid),
       .hrd_events  (hrd_events),
       .hrd_erasures(hrd_erasures),
+      .weight_gap  (1'b0),
       .wrd_valid   (wrd_valid),
       .wrd_type    (wrd_type),
       .wrd_row     (wrd_row),

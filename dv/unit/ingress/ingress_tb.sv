@@ -68,6 +68,7 @@ module ingress_tb (
   logic        mc_merged_due;
   logic [15:0] mc_merge_round;
   logic        mc_corr;
+  logic        ing_packet_end;
 
   mq_ingress #(
       .D_MAX(11),
@@ -104,6 +105,7 @@ module ingress_tb (
       .row_final       (row_final),
       .hist_space      (hist_space),
       .ing_first       (ing_first),
+      .ing_packet_end  (ing_packet_end),
       .ing_round_done  (ing_round_done),
       .ing_final_done  (ing_final_done),
       .ing_raw_parity  (ing_raw_parity),
@@ -191,7 +193,7 @@ module ingress_tb (
       .mc_clear         (ing_abort || soft_reset_req)
   );
 
-  wire unused_outputs = ^{hist_full, merge_layer_x, merge_layer_z, split_layer_x, split_layer_z, mc_merged_due,
+  wire unused_outputs = ^{ing_packet_end, hist_full, merge_layer_x, merge_layer_z, split_layer_x, split_layer_z, mc_merged_due,
       mc_merge_round, mc_corr};
 
 endmodule

@@ -176,6 +176,7 @@ module peeler_tb #(
       .nb_self        (nb_self),
       .nb_radius      (nb_radius),
       .nb_erased      (nb_erased),
+      .weight_gap     (1'b0),
       .wrd_valid      (wrd_valid),
       .wrd_type       (wrd_type),
       .wrd_row        (wrd_row),

@@ -20,7 +20,8 @@ module weight_table_tb (
     input  logic [ 3:0] wt_req_data,
     output logic        wt_rsp_valid,
     output logic [ 3:0] wt_rsp_data,
-    output logic        wt_init_busy
+    output logic        wt_init_busy,
+    output logic        wt_gap
 );
 
   mq_weight_table #(
@@ -47,7 +48,8 @@ module weight_table_tb (
       .wt_req_data    (wt_req_data),
       .wt_rsp_valid   (wt_rsp_valid),
       .wt_rsp_data    (wt_rsp_data),
-      .wt_init_busy   (wt_init_busy)
+      .wt_init_busy   (wt_init_busy),
+      .wt_gap         (wt_gap)
   );
 
 endmodule
