@@ -133,12 +133,12 @@ In two-patch mode a FRAME record has ceil((2d^2 + d) / 64) payload beats, from 1
 
 Records of one type come in round order. The logical record comes after every FRAME record of the basis type's earlier windows and before the FRAME records of its last window. The MERGED record comes after every FRAME record of the measured type's jobs before the one that commits round t_m, and before that job's FRAME records. In a job that sends several of them the order is MERGED, LOGICAL of A, LOGICAL of B, then the FRAME records. The interleaving of the two types' FRAME records is otherwise free, because a final readout may preempt the other type's job.
 
-While the master has TVALID high it keeps TDATA and TLAST until TREADY. A record is never cut: once its header beat is valid, its beats follow up to TLAST.
+While the master has TVALID high it keeps TDATA and TLAST until TREADY. A record starts in the cycle in which its header beat is first presented on m_axis (TVALID high). A started record is never cut, and its beats follow up to TLAST.
 
 Registers
 ---------
 
-All registers are 32 bits wide. Accesses complete without wait states, except accesses to WEIGHT_DATA, which may hold PREADY low for a few cycles and wait during the initialization sweep. A write with PSTRB other than 4'b1111, a write to a read-only register, an access to an address not in the table and every refused write below answer PSLVERR and change nothing. Reserved bits read 0 and are ignored by range checks.
+All registers are 32 bits wide. A read returns the register as it stood in the setup phase of the access. FRAME_DATA and WEIGHT_DATA follow their own rules below. Accesses complete without wait states, except accesses to WEIGHT_DATA. A WEIGHT_DATA access outside the initialization sweep completes within 16 wait states, also while a job grows or peels, because the weight table takes the access in a slot that the growth engine and the peeler leave free for it. A write with PSTRB other than 4'b1111, a write to a read-only register, an access to an address not in the table and every refused write below answer PSLVERR and change nothing. Reserved bits read 0 and are ignored by range checks.
 
 ==========  =================  ======  ============  ====================================================
 address     name               access  reset         fields
@@ -159,13 +159,15 @@ address     name               access  reset         fields
 0x034       WATCHDOG           RW      0x0004_0000   23:0 cycle limit per job, at least 1024
 0x040       WEIGHT_ADDR        RW      0             4:0 b or s, 9:5 a or u, 11:10 kind,
                                                      13:12 class, 14 type
-0x044       WEIGHT_DATA        RW      1             3:0 weight at WEIGHT_ADDR
+0x044       WEIGHT_DATA        RW      2             3:0 weight at WEIGHT_ADDR
 0x048       FRAME_SELECT       RW      0             4:0 GROUP, data qubits 16 GROUP to 16 GROUP + 15
 0x04C       FRAME_DATA         RO      0             15:0 X-graph flips, 31:16 Z-graph flips of the
                                                      16 data qubits of FRAME_SELECT.GROUP
-0x080       CNT_ROUNDS         RO      0             rounds accepted (stabilizer and readout packets)
+0x080       CNT_ROUNDS         RO      0             rounds whose layers the ingress has written
+                                                     (stabilizer and readout packets)
 0x084       CNT_DEFECTS        RO      0             detection events written by the ingress
-0x088       CNT_WINDOWS        RO      0             jobs completed, one per window and type
+0x088       CNT_WINDOWS        RO      0             jobs completed, one per window and type, jobs
+                                                     ended by the watchdog included
 0x08C       MAX_WINDOW_CYCLES  RO      0             most cycles from a window becoming ready to its
                                                      second job ending
 0x090       CNT_ERRORS         RO      0             malformed packets and watchdog ends
@@ -175,15 +177,15 @@ address     name               access  reset         fields
 
 STATUS. BUSY is 1 from the FIRST header handshake until the experiment's last record has been sent and the engine has cleared its last job, or until an abort is complete. The clear takes at most one sweep of the work memories (a few thousand cycles). HIST_FULL is 1 while either history is full. BACKLOG_HIGH is 1 while the backlog is at or above BACKLOG_LIMIT. INIT_BUSY is 1 while the work memories and, after rst_n, the weight table are being initialized. ABORTING is 1 from an abort or error until the ingress waits for a new FIRST header. SOFT_RESET_BUSY mirrors CTRL.SOFT_RESET.
 
-Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
+Configuration writes. DISTANCE, ROUNDS, BASIS, BACKLOG_LIMIT, MERGE_CFG, WATCHDOG, WEIGHT_ADDR and WEIGHT_DATA are refused while STATUS.BUSY is 1. A DISTANCE value that is even, below 3 or above D_MAX is refused, and so is one below the current BACKLOG_LIMIT. A ROUNDS value of 0 is refused. A BACKLOG_LIMIT of 0 or above the current d is refused. A WATCHDOG value below 1024 is refused. MERGE_CFG writes are refused in the mem build.
 
-Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. In two-patch mode the ranges are those of the type's role in :doc:`decoder` (weights of the lattice-surgery build): for the measured type a below d, b up to 2d, u up to d and s below d, and for the other type a up to 2d, b below d, u up to 2d + 1 and s up to (d - 3) / 2. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. Every WEIGHT_DATA access checks WEIGHT_ADDR again against the current DISTANCE and MERGE_CFG with the same ranges, because either register may have changed since WEIGHT_ADDR was written. An access that is out of range answers PSLVERR, stores nothing and reads 0. For example, an entry with b = 20 written at d = 11 for the measured type of an XX merge is out of range once MERGE_CFG turns to a ZZ merge or clears TWO_PATCHES, and an entry with a = 8 is out of range once DISTANCE drops to 5. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 1, which gives unweighted growth. Soft reset keeps the weights. Where an entry is stored depends on d and MERGE_CFG, so weights must be written after DISTANCE and MERGE_CFG.
+Weight table access. WEIGHT_ADDR names one entry: type (0 X, 1 Z), class (0 FIRST, 1 BULK, 2 FINAL), kind (0 SPACE, 1 TIME, 2 DIAG) and an index in the type's local frame. SPACE and DIAG entries are indexed by the data qubit (a, b), and TIME entries by the detector (u, s). A WEIGHT_ADDR write with class or kind 3, a or b at or above d, u above d, or s above (d - 3) / 2 is refused. In two-patch mode the ranges are those of the type's role in :doc:`decoder` (weights of the lattice-surgery build): for the measured type a below d, b up to 2d, u up to d and s below d, and for the other type a up to 2d, b below d, u up to 2d + 1 and s up to (d - 3) / 2. A WEIGHT_DATA write stores bits 3:0 at WEIGHT_ADDR and a read returns the stored weight. Every WEIGHT_DATA access checks WEIGHT_ADDR again against the current DISTANCE and MERGE_CFG with the same ranges, because either register may have changed since WEIGHT_ADDR was written. An access that is out of range answers PSLVERR, stores nothing and reads 0. For example, an entry with b = 20 written at d = 11 for the measured type of an XX merge is out of range once MERGE_CFG turns to a ZZ merge or clears TWO_PATCHES, and an entry with a = 8 is out of range once DISTANCE drops to 5. DIAG entries of data qubits whose space edge goes to the boundary are stored and never used. After rst_n every weight is 2, which gives unweighted growth by half edges. An edge of weight 2 grows when both of its ends have grown by one unit step each, or one end by two. Soft reset keeps the weights. Where an entry is stored depends on d and MERGE_CFG, so weights must be written after DISTANCE and MERGE_CFG.
 
-Pauli frame. The block keeps the Pauli frame of the experiment: for each type and data qubit, the parity of the flips that the type's FRAME records have carried for that qubit since the FIRST header. FRAME_DATA returns the frame of the 16 data qubits 16 GROUP + k, bit k for the X graph and bit 16 + k for the Z graph, k from 0 to 15. A qubit number follows the bit order of the FRAME record payload, so in one-patch mode there are d^2 qubits and in two-patch mode 2d^2 + d, strip qubits included. Bits of qubit numbers at or above that count read 0. FRAME_SELECT may be written at any time, also while STATUS.BUSY is 1. A GROUP at or above ceil(Q / 16), where Q is the qubit count of D_MAX in the build's widest mode (19 in the mem build and 16 in the lsx build), is refused.
+Pauli frame. The block keeps the Pauli frame of the experiment: for each type and data qubit, the parity of the flips that the type's FRAME records have carried for that qubit since the FIRST header. FRAME_DATA returns the frame of the 16 data qubits 16 GROUP + k, bit k for the X graph and bit 16 + k for the Z graph, k from 0 to 15. A qubit number follows the bit order of the FRAME record payload, so an experiment at distance d has d^2 qubits in one-patch mode and 2d^2 + d in two-patch mode (strip qubits included). Bits of qubit numbers at or above the qubit count of the experiment that made the frame read 0, whatever DISTANCE and MERGE_CFG hold at the read. FRAME_SELECT may be written at any time, also while STATUS.BUSY is 1. A GROUP at or above ceil(Q / 16), where Q is the qubit count of D_MAX in the build's widest mode (19 in the mem build and 16 in the lsx build), is refused.
 
 A record's flips enter the frame as its payload beats are sent. A FRAME_DATA read returns the frame as it stands after every payload beat whose handshake came in an earlier cycle than the read's access phase, so a read either holds all of a beat's 64 qubits or none of them, and the 32 bits of one read always come from one state of the frame. The corrections of a window therefore reach the frame only with its FRAME records. While a job peels and its records wait, a read returns the frame of the records sent before them. The frame is cleared by rst_n, by soft reset and by the handshake of an accepted FIRST header. While a soft reset runs, FRAME_DATA reads 0, and the record that finishes during it does not enter the frame. An abort leaves it as the records sent before the abort made it, until the next FIRST.
 
-Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not.
+Counters count up by one per event and stop at 0xFFFF_FFFF. CTRL.CLEAR_COUNTERS and rst_n clear them, and soft reset does not. A packet counts in CNT_ROUNDS, and its events in CNT_DEFECTS, once the ingress has written its layer, which is before TREADY rises for the next header. A soft reset that comes first drops the counts not yet made, and a malformed packet counts in neither.
 
 Interrupt. An IRQ_STATUS bit is set by its event and cleared by writing 1 to it. BACKLOG is set when the backlog reaches BACKLOG_LIMIT, DONE when a logical record has been sent, ERROR when an error record has been sent and SOFT_RESET_DONE when a soft reset completes. irq is high while any bit of IRQ_STATUS AND IRQ_ENABLE is 1.
 
@@ -194,19 +196,19 @@ Reset and soft reset
 
 While rst_n is low, s_axis_tready, m_axis_tvalid and s_apb_pready are 0, so no port accepts a transfer. As AXI4-Stream requires, the source may raise s_axis_tvalid only after the first clock edge with rst_n high. In the first cycle after rst_n rises every register holds its reset value and APB accesses complete, except WEIGHT_DATA accesses, which wait while STATUS.INIT_BUSY is 1. The block then initializes its work memories and the weight table in a sweep of a few thousand cycles, and s_axis_tready stays 0 until the sweep is done.
 
-Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress and then holds TREADY low. The record master finishes the record it has started and sends no further records. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters, SEQ and IRQ_ENABLE are kept, and IRQ_STATUS bits BACKLOG, DONE and ERROR are cleared. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header. STATUS.BUSY reads 1 while a soft reset runs.
+Writing 1 to CTRL.SOFT_RESET asks for a soft reset. The ingress discards beats up to the end of the packet in progress and then holds TREADY low. The record master finishes the record it has started, and no record starts after the cycle in which the CTRL.SOFT_RESET write completes. The engine drops its job, the histories are emptied and the work memories are initialized. Configuration, weights, counters, SEQ and IRQ_ENABLE are kept, and IRQ_STATUS bits BACKLOG, DONE and ERROR are cleared. Then CTRL.SOFT_RESET reads 0, IRQ_STATUS.SOFT_RESET_DONE is set and the ingress waits for a FIRST header. STATUS.BUSY reads 1 while a soft reset runs.
 
 Errors and abort
 ----------------
 
-An ABORT packet, and every malformed packet, aborts the experiment in progress:
+An experiment runs from its FIRST header to its FINAL packet. An ABORT packet, and every malformed packet, aborts the experiment in progress:
 
 #. The ingress takes the packet up to its TLAST. A malformed packet counts in CNT_ERRORS and gives an ERROR record with its code.
 #. The engine stops its job and clears it. No correction of that job reaches the frame or the history.
-#. The record master finishes the record it is sending, drops every record not yet started, empties the commit buffer and sends the ERROR record (if any) and then an ABORT record.
+#. The record master finishes the record it is sending, drops every record not yet started, empties the commit buffer and sends the ERROR record (if any) and then an ABORT record. No record but ERROR and ABORT starts after the cycle in which the aborting packet's last beat is taken.
 #. The histories are emptied, CNT_ABORTS counts, and the ingress holds TREADY low until the clear is done. Then it waits for a FIRST header.
 
-An ABORT packet with no experiment running gives an ABORT record too, and so does a malformed packet, after its ERROR record. The ABORT record's ROUND is the number of stabilizer and readout packets accepted in the experiment, and 0 with no experiment running. The header is checked before the length, in the order BAD_KIND, NO_FIRST, BAD_ROUND, BAD_MERGE, and a packet with a header error is discarded through its TLAST without a length check. An ABORT header without TLAST is LATE_TLAST. Error codes:
+An ABORT packet with no experiment running gives an ABORT record too, and so does a malformed packet, after its ERROR record. The ABORT record's ROUND is the number of stabilizer and readout packets accepted in the experiment, and 0 with no experiment running. An ABORT or malformed packet after the FINAL packet leaves that experiment's jobs and records to finish and counts as a packet with no experiment running. Its ERROR and ABORT records follow the experiment's last record and carry the next SEQ and ROUND 0. The header is checked before the length, in the order BAD_KIND, NO_FIRST, BAD_ROUND, BAD_MERGE, and a packet with a header error is discarded through its TLAST without a length check. An ABORT header without TLAST is LATE_TLAST. Error codes:
 
 ====  ===========  ==================================================================
 code  name         case
@@ -227,18 +229,19 @@ A watchdog end does not abort. Its job commits its rounds with empty FRAME recor
 Requests that meet
 ------------------
 
-=============================================================  =========================================================
-case                                                           outcome
-=============================================================  =========================================================
-counter read in the cycle it increments                        either value, and the increment is never lost
-IRQ_STATUS write-1 in the cycle its event sets the bit         the bit stays set
-configuration write and FIRST header in the same cycle         the header waits, the write lands first
-configuration write in the cycle after a FIRST handshake       refused (BUSY is already 1)
-CTRL.SOFT_RESET write and a header in one cycle                the header waits until the soft reset is done
-ABORT header while a record is being sent                      that record ends normally at its TLAST, then ERROR (if
-                                                               any) and ABORT follow
-final readout while the other type's job grows                 that job is abandoned and run again later, and only
-                                                               the FRAME interleaving of the two types changes
-FRAME_DATA read in the cycle a FRAME payload beat is sent       the read returns the frame without that beat
-two lanes growing into one free detector                       internal, no effect on any record
-=============================================================  =========================================================
+===========================================================================  =========================================================
+case                                                                         outcome
+===========================================================================  =========================================================
+counter read in the cycle it increments                                      either value, and the increment is never lost
+CTRL.CLEAR_COUNTERS write and a counted event in its access phase            the event counts after the clear
+IRQ_STATUS write-1 in the cycle its event sets the bit                       the bit stays set
+configuration write and FIRST header in the same cycle                       the header waits, the write lands first
+configuration write whose access phase is the cycle after a FIRST handshake  refused (BUSY is already 1)
+CTRL.SOFT_RESET write and a header in one cycle                              the header waits until the soft reset is done
+ABORT header while a record is being sent                                    that record ends normally at its TLAST, then ERROR (if
+                                                                             any) and ABORT follow
+final readout while the other type's job grows                               that job is abandoned and run again later, and only
+                                                                             the FRAME interleaving of the two types changes
+FRAME_DATA read in the cycle a FRAME payload beat is sent                    the read returns the frame without that beat
+two lanes growing into one free detector                                     internal, no effect on any record
+===========================================================================  =========================================================

@@ -5,19 +5,21 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 ``dv/mutants/draw.sh`` drew 30 lines once with shuf on a fixed seed, 15 in control logic and 15 in datapath, spread over the units, and picked each fault from a fixed list of operators (``==`` and ``!=``, ``&&`` and ``||``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&`` and ``|``, a dropped ``~`` or ``!``, a flipped one-bit constant, an index plus one, a dropped last OR term). A later draw only adds rows.
 
-Results of the last ``make mutants``, run by ``.ci/run`` on the release design (786 s), which passes and is part of CI:
+A row that survives gets a test that kills it or is proved equivalent to the design with ``dv/mutants/equiv.sh``. At most two rows may be waived as equivalent, each with its reason in the waiver column of the table. A row leaves the table only if it no longer builds or its line is gone. ``dv/mutants/run.sh`` prints every waived row with its reason and the number of waived survivors, and fails on a survivor without a waiver, a stale row or a test that fails on the unchanged RTL. It does not compare the number of waived rows with the limit.
+
+The results are those of the last ``make mutants``, run by ``.ci/run`` on the release design (786 s), except for m40, which that run did not include and which was run on its own (see the merge controller below):
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
 ==========  =====  ======================================================================================
 killed      34     m01, m04, m05, m06, m08, m10, m11, m12, m13, m15, m16, m17, m18, m19, m20, m23, m24,
                    m26, m28, m31, m33, m34, m36, m37, m38, m39, m41, m42, m43, m44, m45, m46, m47, m48
-waived      2      m03 and m09, both proved equivalent to the design by ``dv/mutants/equiv.sh`` on their
-                   current lines
+waived      3      m03, m09 and m40, each proved equivalent to the design by ``dv/mutants/equiv.sh`` on its
+                   current line, one more than the two allowed (:doc:`known_issues`)
 survived    0
-removed     12     m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
-                   m02, m07, m14, m21, m22, m25, m27, m29, m32 and m35, whose lines are gone from rebuilt
-                   units, and m40, proved equivalent when both waivers were taken (below)
+removed     11     m30, whose index is out of range, so the file no longer passes slang in ``make lint``,
+                   and m02, m07, m14, m21, m22, m25, m27, m29, m32 and m35, whose lines are gone from
+                   rebuilt units
 ==========  =====  ======================================================================================
 
 Every test the table uses passed on the unchanged RTL in the same run. The paragraphs below record how the rows moved with each change of the RTL.
@@ -74,22 +76,23 @@ m32      rtl/mq_uf_lane.v            data     m37
 The first run after the revision left m35 alive. Its fault keeps the peeler's parent cache from ever answering a move up, which changes the cycles of a peel but no correction. The peeler bench now fails when no move up of a run was answered by the cache, and peeler_sl512 kills m35 with that check.
 
 
-The merge controller of the lsx build got four rows of its own, drawn with ``UNITS=rtl/mq_merge_ctrl.v dv/mutants/draw.sh 2 2`` (two control and two data rows, m38 to m41). Every row names merge_ctrl, the controller's unit test, which is also the bench that the draw found for the file. We committed the rows first and then ran them alone, with a table of the four rows as ``TABLE`` for ``dv/mutants/run.sh`` (51 s, merge_ctrl passed on the unchanged RTL in the same run). Three were killed and m40 survived.
+The merge controller of the lsx build has five rows. Rows m38 to m41 were drawn with ``UNITS=rtl/mq_merge_ctrl.v dv/mutants/draw.sh 2 2`` (two control and two data rows), and m42 with ``UNITS=rtl/mq_merge_ctrl.v dv/mutants/draw.sh 1 0``. Every row names merge_ctrl, the controller's unit test, which is also the bench that the draw found for the file.
 
-Row m40 changes ``f_diff < DIFF_LOW`` to ``f_diff <= DIFF_LOW`` in the layer clamp. The two differ only at a difference of -1, where the unchanged line passes the difference through, and -1 cut to the layer width is all ones, which is the clamp's own LAYER_BELOW code. ``dv/mutants/equiv.sh m40`` proved the row equivalent to the design (136 equivalence points). No test can kill it, and both waivers are taken by m03 and m09, so we removed the row and drew m42 in the same file and class with ``UNITS=rtl/mq_merge_ctrl.v dv/mutants/draw.sh 1 0``, while m40 was still in the table so that its line could not be drawn again. No check was added to the bench.
+Row m40 changes ``f_diff < DIFF_LOW`` to ``f_diff <= DIFF_LOW`` in the layer clamp. The two differ only at a difference of -1, where the unchanged line passes the difference through, and -1 cut to the layer width is all ones, which is the clamp's own LAYER_BELOW code. ``dv/mutants/equiv.sh m40`` proves the row equivalent to the design (136 equivalence points), so no test can kill it, and the row is waived as the third equivalent.
 
-The four rows as they stand were then run again on their own (64 s):
+Rows m38, m39, m41 and m42 were run on their own with a table of these rows as ``TABLE`` for ``dv/mutants/run.sh`` (64 s), and m40 with a table of its own row (7 s). merge_ctrl passed on the unchanged RTL in both runs:
 
 ======  ============================  =======  ==========================================================
-row     line                          class    merge_ctrl failed with
+row     line                          class    result
 ======  ============================  =======  ==========================================================
-m38     rtl/mq_merge_ctrl.v:145       control  MERGED due again after it was taken
-m39     rtl/mq_merge_ctrl.v:156       data     a wrong merge_layer_z at lines 0 and 8
-m41     rtl/mq_merge_ctrl.v:183       data     mc_merged_due while split
-m42     rtl/mq_merge_ctrl.v:144       control  a wrong CORR after four cycles of pulses
+m38     rtl/mq_merge_ctrl.v:145       control  killed: MERGED due again after it was taken
+m39     rtl/mq_merge_ctrl.v:156       data     killed: a wrong merge_layer_z at lines 0 and 8
+m40     rtl/mq_merge_ctrl.v:157       control  survived, waived as proved equivalent
+m41     rtl/mq_merge_ctrl.v:183       data     killed: mc_merged_due while split
+m42     rtl/mq_merge_ctrl.v:144       control  killed: a wrong CORR after four cycles of pulses
 ======  ============================  =======  ==========================================================
 
-All four were killed, none was waived and none survived. The rest of the table was not run again with them.
+The rest of the table was not run again with them.
 
 The Pauli frame reader and the area work on the frame, the register block and the history moved the lines of m04, m06, m08 and m09. Their text still stands, so each row follows it to its new line, and no row was redrawn. The history has no row. The four rows were run again on their own with a filtered copy of the table (``TABLE=<copy> dv/mutants/run.sh``), with the clean runs of both tests:
 

@@ -154,7 +154,7 @@ top_reset                  rst_n for 6 cycles in mid-traffic (a packet in progre
                            weights). In the first cycle after rst_n rises an APB read of ID starts and a FIRST header
                            is presented, with a FRAME_DATA read right behind it. The reads must complete without a
                            wait state, FRAME_DATA must read 0, every register must read its reset value, TREADY
-                           must stay low while STATUS.INIT_BUSY is 1, WEIGHT_DATA must read 1, and the experiment
+                           must stay low while STATUS.INIT_BUSY is 1, WEIGHT_DATA must read 2, and the experiment
                            must match a model with the reset configuration.
 top_soft_reset_ingress     A soft reset written while the ingress is inside a BULK packet (the source holds after
                            the header). The rest of the packet is discarded, the next experiment's FIRST header

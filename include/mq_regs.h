@@ -33,7 +33,7 @@
 #define MQ_ROUNDS_RESET          6u
 #define MQ_BACKLOG_LIMIT_RESET   3u
 #define MQ_WATCHDOG_RESET        0x00040000u
-#define MQ_WEIGHT_DATA_RESET     1u
+#define MQ_WEIGHT_DATA_RESET     2u
 #define MQ_WATCHDOG_MIN          1024u
 
 /* BUILD */

@@ -107,10 +107,8 @@ module mq_ram_1r1w_macro #(
   wire [LINE_W-1:0] read_line[0:ROWS-1];
   reg [ROW_W-1:0] read_row_reg;
 
-  // Tiles that are not read keep their output, as compiled SRAMs do, so the
-  // row select only moves on a read. We also take the macro to return the old
-  // word when a read meets a write to the same address, as the wrapper promises.
-  // The fakeregfile Verilog model does neither, so it is never simulated.
+  // The block relies on old-word reads when a read meets a write and on output
+  // held between reads. The fakeregfile macros define neither, so both are assumed.
   always @(posedge clk) begin
     if (rd_en) read_row_reg <= read_address[TILE_ADDR_W+:ROW_W];
   end
