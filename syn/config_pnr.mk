@@ -4,3 +4,8 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 export VERILOG_TOP_PARAMS = D_MAX 7
+
+# Tie cells of the radius memory's macros sit in the narrow channels of their
+# block, and the default search of the detailed placement cannot reach a free
+# row from there
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1500 300}
