@@ -3,7 +3,8 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config_lsx.mk
 
 export VERILOG_TOP_PARAMS = D_MAX 7
 
-# Tie cells of the radius memory's macros sit in the narrow channels of their
-# block, and the default search of the detailed placement cannot reach a free
-# row from there
-export DETAIL_PLACEMENT_ARGS = -max_displacement {1500 300}
+# Every detailed placement of the layout searches wider (syn/pnr_place.tcl)
+export PRE_DETAIL_PLACE_TCL             = $(MQ_ROOT)/syn/pnr_place.tcl
+export PRE_CTS_TCL                      = $(MQ_ROOT)/syn/pnr_place.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(MQ_ROOT)/syn/pnr_place.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(MQ_ROOT)/syn/pnr_place.tcl
