@@ -816,3 +816,58 @@ The paragraph that gives the peeler's neighbourhood reads a locate of their own 
      - minor
      - The text now counts from ``nb_valid`` at the port.
      - none needed
+
+Review of the stops, the soft-reset discard and the weight slot
+---------------------------------------------------------------
+
+The paragraphs on the soft reset inside a packet (ingress), the stop window of the record master (frame unit), the stop that starts in the cycle a phase ends (window manager) and the read slot of the weight table, with the sections around them, were read by a reviewer who had only the requirements and that text. Each finding was checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 135
+     - A soft reset in the cycle the ingress takes a packet's TLAST beat would send it to the discard state, which would then take and drop the next packet.
+     - none in the design
+     - None. A payload step on the TLAST beat goes to S_IDLE, and S_DISCARD ends on the TLAST beat already in its beat register. The text now says so.
+     - top_stop_soft_reset_in_packet and its lsx form, with the last beat taken before, in and after the write cycle
+   * - 136
+     - A packet with a header error is discarded with its abort pending. If a soft reset comes and ends before TLAST, the abort fires after the clean reset and sends ERROR and ABORT records.
+     - wrong record
+     - The soft reset clears the pending abort, so the packet is discarded silently, also after the soft reset has ended. Headers are not taken while the soft reset runs, so no later packet is taken for the rest of the interrupted one.
+     - top_stop_soft_reset_bad_header
+   * - 137
+     - A record request that waits behind a stalled record while the stop starts would be taken after the drop and sent.
+     - wrong record
+     - The window manager withdraws its request in the cycle the stop starts (``request_valid`` tests ``start_abort`` and ``start_soft``), and leaves the state for the clear. A request taken in that cycle reaches the frame's drop with the stage.
+     - top_stop_abort_records, top_stop_soft_reset_records and top_stop_abort_sweep
+   * - 138
+     - "While a drop is pending" was not defined. Read as the window manager's ``stopping``, it would hold the ERROR and ABORT headers for ever.
+     - hang if built that way
+     - None in the RTL, which holds on the frame's ``dropping`` (from ``fr_drop`` to the end of the drop state), before ERROR and ABORT requests are taken. The text names it, and a_drop_in_stop_window asserts that ``fr_drop`` comes inside the three-cycle window or with the frame idle.
+     - a_drop_in_stop_window in every top-level test
+   * - 139
+     - The tree walk was not held by ``wt_gap``, so a walk read could take the slot after the search reads and stretch the wait beyond the three cycles the bound of 16 wait states was computed from.
+     - documentation, performance
+     - The tree walk is held too, so the slot comes two cycles after ``wt_gap`` rises and an access costs at most three bubbles.
+     - top_port_weight_read_busy and its lsx form, a_wait_bounded of the register checker
+   * - 140
+     - A window that becomes ready in the cycle a soft reset starts would load and abandon its job, and a watchdog expiry in the commit cycle would give a commit and an ERROR record.
+     - none in the design
+     - None. The idle state tests the stop of the same cycle before it starts a load. The watchdog ends a job only at the end of its load or grow phase, and such a job commits no flips and sends ERROR WATCHDOG as the interface specifies.
+     - top_port_stop_at_load_end, top_port_abort_at_load_end, top_watchdog
+   * - 141
+     - The stop request is combinational from s_axis_tvalid, s_axis_tlast and the APB access phase into the output register's load and the beat stage's issue, which also sets the commit-buffer address.
+     - timing
+     - Kept, because registering it would let a record start one cycle after the request. make timing measures the path before placement and make pnr after routing.
+     - make timing, make pnr
+   * - 142
+     - The text said that a packet end delays a waiting header by at most four cycles, but packet ends closer than four cycles apart restart the window.
+     - documentation
+     - The text now gives four cycles after the last packet end.
+     - none needed

@@ -40,9 +40,9 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - Missed after two attempts, and listed. No layout reached the end of detailed routing, so syn/pnr_report.py has not read a finished layout and the clock after routing is not shown. The last run, make pnr-mem at D_MAX = 7 with four threads on the design as it is now (40,471 cells after synthesis), had a worst setup slack of 199.4 ps after detailed placement, 110.1 ps after clock-tree synthesis and 2.82 ps after global routing (533.8 MHz), with no setup, hold, slew or capacitance violation after global routing. It was stopped in the pin access of detailed routing, so that the accuracy run and the CI run could have the machine. The run before it, on the design before the peeler's request register and its own locate, had -12.8 ps after detailed placement and 2.51 ps after clock-tree synthesis, and it was stopped in global routing. The second attempt (D_MAX = 7, on the design before the tree walk and the area cuts) had 3.76 ps after clock-tree synthesis and -0.32 ps after global routing, ended the first iteration of detailed routing with 11,740 violations at 15.6 GB and was stopped in the second at 6,520 violations after about 55 minutes of routing. The first attempt (D_MAX = 11, on the design before the pipelined peeler) had 0.59 ps after clock-tree synthesis and -35.0 ps after global routing, and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build has run, and the BC corner was never reached.
    * - area (45,000 cells)
-     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,650 standard cells (7,048 flip-flops) after the flow's flat synthesis and 52,902 by unit with the hierarchy kept, against 54,131 and 55,345 at the start of this work. The best figure, 50,771 after the flat synthesis, was the design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,268 (4,500), growth engine 19,256 (17,000), union-find 7,801 (7,000), window manager 3,056, registers 2,304 and history 1,188 (6,548 together against 6,500). The ingress (2,018), the weight table (2,791) and the frame (2,052) are within about 30 cells of theirs, which is the spread of the flow. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
+     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,484 standard cells (7,051 flip-flops) after the flow's flat synthesis and 53,114 by unit with the hierarchy kept. The best flat figure, 50,771, was an earlier design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,169 (4,500), growth engine 19,440 (17,000), union-find 7,911 (7,000), window manager 3,107, registers 2,316 and history 1,203 (6,626 together against 6,500). The ingress (1,949), the weight table (2,751) and the frame (2,099) are within about 100 cells of theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
-     - Met before placement, after two attempts that missed it. make timing buffers each full-size netlist (mem at D_MAX = 17, lsx at D_MAX = 11) with the resizer's pre-placement buffering before it times it, and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is 344.1 ps in the mem build (9,643 buffers, no failing end, no end within a tenth of the period) and 52.6 ps in the lsx build (10,303 buffers, no failing end, 57 ends within a tenth of the period, the worst into the growth issue's first-stage slot from a visit source through its locate). Before the fix the mem build failed by 345.7 ps at 80 ends, on a path from the peeler's issue choice (the tree walk's state register) through the window address, the growth engine's locate and the bank address arithmetic into the radius memory's read address and enable pins (27 to 32 logic cells). Registering the peeler's requests left a failure of 113.5 ps at 15 ends from the growth engine's status results through the locate that the peeler's reads shared with the visits, and a locate of the peeler's own removed it (:doc:`microarchitecture`, search pipeline and peeler reads located by the issue). The lsx build had failed by 480.2 ps at 167 ends on the design before the area cuts, mostly on the same read address and enable.
+     - Met before placement, after two attempts that missed it. make timing buffers each full-size netlist (mem at D_MAX = 17, lsx at D_MAX = 11) with the resizer's pre-placement buffering before it times it, and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is 274.0 ps in the mem build (9,592 buffers, no failing end, no end within a tenth of the period, the worst into the union-find unit's forwarding register) and 69.5 ps in the lsx build (10,129 buffers, no failing end, 28 ends within a tenth of the period, the worst into the growth issue's first-stage slot from a visit source through its locate). The stop request of the record master, which comes from s_axis_tvalid, s_axis_tlast and the APB access phase without a register, is not among the ends within a tenth of the period. Before the fix of the earlier design the mem build failed by 345.7 ps at 80 ends, on a path from the peeler's issue choice (the tree walk's state register) through the window address, the growth engine's locate and the bank address arithmetic into the radius memory's read address and enable pins (27 to 32 logic cells). Registering the peeler's requests left a failure of 113.5 ps at 15 ends from the growth engine's status results through the locate that the peeler's reads shared with the visits, and a locate of the peeler's own removed it (:doc:`microarchitecture`, search pipeline and peeler reads located by the issue). The lsx build had failed by 480.2 ps at 167 ends on the design before the area cuts, mostly on the same read address and enable.
    * - CI time of about half an hour
      - Missed after two attempts, and listed. The last .ci/run, on a clean clone of the release design with an empty HOME, took 45 minutes on eight cores: lint 17 s, elab 20 s, formal 406 s, coverage 728 s, mutants 786 s and test 654 s. The first attempt ran the tests side by side (505 s for the step in the run after it, when .ci/run took 53 minutes), and the second ran the proof tasks side by side (formal went from 1,625 s to 406 s). The coverage and mutation steps are now the longest, and both rebuild their testbenches from scratch.
    * - mutation waivers (at most two)
@@ -119,5 +119,11 @@ Weaknesses
      - Each growth lane's union queue holds four entries instead of eight to save 1,546 cells (make area). ``make perf PERF_ARGS="--total-rounds 500 +growth_stats"`` gives a grow phase of 815.6 cycles per job against 811.0 with eight, 1,619 at most against 1,593, and a reaction time of 2,663 cycles at the 99th percentile against 2,649. The full ``make perf PERF_ARGS=+growth_stats`` with the cut gives a grow phase of 825.2 cycles on average and 1,546 at the 99th percentile, and a reaction time of 2,762 cycles at the 99th percentile, against 820.6, 1,539 and 2,763 with union queues of eight, so the reaction target stays missed by about 100 cycles. With the settling marks merged in, the 500-round run gives 796.8 cycles on average and 1,587 at most, against 793.1 and 1,570 with the settling marks and union queues of eight. The full run on the merged design gives 806.7 and 1,518 at the 99th percentile, against 803 and 1,514, and a reaction time of 2,726 cycles at the 99th percentile, against 2,728. Without the cut the growth engine would be about 1,200 cells over its budget by the estimate of :doc:`design_review` (row 101).
    * - second share port of the cluster tracker
      - Every share now comes from the growth engine's one visit pipeline on the first share port, and the second port is tied off. The tracker still takes two ports, and only a flat synthesis removes the unused compare.
+   * - register reads during a job
+     - A WEIGHT_DATA access that waits for a read slot takes up to three issue cycles from the growth engine or the peeler (:doc:`microarchitecture`, weight table). A loop of back-to-back WEIGHT_DATA reads, one about every ten cycles, can therefore take up to a third of the issue cycles while it runs. top_port_weight_read_busy checks the wait and the data of each read, but no test measures what such a loop costs a job.
+   * - headers held after a packet end
+     - A record header that waits in the frame's beat stage leaves at the earliest four cycles after the last TLAST beat taken on s_axis or CTRL.SOFT_RESET write, so a stream of short packets can hold it longer. make perf gives the same window, backlog, reaction and phase figures as before the stop window. The request is combinational from the s_axis and APB inputs into the output register's load, and its timing with wires is known only from the layout of the mem build at D_MAX = 7.
+   * - aimed stops at a load end
+     - top_port_stop_at_load_end and top_port_abort_at_load_end aim their stops at the load ends of a clean run of the same syndrome, so they run without backpressure and rely on the replay repeating its timing. Each has a cover point that fails the test when no aimed stop lands in a load.
    * - forwarding in the radius memory
      - A read takes the first entry of every write that meets it in flight, which is right only because the lanes and the clears repeat one entry over the row and no read is in flight during the init and the load. ``a_forward_uniform`` in the radius memory's checker catches a write that breaks this in simulation, and nothing checks it formally.

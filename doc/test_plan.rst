@@ -67,7 +67,7 @@ option              meaning
 --shots             experiments in the test
 --rounds            R of every experiment: a number, ``sweep`` (1 to 3d in turn) or ``random`` (1 to 3d)
 --bp, --gap         percentage of cycles with m_axis_tready low, and with an s_axis TVALID gap
---weights           ``uniform`` (every weight 1), ``random`` (every table entry 0 to 15) or ``noise`` (weights
+--weights           ``uniform`` (as rst_n leaves them, every weight 2), ``random`` (every table entry 0 to 15) or ``noise`` (weights
                     derived from the noise model), always mirrored in the model
 --stall-limit       watchdog limit in cycles
 --watchdog          WATCHDOG register value, 0x10000 by default (d = 17 tests use 0xFFFFFF)
@@ -288,6 +288,53 @@ top_final_every_phase_d5      d = 5, R = 2d + 1. The FINAL packet follows window
 top_final_every_phase_d7      reaches the load of the basis type's job. The FINAL must land in the load,
                               grow, peel and clear of an X and a Z job and with no job running.
 ============================  =============================================================================
+
+Stops, register waits and reset weights
+---------------------------------------
+
+These tests watch the ports cycle by cycle. A port monitor records the cycle in which each record header is first presented, each TLAST beat taken on s_axis and each completed CTRL.SOFT_RESET write. After the TLAST beat of an aborting packet only ERROR and ABORT may start, and after a soft reset write no record at all, until the next FIRST header is taken. Every test sends a whole experiment after each stop and compares its records with the model. The mem and lsx forms of each test (suffix ``_lsx``) differ only in the build.
+
+=================================  ========================================================================
+test                               stimulus and checks
+=================================  ========================================================================
+top_stop_soft_reset_in_packet      d = 7, R = 16. A soft reset inside FIRST, BULK and FINAL packets at 14
+                                   cut points (after the header, between payload beats, with the rest
+                                   presented from one cycle before the write to 30 cycles after it). The
+                                   TLAST beat must be taken before the soft reset ends. The lsx form adds
+                                   11 cut points in two-patch mode, in MERGE, merged BULK, SPLIT (also
+                                   before the strip beat), FINAL and FIRST packets.
+top_stop_soft_reset_bad_header     d = 5, R = 15. A packet with a bad kind, a bad round or a late TLAST is
+                                   sent up to its TLAST beat, which is held back until a soft reset has
+                                   ended. No ERROR or ABORT record may follow.
+top_stop_abort_records             d = 5, R = 15, m_axis_tready low, the FRAME X round 0 header held at the
+                                   sink, then an ABORT packet, with the sink opened 0 to 55 cycles after its
+                                   handshake. Only that record, then ABORT, may be sent.
+top_stop_soft_reset_records        The same with a CTRL.SOFT_RESET write in place of the ABORT packet, after
+                                   which only the held record may finish.
+top_stop_abort_sweep               d = 5, R = 15, 50 % backpressure. 37 aborting packets (ABORT, early and
+                                   late TLAST, bad kind, ABORT without TLAST) at random points of the jobs
+                                   and of the record stream. Cover points: an abort while a header waits at
+                                   the sink, while a record is in progress, and while two records are due.
+top_port_weight_read_busy          d = 11, R = 33, random weights of 1 to 4. WEIGHT_DATA is read back to
+                                   back until the last record is out. Every read must return the written
+                                   weight and complete within 16 wait states. Most reads meet a grow or a
+                                   peel phase.
+top_port_stop_at_load_end          d = 5, R = 16, no backpressure. A soft reset swept from 0 to 385 cycles
+                                   after the FINAL packet in steps of 7, then aimed at 3 cycles either side
+                                   of every load end found in a clean run of the same syndrome.
+top_port_abort_at_load_end         The same with an ABORT packet after round 2d - 1 or 3d - 1. The ABORT
+                                   record must carry the aborted experiment's SEQ and rounds.
+top_port_two_patches_clear_lsx     d = 5, R = 12. Two-patch experiments with and without a merge, MERGE_CFG
+                                   cleared with BUSY 0, a one-patch experiment, then two patches again.
+top_port_reset_weights             A WEIGHT_DATA read in the first cycle after rst_n, then reads of the
+                                   reset weights at every kind and class (and the two-patch ranges in the
+                                   lsx build), which must be 2. Then d = 5, R = 15, Z basis with the reset
+                                   weights: two circuit faults (Y on ancilla 14 and X on its data qubit
+                                   after the fourth CNOT layer of round 10, X on data qubit 1 before round
+                                   11), whose LOGICAL OUTCOME must be 0, and random pairs of single circuit
+                                   faults, half of them pairs that every weight 1 decodes wrongly. Every
+                                   OUTCOME must equal the sampler's truth.
+=================================  ========================================================================
 
 Peel frontier tests
 -------------------

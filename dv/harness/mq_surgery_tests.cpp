@@ -142,25 +142,6 @@ void write_merge_cfg(Testbench &tb, int merge_xx, bool two_patches) {
   tb.update_model_config();
 }
 
-// Weight entries of the two-patch ranges, in each type's role
-void for_each_surgery_weight(int d, int merge_xx, const std::function<void(int, int, int, int, int)> &visit) {
-  for (int type = 0; type < 2; type++) {
-    bool measured = type == measured_type(merge_xx);
-    for (int cls = 0; cls < 3; cls++)
-      for (int kind = 0; kind < 3; kind++) {
-        int rows, columns;
-        if (kind == kKindTime) {
-          rows = measured ? d + 1 : 2 * d + 2;
-          columns = measured ? d : (d - 1) / 2;
-        } else {
-          rows = measured ? d : 2 * d + 1;
-          columns = measured ? 2 * d + 1 : d;
-        }
-        for (int a = 0; a < rows; a++)
-          for (int b = 0; b < columns; b++) visit(type, cls, kind, a, b);
-      }
-  }
-}
 
 // Records of the first three experiments that the watchdog tests count
 struct SeenRecords {

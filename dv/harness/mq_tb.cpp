@@ -259,9 +259,9 @@ void Testbench::sample() {
       first_waiting_ = false;
       source_beat_++;
       source_valid_ = false;
-      if (header && source_pause_after_header_ && packet.beats.size() > 1) {
+      if (source_pause_beats_ > 0 && source_beat_ == source_pause_beats_ && packet.beats.size() > source_beat_) {
         source_paused_ = true;
-        source_pause_after_header_ = false;
+        source_pause_beats_ = 0;
       }
       if (source_beat_ == packet.beats.size()) {
         TxPacket done = packet;
@@ -273,6 +273,8 @@ void Testbench::sample() {
       first_waiting_ = true;
     }
   }
+
+  if (cycle_watcher_) cycle_watcher_(cycle_);
 
   // watchdog
   bool pending = !source_queue_.empty() || board_.mandatory_outstanding() > 0 || apb_busy();

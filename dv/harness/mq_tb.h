@@ -159,7 +159,9 @@ class Testbench {
   size_t source_pending() const { return source_queue_.size(); }
   bool source_idle() const { return source_queue_.empty(); }
   bool source_mid_packet() const { return source_beat_ > 0; }
-  void source_pause_after_header(bool pause) { source_pause_after_header_ = pause; }
+  void source_pause_after_header(bool pause) { source_pause_beats_ = pause ? 1 : 0; }
+  // Pause once this many beats of the next longer packet have been taken
+  void source_pause_after_beats(size_t beats) { source_pause_beats_ = beats; }
   bool source_paused() const { return source_paused_; }
   void source_resume() { source_paused_ = false; }
   void source_flush_queued();
@@ -185,6 +187,8 @@ class Testbench {
   void watch_headers(const std::function<void(uint64_t, uint64_t, bool)> &watcher) { header_watcher_ = watcher; }
   // Called with the model's records of every packet sent
   void watch_expected(const std::function<void(const std::vector<Record> &)> &watcher) { expected_watcher_ = watcher; }
+  // Called in every cycle out of reset with the cycle number, where the ports hold that cycle's values
+  void watch_cycles(const std::function<void(uint64_t)> &watcher) { cycle_watcher_ = watcher; }
 
   // scoreboard control
   Scoreboard &scoreboard() { return board_; }
@@ -245,7 +249,7 @@ class Testbench {
   std::deque<TxPacket> source_queue_;
   size_t source_beat_ = 0;
   bool source_valid_ = false;
-  bool source_pause_after_header_ = false;
+  size_t source_pause_beats_ = 0;
   bool source_paused_ = false;
   bool source_force_ = false;
   bool reset_released_ = false;
@@ -270,6 +274,7 @@ class Testbench {
   std::function<void(uint64_t, size_t, uint64_t, uint64_t)> beat_watcher_;
   std::function<void(uint64_t, uint64_t, bool)> header_watcher_;
   std::function<void(const std::vector<Record> &)> expected_watcher_;
+  std::function<void(uint64_t)> cycle_watcher_;
 
   // model
   Config cfg_;

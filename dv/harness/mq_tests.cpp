@@ -110,6 +110,25 @@ void report_window_cycles(Testbench &tb) {
          read(tb, kRegCntFallback));
 }
 
+void for_each_surgery_weight(int d, int merge_xx, const std::function<void(int, int, int, int, int)> &visit) {
+  for (int type = 0; type < 2; type++) {
+    bool measured = type == (merge_xx ? 0 : 1);
+    for (int cls = 0; cls < 3; cls++)
+      for (int kind = 0; kind < 3; kind++) {
+        int rows, columns;
+        if (kind == kKindTime) {
+          rows = measured ? d + 1 : 2 * d + 2;
+          columns = measured ? d : (d - 1) / 2;
+        } else {
+          rows = measured ? d : 2 * d + 1;
+          columns = measured ? 2 * d + 1 : d;
+        }
+        for (int a = 0; a < rows; a++)
+          for (int b = 0; b < columns; b++) visit(type, cls, kind, a, b);
+      }
+  }
+}
+
 namespace {
 
 // random shots from the sampler
@@ -268,7 +287,7 @@ int test_reset(Testbench &tb) {
     if (poll > 20000) tb.fail("STATUS.INIT_BUSY never cleared after rst_n");
     tb.run(16);
   }
-  tb.expect_read(kRegWeightData, 1, "weight after rst_n");
+  tb.expect_read(kRegWeightData, 2, "weight after rst_n");
   tb.drain("records of the experiment after reset");
 
   // normal operation at the configured distance
@@ -632,7 +651,7 @@ int test_registers(Testbench &tb) {
   for (const Reset &value : values) tb.expect_read(value.addr, value.value, "reset value");
   tb.check((read(tb, kRegStatus) & ~kStatusInitBusy) == 0, "STATUS reset value");
   tb.check(!tb.dut().irq, "irq high after reset");
-  tb.expect_read(kRegWeightData, 1, "weight reset value");
+  tb.expect_read(kRegWeightData, 2, "weight reset value");
   tb.wait_init_done();
 
   // unmapped addresses and partial strobes
@@ -695,7 +714,7 @@ int test_registers(Testbench &tb) {
   tb.write_ok(kRegWeightData, 0xFFFFFFF7, "WEIGHT_DATA");
   tb.expect_read(kRegWeightData, 7, "WEIGHT_DATA keeps bits 3:0");
   tb.write_ok(kRegWeightAddr, weight_addr(1, 2, 2, 2, 2), "WEIGHT_ADDR DIAG");
-  tb.expect_read(kRegWeightData, 1, "untouched weight");
+  tb.expect_read(kRegWeightData, 2, "untouched weight");
   tb.write_ok(kRegWeightAddr, weight_addr(1, 2, 1, 3, 0), "WEIGHT_ADDR back");
   tb.expect_read(kRegWeightData, 7, "stored weight");
   tb.config().weights.w[1][2][1][3][0] = 7;

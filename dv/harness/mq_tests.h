@@ -1,6 +1,7 @@
 // Helpers shared by the top-level test bodies
 #pragma once
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -23,6 +24,8 @@ Layers zeros(int rounds, int width);
 void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round = -1);
 void check_counters(Testbench &tb, bool windows_known = true);
 void report_window_cycles(Testbench &tb);
+// Weight entries of the two-patch ranges, in each type's role (X measured for an XX merge)
+void for_each_surgery_weight(int d, int merge_xx, const std::function<void(int, int, int, int, int)> &visit);
 
 int test_perf(Testbench &tb);
 bool run_directed(Testbench &tb, const std::string &test, int &result);

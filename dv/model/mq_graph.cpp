@@ -8,7 +8,7 @@
 
 namespace mq {
 
-WeightTable::WeightTable() { std::memset(w, 1, sizeof(w)); }
+WeightTable::WeightTable() { std::memset(w, 2, sizeof(w)); }
 
 FloatWeightTable::FloatWeightTable() {
   for (auto &type : w)

@@ -8,7 +8,7 @@
 namespace mq {
 
 // Indexed [type 0 X, 1 Z][class 0 FIRST, 1 BULK, 2 FINAL][kind 0 SPACE, 1 TIME, 2 DIAG][a or u][b or s].
-// Every entry is 1 after construction, as after rst_n.
+// Every entry is 2 after construction, as after rst_n, which grows edges by halves.
 struct WeightTable {
   uint8_t w[2][3][3][32][32];
   WeightTable();

@@ -15,7 +15,8 @@ module mq_apb_checker #(
     input logic [         2:0] pprot,
     input logic                pready,
     input logic [  DATA_W-1:0] prdata,
-    input logic                pslverr
+    input logic                pslverr,
+    input logic                wait_unbounded
 );
 
   logic setup;
@@ -27,8 +28,9 @@ module mq_apb_checker #(
   assign waiting = psel && penable && !pready;
   assign done    = psel && penable && pready;
 
+  // The count starts again once a wait that the slave may stretch has ended
   always_ff @(posedge clk) begin
-    if (!rst_n || !waiting) wait_count <= 0;
+    if (!rst_n || !waiting || wait_unbounded) wait_count <= 0;
     else if (wait_count < MAX_WAIT) wait_count <= wait_count + 1;
   end
 

@@ -36,5 +36,6 @@ bind mq_decoder mq_apb_checker #(
     .pprot  (s_apb_pprot),
     .pready (s_apb_pready),
     .prdata (s_apb_prdata),
-    .pslverr(s_apb_pslverr)
+    .pslverr(s_apb_pslverr),
+    .wait_unbounded(wt_init_busy)
 );

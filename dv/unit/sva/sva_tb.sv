@@ -59,7 +59,8 @@ module sva_tb (
       .pprot  (apb_pprot),
       .pready (apb_pready),
       .prdata (apb_prdata),
-      .pslverr(apb_pslverr)
+      .pslverr(apb_pslverr),
+      .wait_unbounded(1'b0)
   );
 
   mq_fifo_checker #(
