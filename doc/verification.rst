@@ -206,7 +206,7 @@ Gate-level check
 
 ``make gate-reset`` simulates the netlist in Icarus Verilog with the platform's cell models, every register and macro word starting at X. The inputs are held idle, rst_n is low for 16 cycles, and TREADY, TVALID, TLAST, PREADY, PSLVERR and irq must be known in every one of the 200 cycles after reset. They already are after a single reset cycle. With no reset at all, TREADY, TVALID, TLAST and irq start at X and a control output is unknown in all 200 cycles, so the check does see X.
 
-``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of the design as it is now (51,650 cells), ``make gate-reset`` passed, and the test passed against the model with 40 shots and 460 records in 46,883 cycles.
+``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of the design as it is now (51,484 cells), ``make gate-reset`` passed, and the test passed against the model with 40 shots and 460 records in 46,855 cycles.
 
 Timing before placement
 -----------------------
@@ -215,7 +215,7 @@ Timing before placement
 
 ``syn/timing.tcl`` therefore runs the resizer's pre-placement buffering (``repair_design -pre_placement``) before it times anything. It splits every net by gain and resizes no cell, so each path keeps the logic of synthesis and only gains buffers. The reset is buffered with the rest, so its paths are timed too. No wire is counted before placement, and the slack is optimistic by the wire delay of the layout. The report holds the worst path, the ten worst ends and one line for every end within a tenth of the period, with its slack, its logic cells and buffers, and the units of its start and end. The target prints the worst slack, the total negative slack, the failing ends, the ends within a tenth of the period and the buffers inserted, and fails on negative slack.
 
-On the release design ``make timing-mem`` at D_MAX = 17 inserts 9,643 buffers and meets setup with 344.1 ps of slack, with no end within a tenth of the period. ``make timing-lsx`` at D_MAX = 11 inserts 10,303 buffers and meets setup with 52.6 ps. Of its 57 ends within a tenth of the period, 43 lie in the union-find unit, 7 in the growth engine (the worst, the growth issue's first-stage slot, fed from a visit source through its locate) and 7 run from the peeler into the growth engine. The runs below, on earlier designs, led to the peeler's request register and its own locate (:doc:`microarchitecture`, search pipeline).
+On the design as it is now ``make timing-mem`` at D_MAX = 17 inserts 9,592 buffers and meets setup with 274.0 ps of slack, with no end within a tenth of the period (the worst end is the union-find unit's forwarding register). ``make timing-lsx`` at D_MAX = 11 inserts 10,129 buffers and meets setup with 69.5 ps. Its 28 ends within a tenth of the period lie in the growth engine (the worst, the growth issue's first-stage slot, fed from a visit source through its locate, and the radius memory's clear and pending registers) and the union-find unit, some of them from the peeler. No end of the record master's stop request is among them. The runs below, on earlier designs, led to the peeler's request register and its own locate (:doc:`microarchitecture`, search pipeline).
 
 In ``make timing-mem`` at D_MAX = 17 on the design with the tree walk, the buffering inserts 9,852 buffers. The worst slack is then -103.5 ps with 20 failing ends (total -948.7 ps), and 103 ends lie within 187.6 ps. Every failing end is the read enable or a read address bit of one of the growth engine's radius memory macros (128 x 64), and every one starts at the peeler's tail pointer (``tail_reg[1]``), through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk was added, the same run gave 4.4 ps with no failing end, and its nearest ends were radius memory reads too, from a flip-flop that synthesis renamed. On that design the worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads, and after buffering the worst flip-flop end kept 170.1 ps.
 

@@ -56,9 +56,9 @@ The SRAM rows count the RAM wrappers of the RTL and the ASAP7 macros they map to
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 299.3 kbit in 45 fakeregfile macros (30 of 128x64, 12 of 64x64, 3 of 32x46) after synthesis | | `make synth` |
-| logic, mem build at d = 17 | 51,650 standard cells after synthesis (7,048 flip-flops); 52,902 with the hierarchy kept: growth engine 19,256, peeler 12,268, union-find 7,801, window manager 3,056, weight table 2,791, registers 2,304, frame 2,052, ingress 2,018, history 1,188 | under 45,000 cells | `make synth` |
-| logic, lsx build at d = 11 | 56,536 standard cells after synthesis (7,151 flip-flops), 49 macros of 211.1 kbit; 58,394 with the hierarchy kept, growth engine 21,082 and peeler 14,147 | | `make synth` |
-| setup before placement, full size | worst slack 344.1 ps (mem build, d = 17) and 52.6 ps (lsx build, d = 11) at WC after the resizer's pre-placement buffering, no failing end; wires are not counted | no negative slack | `make timing` |
+| logic, mem build at d = 17 | 51,484 standard cells after synthesis (7,051 flip-flops); 53,114 with the hierarchy kept: growth engine 19,440, peeler 12,169, union-find 7,911, window manager 3,107, weight table 2,751, registers 2,316, frame 2,099, ingress 1,949, history 1,203 | under 45,000 cells | `make synth` |
+| logic, lsx build at d = 11 | 56,312 standard cells after synthesis (7,154 flip-flops), 49 macros of 211.1 kbit; 58,372 with the hierarchy kept, growth engine 20,786 and peeler 14,282 | | `make synth` |
+| setup before placement, full size | worst slack 274.0 ps (mem build, d = 17) and 69.5 ps (lsx build, d = 11) at WC after the resizer's pre-placement buffering, no failing end; wires are not counted | no negative slack | `make timing` |
 | clock, mem build at D_MAX = 7 in ASAP7 | worst setup slack 110.1 ps after clock-tree synthesis and 2.82 ps after global routing (533.8 MHz), no setup, hold, slew or capacitance violation; stopped at the start of detailed routing, so routing is not finished | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 % with the 4-bit weights derived from that noise, one round every 533 cycles, 10,011 rounds in 108 shots | 7,380 cycles from a window becoming ready to its second job's end (mean 3,719) | 9,061 cycles | `make perf` |
 | largest backlog, same run and 4-bit weights | 5 layers | one window (17 layers) | `make perf` |
@@ -69,7 +69,7 @@ The SRAM rows count the RAM wrappers of the RTL and the ASAP7 macros they map to
 | unit and top-level tests | 141 passed, 0 failed, none listed as known failures | | `make test` |
 | deliberate test faults (mutants) | 34 of 37 killed, 3 waived as proved equivalent, one more than the two allowed | at most two waived | `make mutants` |
 | CI run on a clean clone | 45 minutes on eight cores: lint 17 s, elab 20 s, formal 406 s, coverage 728 s, mutants 786 s, test 654 s | about half an hour | `.ci/run` |
-| gate level, synthesized mem netlist | leaves reset from X with every control output known; top_random_d3_x_cc passes against the model (46,883 cycles) | | `make gate` |
+| gate level, synthesized mem netlist | leaves reset from X with every control output known; top_random_d3_x_cc passes against the model (46,855 cycles) | | `make gate` |
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
 ## Layout
