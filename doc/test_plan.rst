@@ -219,7 +219,8 @@ top_backlog_burst_d17         the sampler's noise, R = 5d, no gaps. STATUS.BACKL
                               must rise, IRQ_STATUS.BACKLOG must be set, the source must be held at TREADY
                               while the history is full (backlog d + 1), the backlog must never exceed
                               d + 1, and the commit pulses must free exactly R + 1 basis layers and R other
-                              layers. The d = 17 line uses circuit noise and noise weights.
+                              layers. The d = 7 line writes every weight 1, and the d = 17 line uses
+                              circuit noise and noise weights.
 top_first_cycle_access        d = 5, no backpressure. rst_n in mid-traffic, then in the first cycle after it
                               an APB write of ROUNDS = 4 with a read back behind it, m_axis_tready high and a
                               FIRST header presented in the first cycle AXI4-Stream allows, then reads of
@@ -243,7 +244,7 @@ top_touched_overflow_d17      Random outcomes on rows 0 to 9 for rounds 1 to 10 
                               and its SE neighbour, R = 2d. The burst clusters must hold more than the 768
                               entries of the touched list, the pair must be corrected by its own edge, and
                               CNT_FALLBACK must count. The other type takes the burst first, then the basis
-                              type.
+                              type. Every weight is 1.
 top_random_d17                Two shots of circuit noise at p = 0.1 % with noise weights, random R, Z basis,
                               so that ``make test`` runs the largest distance.
 ============================  =============================================================================

@@ -266,4 +266,23 @@ standard cells and macros           cell type report of ``6_report.log``        
 design area and utilization         ``Design area`` line of ``6_report.log``
 ==================================  ============================================  =========================
 
-A missing report, section or figure, or a line that cannot be read, fails the report too. We checked the script against the report formats of the installed flow by writing the finish stage's reports, metrics file, constraints and netlist from the synthesized mem netlist with the flow's own report procedure, and then removing or spoiling each section, figure and file in turn. Every such change failed the report, and so did a negative slack, a router violation and a router count that disagreed with the violation list. No finished layout has been read yet.
+A missing report, section or figure, or a line that cannot be read, fails the report too. We checked the script against the report formats of the installed flow by writing the finish stage's reports, metrics file, constraints and netlist from the synthesized mem netlist with the flow's own report procedure, and then removing or spoiling each section, figure and file in turn. Every such change failed the report, and so did a negative slack, a router violation and a router count that disagreed with the violation list.
+
+``make pnr-mem`` on the design as it is now (D_MAX = 7, five threads) ran to ``finish`` in about an hour, 35 minutes of it in detailed routing at 15.7 GB. The router reached 0 violations in its fifth iteration (11,436 after the first). The report read:
+
+==================================  =========
+figure                              mem build
+==================================  =========
+router DRC violations               0
+unrouted nets                       0
+WC setup / hold worst slack         109.6 / 45.8 ps
+BC setup / hold worst slack         807.9 / 17.7 ps
+total negative slack                0.0 ps at both corners
+minimum period                      1,766.4 ps
+max slew and max cap violations     0 and 0
+standard cells (no fill, tap, tie)  41,138
+macros                              32
+design area, utilization            11,885.0 um^2, 42.0 %
+==================================  =========
+
+The flow's detailed placement is given a search of 100 um each way (``syn/pnr_place.tcl``), because with the default search the tie cells and clock buffers that land inside the block of the radius memory's 32x46 macros found no free row and the placement failed.

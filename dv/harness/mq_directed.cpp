@@ -209,8 +209,11 @@ int test_backlog_burst(Testbench &tb) {
   tb.config().backlog_limit = d;
   tb.update_model_config();
   tb.write_ok(kRegIrqEnable, 1, "IRQ_ENABLE.BACKLOG");
+  // The burst was sized for whole-edge steps, so every weight is 1 unless the noise gives them
   if (opt.weights == "noise")
     tb.load_weights(integer_weights(edge_probabilities(d, opt.basis, noise_of(opt.noise), opt.p), d));
+  else
+    tb.fill_weights(1);
 
   // Burst over the upper rows of the basis type only. The engine runs the basis type's job of a
   // window first, so a burst in both types fills the other type's history and stalls the ingress
@@ -420,6 +423,8 @@ int test_touched_overflow(Testbench &tb) {
   Geometry geometry(d);
   start(tb, d, rounds, opt.basis);
   tb.model().trace_jobs(true);
+  // the band was sized for whole-edge steps
+  tb.fill_weights(1);
 
   // Both graph types take the burst in turn, the other type first, so the basis type's
   // final layer stays quiet in the first shot.
