@@ -38,7 +38,7 @@ Targets not yet met or measured
    * - reaction time at d = 17
      - Missed after two attempts, by 118 cycles, and listed. make perf measured 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The shot at the 99th percentile waited 1,597 cycles for the jobs ahead and spent 587 cycles in the grow phase of its last job and 523 in its peel. Over all shots the 99th percentile of the wait is 1,597 cycles, of the last job's grow phase 1,547 and of its peel 951. With 108 shots the 99th percentile is the second-slowest shot, so the part that sets it changes between runs: before the register below, that shot waited 51 cycles and spent 1,594 in its grow phase. The first attempt skipped status parts and handed the grow part over to the drain early (2,763 cycles), and the second made the marks of the drain settle their detectors and ended a pass in its drain (2,728 cycles, 2,726 with the area cuts of the growth engine, the best figure). The register in front of the peeler's neighbourhood reads, which the clock needs (:doc:`microarchitecture`, search pipeline), then added a cycle per level of every cluster's search and took the 99th percentile to 2,783 cycles. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - 533 MHz in ASAP7
-     - Missed after two attempts, and listed. No layout reached the end of detailed routing, so syn/pnr_report.py has not read a finished layout and the clock after routing is not shown. The last run, make pnr-mem at D_MAX = 7 with four threads on the design as it is now (40,471 cells after synthesis), had a worst setup slack of 199.4 ps after detailed placement, 110.1 ps after clock-tree synthesis and 2.82 ps after global routing (533.8 MHz), with no setup, hold, slew or capacitance violation after global routing. It was stopped in the pin access of detailed routing, so that the accuracy run and the CI run could have the machine. The run before it, on the design before the peeler's request register and its own locate, had -12.8 ps after detailed placement and 2.51 ps after clock-tree synthesis, and it was stopped in global routing. The second attempt (D_MAX = 7, on the design before the tree walk and the area cuts) had 3.76 ps after clock-tree synthesis and -0.32 ps after global routing, ended the first iteration of detailed routing with 11,740 violations at 15.6 GB and was stopped in the second at 6,520 violations after about 55 minutes of routing. The first attempt (D_MAX = 11, on the design before the pipelined peeler) had 0.59 ps after clock-tree synthesis and -35.0 ps after global routing, and was stopped at 70 % of the first routing iteration with 5,310 violations at 16.3 GB. The memory of detailed routing is about the same at D_MAX = 7 and 11, so a smaller build does not by itself bring the router within this machine. No layout of the lsx build has run, and the BC corner was never reached.
+     - Met at D_MAX = 7 in both builds, and not measured at full size. make pnr routed the mem build with no DRC violation and no negative slack (WC setup 109.6 ps, minimum period 1,766.4 ps, hold 45.8 ps at WC and 17.7 ps at BC) and the lsx build the same way (WC setup 14.8 ps, minimum period 1,861.2 ps, hold 45.6 and 17.2 ps), as :doc:`verification` gives in full. The lsx build has 14.8 ps in reserve, less than a percent of the period. Detailed routing took 16.5 GB (mem) and 20.3 GB (lsx) of the build machine's 23 GB, so the full-size builds (D_MAX = 17 and 11, about 51,000 and 56,000 cells) were not laid out, and their clock after routing is known only from the timing before placement (make timing). The earlier attempts, on earlier designs, had stopped in detailed routing or before it, and the first run on this design failed in detailed placement until the placement search was widened (syn/pnr_place.tcl).
    * - area (45,000 cells)
      - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,484 standard cells (7,051 flip-flops) after the flow's flat synthesis and 53,114 by unit with the hierarchy kept. The best flat figure, 50,771, was an earlier design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,169 (4,500), growth engine 19,440 (17,000), union-find 7,911 (7,000), window manager 3,107, registers 2,316 and history 1,203 (6,626 together against 6,500). The ingress (1,949), the weight table (2,751) and the frame (2,099) are within about 100 cells of theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
@@ -68,7 +68,7 @@ Weaknesses
    * - frame update holds the stream
      - A FRAME payload beat with flips stays in the output register until its quarters are folded into the Pauli frame, one cycle per quarter with a flip and one more, so a dense record at d = 17 holds m_axis for about 30 cycles instead of 6. A FRAME_DATA read delays the update by a cycle. No test measures the stream rate.
    * - untimed paths of the frame and the registers
-     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep, and so do the job queue's window latency (a 4-to-1 stamp select and a 32-bit difference), its line and round counters and the window manager's watchdog and SEQ. make timing now times them before placement, and none of them is within a tenth of the period there, but their timing with wires is not known, because no layout has reached routing with them.
+     - The frame's beat stage decides an issue from TREADY of the same cycle, which puts a path from the m_axis input through the issue to the commit-buffer address. The register counters and the history's ring pointers add through ripple chains up to 32 cells deep, and so do the job queue's window latency (a 4-to-1 stamp select and a 32-bit difference), its line and round counters and the window manager's watchdog and SEQ. make timing times them before placement, and none of them is within a tenth of the period there. The layouts at D_MAX = 7 meet timing with them after routing, and their timing with wires at full size is not known.
    * - slow path cost
      - A burst that overflows the frontier or the touched list costs about 15,000 cycles per pass at d = 17 on the slow path, and such a job can come close to the default watchdog of 262,144 cycles. make perf took no slow path.
    * - union rate of one lane
@@ -84,7 +84,7 @@ Weaknesses
    * - peeler slow path cost
      - A cluster of N entries over the list is searched about N / 512 times, so the cluster of 4,222 detectors at d = 17 took 175,792 cycles on the peeler testbench.
    * - timing of the peeler
-     - make timing times the pipelined peeler and the tree walk before placement with the rest of the block, and after the request register no end in or from the peeler is within a tenth of the period in the mem build, and 7 ends from the peeler into the growth engine are in the lsx build. Their timing with wires is not known.
+     - make timing times the pipelined peeler and the tree walk before placement with the rest of the block. No end in or from the peeler is within a tenth of the period in the mem build, and in the lsx build some ends from the peeler into the growth engine and the union-find unit are. Their timing with wires is known from the layouts at D_MAX = 7 only.
    * - truth checks of the two-patch tests
      - Besides the bit-exact check against the model, the two-patch tests compare their LOGICAL and MERGED results with the sampler's truth and allow 10 % of them to differ. At d = 3 and p = 1 % an experiment decodes wrong often enough that a test of four to ten results can miss this limit by one result on some draws. top_lsx_merged_abort, top_lsx_merged_soft_reset and top_lsx_merge_xx_d5_phen each failed it in one of the runs of this work, while every record matched the model. The testbench now draws its port timing from a stream of its own, so a test's shots no longer change with the design's timing, and all three pass.
    * - erasure rule
@@ -94,7 +94,7 @@ Weaknesses
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - timing of the two-patch paths
-     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (69.5 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. No layout of the lsx build was run, so their timing with wires is not known.
+     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (69.5 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. The lsx layout at D_MAX = 7 meets timing after routing with 14.8 ps of slack, and their timing with wires at full size is not known.
    * - area of the window manager, the history and the registers
      - ``make synth-unit`` gives 3,070, 1,137 and 2,298 cells, 6,505 together against the shared budget of 6,500. The history's RTL did not change and its figure moved from 1,105, and other unchanged units moved by up to 48 cells, so the three units are at their budget within the spread of the flow, not safely under it. The window latency of MAX_WINDOW_CYCLES (a 32-bit cycle count, four 32-bit stamps and a 32-bit difference, about 950 cells) and the seven 32-bit counters of the registers (about 1,430) are fixed by the interface.
    * - area of the ingress
@@ -108,7 +108,7 @@ Weaknesses
    * - gate-level check
      - make gate runs one top-level test (top_random_d3_x_cc, d = 3) on the synthesized mem netlist. The Verilator build is two-state, takes our own flip-flop models and has no bound checkers, so only the scoreboard checks it. The Icarus reset check holds every input idle and makes no APB access. The netlist is the synthesis result, before the layout's buffering and resizing, and the lsx netlist is not checked.
    * - layout report
-     - No layout has reached ``finish`` since syn/pnr_report.py and syn/pnr_corners.tcl were written. The report script was checked against the formats of the installed flow on reports, a metrics file, constraints and a netlist that the flow's own report procedure wrote from the synthesized mem netlist, and it fails when any file, section or figure is missing. Two things were not seen: whether the router writes an empty ``5_route_drc.rpt`` after a clean route (the script fails if the file is absent), and ``6_corners.rpt`` on a routed database. The max slew and max cap counts are printed but do not fail the report.
+     - syn/pnr_report.py has read two finished layouts (make pnr, both builds), and both passed. Its failing paths were checked on reports that were spoiled on purpose, not on a layout that failed. The max slew and max cap counts are printed but do not fail the report.
    * - back-to-back settling marks
      - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7, growth_dense and growth_mark_pairs still pass, and growth_mark_pairs runs the same number of cycles, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
    * - recheck hold coverage
@@ -122,7 +122,7 @@ Weaknesses
    * - register reads during a job
      - A WEIGHT_DATA access that waits for a read slot takes up to three issue cycles from the growth engine or the peeler (:doc:`microarchitecture`, weight table). A loop of back-to-back WEIGHT_DATA reads, one about every ten cycles, can therefore take up to a third of the issue cycles while it runs. top_port_weight_read_busy checks the wait and the data of each read, but no test measures what such a loop costs a job.
    * - headers held after a packet end
-     - A record header that waits in the frame's beat stage leaves at the earliest four cycles after the last TLAST beat taken on s_axis or CTRL.SOFT_RESET write, so a stream of short packets can hold it longer. make perf gives the same window, backlog, reaction and phase figures as before the stop window. The request is combinational from the s_axis and APB inputs into the output register's load, and its timing with wires is known only from the layout of the mem build at D_MAX = 7.
+     - A record header that waits in the frame's beat stage leaves at the earliest four cycles after the last TLAST beat taken on s_axis or CTRL.SOFT_RESET write, so a stream of short packets can hold it longer. make perf gives the same window, backlog, reaction and phase figures as before the stop window. The request is combinational from the s_axis and APB inputs into the output register's load, and its timing with wires is known only from the layouts at D_MAX = 7.
    * - aimed stops at a load end
      - top_port_stop_at_load_end and top_port_abort_at_load_end aim their stops at the load ends of a clean run of the same syndrome, so they run without backpressure and rely on the replay repeating its timing. Each has a cover point that fails the test when no aimed stop lands in a load.
    * - forwarding in the radius memory

@@ -268,21 +268,21 @@ design area and utilization         ``Design area`` line of ``6_report.log``
 
 A missing report, section or figure, or a line that cannot be read, fails the report too. We checked the script against the report formats of the installed flow by writing the finish stage's reports, metrics file, constraints and netlist from the synthesized mem netlist with the flow's own report procedure, and then removing or spoiling each section, figure and file in turn. Every such change failed the report, and so did a negative slack, a router violation and a router count that disagreed with the violation list.
 
-``make pnr-mem`` on the design as it is now (D_MAX = 7, five threads) ran to ``finish`` in about an hour, 35 minutes of it in detailed routing at 15.7 GB. The router reached 0 violations in its fifth iteration (11,436 after the first). The report read:
+``make pnr`` on the design as it is now (D_MAX = 7, five threads) ran both builds to ``finish``. Detailed routing took 41 minutes and 16.5 GB for the mem build and 49 minutes and 20.3 GB for the lsx build, each about an hour in all, and the router reached 0 violations in its fifth and seventh iteration (11,436 and 14,454 after the first). The lsx build ran up to global routing beside the mem build's detailed routing, with two threads, and was finished on its own. The report read:
 
-==================================  =========
-figure                              mem build
-==================================  =========
-router DRC violations               0
-unrouted nets                       0
-WC setup / hold worst slack         109.6 / 45.8 ps
-BC setup / hold worst slack         807.9 / 17.7 ps
-total negative slack                0.0 ps at both corners
-minimum period                      1,766.4 ps
-max slew and max cap violations     0 and 0
-standard cells (no fill, tap, tie)  41,138
-macros                              32
-design area, utilization            11,885.0 um^2, 42.0 %
-==================================  =========
+==================================  =========================  =========================
+figure                              mem build                  lsx build
+==================================  =========================  =========================
+router DRC violations               0                          0
+unrouted nets                       0                          0
+WC setup / hold worst slack         109.6 / 45.8 ps            14.8 / 45.6 ps
+BC setup / hold worst slack         807.9 / 17.7 ps            797.1 / 17.2 ps
+total negative slack                0.0 ps at both corners     0.0 ps at both corners
+minimum period                      1,766.4 ps                 1,861.2 ps
+max slew and max cap violations     0 and 0                    0 and 0
+standard cells (no fill, tap, tie)  41,138                     49,134
+macros                              32                         33
+design area, utilization            11,885.0 um^2, 42.0 %      14,351.0 um^2, 41.0 %
+==================================  =========================  =========================
 
 The flow's detailed placement is given a search of 100 um each way (``syn/pnr_place.tcl``), because with the default search the tie cells and clock buffers that land inside the block of the radius memory's 32x46 macros found no free row and the placement failed.
