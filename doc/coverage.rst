@@ -39,13 +39,13 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-21 by ``.ci/run`` on the release design, with 130 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-22 by ``.ci/run`` on the design as it is now, with 148 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3772 / 3795      99.4 %
-branches    4693 / 4727      99.3 %
+lines       3778 / 3802      99.4 %
+branches    4705 / 4737      99.3 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -55,12 +55,12 @@ file                          lines   branches
 ============================  ======  ========
 ``mq_window_manager.v``       93.2 %  93.2 %
 ``mq_radius_mem.v``           97.7 %  97.6 %
-``mq_csr.v``                  100 %   98.9 %
-``mq_frame.v``                99.5 %  99.2 %
-``mq_peeler_walk.v``          99.3 %  99.5 %
+``mq_peeler_walk.v``          99.3 %  98.9 %
+``mq_frame.v``                99.1 %  99.2 %
+``mq_csr.v``                  100 %   99.3 %
 ============================  ======  ========
 
-Among the window manager's uncovered lines are an abort or soft reset that arrives while the MERGED request waits, and the mem build's exit from STATE_MERGED, a state that build never enters. The other uncovered lines were not analysed one by one. The report lists the ``.v`` files of ``rtl/``, so the body of the 1R1W RAM wrappers (``mq_ram_1r1w_body.vh``) and the functions of ``mq_defs.vh``, which are included into other files, are not in these totals.
+Among the window manager's uncovered lines are an abort or soft reset that arrives while the MERGED request waits, and the mem build's exit from STATE_MERGED, a state that build never enters. In the frame unit, no test reaches a drop while a taken request waits in STATE_START for its flips, or the last payload beat of a FRAME record issued while a drop is pending, which needs a record of two or more payload beats (d of 9 or more) in flight at the stop. The other uncovered lines were not analysed one by one. The report lists the ``.v`` files of ``rtl/``, so the body of the 1R1W RAM wrappers (``mq_ram_1r1w_body.vh``) and the functions of ``mq_defs.vh``, which are included into other files, are not in these totals.
 
 Exclusions
 ----------

@@ -7,7 +7,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 A row that survives gets a test that kills it or is proved equivalent to the design with ``dv/mutants/equiv.sh``. At most two rows may be waived as equivalent, each with its reason in the waiver column of the table. A row leaves the table only if it no longer builds or its line is gone. ``dv/mutants/run.sh`` prints every waived row with its reason and the number of waived survivors, and fails on a survivor without a waiver, a stale row or a test that fails on the unchanged RTL. It does not compare the number of waived rows with the limit.
 
-The results are those of the last ``make mutants``, run by ``.ci/run`` on the release design (786 s), except for m40, which that run did not include and which was run on its own (see the merge controller below):
+The results are those of the last ``make mutants``, run by ``.ci/run`` on the design as it is now over all 37 rows (525 s):
 
 ==========  =====  ======================================================================================
 outcome     rows   rows
@@ -23,6 +23,8 @@ removed     11     m30, whose index is out of range, so the file no longer passe
 ==========  =====  ======================================================================================
 
 Every test the table uses passed on the unchanged RTL in the same run. The paragraphs below record how the rows moved with each change of the RTL.
+
+The mends of the stops, the weight slot and the reset weights moved the lines of m04, m05, m06, m08, m09, m11, m24, m33, m43, m44, m46 and m47, which follow their text. The statement of m01 now tests ``stop_now`` (a stop that is running or starts in the same cycle) instead of ``stopping``, so the row reads ``request_valid = !stop_now;`` and still drops the stop test of the watchdog error request. top_watchdog kills it as before.
 
 The two-patch units moved most lines again. Rows whose text still stands followed it, and m01 and m05, whose text now stands more than once, were set on the line that keeps the old role (the watchdog error request of the window manager, and the end of the ingress's row emission). Row m25's line in the growth issue now calls ``far_offset`` with the job's role, so m25 was removed and m43 drawn in the same file and class with ``UNITS=rtl/mq_growth_issue.v dv/mutants/draw.sh 0 1``.
 
@@ -185,7 +187,7 @@ The area work on the control units moved the lines of m01, m06, m09, m26 and m33
 ======  ============================  =======  =====================  ==========================================================
 row     line                          class    test                   result
 ======  ============================  =======  =====================  ==========================================================
-m01     rtl/mq_window_manager.v:617   control  top_watchdog           killed by the cycle watchdog (records never sent)
+m01     rtl/mq_window_manager.v:620   control  top_watchdog           killed by the cycle watchdog (records never sent)
 m06     rtl/mq_csr.v:447              control  top_registers          killed, a_wait_bounded in the APB checker
 m09     rtl/mq_csr.v:517              data     top_registers          survived, waived, equiv.sh m09 proved it again
 m10     rtl/mq_job_queue.v:165        control  top_preempt            killed, a_offer_last in the job queue checker

@@ -169,17 +169,17 @@ variable          default         effect
 
 A test passes only when it exits cleanly with its own ``PASS NAME`` line. A time-out, a crash, a build failure or a log with no PASS line is a failure, also for a test listed in ``dv/known_failures.txt``. The logs are kept in ``build/tests/NAME.log``. On a shared machine ``make test TEST_JOBS=4 BUILD_JOBS=1`` keeps the run to four compile jobs, and ``make coverage COVERAGE_JOBS=4 BUILD_JOBS=1`` does the same for the coverage run.
 
-``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the release design with an empty HOME, took 45 minutes on the eight cores of the build machine. Six short top-level runs of 300 shots shared the machine with it during the proofs, and nothing else ran:
+``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the design as it is now with an empty HOME, took 29 minutes on the eight cores of the build machine. The last minutes of the lsx layout (its finish stage and report) shared the machine with it during lint, elab and the proofs, and nothing else ran:
 
 ==================  ==============
 step                time
 ==================  ==============
-``make lint``       17 s
-``make elab``       20 s
-``make formal``     406 s
-``make coverage``   728 s
-``make mutants``    786 s
-``make test``       654 s
+``make lint``       12 s
+``make elab``       12 s
+``make formal``     260 s
+``make coverage``   472 s
+``make mutants``    525 s
+``make test``       459 s
 ==================  ==============
 
 ``make formal`` runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail. In the run above every task passed, and the step took as long as its two longest tasks:
@@ -187,17 +187,17 @@ step                time
 ================================  ======  ======  ======
 proof                             prove   sums    cover
 ================================  ======  ======  ======
-mq_commit_filter                  15 s            11 s
-mq_fifo                           3 s             2 s
-mq_history                        64 s            119 s
-mq_job_queue                      26 s            11 s
-mq_union_find                     401 s   402 s   155 s
-mq_union_find_one_port            204 s   118 s   68 s
-mq_window_manager                 112 s           25 s
-mq_window_manager_two_patches     128 s           6 s
+mq_commit_filter                  8 s             5 s
+mq_fifo                           1 s             0 s
+mq_history                        33 s            73 s
+mq_job_queue                      10 s            6 s
+mq_union_find                     244 s   259 s   89 s
+mq_union_find_one_port            136 s   68 s    39 s
+mq_window_manager                 72 s            14 s
+mq_window_manager_two_patches     86 s            3 s
 ================================  ======  ======  ======
 
-The tasks add up to 1,870 s, against 1,625 s for the whole step when the proofs ran one after another. The coverage and mutation steps are now the longest. Both build their testbenches again from scratch (the coverage builds with instrumentation, and each mutation row in its own copy), and a compiler cache shared by the builds could shorten them, but we did not try it.
+The tasks add up to 1,146 s, against 1,625 s for the whole step when the proofs ran one after another on an earlier design. The coverage and mutation steps are now the longest. Both build their testbenches again from scratch (the coverage builds with instrumentation, and each mutation row in its own copy), and a compiler cache shared by the builds could shorten them, but we did not try it.
 
 Gate-level check
 ----------------
