@@ -69,11 +69,6 @@ int count_if_edges(const JobTrace &job, const std::function<bool(const Edge &)> 
   return count;
 }
 
-void cover(Testbench &tb, bool condition, const std::string &text) {
-  printf("COVER %s: %s %s\n", tb.options().name.c_str(), text.c_str(), condition ? "hit" : "missed");
-  if (!condition) tb.fail("cover: " + text);
-}
-
 // every layer freed exactly once
 void check_commit_lines(Testbench &tb) {
   const Config &cfg = tb.config();
@@ -304,9 +299,9 @@ int test_first_cycle_access(Testbench &tb) {
   long records_before = tb.records_received();
   send_quiet_shot(tb, sampler);
   tb.run_until([&] { return tb.records_received() >= records_before + 3; }, "records before the soft reset");
-  tb.source_pause_after_header(true);
+  tb.source_pause_after_beats(1);
   tb.run_until([&] { return tb.source_paused() || tb.source_idle(); }, "a packet in progress");
-  tb.source_pause_after_header(false);
+  tb.source_pause_after_beats(0);
   cover(tb, tb.source_paused(), "soft reset inside a packet while records go out");
   tb.soft_reset_started();
   tb.source_flush_queued();

@@ -238,11 +238,6 @@ void print_search(Testbench &tb, const std::string &label, const ClusterSearch &
   fflush(stdout);
 }
 
-void cover(Testbench &tb, bool condition, const std::string &text) {
-  printf("COVER %s: %s %s\n", tb.options().name.c_str(), text.c_str(), condition ? "hit" : "missed");
-  if (!condition) tb.fail("cover: " + text);
-}
-
 // The model's window of each plan must be the planned one, and its searches give the figures we print
 void check_model_windows(Testbench &tb, const std::vector<Plan> &plans) {
   std::vector<JobTrace> jobs = tb.model().take_jobs();

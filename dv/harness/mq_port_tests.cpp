@@ -15,8 +15,6 @@ namespace mq {
 
 namespace {
 
-constexpr uint32_t kMergeCfgXx = 1u << 0;
-constexpr uint32_t kMergeCfgTwoPatches = 1u << 1;
 constexpr int kResetWeight = 2;
 constexpr int kWaitLimit = 16;
 constexpr int kSweepEnd = 385;
@@ -35,11 +33,6 @@ uint32_t weight_address(int type, int cls, int kind, int a, int b) {
 
 int stored_weight(const Config &cfg, uint32_t address) {
   return cfg.weights.w[(address >> 14) & 1][(address >> 12) & 3][(address >> 10) & 3][(address >> 5) & 31][address & 31];
-}
-
-void cover(Testbench &tb, bool condition, const std::string &text) {
-  printf("COVER %s: %s %s\n", tb.options().name.c_str(), text.c_str(), condition ? "hit" : "missed");
-  if (!condition) tb.fail("cover: " + text);
 }
 
 bool all_out(Testbench &tb) { return tb.drained() && !tb.sink_mid_record() && !tb.apb_busy(); }
@@ -67,23 +60,6 @@ void write_random_weights(Testbench &tb) {
   else
     for_each_entry(cfg.d, write);
   tb.update_model_config();
-}
-
-void write_merge_cfg(Testbench &tb, uint32_t value) {
-  tb.write_ok(kRegMergeCfg, value, "MERGE_CFG");
-  tb.config().merge_xx = int(value & kMergeCfgXx);
-  tb.config().two_patches = (value & kMergeCfgTwoPatches) != 0;
-  tb.update_model_config();
-}
-
-void wait_soft_reset(Testbench &tb) {
-  for (int poll = 0;; poll++) {
-    if (!(read(tb, kRegCtrl) & 1)) break;
-    if (poll > 20000) tb.fail("CTRL.SOFT_RESET never cleared");
-    tb.run(8);
-  }
-  tb.soft_reset_finished();
-  tb.write_ok(kRegIrqStatus, 8, "IRQ_STATUS clear");
 }
 
 // Phase of the job running at cycle, kPhases when none runs
@@ -223,6 +199,7 @@ int soft_reset_at(Testbench &tb, uint64_t access) {
   tb.check(!result.slverr, "CTRL.SOFT_RESET write answered PSLVERR");
   int phase = phase_at(tb.monitor().jobs(), result.cycle);
   wait_soft_reset(tb);
+  tb.write_ok(kRegIrqStatus, 8, "IRQ_STATUS clear");
   return phase;
 }
 
@@ -459,7 +436,7 @@ int test_two_patches_clear(Testbench &tb) {
   int one_patch_runs = 0;
   for (uint32_t mode : modes) {
     wait_not_busy(tb);
-    write_merge_cfg(tb, mode);
+    write_merge_cfg(tb, int(mode & kMergeCfgXx), (mode & kMergeCfgTwoPatches) != 0);
     tb.expect_read(kRegMergeCfg, mode, "MERGE_CFG");
     // where an entry is stored depends on MERGE_CFG, so each mode gets its weights again
     write_random_weights(tb);

@@ -17,8 +17,6 @@ namespace mq {
 
 namespace {
 
-constexpr uint32_t kMergeCfgXx = 1u << 0;
-constexpr uint32_t kMergeCfgTwoPatches = 1u << 1;
 constexpr int kGroupQubits = 16;
 constexpr int kSearchList = 1022;
 
@@ -29,11 +27,6 @@ std::string hex(uint32_t value) {
   char text[16];
   snprintf(text, sizeof text, "0x%08x", value);
   return text;
-}
-
-void cover(Testbench &tb, bool condition, const std::string &text) {
-  printf("COVER %s: %s %s\n", tb.options().name.c_str(), text.c_str(), condition ? "hit" : "missed");
-  if (!condition) tb.fail("cover: " + text);
 }
 
 // groups FRAME_SELECT accepts: ceil(Q / 16) for the build's widest mode at D_MAX
@@ -293,10 +286,7 @@ class Experiments {
     const Options &opt = tb_.options();
     start(tb_, opt.d, rounds, opt.basis);
     if (!opt.lsx) return;
-    tb_.write_ok(kRegMergeCfg, (opt.merge_xx ? kMergeCfgXx : 0) | kMergeCfgTwoPatches, "MERGE_CFG");
-    tb_.config().merge_xx = opt.merge_xx;
-    tb_.config().two_patches = true;
-    tb_.update_model_config();
+    write_merge_cfg(tb_, opt.merge_xx, true);
   }
 
   // One experiment at the configured R, the two-patch one with a merge and split at random rounds
@@ -333,16 +323,6 @@ class Experiments {
 };
 
 bool frame_nonzero(const FrameTracker &frame) { return frame.first_nonzero_group() >= 0; }
-
-void wait_soft_reset(Testbench &tb) {
-  for (int poll = 0;; poll++) {
-    if (!(read(tb, kRegCtrl) & 1)) break;
-    if (poll > 20000) tb.fail("CTRL.SOFT_RESET never cleared");
-    tb.run(8);
-  }
-  tb.soft_reset_finished();
-  tb.write_ok(kRegIrqStatus, 8, "IRQ_STATUS clear");
-}
 
 // FRAME_SELECT, FRAME_DATA and the frame they show, in one patch (mem) or two patches (lsx)
 int test_frame_reader(Testbench &tb) {
@@ -436,14 +416,15 @@ int test_frame_reader(Testbench &tb) {
 
   // A header still waiting when the soft reset ends would meet an idle ingress, so the source
   // holds inside a packet, or has nothing left.
-  tb.source_pause_after_header(true);
+  tb.source_pause_after_beats(1);
   tb.run_until([&] { return tb.source_paused() || tb.source_idle(); }, "a packet in progress");
-  tb.source_pause_after_header(false);
+  tb.source_pause_after_beats(0);
   tb.soft_reset_started();
   tb.source_flush_queued();
   tb.write_ok(kRegCtrl, 1, "CTRL.SOFT_RESET");
   tb.source_resume();
   wait_soft_reset(tb);
+  tb.write_ok(kRegIrqStatus, 8, "IRQ_STATUS clear");
   frame.clear();
   tb.expect_read(kRegFrameData, 0, "FRAME_DATA right after the soft reset");
   frame.check_all("after the soft reset");

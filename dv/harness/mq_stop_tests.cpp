@@ -11,8 +11,6 @@ namespace mq {
 
 namespace {
 
-constexpr uint32_t kMergeCfgXx = 1u << 0;
-constexpr uint32_t kMergeCfgTwoPatches = 1u << 1;
 constexpr uint32_t kIrqSoftResetDone = 1u << 3;
 
 const char *const kPacketNames[] = {"FIRST", "BULK", "FINAL", "MERGE", "SPLIT", "ABORT"};
@@ -22,11 +20,6 @@ std::string header_text(uint64_t header) { return describe_record(Record{header}
 std::string packet_name(const Packet &beats) {
   int kind = int(beats[0].data & 0xF);
   return kind <= kPacketAbort ? kPacketNames[kind] : "KIND " + std::to_string(kind);
-}
-
-void cover(Testbench &tb, bool condition, const std::string &text) {
-  printf("COVER %s: %s %s\n", tb.options().name.c_str(), text.c_str(), condition ? "hit" : "missed");
-  if (!condition) tb.fail("cover: " + text);
 }
 
 // Record starts, ingress TLAST beats, CTRL.SOFT_RESET writes and irq, as the ports show them. After an
@@ -181,27 +174,11 @@ class Source {
   SurgerySampler surgery_;
 };
 
-void two_patch_mode(Testbench &tb, int merge_xx) {
-  tb.wait_idle();
-  tb.write_ok(kRegMergeCfg, (merge_xx ? kMergeCfgXx : 0) | kMergeCfgTwoPatches, "MERGE_CFG");
-  tb.config().merge_xx = merge_xx;
-  tb.config().two_patches = true;
-  tb.update_model_config();
-}
-
 // CTRL.SOFT_RESET write whose access phase is the cycle after this call
 uint64_t post_soft_reset(Testbench &tb) {
   if (tb.apb_busy()) tb.fail("APB master busy where the CTRL.SOFT_RESET write should start");
   tb.apb_post(kRegCtrl, true, 1);
   return tb.cycle() + 1;
-}
-
-void wait_soft_reset_done(Testbench &tb) {
-  for (int poll = 0; read(tb, kRegCtrl) & 1; poll++) {
-    if (poll > 20000) tb.fail("CTRL.SOFT_RESET never cleared");
-    tb.run(8);
-  }
-  tb.soft_reset_finished();
 }
 
 // soft reset in a stabilizer or readout packet
@@ -239,7 +216,7 @@ void cut_packet(Testbench &tb, PortWatch &ports, Source &source, const PacketCut
 
   // The beats after the write must be discarded while the soft reset runs, not written into the
   // emptied history when it ends.
-  wait_soft_reset_done(tb);
+  wait_soft_reset(tb);
   tb.run_until([&] { return tb.source_idle(); }, "the rest of the cut packet", 4096);
   if (ports.irq_cycle() == 0) tb.fail("irq low after the soft reset with IRQ_ENABLE.SOFT_RESET_DONE set");
   if (ports.last_tlast() >= ports.irq_cycle()) {
@@ -296,7 +273,8 @@ int test_soft_reset_in_packet(Testbench &tb) {
   for (const PacketCut &cut : cuts) cut_packet(tb, ports, source, cut, -1, -1);
 
   if (opt.lsx) {
-    two_patch_mode(tb, opt.merge_xx);
+    tb.wait_idle();
+    write_merge_cfg(tb, opt.merge_xx, true);
     int merge = 3, split = rounds - 7;
     size_t wide = size_t(surgery_stab_beats(d)) + 1;
     size_t readout = size_t(surgery_readout_beats(d)) + 1;
@@ -367,7 +345,7 @@ int test_records_meet_stop(Testbench &tb, bool soft_reset) {
     tb.run_until([&] { return ports.sink_ready_cycle() > 0; }, "m_axis_tready");
     if (soft_reset) {
       if (!ports.stopped() || ports.stop_cycle() != stop) tb.fail("CTRL.SOFT_RESET write did not complete at once");
-      wait_soft_reset_done(tb);
+      wait_soft_reset(tb);
     }
     tb.drain("records after the stop");
 
@@ -416,7 +394,10 @@ int test_abort_sweep(Testbench &tb) {
   int rounds = rounds_for(tb, 0);
   if (rounds < 2 * d + 2) tb.fail("abort sweep needs R >= 2d + 2");
   start(tb, d, rounds, opt.basis);
-  if (opt.lsx) two_patch_mode(tb, opt.merge_xx);
+  if (opt.lsx) {
+    tb.wait_idle();
+    write_merge_cfg(tb, opt.merge_xx, true);
+  }
   PortWatch ports(tb);
   Source source(tb);
 
@@ -530,7 +511,7 @@ int test_soft_reset_bad_header(Testbench &tb) {
       if (tb.cycle() == access) tb.soft_reset_started();
       tb.tick();
     }
-    wait_soft_reset_done(tb);
+    wait_soft_reset(tb);
     tb.run(20 + tb.rng()() % 40);
     tb.source_resume();
     tb.run_until([&] { return tb.source_idle(); }, "the TLAST beat of the failing packet", 4096);

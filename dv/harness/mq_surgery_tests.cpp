@@ -14,8 +14,6 @@ namespace mq {
 
 namespace {
 
-constexpr uint32_t kMergeCfgXx = 1u << 0;
-constexpr uint32_t kMergeCfgTwoPatches = 1u << 1;
 
 int measured_type(int merge_xx) { return merge_xx ? 0 : 1; }
 
@@ -133,14 +131,6 @@ class TruthCheck {
   int merged_wrong_ = 0;
   int logical_wrong_ = 0;
 };
-
-void write_merge_cfg(Testbench &tb, int merge_xx, bool two_patches) {
-  uint32_t value = (merge_xx ? kMergeCfgXx : 0) | (two_patches ? kMergeCfgTwoPatches : 0);
-  tb.write_ok(kRegMergeCfg, value, "MERGE_CFG");
-  tb.config().merge_xx = merge_xx;
-  tb.config().two_patches = two_patches;
-  tb.update_model_config();
-}
 
 
 // Records of the first three experiments that the watchdog tests count
@@ -409,7 +399,7 @@ int test_surgery_soft_reset(Testbench &tb) {
   long sent = tb.packets_sent();
   send_surgery_shot(tb, truth, sampler.sample(rounds, merge, split), split - 1);
   tb.run_until([&] { return tb.packets_sent() >= sent + merge + d; }, "rounds before the soft reset");
-  tb.source_pause_after_header(true);
+  tb.source_pause_after_beats(1);
   tb.run_until([&] { return tb.source_paused(); }, "a BULK header of the merged patch");
   uint32_t rounds_before = read(tb, kRegCntRounds);
 

@@ -53,6 +53,10 @@ enum : uint32_t {
   kStatusSoftResetBusy = 1u << 5,
 };
 
+// MERGE_CFG fields
+constexpr uint32_t kMergeCfgXx = 1u << 0;
+constexpr uint32_t kMergeCfgTwoPatches = 1u << 1;
+
 struct Options {
   std::string name = "unnamed";
   std::string test = "random";
@@ -159,8 +163,7 @@ class Testbench {
   size_t source_pending() const { return source_queue_.size(); }
   bool source_idle() const { return source_queue_.empty(); }
   bool source_mid_packet() const { return source_beat_ > 0; }
-  void source_pause_after_header(bool pause) { source_pause_beats_ = pause ? 1 : 0; }
-  // Pause once this many beats of the next longer packet have been taken
+  // Pause once this many beats of the next longer packet have been taken (0 for no pause)
   void source_pause_after_beats(size_t beats) { source_pause_beats_ = beats; }
   bool source_paused() const { return source_paused_; }
   void source_resume() { source_paused_ = false; }

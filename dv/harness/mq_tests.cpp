@@ -110,6 +110,28 @@ void report_window_cycles(Testbench &tb) {
          read(tb, kRegCntFallback));
 }
 
+void cover(Testbench &tb, bool condition, const std::string &text) {
+  printf("COVER %s: %s %s\n", tb.options().name.c_str(), text.c_str(), condition ? "hit" : "missed");
+  if (!condition) tb.fail("cover: " + text);
+}
+
+void wait_soft_reset(Testbench &tb) {
+  for (int poll = 0;; poll++) {
+    if (!(read(tb, kRegCtrl) & 1)) break;
+    if (poll > 20000) tb.fail("CTRL.SOFT_RESET never cleared");
+    tb.run(8);
+  }
+  tb.soft_reset_finished();
+}
+
+void write_merge_cfg(Testbench &tb, int merge_xx, bool two_patches) {
+  uint32_t value = (merge_xx ? kMergeCfgXx : 0) | (two_patches ? kMergeCfgTwoPatches : 0);
+  tb.write_ok(kRegMergeCfg, value, "MERGE_CFG");
+  tb.config().merge_xx = merge_xx;
+  tb.config().two_patches = two_patches;
+  tb.update_model_config();
+}
+
 void for_each_surgery_weight(int d, int merge_xx, const std::function<void(int, int, int, int, int)> &visit) {
   for (int type = 0; type < 2; type++) {
     bool measured = type == (merge_xx ? 0 : 1);
@@ -343,7 +365,7 @@ int test_soft_reset_ingress(Testbench &tb) {
   long sent = tb.packets_sent();
   send_quiet_shot(tb, sampler);
   tb.run_until([&] { return tb.packets_sent() >= sent + d + 1; }, "rounds before the soft reset");
-  tb.source_pause_after_header(true);
+  tb.source_pause_after_beats(1);
   tb.run_until([&] { return tb.source_paused(); }, "a BULK header");
   uint32_t rounds_before = read(tb, kRegCntRounds);
 

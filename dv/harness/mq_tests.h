@@ -24,6 +24,12 @@ Layers zeros(int rounds, int width);
 void send_quiet_shot(Testbench &tb, Sampler &sampler, int last_round = -1);
 void check_counters(Testbench &tb, bool windows_known = true);
 void report_window_cycles(Testbench &tb);
+// Prints a COVER line and fails the test when the point was missed
+void cover(Testbench &tb, bool condition, const std::string &text);
+// Polls CTRL until the soft reset is over and tells the scoreboard
+void wait_soft_reset(Testbench &tb);
+// Writes MERGE_CFG and mirrors it in the model
+void write_merge_cfg(Testbench &tb, int merge_xx, bool two_patches);
 // Weight entries of the two-patch ranges, in each type's role (X measured for an XX merge)
 void for_each_surgery_weight(int d, int merge_xx, const std::function<void(int, int, int, int, int)> &visit);
 
