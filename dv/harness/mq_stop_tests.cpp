@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "mq_lattice.h"
 #include "mq_surgery.h"
 #include "mq_tests.h"
 
@@ -133,13 +134,25 @@ class Source {
                  tb.options().p, tb.options().seed) {}
 
   // Rounds 0 to R. Without a merge round, two patches merge and split at random rounds.
-  std::vector<TxPacket> experiment(int merge = -1, int split = -1) {
+  std::vector<TxPacket> experiment(int merge = -1, int split = -1) { return make(merge, split, -1); }
+
+  // One patch, with the outcomes of one stabilizer type held at their round 0 values and no erasure
+  // there, so that the jobs of that type find no defect and correct nothing
+  std::vector<TxPacket> experiment_quiet(int type) { return make(-1, -1, type); }
+
+  void send_all(const std::vector<TxPacket> &packets) {
+    for (const TxPacket &packet : packets) tb_.send(packet);
+  }
+
+ private:
+  std::vector<TxPacket> make(int merge, int split, int quiet) {
     const Config &cfg = tb_.config();
     int d = cfg.d;
     int rounds = cfg.rounds;
     std::vector<TxPacket> packets(size_t(rounds) + 1);
     if (!cfg.two_patches) {
       Shot shot = sampler_.sample(rounds);
+      if (quiet >= 0) hold_type(shot, d, quiet);
       for (int round = 0; round < rounds; round++)
         packets[round].beats = make_stab_packet(d, round == 0 ? kPacketFirst : kPacketBulk, round, shot.outcome[round],
                                                 shot.erasure[round]);
@@ -164,11 +177,19 @@ class Source {
     return packets;
   }
 
-  void send_all(const std::vector<TxPacket> &packets) {
-    for (const TxPacket &packet : packets) tb_.send(packet);
+  static void hold_type(Shot &shot, int d, int type) {
+    Lattice lattice(d);
+    for (int i = 0; i <= d; i++)
+      for (int j = 0; j <= d; j++) {
+        int n = lattice.index(i, j);
+        if (n < 0 || lattice.plaquette_type(i, j) != type) continue;
+        for (size_t round = 0; round < shot.outcome.size(); round++) {
+          shot.outcome[round][size_t(n)] = shot.outcome[0][size_t(n)];
+          shot.erasure[round][size_t(n)] = 0;
+        }
+      }
   }
 
- private:
   Testbench &tb_;
   Sampler sampler_;
   SurgerySampler surgery_;
@@ -296,9 +317,11 @@ int test_soft_reset_in_packet(Testbench &tb) {
   return 0;
 }
 
-// ABORT or soft reset while the sink holds a record
+// ABORT or soft reset while the sink holds a record. In the aimed form the other type's jobs have
+// no defect, so the next job commits without a flip for the held frame and its FRAME request waits
+// behind the held record when the stop starts.
 
-int test_records_meet_stop(Testbench &tb, bool soft_reset) {
+int test_records_meet_stop(Testbench &tb, bool soft_reset, bool request_waiting) {
   const Options &opt = tb.options();
   const std::string &name = opt.name;
   int d = opt.d;
@@ -309,18 +332,27 @@ int test_records_meet_stop(Testbench &tb, bool soft_reset) {
   PortWatch ports(tb);
   Source source(tb);
   int most = 55;
+  int waiting = 0;
+  Monitor &monitor = tb.monitor();
 
   for (int delay = 0; delay <= most; delay++) {
-    std::vector<TxPacket> packets = source.experiment();
+    std::vector<TxPacket> packets = request_waiting ? source.experiment_quiet(1 - opt.basis) : source.experiment();
     tb.sink_stall(true);
     for (int round = 0; round <= last_round; round++) tb.send(packets[round]);
     size_t seen = ports.starts().size();
+    long commits = monitor.commits(0) + monitor.commits(1);
     tb.run_until([&] { return ports.starts().size() > seen; }, "the first record header");
     uint64_t first = ports.starts()[seen].header;
     if (record_kind(first) != kRecordFrame || record_type(first) != opt.basis || record_round(first) != 0)
       tb.fail("first record of the experiment is not the basis type's FRAME of round 0: " + header_text(first));
     tb.run_until([&] { return tb.source_idle(); }, "rounds up to " + std::to_string(last_round));
     tb.run(400);
+    if (request_waiting) {
+      tb.run_until([&] { return monitor.commits(0) + monitor.commits(1) >= commits + 2; },
+                   "the commit of the job after the held record's");
+      tb.run(tb.rng()() % 16);
+      waiting += ports.starts().size() == seen + 1;
+    }
 
     uint64_t stop = 0;
     ports.expect_sink_ready();
@@ -368,6 +400,8 @@ int test_records_meet_stop(Testbench &tb, bool soft_reset) {
     tb.drain("experiment after the stop");
     if (tb.logical_records() != logical + 1) tb.fail("LOGICAL record missing after the stop");
   }
+  if (request_waiting)
+    cover(tb, waiting == most + 1, "every stop meets a committed job whose FRAME record has not started");
   tb.check(read(tb, kRegCntAborts) == tb.model_counters().aborts, "CNT_ABORTS differs from the model");
   return 0;
 }
@@ -533,8 +567,10 @@ int test_soft_reset_bad_header(Testbench &tb) {
 
 bool run_stop(Testbench &tb, const std::string &test, int &result) {
   if (test == "stop_soft_reset_in_packet") result = test_soft_reset_in_packet(tb);
-  else if (test == "stop_abort_records") result = test_records_meet_stop(tb, false);
-  else if (test == "stop_soft_reset_records") result = test_records_meet_stop(tb, true);
+  else if (test == "stop_abort_records") result = test_records_meet_stop(tb, false, false);
+  else if (test == "stop_soft_reset_records") result = test_records_meet_stop(tb, true, false);
+  else if (test == "stop_abort_request_waiting") result = test_records_meet_stop(tb, false, true);
+  else if (test == "stop_soft_reset_request_waiting") result = test_records_meet_stop(tb, true, true);
   else if (test == "stop_abort_sweep") result = test_abort_sweep(tb);
   else if (test == "stop_soft_reset_bad_header") result = test_soft_reset_bad_header(tb);
   else return false;

@@ -10,6 +10,8 @@ bind mq_window_manager mq_window_manager_checker #(
     .soft_reset_req   (soft_reset_req),
     .soft_reset_done  (soft_reset_done),
     .stopping         (stopping),
+    .start_abort      (start_abort),
+    .start_soft       (start_soft),
     .load_start       (load_start),
     .load_done        (load_done),
     .grow_start       (grow_start),

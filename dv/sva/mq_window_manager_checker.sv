@@ -10,6 +10,8 @@ module mq_window_manager_checker #(
     soft_reset_req,
     soft_reset_done,
     stopping,
+    start_abort,
+    start_soft,
     load_start,
     load_done,
     grow_start,
@@ -65,6 +67,8 @@ module mq_window_manager_checker #(
   input logic soft_reset_req;
   input logic soft_reset_done;
   input logic stopping;
+  input logic start_abort;
+  input logic start_soft;
   input logic load_start;
   input logic load_done;
   input logic grow_start;
@@ -220,9 +224,11 @@ module mq_window_manager_checker #(
   a_toggle_at_line :
   assert property (@(posedge clk) disable iff (!rst_n) !htg_valid || htg_layer == job_commit_layers);
 
-  // Requests hold until taken, unless an abort or soft reset withdraws them
+  // Requests hold until taken. An abort or soft reset withdraws them from the
+  // cycle it starts, before stopping rises.
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) !request_wait_last || rq_valid || stopping_last);
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      !request_wait_last || rq_valid || stopping_last || start_abort || start_soft);
 
   // Two-patch records: MERGED between the commit and its FRAME run, then
   // LOGICAL of A and of B
