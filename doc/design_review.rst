@@ -845,7 +845,7 @@ The paragraphs on the soft reset inside a packet (ingress), the stop window of t
      - A record request that waits behind a stalled record while the stop starts would be taken after the drop and sent.
      - wrong record
      - The window manager withdraws its request in the cycle the stop starts (``request_valid`` tests ``start_abort`` and ``start_soft``), and leaves the state for the clear. A request taken in that cycle reaches the frame's drop with the stage.
-     - top_stop_abort_records, top_stop_soft_reset_records and top_stop_abort_sweep
+     - top_stop_abort_request_waiting and top_stop_soft_reset_request_waiting (a request waits at every stop), top_stop_abort_records, top_stop_soft_reset_records and top_stop_abort_sweep
    * - 138
      - "While a drop is pending" was not defined. Read as the window manager's ``stopping``, it would hold the ERROR and ABORT headers for ever.
      - hang if built that way

@@ -312,6 +312,13 @@ top_stop_abort_records             d = 5, R = 15, m_axis_tready low, the FRAME X
                                    handshake. Only that record, then ABORT, may be sent.
 top_stop_soft_reset_records        The same with a CTRL.SOFT_RESET write in place of the ABORT packet, after
                                    which only the held record may finish.
+top_stop_abort_request_waiting     As top_stop_abort_records, but the other type's outcomes repeat round 0,
+                                   so its job commits without a flip while the sink holds the first record,
+                                   and the ABORT comes 0 to 15 cycles after that commit. Its FRAME request
+                                   then waits when the stop starts, which a cover point checks for every
+                                   one of the 56 stops.
+top_stop_soft_reset_request_       The same with a CTRL.SOFT_RESET write.
+waiting
 top_stop_abort_sweep               d = 5, R = 15, 50 % backpressure. 37 aborting packets (ABORT, early and
                                    late TLAST, bad kind, ABORT without TLAST) at random points of the jobs
                                    and of the record stream. Cover points: an abort while a header waits at
@@ -325,6 +332,11 @@ top_port_stop_at_load_end          d = 5, R = 16, no backpressure. A soft reset 
                                    of every load end found in a clean run of the same syndrome.
 top_port_abort_at_load_end         The same with an ABORT packet after round 2d - 1 or 3d - 1. The ABORT
                                    record must carry the aborted experiment's SEQ and rounds.
+top_port_stop_at_toggle_wait       d = 5, R = 16, p = 4 %, no backpressure. Rounds up to 2d - 1 or 3d - 1,
+                                   and a clean run shows the cycles in which a history toggle waits behind
+                                   the one before it. Replays of three such syndromes aim a soft reset from
+                                   5 cycles before each wait to the wait itself. A cover point asserts that
+                                   a stop met a waiting toggle.
 top_port_two_patches_clear_lsx     d = 5, R = 12. Two-patch experiments with and without a merge, MERGE_CFG
                                    cleared with BUSY 0, a one-patch experiment, then two patches again.
 top_port_reset_weights             A WEIGHT_DATA read in the first cycle after rst_n, then reads of the

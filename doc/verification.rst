@@ -130,7 +130,7 @@ model_surgery_corr          d = 7, ZZ and XX, both bases, t_m on the commit line
 Phase monitor
 -------------
 
-The performance figures need times that the ports do not show, so the testbench binds a small monitor, ``mq_phase_monitor`` in ``dv/sva``, into mq_decoder. It only watches the documented signals between the window manager and the engine and passes every event to the harness through a DPI-C call (``mq_phase_event``), which stamps it with the testbench cycle:
+The performance figures need times that the ports do not show, so the testbench binds a small monitor, ``mq_phase_monitor`` in ``dv/sva``, into mq_decoder. It only watches the documented signals between the window manager and the engine, and the toggle handshake between the window manager and the history, and passes every event to the harness through a DPI-C call (``mq_phase_event``), which stamps it with the testbench cycle:
 
 ==================================  =========================================================
 signal                              event
@@ -138,9 +138,10 @@ signal                              event
 ``load_start`` ... ``clear_done``   start and done of each job phase, with ``job_type``
 ``grow_abandon``                    rising edge, the job was abandoned by a final readout
 ``hcm_valid``                       commit of ``hcm_layers`` layers of type ``hcm_type``
+``htg_valid``, ``htg_ready``        every cycle in which a toggle waits for the history
 ==================================  =========================================================
 
-The harness (``dv/harness/mq_monitor.cpp``) turns these into three results. Phase cycles are taken per job from each start pulse to its done pulse, over the jobs that committed, so a job abandoned in load or grow is left out. A window is ready when the packet of its top round, or the FINAL packet for a last window, has been taken. The n-th commit of a type since reset belongs to the n-th window, and that job ends at the next ``clear_done``, so the window time runs from ready to the later of its two jobs' ends. The backlog follows its definition in :doc:`interface` from the basis layers taken and the basis commit line. The worst window of ``make perf`` came out at 226,044 cycles against 225,891 in MAX_WINDOW_CYCLES. The block's own count starts and ends at internal events, so the two figures are close but not equal.
+The toggle waits only serve to aim stops (top_port_stop_at_toggle_wait). The harness (``dv/harness/mq_monitor.cpp``) turns the rest into three results. Phase cycles are taken per job from each start pulse to its done pulse, over the jobs that committed, so a job abandoned in load or grow is left out. A window is ready when the packet of its top round, or the FINAL packet for a last window, has been taken. The n-th commit of a type since reset belongs to the n-th window, and that job ends at the next ``clear_done``, so the window time runs from ready to the later of its two jobs' ends. The backlog follows its definition in :doc:`interface` from the basis layers taken and the basis commit line. The worst window of ``make perf`` came out at 226,044 cycles against 225,891 in MAX_WINDOW_CYCLES. The block's own count starts and ends at internal events, so the two figures are close but not equal.
 
 The monitor is in ``dv/sva/mq_checkers.f``, so every top-level build has it and the testbench must define ``mq_phase_event``. Unit testbenches do not use that list.
 

@@ -25,6 +25,10 @@ Percentiles percentiles(std::vector<uint64_t> values) {
 }
 
 void Monitor::event(uint64_t cycle, int code, int type, int value) {
+  if (code == kEventToggleWait) {
+    toggle_waits_.push_back(cycle);
+    return;
+  }
   if (code == kEventLoadStart) {
     JobPhases job;
     job.type = type;

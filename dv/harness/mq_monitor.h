@@ -18,6 +18,7 @@ enum MonitorEvent {
   kEventClearDone = 7,
   kEventAbandon = 8,
   kEventCommit = 9,
+  kEventToggleWait = 10,
 };
 
 enum Phase { kPhaseLoad = 0, kPhaseGrow = 1, kPhasePeel = 2, kPhaseClear = 3, kPhases = 4 };
@@ -62,6 +63,8 @@ class Monitor {
   long uncommitted() const;
   const std::vector<JobPhases> &jobs() const { return jobs_; }
   const std::vector<WindowTimes> &windows() const { return windows_; }
+  // cycles in which a history toggle waits, kept over resets
+  const std::vector<uint64_t> &toggle_waits() const { return toggle_waits_; }
   std::vector<uint64_t> window_cycles() const;
   std::vector<uint64_t> phase_cycles(int phase) const;
 
@@ -80,6 +83,7 @@ class Monitor {
   int pending_type_ = 0;
   std::vector<JobPhases> jobs_;
   std::vector<WindowTimes> windows_;
+  std::vector<uint64_t> toggle_waits_;
 };
 
 }  // namespace mq

@@ -191,12 +191,13 @@ uint64_t send_rounds(Testbench &tb, const Shot &shot, bool whole) {
 }
 
 // CTRL.SOFT_RESET with its access phase in the given cycle, or as soon after it as the APB allows.
-// Returns the phase of the job running in the access cycle.
-int soft_reset_at(Testbench &tb, uint64_t access) {
+// Returns the phase of the job running in the access cycle, and the access cycle in done.
+int soft_reset_at(Testbench &tb, uint64_t access, uint64_t *done = nullptr) {
   tb.run_until([&] { return tb.cycle() + 1 >= access; }, "the soft reset cycle");
   tb.soft_reset_started();
   ApbResult result = tb.apb_write(kRegCtrl, 1);
   tb.check(!result.slverr, "CTRL.SOFT_RESET write answered PSLVERR");
+  if (done != nullptr) *done = result.cycle;
   int phase = phase_at(tb.monitor().jobs(), result.cycle);
   wait_soft_reset(tb);
   tb.write_ok(kRegIrqStatus, 8, "IRQ_STATUS clear");
@@ -256,6 +257,64 @@ int test_stop_at_load_end(Testbench &tb) {
          repeats, replays);
   cover(tb, sweep.hits[kPhaseGrow] > 0, "soft reset while a job grows");
   cover(tb, aimed.hits[kPhaseLoad] > 0, "aimed soft reset while a job loads");
+  return 0;
+}
+
+// Soft resets aimed at a history toggle that waits behind the one before it. The commit filter
+// drops such a toggle once its stop is under way, in the cycle after the write plus one. Calibration
+// runs send rounds 0 to 2d - 1 or 3d - 1, so that the jobs of the last window made ready run after
+// the last packet, and note the toggle waits. Replays then aim at each wait from a few cycles early.
+int test_stop_at_toggle_wait(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = rounds_for(tb, 0);
+  if (opt.backpressure > 0 || opt.gap > 0) tb.fail("stop_at_toggle_wait aims by cycle and takes no --bp or --gap");
+  if (rounds < 3 * d) tb.fail("stop_at_toggle_wait needs R of at least 3d");
+  start(tb, d, rounds, opt.basis);
+  Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
+  const std::vector<uint64_t> &waits = tb.monitor().toggle_waits();
+
+  // rounds 0 to last, returning the cycle of the last TLAST
+  auto send_to = [&](const Shot &shot, int last) {
+    long before = tb.packets_sent();
+    tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, last);
+    tb.run_until([&] { return tb.packets_sent() > before + last; }, "the rounds before the soft reset");
+    return tb.cycle() - 1;
+  };
+  auto clean = [&] {
+    send_rounds(tb, sampler.sample(rounds), true);
+    tb.drain("experiment after the soft reset");
+  };
+
+  int patterns = 0, calibrations = 0, aimed = 0, hits = 0;
+  while (patterns < opt.shots && calibrations < kScreenAttempts) {
+    Shot shot = sampler.sample(rounds);
+    int last = calibrations % 2 == 0 ? 2 * d - 1 : 3 * d - 1;
+    calibrations++;
+    uint64_t tlast = send_to(shot, last);
+    size_t seen = waits.size();
+    tb.run(uint64_t(kSweepEnd) * 8);
+    std::vector<uint64_t> targets;
+    for (size_t k = seen; k < waits.size(); k++)
+      if (waits[k] > tlast && (k == seen || waits[k - 1] + 1 != waits[k])) targets.push_back(waits[k] - tlast);
+    soft_reset_at(tb, tb.cycle() + 2);
+    clean();
+    if (targets.empty()) continue;
+    patterns++;
+
+    for (uint64_t target : targets)
+      for (int delta = -kAimSpread - 1; delta <= 1; delta++) {
+        uint64_t replay = send_to(shot, last);
+        uint64_t access = 0;
+        soft_reset_at(tb, uint64_t(int64_t(replay + target) + delta - 1), &access);
+        hits += std::count(waits.begin(), waits.end(), access + 2) > 0 ? 1 : 0;
+        aimed++;
+        clean();
+      }
+  }
+  printf("INFO %s: %d of %d calibration runs showed a toggle wait, %d soft resets aimed, %d met a waiting toggle\n",
+         opt.name.c_str(), patterns, calibrations, aimed, hits);
+  cover(tb, hits > 0, "soft reset whose stop meets a waiting history toggle");
   return 0;
 }
 
@@ -708,6 +767,7 @@ bool run_port(Testbench &tb, const std::string &test, int &result) {
   if (test == "weight_read_busy") result = test_weight_read_busy(tb);
   else if (test == "stop_at_load_end") result = test_stop_at_load_end(tb);
   else if (test == "abort_at_load_end") result = test_abort_at_load_end(tb);
+  else if (test == "stop_at_toggle_wait") result = test_stop_at_toggle_wait(tb);
   else if (test == "two_patches_clear") result = test_two_patches_clear(tb);
   else if (test == "reset_weights") result = test_reset_weights(tb);
   else return false;

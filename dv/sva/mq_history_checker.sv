@@ -155,9 +155,6 @@ module mq_history_checker #(
   a_read_data_held :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(read_enable) |-> $stable({hrd_events, hrd_erasures}));
 
-  a_toggle_held :
-  assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready |=> htg_valid);
-
   a_toggle_one_bit :
   assert property (@(posedge clk) disable iff (!rst_n) toggle_write |-> $onehot((write_data ^ read_word) & write_mask));
 

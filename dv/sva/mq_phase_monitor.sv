@@ -17,7 +17,9 @@ module mq_phase_monitor #(
     job_type,
     hcm_valid,
     hcm_type,
-    hcm_layers
+    hcm_layers,
+    htg_valid,
+    htg_ready
 );
 
   `include "mq_defs.vh"
@@ -33,6 +35,7 @@ module mq_phase_monitor #(
   localparam int EVENT_CLEAR_DONE = 7;
   localparam int EVENT_ABANDON = 8;
   localparam int EVENT_COMMIT = 9;
+  localparam int EVENT_TOGGLE_WAIT = 10;
 
   input logic clk;
   input logic rst_n;
@@ -49,6 +52,8 @@ module mq_phase_monitor #(
   input logic hcm_valid;
   input logic hcm_type;
   input logic [MQ_LAYER_W-1:0] hcm_layers;
+  input logic htg_valid;
+  input logic htg_ready;
 
   import "DPI-C" function void mq_phase_event(
     input int code,
@@ -72,6 +77,7 @@ module mq_phase_monitor #(
       if (clear_done) mq_phase_event(EVENT_CLEAR_DONE, int'(job_type), 0);
       if (grow_abandon && !abandon_last) mq_phase_event(EVENT_ABANDON, int'(job_type), 0);
       if (hcm_valid) mq_phase_event(EVENT_COMMIT, int'(hcm_type), int'(hcm_layers));
+      if (htg_valid && !htg_ready) mq_phase_event(EVENT_TOGGLE_WAIT, 0, 0);
     end
   end
 

@@ -17,5 +17,7 @@ bind mq_decoder mq_phase_monitor #(
     .job_type    (job_type),
     .hcm_valid   (hcm_valid),
     .hcm_type    (hcm_type),
-    .hcm_layers  (hcm_layers)
+    .hcm_layers  (hcm_layers),
+    .htg_valid   (htg_valid),
+    .htg_ready   (htg_ready)
 );

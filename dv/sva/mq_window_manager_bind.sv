@@ -30,6 +30,7 @@ bind mq_window_manager mq_window_manager_checker #(
     .fl_valid         (fl_valid),
     .fl_round         (fl_round),
     .htg_valid        (htg_valid),
+    .htg_ready        (htg_ready),
     .htg_layer        (htg_layer),
     .rq_valid         (rq_valid),
     .rq_ready         (rq_ready),

@@ -30,6 +30,7 @@ module mq_window_manager_checker #(
     fl_valid,
     fl_round,
     htg_valid,
+    htg_ready,
     htg_layer,
     rq_valid,
     rq_ready,
@@ -87,6 +88,7 @@ module mq_window_manager_checker #(
   input logic fl_valid;
   input logic [MQ_LAYER_W-1:0] fl_round;
   input logic htg_valid;
+  input logic htg_ready;
   input logic [MQ_LAYER_W-1:0] htg_layer;
   input logic rq_valid;
   input logic rq_ready;
@@ -223,6 +225,11 @@ module mq_window_manager_checker #(
 
   a_toggle_at_line :
   assert property (@(posedge clk) disable iff (!rst_n) !htg_valid || htg_layer == job_commit_layers);
+
+  // A waiting toggle holds until the history takes it, unless the commit
+  // filter discards it while stopping
+  a_toggle_held :
+  assert property (@(posedge clk) disable iff (!rst_n) htg_valid && !htg_ready && !stopping |=> htg_valid);
 
   // Requests hold until taken. An abort or soft reset withdraws them from the
   // cycle it starts, before stopping rises.
