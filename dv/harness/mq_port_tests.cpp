@@ -190,6 +190,16 @@ uint64_t send_rounds(Testbench &tb, const Shot &shot, bool whole) {
   return tb.cycle() - 1;
 }
 
+// Configures a test that aims its stops by cycle, so it takes no port stalls. Returns R.
+int start_aimed(Testbench &tb, const std::string &test, int least_rounds) {
+  const Options &opt = tb.options();
+  int rounds = rounds_for(tb, 0);
+  if (opt.backpressure > 0 || opt.gap > 0) tb.fail(test + " aims by cycle and takes no --bp or --gap");
+  if (rounds < least_rounds) tb.fail(test + " needs R of at least " + std::to_string(least_rounds));
+  start(tb, opt.d, rounds, opt.basis);
+  return rounds;
+}
+
 // CTRL.SOFT_RESET with its access phase in the given cycle, or as soon after it as the APB allows.
 // Returns the phase of the job running in the access cycle, and the access cycle in done.
 int soft_reset_at(Testbench &tb, uint64_t access, uint64_t *done = nullptr) {
@@ -211,9 +221,7 @@ int soft_reset_at(Testbench &tb, uint64_t access, uint64_t *done = nullptr) {
 int test_stop_at_load_end(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
-  int rounds = rounds_for(tb, 0);
-  if (opt.backpressure > 0 || opt.gap > 0) tb.fail("stop_at_load_end aims by cycle and takes no --bp or --gap");
-  start(tb, d, rounds, opt.basis);
+  int rounds = start_aimed(tb, "stop_at_load_end", 1);
   write_random_weights(tb);
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
 
@@ -267,10 +275,7 @@ int test_stop_at_load_end(Testbench &tb) {
 int test_stop_at_toggle_wait(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
-  int rounds = rounds_for(tb, 0);
-  if (opt.backpressure > 0 || opt.gap > 0) tb.fail("stop_at_toggle_wait aims by cycle and takes no --bp or --gap");
-  if (rounds < 3 * d) tb.fail("stop_at_toggle_wait needs R of at least 3d");
-  start(tb, d, rounds, opt.basis);
+  int rounds = start_aimed(tb, "stop_at_toggle_wait", 3 * d);
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
   const std::vector<uint64_t> &waits = tb.monitor().toggle_waits();
 
@@ -324,10 +329,7 @@ int test_stop_at_toggle_wait(Testbench &tb) {
 int test_abort_at_load_end(Testbench &tb) {
   const Options &opt = tb.options();
   int d = opt.d;
-  int rounds = rounds_for(tb, 0);
-  if (opt.backpressure > 0 || opt.gap > 0) tb.fail("abort_at_load_end aims by cycle and takes no --bp or --gap");
-  if (rounds < 3 * d) tb.fail("abort_at_load_end needs R of at least 3d");
-  start(tb, d, rounds, opt.basis);
+  int rounds = start_aimed(tb, "abort_at_load_end", 3 * d);
   write_random_weights(tb);
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
 
