@@ -39,13 +39,13 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-22 by ``.ci/run`` on the design as it is now, with 148 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-22 by ``.ci/run`` on the design as it is now, with 154 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3778 / 3802      99.4 %
-branches    4705 / 4737      99.3 %
+lines       3781 / 3802      99.4 %
+branches    4708 / 4737      99.4 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -53,7 +53,7 @@ The least covered files were:
 ============================  ======  ========
 file                          lines   branches
 ============================  ======  ========
-``mq_window_manager.v``       93.2 %  93.2 %
+``mq_window_manager.v``       94.4 %  94.3 %
 ``mq_radius_mem.v``           97.7 %  97.6 %
 ``mq_peeler_walk.v``          99.3 %  98.9 %
 ``mq_frame.v``                99.1 %  99.2 %
@@ -84,9 +84,9 @@ The target also prints the cover counts that the tests write to their logs. Of t
 ==================================  ===================================================  =====================
 cover point                         where it is counted                                  last run
 ==================================  ===================================================  =====================
-FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 301, in 23 of 93 tests
-logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              100, in 27 of 93 tests
-LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  11
+FIRST header waits for records      ``first_waits`` in the ``STAT`` line                 891, in 25 of 117 tests
+logical errors at the higher noise  ``logical_errors`` in the ``STAT`` line              356, in 28 of 117 tests
+LOGICAL ahead of other-type FRAME   ``COVER logical_ahead_of_other_type`` (top_preempt)  3
 abort taken while the sink stalls   ``COVER abort_taken_during_stall``                   1
 ==================================  ===================================================  =====================
 
