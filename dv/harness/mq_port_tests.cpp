@@ -269,7 +269,7 @@ int test_stop_at_load_end(Testbench &tb) {
 }
 
 // Soft resets aimed at a history toggle that waits behind the one before it. The commit filter
-// drops such a toggle once its stop is under way, in the cycle after the write plus one. Calibration
+// drops such a toggle when stopping rises, two cycles after the write's access phase. Calibration
 // runs send rounds 0 to 2d - 1 or 3d - 1, so that the jobs of the last window made ready run after
 // the last packet, and note the toggle waits. Replays then aim at each wait from a few cycles early.
 int test_stop_at_toggle_wait(Testbench &tb) {
