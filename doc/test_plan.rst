@@ -313,8 +313,9 @@ top_stop_abort_records             d = 5, R = 15, m_axis_tready low, the FRAME X
 top_stop_soft_reset_records        The same with a CTRL.SOFT_RESET write in place of the ABORT packet, after
                                    which only the held record may finish.
 top_stop_abort_request_waiting     As top_stop_abort_records, but the other type's outcomes repeat round 0,
-                                   so its job commits without a flip while the sink holds the first record,
-                                   and the ABORT comes 0 to 15 cycles after that commit. Its FRAME request
+                                   so its job commits without a flip while the sink holds the first record.
+                                   The ABORT comes 400 cycles after the last round, or later once that job
+                                   has committed, plus 0 to 15 cycles. Its FRAME request
                                    then waits when the stop starts, which a cover point checks for every
                                    one of the 56 stops.
 top_stop_soft_reset_request_       The same with a CTRL.SOFT_RESET write.
