@@ -180,12 +180,13 @@ std::vector<uint64_t> load_ends(const std::vector<JobPhases> &jobs, size_t first
   return ends;
 }
 
-// Rounds of one shot, and its FINAL packet when whole. Returns the cycle of the last packet's TLAST.
-uint64_t send_rounds(Testbench &tb, const Shot &shot, bool whole) {
+// Rounds 0 to last of one shot, or every round and the FINAL packet when last is -1. Returns the
+// cycle of the last packet's TLAST.
+uint64_t send_rounds(Testbench &tb, const Shot &shot, int last = -1) {
   int rounds = int(shot.outcome.size());
   long before = tb.packets_sent();
-  tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, whole ? -1 : rounds - 1);
-  long packets = whole ? rounds + 1 : rounds;
+  tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, last);
+  long packets = last < 0 ? rounds + 1 : last + 1;
   tb.run_until([&] { return tb.packets_sent() >= before + packets; }, "the last packet of the shot");
   return tb.cycle() - 1;
 }
@@ -230,10 +231,10 @@ int test_stop_at_load_end(Testbench &tb) {
   int passes = std::max(1, opt.shots);
   for (int pass = 0; pass < passes; pass++)
     for (int offset = pass % kSweepStep; offset <= kSweepEnd; offset += kSweepStep) {
-      uint64_t tlast = send_rounds(tb, sampler.sample(rounds), true);
+      uint64_t tlast = send_rounds(tb, sampler.sample(rounds));
       sweep.hits[soft_reset_at(tb, tlast + 1 + uint64_t(offset))]++;
       sweep.count++;
-      send_rounds(tb, sampler.sample(rounds), true);
+      send_rounds(tb, sampler.sample(rounds));
       tb.drain("experiment after the soft reset");
     }
   report_sweep(tb, sweep, "soft resets swept after the FINAL packet");
@@ -244,17 +245,17 @@ int test_stop_at_load_end(Testbench &tb) {
   for (int pattern = 0; pattern < kAimedPatterns; pattern++) {
     Shot shot = sampler.sample(rounds);
     size_t first = tb.monitor().jobs().size();
-    uint64_t tlast = send_rounds(tb, shot, true);
+    uint64_t tlast = send_rounds(tb, shot);
     tb.drain("calibration experiment");
     std::vector<uint64_t> ends = load_ends(tb.monitor().jobs(), first, tlast);
     for (uint64_t end : ends)
       for (int delta = -kAimSpread; delta <= kAimSpread; delta++) {
-        uint64_t replay = send_rounds(tb, shot, true);
+        uint64_t replay = send_rounds(tb, shot);
         aimed.hits[soft_reset_at(tb, uint64_t(int64_t(replay + end) + delta))]++;
         aimed.count++;
 
         first = tb.monitor().jobs().size();
-        uint64_t again = send_rounds(tb, shot, true);
+        uint64_t again = send_rounds(tb, shot);
         tb.drain("experiment after the soft reset");
         repeats += load_ends(tb.monitor().jobs(), first, again) == ends ? 1 : 0;
         replays++;
@@ -279,15 +280,8 @@ int test_stop_at_toggle_wait(Testbench &tb) {
   Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
   const std::vector<uint64_t> &waits = tb.monitor().toggle_waits();
 
-  // rounds 0 to last, returning the cycle of the last TLAST
-  auto send_to = [&](const Shot &shot, int last) {
-    long before = tb.packets_sent();
-    tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, last);
-    tb.run_until([&] { return tb.packets_sent() > before + last; }, "the rounds before the soft reset");
-    return tb.cycle() - 1;
-  };
   auto clean = [&] {
-    send_rounds(tb, sampler.sample(rounds), true);
+    send_rounds(tb, sampler.sample(rounds));
     tb.drain("experiment after the soft reset");
   };
 
@@ -296,7 +290,7 @@ int test_stop_at_toggle_wait(Testbench &tb) {
     Shot shot = sampler.sample(rounds);
     int last = calibrations % 2 == 0 ? 2 * d - 1 : 3 * d - 1;
     calibrations++;
-    uint64_t tlast = send_to(shot, last);
+    uint64_t tlast = send_rounds(tb, shot, last);
     size_t seen = waits.size();
     tb.run(uint64_t(kSweepEnd) * 8);
     std::vector<uint64_t> targets;
@@ -309,10 +303,10 @@ int test_stop_at_toggle_wait(Testbench &tb) {
 
     for (uint64_t target : targets)
       for (int delta = -kAimSpread - 1; delta <= 1; delta++) {
-        uint64_t replay = send_to(shot, last);
+        uint64_t replay = send_rounds(tb, shot, last);
         uint64_t access = 0;
         soft_reset_at(tb, uint64_t(int64_t(replay + target) + delta - 1), &access);
-        hits += std::count(waits.begin(), waits.end(), access + 2) > 0 ? 1 : 0;
+        hits += std::find(waits.begin(), waits.end(), access + 2) != waits.end() ? 1 : 0;
         aimed++;
         clean();
       }
@@ -363,10 +357,7 @@ int test_abort_at_load_end(Testbench &tb) {
   // rounds 0 to last, then the ABORT header presented offset cycles after the cycle that follows
   // the last TLAST. Returns the phase at its handshake.
   auto abort_at = [&](const Shot &shot, int last, uint64_t offset) {
-    long before = tb.packets_sent();
-    tb.send_shot(shot.outcome, shot.erasure, shot.readout, shot.true_observable, last);
-    tb.run_until([&] { return tb.packets_sent() > before + last; }, "the rounds before the ABORT");
-    uint64_t tlast = tb.cycle() - 1;
+    uint64_t tlast = send_rounds(tb, shot, last);
     aborted_seq = next_seq++;
     aborted_round = last + 1;
     TxPacket abort_packet;
@@ -382,7 +373,7 @@ int test_abort_at_load_end(Testbench &tb) {
     return phase_at(tb.monitor().jobs(), abort_cycle);
   };
   auto clean = [&](const Shot &shot) {
-    send_rounds(tb, shot, true);
+    send_rounds(tb, shot);
     next_seq++;
     tb.drain("experiment after the ABORT");
   };

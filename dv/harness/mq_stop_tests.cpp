@@ -4,7 +4,6 @@
 #include <string>
 #include <vector>
 
-#include "mq_lattice.h"
 #include "mq_surgery.h"
 #include "mq_tests.h"
 
@@ -178,16 +177,14 @@ class Source {
   }
 
   static void hold_type(Shot &shot, int d, int type) {
-    Lattice lattice(d);
-    for (int i = 0; i <= d; i++)
-      for (int j = 0; j <= d; j++) {
-        int n = lattice.index(i, j);
-        if (n < 0 || lattice.plaquette_type(i, j) != type) continue;
-        for (size_t round = 0; round < shot.outcome.size(); round++) {
-          shot.outcome[round][size_t(n)] = shot.outcome[0][size_t(n)];
-          shot.erasure[round][size_t(n)] = 0;
-        }
+    std::vector<Plaquette> ancillas = plaquettes(d);
+    for (size_t n = 0; n < ancillas.size(); n++) {
+      if (ancillas[n].type != type) continue;
+      for (size_t round = 0; round < shot.outcome.size(); round++) {
+        shot.outcome[round][n] = shot.outcome[0][n];
+        shot.erasure[round][n] = 0;
       }
+    }
   }
 
   Testbench &tb_;
