@@ -1,8 +1,8 @@
 // Start points of the peeler. In the common case we read the load's defect
 // list in order and queue each listed address. After a touched-list overflow
-// the list is incomplete, so we read every address of the window's layers in
-// order on the neighbourhood port instead, in the cycles the search engine
-// leaves free, and queue the defects. A read is only issued while the
+// the list is incomplete, so we read every detector address of the window's
+// layers in order on the neighbourhood port instead, in the cycles the search
+// engine leaves free, and queue the defects. A read is only issued while the
 // candidate FIFO has room for every read still in flight.
 module mq_peeler_scan (
     clk,
@@ -82,6 +82,8 @@ module mq_peeler_scan (
   reg [TOUCH_INDEX_W:0] list_index_reg;
   reg scan_active_reg;
   reg [MQ_VADDR_W-1:0] scan_addr_reg;
+  localparam OFFSET_W = $clog2(MQ_VPL);
+  reg [OFFSET_W-1:0] scan_offset_reg;
   localparam [MQ_ROW_W-1:0] LAST_ROW = MQ_ROWS[MQ_ROW_W-1:0] - 1'b1;
   localparam [MQ_ROW_W-1:0] LAST_PATCH_ROW = MQ_PATCH_ROWS[MQ_ROW_W-1:0] - 1'b1;
   localparam [MQ_SLOT_W-1:0] LAST_SLOT = MQ_SLOTS[MQ_SLOT_W-1:0] - 1'b1;
@@ -94,6 +96,21 @@ module mq_peeler_scan (
   wire [MQ_VADDR_W-1:0] other_last = mq_vaddr_stride(1'b0, top_layer, LAST_ROW, LAST_PATCH_SLOT);
   wire [MQ_VADDR_W-1:0] scan_last = ((LSX != 0) && cfg_two_patches) ? (job_measured ? measured_last : other_last) :
       patch_last;
+
+  // A graph fills the low offsets of each layer, and the offsets above its
+  // last row name no detector: an O layer leaves MQ_VPL - MQ_ROWS *
+  // MQ_PATCH_SLOTS of them and a one-patch layer of the lsx build more. The
+  // scan jumps from a layer's last detector to the next layer's first. The
+  // mem build's one-patch graph fills its layers, so it always steps by one.
+  localparam PATCH_LAYER_LAST = MQ_PATCH_ROWS * MQ_PATCH_SLOTS - 1;
+  localparam MEASURED_LAYER_LAST = MQ_PATCH_ROWS * MQ_SLOTS - 1;
+  localparam OTHER_LAYER_LAST = MQ_ROWS * MQ_PATCH_SLOTS - 1;
+  wire [OFFSET_W-1:0] layer_last = ((LSX != 0) && cfg_two_patches) ?
+      (job_measured ? MEASURED_LAYER_LAST[OFFSET_W-1:0] : OTHER_LAYER_LAST[OFFSET_W-1:0]) :
+      PATCH_LAYER_LAST[OFFSET_W-1:0];
+  wire layer_end = (scan_offset_reg == layer_last);
+  wire [MQ_VADDR_W-1:0] scan_step = layer_end ?
+      MQ_VPL[MQ_VADDR_W-1:0] - {{(MQ_VADDR_W - OFFSET_W) {1'b0}}, layer_last} : {{(MQ_VADDR_W - 1) {1'b0}}, 1'b1};
 
   // Candidates
   wire cand_in_ready;
@@ -142,9 +159,9 @@ module mq_peeler_scan (
     else if (dl_valid) list_index_reg <= list_index_reg + 1'b1;
   end
 
-  // Overflow scan. It runs over every address of the window's layers, and the
-  // rows and slots beyond a smaller distance read as zero, like any detector
-  // without a defect.
+  // Overflow scan. It runs over every detector address of the window's layers
+  // at D_MAX, and the rows and slots beyond a smaller distance read as zero,
+  // like any detector without a defect.
   always @(posedge clk) begin
     if (!rst_n) begin
       scan_active_reg <= 1'b0;
@@ -156,8 +173,13 @@ module mq_peeler_scan (
   end
 
   always @(posedge clk) begin
-    if (start) scan_addr_reg <= {MQ_VADDR_W{1'b0}};
-    else if (scan_issue) scan_addr_reg <= scan_addr_reg + 1'b1;
+    if (start) begin
+      scan_addr_reg   <= {MQ_VADDR_W{1'b0}};
+      scan_offset_reg <= {OFFSET_W{1'b0}};
+    end else if (scan_issue) begin
+      scan_addr_reg   <= scan_addr_reg + scan_step;
+      scan_offset_reg <= layer_end ? {OFFSET_W{1'b0}} : scan_offset_reg + 1'b1;
+    end
   end
 
   // Tag pipelines
