@@ -263,6 +263,7 @@ module mq_window_manager #(
   reg                   preempt_reg;
   reg  [MQ_CYCLE_W-1:0] job_cycles_reg;
   reg                   job_expired_reg;
+  wire                  job_expired;
 
   // abort and soft reset
   reg                   abort_reg;
@@ -396,7 +397,7 @@ module mq_window_manager #(
             if (stop_now || preempt_reg || preempt_now) begin
               clear_start_reg <= 1'b1;
               state_reg       <= STATE_CLEAR;
-            end else if (job_expired_reg) begin
+            end else if (job_expired) begin
               job_watchdog_reg <= 1'b1;
               state_reg        <= STATE_COMMIT;
             end else begin
@@ -411,7 +412,7 @@ module mq_window_manager #(
             if (stop_now || preempt_reg || preempt_now) begin
               clear_start_reg <= 1'b1;
               state_reg       <= STATE_CLEAR;
-            end else if (grow_error || job_expired_reg) begin
+            end else if (grow_error || job_expired) begin
               job_watchdog_reg <= 1'b1;
               state_reg        <= STATE_COMMIT;
             end else begin
@@ -516,8 +517,11 @@ module mq_window_manager #(
   end
 
   // Watchdog. The job's cycles count down from WATCHDOG, which cannot change
-  // while a job runs, so the job expires when the count has reached zero.
+  // while a job runs, so the job has expired from the cycle in which the count
+  // reads zero. A load or grow phase that ends in that cycle ends the job, and
+  // job_expired_reg holds the expiry for the cycles after it.
   wire [32:0] job_cycles_less = mq_ripple_add({{(32 - MQ_CYCLE_W) {1'b0}}, job_cycles_reg}, 32'hFFFF_FFFF, 1'b0);
+  assign job_expired = job_expired_reg || (in_job && !load_start_reg && (job_cycles_reg == {MQ_CYCLE_W{1'b0}}));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,7 +532,7 @@ module mq_window_manager #(
       job_expired_reg <= 1'b0;
     end else if (in_job) begin
       if (!job_expired_reg) job_cycles_reg <= job_cycles_less[MQ_CYCLE_W-1:0];
-      if (job_cycles_reg == {MQ_CYCLE_W{1'b0}}) job_expired_reg <= 1'b1;
+      job_expired_reg <= job_expired;
     end
   end
 
