@@ -248,6 +248,18 @@ module mq_peeler_checker #(
   a_measured_only_with_two_patches :
   assert property (@(posedge clk) disable iff (!rst_n) peel_start && job_measured |-> two_patch_job);
 
+  // Reads name detectors of the job's graph at D_MAX
+  int layer_verts;
+
+  always_comb begin
+    layer_verts = MQ_PATCH_ROWS * MQ_PATCH_SLOTS;
+    if (two_patch_job) layer_verts = job_measured ? MQ_PATCH_ROWS * MQ_SLOTS : MQ_ROWS * MQ_PATCH_SLOTS;
+  end
+
+  a_nb_addr_in_graph :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nb_valid |-> int'(nb_addr) % MQ_VPL < layer_verts && int'(nb_addr) / MQ_VPL < int'(job_layers));
+
   a_wrd_request_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrd_valid |-> int'(wrd_row) <= last_row && int'(wrd_slot) <= last_slot &&
