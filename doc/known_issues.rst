@@ -125,7 +125,5 @@ Weaknesses
      - A record header that waits in the frame's beat stage leaves at the earliest four cycles after the last TLAST beat taken on s_axis or CTRL.SOFT_RESET write, so a stream of short packets can hold it longer. make perf gives the same window, backlog, reaction and phase figures as before the stop window. The request is combinational from the s_axis and APB inputs into the output register's load, and its timing with wires is known only from the layouts at D_MAX = 7.
    * - aimed stops
      - top_port_stop_at_load_end and top_port_abort_at_load_end aim their stops at the load ends of a clean run of the same syndrome, and top_port_stop_at_toggle_wait aims its soft resets at the cycles in which a history toggle waits. They run without backpressure and rely on the replay repeating its timing. Each has a cover point that fails the test when no aimed stop lands where it was aimed.
-   * - watchdog at a load end
-     - a_abandon_while_growing in the window manager's checker would fire if a job's watchdog ran out in the cycle its load ends. The job then enters STATE_GROW and raises ``grow_abandon`` in the cycle of ``grow_start``, while the checker's phase is still LOADED (the growth checker allows this). That needs a load of at least 1024 cycles, the least WATCHDOG value, and make perf gives a load of 133 cycles at the 99th percentile at d = 17. No test reaches it, and the checker was left as it is.
    * - forwarding in the radius memory
      - A read takes the first entry of every write that meets it in flight, which is right only because the lanes and the clears repeat one entry over the row and no read is in flight during the init and the load. ``a_forward_uniform`` in the radius memory's checker catches a write that breaks this in simulation, and nothing checks it formally.
