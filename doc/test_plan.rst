@@ -338,6 +338,16 @@ top_port_stop_at_toggle_wait       d = 5, R = 16, p = 4 %, no backpressure. Roun
                                    the one before it. Replays of three such syndromes aim a soft reset from
                                    5 cycles before each wait to the wait itself. A cover point asserts that
                                    a stop met a waiting toggle.
+top_port_watchdog_load_end         d = 17, R = 33, Z basis, reset weights, no backpressure. Noiseless
+                                   rounds with every Z stabilizer erased, so the Z job of the one window
+                                   per type loads every detector. A run at WATCHDOG 0xFFFFFF times the Z
+                                   job's load end L and grow end G after load_start (4,759 and 4,764).
+                                   WATCHDOG then steps from L - 2 to L + 1 and from G - 2 to G + 1, and
+                                   the job is marked in the model as a watchdog end whenever L or G is
+                                   above WATCHDOG. Each run checks the records against the model, the
+                                   rise of CNT_ERRORS, that L is unchanged and that no grow phase starts
+                                   after an expired load. A clean experiment follows.
+top_port_watchdog_load_end_lsx     The same at d = 11, R = 21 (L = 1,267, G = 1,272)
 top_port_two_patches_clear_lsx     d = 5, R = 12. Two-patch experiments with and without a merge, MERGE_CFG
                                    cleared with BUSY 0, a one-patch experiment, then two patches again.
 top_port_reset_weights             A WEIGHT_DATA read in the first cycle after rst_n, then reads of the
@@ -549,12 +559,22 @@ top_lsx_merged_watchdog_seam         XX merge at d = 7, X basis (M), every weigh
                                      record must carry t_m, the seam parity as RAW and CORR 1, the
                                      model's trace must show a watchdog job committing t_m, and two
                                      WATCHDOG ERROR records must come. A clean experiment follows.
+top_lsx_scan_overflow_zz             ZZ merge kind at d = 11, R = 25, Z basis (M), reset weights, three
+                                     experiments with no MERGE or SPLIT packet. Every O outcome of every
+                                     round is random and the M outcomes are noiseless, so every O window
+                                     lists more than 768 detectors and the peeler finds its start points
+                                     by the overflow scan. Every record must match the model and every
+                                     LOGICAL result the sampler's truth. Covers fail the test unless an O
+                                     window overflowed by the model and every such window peeled, and
+                                     CNT_FALLBACK must be at least the number of overflowing windows.
+top_lsx_scan_overflow_xx             The same for an XX merge kind, X basis
+top_lsx_scan_overflow_merged         The same for an XX merge kind with MERGE at round 4 and SPLIT at
+                                     round 15, 20 % output backpressure, and every MERGED result against
+                                     the truth
 top_merge_bad_kind                   mem build: MERGE_CFG writes refused, then MERGE and SPLIT headers
                                      with and without an experiment and at R, each refused with BAD_KIND
 top_lsx_merge_bad_kind_one_patch     The same on the lsx build with MERGE_CFG.XX set and TWO_PATCHES clear
 ===================================  =====================================================================
-
-Every two-patch test except the two BAD_KIND tests fails on today's RTL and is listed in ``dv/known_failures.txt``. In loopback all of them ran to their end except two, which stop at a register the RTL does not have yet: top_lsx_merge_weighted_d5 at its first WEIGHT_ADDR write outside the one-patch range, and top_lsx_merged_soft_reset at its final MERGE_CFG read. The four tests from top_lsx_merge_header_limits to top_lsx_merged_watchdog ran to their end in loopback with their own checks of the scenario passing.
 
 Note that top_lsx_merged_watchdog and top_lsx_merged_watchdog_seam tell the model in advance which jobs end by the watchdog, as top_watchdog does. In top_lsx_merged_watchdog the measured type's job of rounds 7 to 20 took 5,855 cycles with the watchdog raised. The basis type's last job overtakes the other type's watchdog job there, so its LOGICAL records come before that job's ERROR record, which :doc:`interface` allows. The scoreboard keeps the watchdog ERROR records in a queue per job type, each due after its job's FRAME records, and matches an observed one to the queue whose head it equals, because the record's TYPE field is always 0. top_lsx_merged_watchdog_seam times its jobs on the RTL before its watchdog run.
 

@@ -22,6 +22,8 @@ constexpr int kSweepStep = 7;
 constexpr int kAimedPatterns = 3;
 constexpr int kAimSpread = 3;
 constexpr int kScreenAttempts = 2000;
+constexpr uint32_t kWatchdogMin = 1024;
+constexpr uint32_t kWatchdogMax = 0xFFFFFF;
 
 const char *const kPhaseNames[] = {"load", "grow", "peel", "clear", "idle"};
 
@@ -431,6 +433,157 @@ int test_abort_at_load_end(Testbench &tb) {
   return 0;
 }
 
+// Load and grow ends of one job, in cycles after its load_start
+struct JobEnds {
+  uint64_t load = 0;
+  uint64_t grow = 0;
+  bool grew = false;
+  bool grow_started = false;
+};
+
+// The one job of a type among the phase monitor's jobs from index first on
+JobEnds job_ends(Testbench &tb, size_t first, int type) {
+  const std::vector<JobPhases> &jobs = tb.monitor().jobs();
+  const JobPhases *found = nullptr;
+  for (size_t k = first; k < jobs.size(); k++) {
+    if (jobs[k].type != type) continue;
+    if (found != nullptr) tb.fail("the phase monitor saw two jobs of type " + std::to_string(type));
+    found = &jobs[k];
+  }
+  if (found == nullptr || !found->seen[kPhaseLoad])
+    tb.fail("the phase monitor saw no finished load of type " + std::to_string(type));
+  JobEnds ends;
+  ends.load = found->done[kPhaseLoad] - found->start[kPhaseLoad];
+  ends.grow_started = found->start[kPhaseGrow] > 0;
+  ends.grew = found->seen[kPhaseGrow];
+  if (ends.grew) ends.grow = found->done[kPhaseGrow] - found->start[kPhaseLoad];
+  return ends;
+}
+
+std::string describe_ends(const JobEnds &ends) {
+  std::string text = "load end " + std::to_string(ends.load);
+  if (ends.grew) return text + ", grow end " + std::to_string(ends.grow);
+  return text + (ends.grow_started ? ", grow phase without an end" : ", no grow phase");
+}
+
+// WATCHDOG stepped by one cycle over the end of a long load and of the grow phase after it. Every
+// stabilizer of the basis type is erased in every round of a noiseless experiment of one window per
+// type, so that type's job loads every detector. A calibration run at the largest WATCHDOG times the
+// job, and each stepped run marks it in the model when a phase ends more than WATCHDOG cycles after
+// its load_start. The runs repeat the timing only without port stalls.
+int test_watchdog_load_end(Testbench &tb) {
+  const Options &opt = tb.options();
+  const std::string &name = opt.name;
+  int d = opt.d;
+  int erased = opt.basis;
+  int rounds = start_aimed(tb, "watchdog_load_end", 1);
+  if (rounds > 2 * d - 1) tb.fail("watchdog_load_end needs R of at most 2d - 1, one window per type");
+  tb.model().trace_jobs(true);
+
+  // noiseless rounds, basis type erased
+  Shot shot = shot_from_faults(d, opt.basis, rounds, {});
+  std::vector<Plaquette> lattice = plaquettes(d);
+  for (int round = 0; round < rounds; round++)
+    for (size_t n = 0; n < lattice.size(); n++)
+      if (lattice[n].type == erased) shot.erasure[size_t(round)][n] = 1;
+
+  // One experiment at the given WATCHDOG, with the erased type's job marked when it is due to expire.
+  // Returns the phase ends of the jobs by type.
+  int seq = 0;
+  auto experiment = [&](uint32_t limit, bool expire) {
+    tb.wait_idle();
+    tb.write_ok(kRegWatchdog, limit, "WATCHDOG");
+    tb.config().watchdog = limit;
+    tb.update_model_config();
+    if (expire) tb.model().mark_watchdog(uint32_t(seq), erased, 0);
+    uint32_t errors = read(tb, kRegCntErrors);
+    size_t first = tb.monitor().jobs().size();
+
+    send_rounds(tb, shot);
+    tb.drain("records of the experiment");
+    tb.wait_idle();
+
+    bool marked = false;
+    for (const JobTrace &job : tb.model().take_jobs())
+      if (job.type == erased && job.first_round == 0) marked = job.watchdog;
+    char text[128];
+    snprintf(text, sizeof text, "WATCHDOG %u: the model's job of the erased type is %smarked", limit,
+             marked ? "" : "not ");
+    tb.check(marked == expire, text);
+    if (!opt.loopback) {
+      uint32_t rise = read(tb, kRegCntErrors) - errors;
+      snprintf(text, sizeof text, "WATCHDOG %u: CNT_ERRORS rose by %u, expected %d", limit, rise, expire ? 1 : 0);
+      tb.check(rise == (expire ? 1u : 0u), text);
+    }
+    seq++;
+    return std::vector<JobEnds>{job_ends(tb, first, 0), job_ends(tb, first, 1)};
+  };
+
+  // Calibration
+  std::vector<JobEnds> calibration = experiment(kWatchdogMax, false);
+  const JobEnds timed = calibration[size_t(erased)];
+  const JobEnds other = calibration[size_t(1 - erased)];
+  printf("INFO %s: calibration at WATCHDOG 0x%06x: erased type %s; other type %s\n", name.c_str(), kWatchdogMax,
+         describe_ends(timed).c_str(), describe_ends(other).c_str());
+  uint64_t other_end = other.grew ? other.grow : other.load;
+  if (other_end > kWatchdogMin / 2) {
+    char text[128];
+    snprintf(text, sizeof text, "the other type's job took %llu cycles, above half the least WATCHDOG",
+             (unsigned long long)other_end);
+    tb.fail(text);
+  }
+  if (timed.load < kWatchdogMin + 2) tb.fail("the erased type's load ends too early to step WATCHDOG over it");
+
+  // WATCHDOG values over each phase end
+  std::vector<uint32_t> limits;
+  auto step_over = [&](uint64_t end) {
+    for (int delta = -2; delta <= 1; delta++) limits.push_back(uint32_t(int64_t(end) + delta));
+  };
+  step_over(timed.load);
+  if (timed.grew) step_over(timed.grow);
+  std::sort(limits.begin(), limits.end());
+  limits.erase(std::unique(limits.begin(), limits.end()), limits.end());
+
+  // Stepped runs
+  int load_expiries = 0, grow_expiries = 0;
+  for (uint32_t limit : limits) {
+    bool at_load = timed.load > limit;
+    bool at_grow = !at_load && timed.grew && timed.grow > limit;
+    const char *expected = at_load ? "load end" : at_grow ? "grow end" : "none";
+    // printed ahead of the run, so that a checker that stops the simulation follows its WATCHDOG
+    printf("INFO %s: WATCHDOG %u, expected end: %s\n", name.c_str(), limit, expected);
+    fflush(stdout);
+    const JobEnds job = experiment(limit, at_load || at_grow)[size_t(erased)];
+
+    char text[160];
+    snprintf(text, sizeof text, "WATCHDOG %u: the erased type's load took %llu cycles, %llu in the calibration run",
+             limit, (unsigned long long)job.load, (unsigned long long)timed.load);
+    tb.check(job.load == timed.load, text);
+    snprintf(text, sizeof text, "WATCHDOG %u: a grow phase started after a load that ended past the limit", limit);
+    tb.check(!at_load || !job.grow_started, text);
+    if (!at_load && !at_grow && timed.grew) {
+      snprintf(text, sizeof text, "WATCHDOG %u: the grow phase ended %llu cycles after load_start, %llu in the "
+               "calibration run", limit, (unsigned long long)job.grow, (unsigned long long)timed.grow);
+      tb.check(job.grow == timed.grow, text);
+    }
+    load_expiries += at_load ? 1 : 0;
+    grow_expiries += at_grow ? 1 : 0;
+  }
+  cover(tb, load_expiries > 0 && limits.back() >= timed.load, "WATCHDOG on both sides of the load end");
+  cover(tb, timed.grew && grow_expiries > 0 && limits.back() >= timed.grow, "WATCHDOG on both sides of the grow end");
+
+  // Clean experiment at the test limit
+  tb.wait_idle();
+  tb.write_ok(kRegWatchdog, opt.watchdog, "WATCHDOG back to the test limit");
+  tb.config().watchdog = opt.watchdog;
+  tb.update_model_config();
+  Sampler sampler(d, opt.basis, noise_of(opt.noise), opt.p, opt.seed);
+  send_rounds(tb, sampler.sample(rounds));
+  tb.drain("records of the clean experiment");
+  check_counters(tb);
+  return 0;
+}
+
 // One experiment of the mode that MERGE_CFG holds, the two-patch one with a merge or without
 void send_experiment(Testbench &tb, Sampler &one_patch, SurgerySampler &two_patches, bool merge) {
   const Config &cfg = tb.config();
@@ -761,6 +914,7 @@ bool run_port(Testbench &tb, const std::string &test, int &result) {
   else if (test == "stop_at_load_end") result = test_stop_at_load_end(tb);
   else if (test == "abort_at_load_end") result = test_abort_at_load_end(tb);
   else if (test == "stop_at_toggle_wait") result = test_stop_at_toggle_wait(tb);
+  else if (test == "watchdog_load_end") result = test_watchdog_load_end(tb);
   else if (test == "two_patches_clear") result = test_two_patches_clear(tb);
   else if (test == "reset_weights") result = test_reset_weights(tb);
   else return false;
