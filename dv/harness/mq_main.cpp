@@ -13,13 +13,13 @@ void usage() {
           "             [--p P] [--shots N] [--rounds N|sweep|random] [--bp PERCENT] [--gap PERCENT]\n"
           "             [--weights uniform|random|noise] [--stall-limit CYCLES] [--watchdog CYCLES]\n"
           "             [--period CYCLES] [--total-rounds N] [--merge xx|zz] [--truth-limit PERCENT]\n"
-          "             [--loopback] [--verbose]\n"
+          "             [--merge-round N] [--loopback] [--verbose]\n"
           "tests: random back_to_back pass_step corners reset soft_reset_ingress soft_reset_output\n"
           "       abort_stall truncated overlong malformed reset_state truncated_final registers\n"
           "       weight_table watchdog perf carry_chain time_space_corner backlog_burst\n"
           "       first_cycle_access lone_boundary touched_overflow bottom_erasure\n"
           "       surgery_random surgery_phases surgery_seam_error surgery_strip surgery_abort\n"
-          "       surgery_soft_reset surgery_headers surgery_bad_kind\n"
+          "       surgery_soft_reset surgery_headers surgery_bad_kind surgery_scan_overflow\n"
           "       frame_reader peel_pending_parent peel_large_cluster abort_peel_sweep final_every_phase\n"
           "       frontier_middle frontier_mixed frontier_back_to_back frontier_fit long_chain\n"
           "       frontier_widest\n");
@@ -71,6 +71,7 @@ int main(int argc, char **argv) {
     else if (key == "--total-rounds") opt.total_rounds = atol(value.c_str());
     else if (key == "--merge" && (value == "xx" || value == "zz")) opt.merge_xx = value == "xx" ? 1 : 0;
     else if (key == "--truth-limit") opt.truth_limit = atoi(value.c_str());
+    else if (key == "--merge-round") opt.merge_round = atoi(value.c_str());
     else {
       usage();
       return 2;

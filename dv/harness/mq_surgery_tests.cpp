@@ -845,6 +845,78 @@ int test_surgery_watchdog_seam(Testbench &tb) {
   return 0;
 }
 
+const int kTouchedEntries = 768;
+
+// Random O outcomes in every round, so that an O window holds more defects than the load's touched list
+// and the peeler finds its start points by the overflow scan. The M outcomes stay noiseless, so with M
+// as the basis every LOGICAL and MERGED result must match the sampler's truth. With --merge-round the
+// experiments merge there and split d rounds later.
+int test_surgery_scan_overflow(Testbench &tb) {
+  const Options &opt = tb.options();
+  int d = opt.d;
+  int rounds = surgery_rounds(tb);
+  int other = 1 - measured_type(opt.merge_xx);
+  int merge = opt.merge_round;
+  int split = merge >= 0 ? merge + d : -1;
+  if (opt.basis == other) tb.fail("the scan overflow test needs the measured type as basis");
+  if (merge >= 0 && (merge < 1 || split > rounds - 1)) tb.fail("no room for d merged rounds after --merge-round");
+  start_two_patches(tb, d, rounds, opt.basis, opt.merge_xx);
+  tb.model().trace_jobs(true);
+  SurgerySampler sampler(d, opt.basis, opt.merge_xx, noise_of(opt.noise), 0.0, opt.seed);
+  std::vector<SurgeryPlaquette> lattice = surgery_lattice(d, opt.merge_xx);
+  TruthCheck truth(tb);
+
+  for (int experiment = 0; experiment < opt.shots; experiment++) {
+    SurgeryShot shot = sampler.sample_faults(rounds, merge, split, {});
+    for (int round = 0; round < rounds; round++)
+      for (size_t n = 0; n < lattice.size(); n++)
+        if (!lattice[n].measured) shot.outcome[round][n] = uint8_t(tb.rng()() & 1);
+    tb.run_until([&] { return tb.source_pending() <= 1; }, "ingress to take the previous experiment");
+    send_surgery_shot(tb, truth, shot);
+  }
+  tb.drain("records of the dense experiments");
+
+  // O windows over the touched list, by the model
+  int overflowed = 0;
+  for (const JobTrace &job : tb.model().take_jobs()) {
+    if (job.type != other) continue;
+    int listed = 0;
+    for (size_t k = 0; k < job.window.events.size(); k++)
+      if (job.window.events[k] || (k < job.window.erasures.size() && job.window.erasures[k])) listed++;
+    bool over = listed > kTouchedEntries;
+    if (over) overflowed++;
+    printf("INFO %s: SEQ %u, O window from round %d, %d layers, load lists %d%s\n", opt.name.c_str(), job.seq,
+           job.first_round, job.window.layers, listed, over ? ", over the touched list" : "");
+  }
+
+  // O jobs of the block
+  int peeled = 0;
+  const std::vector<JobPhases> &jobs = tb.monitor().jobs();
+  for (size_t n = 0; n < jobs.size(); n++) {
+    const JobPhases &job = jobs[n];
+    if (job.type != other) continue;
+    auto cycles = [&](int phase) {
+      return job.seen[phase] ? (unsigned long long)(job.done[phase] - job.start[phase]) : 0ull;
+    };
+    if (job.committed && job.seen[kPhasePeel]) peeled++;
+    printf("INFO %s: O job %zu: load %llu, grow %llu, peel %llu cycles%s\n", opt.name.c_str(), n, cycles(kPhaseLoad),
+           cycles(kPhaseGrow), cycles(kPhasePeel), job.committed ? "" : ", not committed");
+  }
+
+  cover(tb, overflowed > 0, std::to_string(overflowed) + " O windows over the touched list");
+  cover(tb, peeled >= overflowed, std::to_string(peeled) + " committed O jobs with a peel");
+  if (!opt.loopback) {
+    uint32_t fallback = read(tb, kRegCntFallback);
+    printf("INFO %s: CNT_FALLBACK %u\n", opt.name.c_str(), fallback);
+    char text[96];
+    snprintf(text, sizeof text, "CNT_FALLBACK %u below the %d O windows over the touched list", fallback,
+             overflowed);
+    tb.check(fallback >= uint32_t(overflowed), text);
+  }
+  finish_clean(tb, truth);
+  return 0;
+}
+
 // MERGE and SPLIT refused with BAD_KIND by the mem build and by the lsx build in one-patch mode
 int test_surgery_bad_kind(Testbench &tb) {
   const Options &opt = tb.options();
@@ -917,6 +989,7 @@ bool run_surgery(Testbench &tb, const std::string &test, int &result) {
   else if (test == "surgery_erased_seam") result = test_surgery_erased_seam(tb);
   else if (test == "surgery_watchdog") result = test_surgery_watchdog(tb);
   else if (test == "surgery_watchdog_seam") result = test_surgery_watchdog_seam(tb);
+  else if (test == "surgery_scan_overflow") result = test_surgery_scan_overflow(tb);
   else return false;
   return true;
 }

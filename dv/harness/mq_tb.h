@@ -72,6 +72,7 @@ struct Options {
   std::string weights = "uniform";
   int merge_xx = 1;        // two-patch tests: 1 XX merge, 0 ZZ merge
   int truth_limit = 10;    // two-patch tests: percent of results allowed to differ from the sampler's truth
+  int merge_round = -1;    // two-patch tests that take it: round of the MERGE packet, -1 for none
   uint64_t stall_limit = 100000;
   uint32_t watchdog = 0x10000;
   int period = 0;          // cycles between round packets, 0 for back to back
