@@ -871,3 +871,53 @@ The paragraphs on the soft reset inside a packet (ingress), the stop window of t
      - documentation
      - The text now gives four cycles after the last packet end.
      - none needed
+
+Review of the overflow scan and the watchdog boundary
+------------------------------------------------------
+
+The paragraphs on the peeler's overflow scan (search pipeline and the lsx peeler) and on the job watchdog (window manager), with the sections around them, were read by a reviewer who had only the requirements and that text. Each finding was checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 143
+     - The text did not say where the scan ends. With the jump, an O or one-patch scan never reaches the last address of the window, so an end test on that address would never fire and the scan would run on.
+     - documentation
+     - None in the RTL, whose end test is the last detector of the top layer. The text now says so.
+     - top_lsx_scan_overflow_zz, _xx and _merged, top_port_watchdog_load_end_lsx (a one-patch window over the touched list), a_nb_addr_in_graph
+   * - 144
+     - In the lsx build at D_MAX = 7, MQ_PATCH_ROWS = 8 is not a multiple of 3, so the fold's quotient compares (MQ_PATCH_ROWS / 3) take patch rows 6 and 7 for folded rows.
+     - wrong result at that size
+     - None in this change. The lsx build is specified at D_MAX = 11. A Verilator build of the lsx top at D_MAX = 7 decoded a one-patch experiment at d = 7 wrongly (d = 3 and 5 passed), so the lsx layout at D_MAX = 7 stands for size and timing only. :doc:`known_issues` lists it.
+     - none, no test runs the lsx build at D_MAX = 7
+   * - 145
+     - The reason given for the jump, that an offset above the last row reads a detector of the last row, would not hold if the locate sent such offsets to empty entries.
+     - documentation
+     - None. The locate's row table ends at the role's last row, so offset 131 of an O layer at D_MAX = 11 reads row 23 with slot 0 from the low bits, which is a detector. The fault's own run showed that read.
+     - top_lsx_scan_overflow_zz before the mend
+   * - 146
+     - The text did not say when the expiry clears or whether the count runs after the grow phase. Read as running on, a job whose peel passed the limit would raise ``grow_abandon`` after its grow phase and could be committed as a watchdog end.
+     - documentation
+     - None in the RTL. The count runs in the load and grow phases only, the expiry clears at ``load_start``, and ``grow_abandon`` is high only in STATE_GROW. The text now says so.
+     - top_port_watchdog_load_end and its lsx form, top_watchdog
+   * - 147
+     - ``grow_error`` was described as reporting a watchdog end, but a load that expires has no grow phase and a grow that ends in the expiry cycle cannot know of it.
+     - documentation
+     - None in the RTL. The growth engine holds ``grow_error`` low and the window manager's own count ends jobs. The text now says so.
+     - top_port_watchdog_load_end and its lsx form
+   * - 148
+     - A preemption in the cycle of an expired load end could either clear and requeue the job or end it by the watchdog, and the text gave no order.
+     - documentation
+     - None in the RTL. The load and grow ends test the stop, then the preemption, then the expiry. A preempted job runs again with a new count. The text now says so.
+     - top_preempt for preemption at the phase ends. No test meets a preemption with an expiry in one cycle.
+   * - 149
+     - "Ran past WATCHDOG cycles" did not say from which event the cycles count.
+     - documentation
+     - The text gives the boundary as a load or grow end WATCHDOG + 1 or more cycles after ``load_start``.
+     - top_port_watchdog_load_end and its lsx form

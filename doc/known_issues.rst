@@ -125,5 +125,9 @@ Weaknesses
      - A record header that waits in the frame's beat stage leaves at the earliest four cycles after the last TLAST beat taken on s_axis or CTRL.SOFT_RESET write, so a stream of short packets can hold it longer. make perf gives the same window, backlog, reaction and phase figures as before the stop window. The request is combinational from the s_axis and APB inputs into the output register's load, and its timing with wires is known only from the layouts at D_MAX = 7.
    * - aimed stops
      - top_port_stop_at_load_end and top_port_abort_at_load_end aim their stops at the load ends of a clean run of the same syndrome, and top_port_stop_at_toggle_wait aims its soft resets at the cycles in which a history toggle waits. They run without backpressure and rely on the replay repeating its timing. Each has a cover point that fails the test when no aimed stop lands where it was aimed.
+   * - lsx build at D_MAX = 7
+     - The radius memory's fold of O rows, in the growth visit, the radius clears and the read address, compares row quotients against MQ_PATCH_ROWS / 3, which holds only where MQ_PATCH_ROWS is a multiple of 3, as at D_MAX = 11. A Verilator build of the lsx top at D_MAX = 7, the size that make pnr lays out, decoded a one-patch experiment at d = 7 wrongly (a FRAME record without its flip), while d = 3 and 5 passed. The lsx layout therefore stands for size and timing only, and no test runs the lsx build at D_MAX = 7.
+   * - phase times of a cleared load
+     - The phase monitor marks a job as abandoned only at ``grow_abandon``, so a load that a preemption clears at its end looks like a job of its own. job_cycles() in the two-patch tests keys jobs by their order and would then take the wrong window. top_lsx_merged_watchdog_seam checks that it sees six jobs and passes.
    * - forwarding in the radius memory
      - A read takes the first entry of every write that meets it in flight, which is right only because the lanes and the clears repeat one entry over the row and no read is in flight during the init and the load. ``a_forward_uniform`` in the radius memory's checker catches a write that breaks this in simulation, and nothing checks it formally.

@@ -103,7 +103,7 @@ Fixed latency of two cycles, one request per cycle. In: ``wrd_valid``, ``wrd_typ
 Window manager to engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Job descriptor, held for the whole job: ``job_type``, ``job_layers`` (window height), ``job_top_open``, ``job_bottom_open`` (the other type's first window, whose layer 0 is the time boundary), ``job_first`` (window layer 0 is layer 0 of the experiment), ``job_final`` (the top layer is the final layer), ``job_commit_layers`` (d, or the window height for a last window). Phase commands are pulses, each answered by a done pulse: ``load_start`` / ``load_done``, ``grow_start`` / ``grow_done``, ``peel_start`` / ``peel_done``, ``clear_start`` / ``clear_done``. ``grow_abandon`` asks the growth engine to stop at its next pass boundary and answer ``grow_done``. ``init_start`` / ``init_done`` run the sweep that initializes the work memories after reset and soft reset. ``grow_error`` (pulse with ``grow_done``) reports a watchdog end.
+Job descriptor, held for the whole job: ``job_type``, ``job_layers`` (window height), ``job_top_open``, ``job_bottom_open`` (the other type's first window, whose layer 0 is the time boundary), ``job_first`` (window layer 0 is layer 0 of the experiment), ``job_final`` (the top layer is the final layer), ``job_commit_layers`` (d, or the window height for a last window). Phase commands are pulses, each answered by a done pulse: ``load_start`` / ``load_done``, ``grow_start`` / ``grow_done``, ``peel_start`` / ``peel_done``, ``clear_start`` / ``clear_done``. ``grow_abandon`` asks the growth engine to stop at its next pass boundary and answer ``grow_done``. ``init_start`` / ``init_done`` run the sweep that initializes the work memories after reset and soft reset. ``grow_error`` comes with ``grow_done`` to end the job by the watchdog, and the growth engine, which keeps no cycle count, holds it low. The window manager's own count ends jobs.
 
 Growth engine and union-find
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,8 +315,8 @@ The sequencer in mq_window_manager runs one job at a time. mq_job_queue counts t
 
 * Window readiness is a count of the rounds still missing, instead of the round number of the next window and a 17-bit compare. A round counts at ``ing_round_done``, when its last row is in the history. The FIRST handshake loads 2d, long before the FIRST round itself counts, and the round that makes a window ready reloads d. A window is therefore ready with the same round as before, which the job queue's checker asserts against its own count of rounds.
 * The backlog compare needs the basis type's held layers. These are the rounds accepted less that type's commit line, so no count of its own is kept. Both counts clear in the same cycle, at rst_n, at the FIRST handshake and at the end of an abort or soft reset, and no commit of the old experiment comes after that cycle. The ingress holds a FIRST header until the last job of the experiment has committed (``ing_hold`` is high while an experiment runs after its final readout), and an abort or soft reset commits nothing. At most 3d + 1 layers are held, so the low seven bits of the difference are enough. The earlier held counter had the same clear.
-* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, and the job has expired from the cycle in which the count reads zero, WATCHDOG + 1 cycles after ``load_start``. The end of the load phase and the end of the grow phase both test that expiry in the cycle of ``load_done`` or ``grow_done`` itself, so a job whose load or grow phase ends WATCHDOG + 1 or more cycles after its ``load_start`` commits by the watchdog, and a load that ends in the cycle of the expiry never starts a grow phase that it would abandon in its first cycle. ``job_expired_reg`` holds the expiry from the next cycle on, for ``grow_abandon``. In the cycle of ``load_start`` the load takes priority over the expiry, so the zero left by reset or by an expired job never ends the next job. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused, and it is never below 1,024.
-* A stop can start in the cycle a phase ends. Every phase end and the commit therefore test ``stopping`` together with ``start_abort`` and ``start_soft`` of the same cycle, so a job that is being stopped goes to its clear instead of starting its next phase. Without this the grow phase of a stopped job started and was abandoned in the same cycle.
+* The job watchdog counts down from WATCHDOG, loaded at ``load_start``, in the cycles of the load and grow phases only, and the job has expired from the cycle in which the count reads zero, WATCHDOG + 1 cycles after ``load_start``. The end of the load phase and the end of the grow phase both test that expiry in the cycle of ``load_done`` or ``grow_done`` itself, so a job whose load or grow phase ends WATCHDOG + 1 or more cycles after its ``load_start`` commits by the watchdog, and a load that ends in the cycle of the expiry never starts a grow phase that it would abandon in its first cycle. ``job_expired_reg`` holds the expiry from the next cycle on, for ``grow_abandon``, and clears at ``load_start``. In the cycle of ``load_start`` the load takes priority over the expiry, so the zero left by reset or by an expired job never ends the next job. WATCHDOG cannot change during a job, because BUSY is high then and configuration writes are refused, and it is never below 1,024.
+* A stop can start in the cycle a phase ends. Every phase end and the commit therefore test ``stopping`` together with ``start_abort`` and ``start_soft`` of the same cycle, so a job that is being stopped goes to its clear instead of starting its next phase. Without this the grow phase of a stopped job started and was abandoned in the same cycle. The load and grow ends test the preemption of the same cycle in the same way, and then the expiry, so a stop or a preemption wins over an expiry in that cycle. A preempted job is requeued, runs again with a new count, and ends by the watchdog only if that run expires.
 * The ERROR record of an abort takes its code and round straight from ``ing_error_code`` and ``ing_error_round``. The ingress changes them only at a header or a payload error. It raises ``ing_abort`` after the last beat of the packet, and it opens TREADY for the next header only after two idle cycles in S_IDLE, by which time ``ing_hold`` is high. The hold stays up until the frame is idle after the ERROR and ABORT records, and the frame takes a record's fields at its request handshake. Only aborts raised by the ingress use these fields. A watchdog end sends its own ERROR record with code WATCHDOG and the job's round. The window manager's checker asserts a_abort_error_held, that both fields hold in every cycle from the one after ``ing_abort`` until the abort ends.
 * SEQ is one register, the sequence number of the running or last experiment, and a flag that a FIRST header was taken. The next number is that register plus the flag.
 * The sums and compares of these counters are ripple chains (``mq_ripple.vh``), like those of the registers.
@@ -774,7 +774,7 @@ The neighbourhood port serves the issue stage, where search entries go ahead of 
 Start points
 ^^^^^^^^^^^^
 
-Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. The scan reads the detector addresses of the window's layers at D_MAX in order, and the rows and slots beyond a smaller distance read as zero. A graph fills only the low offsets of each layer, up to its last row (MQ_PATCH_ROWS rows of MQ_PATCH_SLOTS slots for one patch, MQ_PATCH_ROWS of MQ_SLOTS for M and MQ_ROWS of MQ_PATCH_SLOTS for O), and the offsets above it name no detector, so the scan keeps its offset in the layer and jumps from a layer's last detector to the next layer's first. The neighbourhood read locates an offset above the last row as a detector of the last row, so a read there could return the defect bit of a real detector and queue an address that names none. In the mem build a one-patch graph fills its layer and the scan steps by one. A candidate's address is converted to coordinates in two cycles, and the front then evaluates it like any detector, in a cycle in which the issue queue is empty, with a read of its vertex word in the issue cycle at the lowest priority. It issues only in a cycle in which that read is granted and the start FIFO can take it and every start point still in the front. A defect goes into the two-entry start FIFO with its grown edges and its lowest grown boundary direction, and it is marked claimed if its word was claimed (0 or 2'b11 in bits 15:14) or if a claim of the same address came after the read. While it waits, every claim of its address marks it too. A marked head is dropped at once. When no search is running, an unmarked head becomes the root of a new cluster: it gets a claim write and the append of entry 0 with its defect bit set, and its grown edges go straight to the stream, so a cluster starts without a read or an issue of its own. The evaluation of the next start points thus overlaps the search of the current cluster and the pass of the cluster before.
+Candidates come from the load's defect list, which mq_peeler_scan reads ahead in order, or from its scan of the radius memory after a touched-list overflow. The scan reads the detector addresses of the window's layers at D_MAX in order, and the rows and slots beyond a smaller distance read as zero. A graph fills only the low offsets of each layer, up to its last row (MQ_PATCH_ROWS rows of MQ_PATCH_SLOTS slots for one patch, MQ_PATCH_ROWS of MQ_SLOTS for M and MQ_ROWS of MQ_PATCH_SLOTS for O), and the offsets above it name no detector, so the scan keeps its offset in the layer and jumps from a layer's last detector to the next layer's first. It ends after the last detector of the top layer, ``job_layers - 1``, and never reaches the jump target above it. The neighbourhood read locates an offset above the last row as a detector of the last row, so a read there could return the defect bit of a real detector and queue an address that names none. In the mem build a one-patch graph fills its layer and the scan steps by one. A candidate's address is converted to coordinates in two cycles, and the front then evaluates it like any detector, in a cycle in which the issue queue is empty, with a read of its vertex word in the issue cycle at the lowest priority. It issues only in a cycle in which that read is granted and the start FIFO can take it and every start point still in the front. A defect goes into the two-entry start FIFO with its grown edges and its lowest grown boundary direction, and it is marked claimed if its word was claimed (0 or 2'b11 in bits 15:14) or if a claim of the same address came after the read. While it waits, every claim of its address marks it too. A marked head is dropped at once. When no search is running, an unmarked head becomes the root of a new cluster: it gets a claim write and the append of entry 0 with its defect bit set, and its grown edges go straight to the stream, so a cluster starts without a read or an issue of its own. The evaluation of the next start points thus overlaps the search of the current cluster and the pass of the cluster before.
 
 An early evaluation stays valid, because the only radius words that change during the peel are those of retired detectors, and an edge to a detector of another cluster is not grown before or after its retire. A candidate whose cluster has been retired fails the defect check, and one whose cluster is still being searched or passed has a claimed vertex word or gets marked. Because claimed words stay claimed, no order between the retire clears and the reads of a start point can make a claimed detector look free.
 
