@@ -1025,7 +1025,10 @@ module mq_peeler (
   );
 
   assign rc_valid = pass_rc_valid || walk_rc_valid;
-  assign rc_addr = walk_rc_valid ? walk_rc_addr : pass_rc_addr;
+  // The walk's clears come only while it runs and the pass is idle then, so
+  // the running flag picks the address. The walk's clear pulse waits on
+  // ce_ready and would put the commit filter in front of the clear locate.
+  assign rc_addr = walk_running_reg ? walk_rc_addr : pass_rc_addr;
   assign ce_valid = pass_ce_valid || walk_ce_valid;
   assign {ce_layer, ce_row, ce_slot, ce_dir} = walk_ce_valid ? {walk_ce_layer, walk_ce_row, walk_ce_slot, walk_ce_dir} :
       {pass_ce_layer, pass_ce_row, pass_ce_slot, pass_ce_dir};

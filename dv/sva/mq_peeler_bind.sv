@@ -63,6 +63,7 @@ bind mq_peeler mq_peeler_checker #(
     .walk_start   (walk_start),
     .walk_done    (walk_done),
     .walk_running (walk_running_reg),
+    .walk_clear   (walk_rc_valid),
     .walk_level_start(walk_level_start),
     .walk_root_retire(walk_root_retire),
     .walk_odd     (walk_odd),

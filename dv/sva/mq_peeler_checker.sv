@@ -63,6 +63,7 @@ module mq_peeler_checker #(
     walk_start,
     walk_done,
     walk_running,
+    walk_clear,
     walk_level_start,
     walk_root_retire,
     walk_odd,
@@ -139,6 +140,7 @@ module mq_peeler_checker #(
   input logic walk_start;
   input logic walk_done;
   input logic walk_running;
+  input logic walk_clear;
   input logic walk_level_start;
   input logic walk_root_retire;
   input logic walk_odd;
@@ -190,6 +192,10 @@ module mq_peeler_checker #(
   // the clear phase must not race a radius clear still on its way
   a_done_after_clears :
   assert property (@(posedge clk) disable iff (!rst_n) peel_done |-> rc_idle && !rc_valid);
+
+  // The running flag picks the clear address
+  a_clear_source :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_running ? (rc_valid == walk_clear) : !walk_clear);
 
   a_rc_addr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> int'(rc_addr) < MQ_VERTS);
