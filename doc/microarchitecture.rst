@@ -798,7 +798,7 @@ The tree walk is a rare slow path with no throughput target, and it is built to 
 
 The breadth-first order of one level is the preorder of the tree restricted to that level when children are taken in direction order. The detectors of level k + 1 are claimed by those of level k in their order, each in direction order, and the preorder visits them in the same order. The walk therefore searches by levels. For k = 0, 1, 2 and so on, it walks the tree down to depth k and expands every detector of depth k in preorder, as the search pipeline would. The detector goes through the front for its neighbourhood and weights, its own word gets its defect bit, and every far end of a grown edge whose word is not a walk word is claimed with a walk word that points back. The walk keeps the cluster's parity and the first detector with a grown boundary edge in search order, with its lowest boundary direction, in registers of its own that are cleared when it starts, and only its own evaluations set them. The registers of the first run hold a prefix of the cluster and are not used. A level that claims nothing ends the search, and its k is the depth D of the tree.
 
-The pass then runs by levels from k = D down to 1. The walk goes down to depth k, and each detector there has the parity defect XOR T, XOR 1 if it is the boundary detector of an odd cluster. An odd detector emits the edge to its parent. Every detector of depth k is retired as in the pass pipeline, with a radius clear on ``rc_addr`` and its vertex word written to 0. The walk then moves up, and the read of the parent's word on the way up also writes the word back with T flipped when the child was odd. The parent sits at depth k - 1, which is passed in the next level, so every toggle of a parent has landed before its own parity is formed. A retired word is 0, which is not a walk word, so later levels never go down into it. The root is passed last, and if the cluster is odd it emits the remembered boundary edge. The order of the detectors within a level does not change the result, so the pass scans in the same direction order as the search.
+The pass then runs by levels from k = D down to 1. The walk goes down to depth k, and each detector there has the parity defect XOR T, XOR 1 if it is the boundary detector of an odd cluster. An odd detector emits the edge to its parent. Every detector of depth k is retired as in the pass pipeline, with a radius clear on ``rc_addr`` and its vertex word written to 0. The walk's running flag, not its clear pulse, picks the walk's address for ``rc_addr``, because the pulse waits on ``ce_ready`` and would put the commit filter in front of the radius clear locate (``make timing-lsx`` failed by 17.2 ps on that path). The pass is idle while the walk runs, which a_clear_source asserts. The walk then moves up, and the read of the parent's word on the way up also writes the word back with T flipped when the child was odd. The parent sits at depth k - 1, which is passed in the next level, so every toggle of a parent has landed before its own parity is formed. A retired word is 0, which is not a walk word, so later levels never go down into it. The root is passed last, and if the cluster is odd it emits the remembered boundary edge. The order of the detectors within a level does not change the result, so the pass scans in the same direction order as the search.
 
 Take the path r, a, b with a grown edge r-a in direction NE and a-b in direction SE, defects r and b, and no grown boundary edge. Level 0 expands r and claims a with parent direction SW. Level 1 walks from r to a and claims b with parent direction NW. Level 2 walks r, a, b, expands b and claims nothing, so D = 2. The pass of level 2 walks down to b. b is odd, emits (b, NW) and is retired, and the way up writes a's word with T = 1. The pass of level 1 finds a with T = 1 and no defect, so a emits (a, SW), is retired and flips r's T. The root r then has its defect and T = 1, so it ends even, and the correction is the path from b to r.
 
