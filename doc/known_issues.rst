@@ -40,9 +40,9 @@ Targets not yet met or measured
    * - 533 MHz in ASAP7
      - Met at D_MAX = 7 in both builds, and not measured at full size. make pnr routed the mem build with no DRC violation and no negative slack (WC setup 109.6 ps, minimum period 1,766.4 ps, hold 45.8 ps at WC and 17.7 ps at BC) and the lsx build the same way (WC setup 14.8 ps, minimum period 1,861.2 ps, hold 45.6 and 17.2 ps), as :doc:`verification` gives in full. The lsx build has 14.8 ps in reserve, less than a percent of the period. Detailed routing took 16.5 GB (mem) and 20.3 GB (lsx) of the build machine's 23 GB, so the full-size builds (D_MAX = 17 and 11, about 51,000 and 56,000 cells) were not laid out, and their clock after routing is known only from the timing before placement (make timing). The earlier attempts, on earlier designs, had stopped in detailed routing or before it, and the first run on this design failed in detailed placement until the placement search was widened (syn/pnr_place.tcl).
    * - area (45,000 cells)
-     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,484 standard cells (7,051 flip-flops) after the flow's flat synthesis and 53,114 by unit with the hierarchy kept. The best flat figure, 50,771, was an earlier design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,169 (4,500), growth engine 19,440 (17,000), union-find 7,911 (7,000), window manager 3,107, registers 2,316 and history 1,203 (6,626 together against 6,500). The ingress (1,949), the weight table (2,751) and the frame (2,099) are within about 100 cells of theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
+     - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,709 standard cells (7,051 flip-flops) after the flow's flat synthesis and 52,922 by unit with the hierarchy kept. The best flat figure, 50,771, was an earlier design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,120 (4,500), growth engine 19,320 (17,000), union-find 7,854 (7,000), window manager 3,064, registers 2,316 and history 1,193 (6,573 together against 6,500). The ingress (2,036), the weight table (2,751) and the frame (2,099) are within about 100 cells of theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
-     - Met before placement, after two attempts that missed it. make timing buffers each full-size netlist (mem at D_MAX = 17, lsx at D_MAX = 11) with the resizer's pre-placement buffering before it times it, and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is 274.0 ps in the mem build (9,592 buffers, no failing end, no end within a tenth of the period, the worst into the union-find unit's forwarding register) and 69.5 ps in the lsx build (10,129 buffers, no failing end, 28 ends within a tenth of the period, the worst into the growth issue's first-stage slot from a visit source through its locate). The stop request of the record master, which comes from s_axis_tvalid, s_axis_tlast and the APB access phase without a register, is not among the ends within a tenth of the period. Before the fix of the earlier design the mem build failed by 345.7 ps at 80 ends, on a path from the peeler's issue choice (the tree walk's state register) through the window address, the growth engine's locate and the bank address arithmetic into the radius memory's read address and enable pins (27 to 32 logic cells). Registering the peeler's requests left a failure of 113.5 ps at 15 ends from the growth engine's status results through the locate that the peeler's reads shared with the visits, and a locate of the peeler's own removed it (:doc:`microarchitecture`, search pipeline and peeler reads located by the issue). The lsx build had failed by 480.2 ps at 167 ends on the design before the area cuts, mostly on the same read address and enable.
+     - Met before placement, after two attempts that missed it. make timing buffers each full-size netlist (mem at D_MAX = 17, lsx at D_MAX = 11) with the resizer's pre-placement buffering before it times it, and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is 319.6 ps in the mem build (9,564 buffers, no failing end, no end within a tenth of the period, the worst into the union-find unit's forwarding register) and 36.0 ps in the lsx build (10,059 buffers, no failing end, 150 ends within a tenth of the period, the worst into the growth issue's first-stage slot). The lsx build has little in reserve, and small changes elsewhere move its paths: the mends of the overflow scan and the watchdog alone left it failing by 17.2 ps on a path from the commit filter's ``ce_ready`` into the radius clear locate, which the tree walk's running flag now keeps out (:doc:`verification`, timing before placement). The stop request of the record master, which comes from s_axis_tvalid, s_axis_tlast and the APB access phase without a register, is not among the ends within a tenth of the period. Before the fix of the earlier design the mem build failed by 345.7 ps at 80 ends, on a path from the peeler's issue choice (the tree walk's state register) through the window address, the growth engine's locate and the bank address arithmetic into the radius memory's read address and enable pins (27 to 32 logic cells). Registering the peeler's requests left a failure of 113.5 ps at 15 ends from the growth engine's status results through the locate that the peeler's reads shared with the visits, and a locate of the peeler's own removed it (:doc:`microarchitecture`, search pipeline and peeler reads located by the issue). The lsx build had failed by 480.2 ps at 167 ends on the design before the area cuts, mostly on the same read address and enable.
    * - CI time of about half an hour
      - Met. The last .ci/run, on a clean clone of the design as it is now with an empty HOME and nothing else running, took 23 minutes on eight cores: lint 9 s, elab 10 s, formal 197 s, coverage 372 s, mutants 418 s and test 384 s. Earlier runs took 29 minutes beside the end of a layout and 45 minutes beside six top-level runs, so the figure depends mostly on the load of the machine, and a run on a busy machine can take it over half an hour.
    * - mutation waivers (at most two)
@@ -50,9 +50,9 @@ Targets not yet met or measured
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)
      - Missed after two attempts on the pipelined peeler. make perf measured 1,061.4 and 1,496 cycles with the pipelines alone, and 661.2 and 994 once start points were evaluated ahead (the best figure), against 1,744 and 2,798 for the peeler of the second build. The register in front of the neighbourhood reads, which the clock needs, adds a cycle to every level of a search, and make perf on the design as it is now gives 706.7 and 1,060 cycles. A job holds about 38 clusters of 3 entries, and clusters are searched one after another, so the per-cluster latency of about 18 cycles sets the peel.
    * - peeler area (4,500 cells)
-     - Missed. make synth-mem gives the peeler 12,268 cells with 1,999 flip-flops, against 11,503 and 2,054 at the start of this work. The tree walk added about 1,400 cells, the area cuts of the pipelines took back about 1,200 by the peeler's own count (``dv/unit/peeler/area.sh``, 14,078 cells before the cuts and 12,879 after), and the request register with the fifth front stage added about 300. Most of what is left is logic around the entries in flight: the 8:1 selects of the pass window, the address compares and the address arithmetic of each stage. The FIFO depths were not reduced, because on the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth.
+     - Missed. make synth-mem gives the peeler 12,120 cells with 1,999 flip-flops on the design as it is now, against 11,503 and 2,054 before the tree walk. The tree walk added about 1,400 cells, the area cuts of the pipelines took back about 1,200 by the peeler's own count (``dv/unit/peeler/area.sh``, 14,078 cells before the cuts and 12,879 after), and the request register with the fifth front stage added about 300. Most of what is left is logic around the entries in flight: the 8:1 selects of the pass window, the address compares and the address arithmetic of each stage. The FIFO depths were not reduced, because on the peeler testbench the issue queue, the evaluation FIFO, the candidate FIFO and the start FIFO all reach their full depth.
    * - union-find area (7,000 cells)
-     - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,879 cells with 861 flip-flops on the design as it is now (7,781 on the design it was built on), 879 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
+     - Missed after two attempts. ``make synth-mem`` gives the union-find unit 7,854 cells with 861 flip-flops on the design as it is now (7,781 on the design it was built on), 854 over its budget, against 12,718 and 1,371 with two union lanes. The first attempt served both union ports with one lane of two slots and removed the lock table, and the second gave the status engines three slots with the first read on arrival and halved the join queue. One slot would meet the budget (about 6,600 cells by the count of :doc:`microarchitecture`) but costs the grow phase 21 %. The lane (about 3,800 cells), the two status engines (about 1,450) and the bank row selects (about 930) are the largest parts.
    * - SRAM macro capacity
      - The logical RAM meets the target (198.7 kbit). make sram counts 44 macros with 297.9 kbit of capacity that synthesis keeps, against 83 and 589.8 kbit before the narrow union-find words and list entries were folded into 64-bit rows. The radius memory's nine banks of 56-bit rows take nine 128 x 64 macros for 34.3 kbit, and the weight table's twelve banks of 36 words take twelve 64 x 64 macros for 20.7 kbit.
 
@@ -94,7 +94,7 @@ Weaknesses
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - timing of the two-patch paths
-     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (69.5 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. The lsx layout at D_MAX = 7 meets timing after routing with 14.8 ps of slack, and their timing with wires at full size is not known.
+     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (36.0 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. The lsx layout at D_MAX = 7 meets timing after routing with 14.8 ps of slack, and their timing with wires at full size is not known.
    * - area of the window manager, the history and the registers
      - ``make synth-unit`` gives 3,070, 1,137 and 2,298 cells, 6,505 together against the shared budget of 6,500. The history's RTL did not change and its figure moved from 1,105, and other unchanged units moved by up to 48 cells, so the three units are at their budget within the spread of the flow, not safely under it. The window latency of MAX_WINDOW_CYCLES (a 32-bit cycle count, four 32-bit stamps and a 32-bit difference, about 950 cells) and the seven 32-bit counters of the registers (about 1,430) are fixed by the interface.
    * - area of the ingress

@@ -1363,7 +1363,7 @@ total           42,500   55,345  52,501
 
 The second column is the run before this work. The total of 45,000 cells is missed by 5,930 cells after the flat synthesis. The ingress, the weight table and the frame meet their budgets. The window manager, the history and the registers come to 6,568 against their shared 6,500, and the union-find unit did not change (its figure moves by about 80 cells between runs). The growth engine came down by 2,410 cells and is 2,042 over its budget. The peeler holds the tree walk (about 1,100 cells) and the cuts of its pipelines, and it is 7,469 over, the largest single miss. The history's RTL did not change, so its 123 more cells are the spread of the flow.
 
-The request register of the peeler's neighbourhood reads and the peeler's own locate in the growth issue (`Search pipeline`_ and `Growth engine area`_) were added after this table for the clock. On the design as it is now ``make synth-mem`` gives 51,484 standard cells with 7,051 flip-flops after the flat synthesis, and by unit the peeler 12,169 (1,999 flip-flops), the growth engine 19,440, the union-find unit 7,911 and 53,114 in all, and ``make timing-mem`` meets setup before placement with 274.0 ps of slack.
+The request register of the peeler's neighbourhood reads and the peeler's own locate in the growth issue (`Search pipeline`_ and `Growth engine area`_) were added after this table for the clock. On the design as it is now ``make synth-mem`` gives 51,709 standard cells with 7,051 flip-flops after the flat synthesis, and by unit the peeler 12,120 (1,999 flip-flops), the growth engine 19,320, the union-find unit 7,854 and 52,922 in all, and ``make timing-mem`` meets setup before placement with 319.6 ps of slack.
 
 Departures from the customer's plan
 -----------------------------------

@@ -216,7 +216,7 @@ Timing before placement
 
 ``syn/timing.tcl`` therefore runs the resizer's pre-placement buffering (``repair_design -pre_placement``) before it times anything. It splits every net by gain and resizes no cell, so each path keeps the logic of synthesis and only gains buffers. The reset is buffered with the rest, so its paths are timed too. No wire is counted before placement, and the slack is optimistic by the wire delay of the layout. The report holds the worst path, the ten worst ends and one line for every end within a tenth of the period, with its slack, its logic cells and buffers, and the units of its start and end. The target prints the worst slack, the total negative slack, the failing ends, the ends within a tenth of the period and the buffers inserted, and fails on negative slack.
 
-On the design as it is now ``make timing-mem`` at D_MAX = 17 inserts 9,592 buffers and meets setup with 274.0 ps of slack, with no end within a tenth of the period (the worst end is the union-find unit's forwarding register). ``make timing-lsx`` at D_MAX = 11 inserts 10,129 buffers and meets setup with 69.5 ps. Its 28 ends within a tenth of the period lie in the growth engine (the worst, the growth issue's first-stage slot, fed from a visit source through its locate, and the radius memory's clear and pending registers) and the union-find unit, some of them from the peeler. No end of the record master's stop request is among them. The runs below, on earlier designs, led to the peeler's request register and its own locate (:doc:`microarchitecture`, search pipeline).
+On the design as it is now ``make timing-mem`` at D_MAX = 17 inserts 9,564 buffers and meets setup with 319.6 ps of slack, with no end within a tenth of the period (the worst end is the union-find unit's forwarding register). ``make timing-lsx`` at D_MAX = 11 inserts 10,059 buffers and meets setup with 36.0 ps. Of its 150 ends within a tenth of the period, 136 lie in the union-find unit and the others in the growth engine, nine of them from the peeler. The worst is the growth issue's first-stage slot. No end of the record master's stop request is among them. With the mends of the overflow scan and the watchdog alone, the lsx build failed by 17.2 ps at two ends, from the growth load's history read state through the commit filter's ``ce_ready``, the tree walk's clear pulse and the clear address select into the radius clear locate (``clear_write_slot``). The walk's running flag now picks that address (:doc:`microarchitecture`, tree walk). The same path had failed by 84.5 ps in the run on an earlier design below. The runs below, on earlier designs, led to the peeler's request register and its own locate (:doc:`microarchitecture`, search pipeline).
 
 In ``make timing-mem`` at D_MAX = 17 on the design with the tree walk, the buffering inserts 9,852 buffers. The worst slack is then -103.5 ps with 20 failing ends (total -948.7 ps), and 103 ends lie within 187.6 ps. Every failing end is the read enable or a read address bit of one of the growth engine's radius memory macros (128 x 64), and every one starts at the peeler's tail pointer (``tail_reg[1]``), through 27 to 31 logic cells and 14 to 17 buffers. Before the peeler's tree walk was added, the same run gave 4.4 ps with no failing end, and its nearest ends were radius memory reads too, from a flip-flop that synthesis renamed. On that design the worst flip-flop end of the unbuffered netlist (-1,754.9 ps, in the radius memory's read stage) owed 2,042 ps to one NAND2 cell driving 67 loads, and after buffering the worst flip-flop end kept 170.1 ps.
 

@@ -56,9 +56,9 @@ The SRAM rows count the RAM wrappers of the RTL and the ASAP7 macros they map to
 |---|---|---|---|
 | SRAM, mem build at d = 17 | 198.7 kbit logical in 30 RAM wrappers | under 200 kbit | `make sram` |
 | SRAM macros, mem build | 299.3 kbit in 45 fakeregfile macros (30 of 128x64, 12 of 64x64, 3 of 32x46) after synthesis | | `make synth` |
-| logic, mem build at d = 17 | 51,484 standard cells after synthesis (7,051 flip-flops); 53,114 with the hierarchy kept: growth engine 19,440, peeler 12,169, union-find 7,911, window manager 3,107, weight table 2,751, registers 2,316, frame 2,099, ingress 1,949, history 1,203 | under 45,000 cells | `make synth` |
-| logic, lsx build at d = 11 | 56,312 standard cells after synthesis (7,154 flip-flops), 49 macros of 211.1 kbit; 58,372 with the hierarchy kept, growth engine 20,786 and peeler 14,282 | | `make synth` |
-| setup before placement, full size | worst slack 274.0 ps (mem build, d = 17) and 69.5 ps (lsx build, d = 11) at WC after the resizer's pre-placement buffering, no failing end; wires are not counted | no negative slack | `make timing` |
+| logic, mem build at d = 17 | 51,709 standard cells after synthesis (7,051 flip-flops); 52,922 with the hierarchy kept: growth engine 19,320, peeler 12,120, union-find 7,854, window manager 3,064, weight table 2,751, registers 2,316, frame 2,099, ingress 2,036, history 1,193 | under 45,000 cells | `make synth` |
+| logic, lsx build at d = 11 | 55,965 standard cells after synthesis (7,162 flip-flops), 49 macros of 211.1 kbit; 58,077 with the hierarchy kept, growth engine 20,974 and peeler 13,974 | | `make synth` |
+| setup before placement, full size | worst slack 319.6 ps (mem build, d = 17) and 36.0 ps (lsx build, d = 11) at WC after the resizer's pre-placement buffering, no failing end; wires are not counted | no negative slack | `make timing` |
 | clock after routing at D_MAX = 7 in ASAP7 | mem build: worst setup slack 109.6 ps at WC (minimum period 1,766.4 ps), hold 45.8 ps (WC) and 17.7 ps (BC), 41,138 cells and 32 macros in 11,885 um^2; lsx build: 14.8 ps (1,861.2 ps), hold 45.6 and 17.2 ps, 49,134 cells and 33 macros in 14,351 um^2; every net routed, no DRC violation, no slew or capacitance violation in either | 533 MHz, every net routed, no DRC violation, no negative slack | `make pnr` |
 | worst window at d = 17, circuit noise p = 0.1 % with the 4-bit weights derived from that noise, one round every 533 cycles, 10,011 rounds in 108 shots | 7,380 cycles from a window becoming ready to its second job's end (mean 3,719) | 9,061 cycles | `make perf` |
 | largest backlog, same run and 4-bit weights | 5 layers | one window (17 layers) | `make perf` |
