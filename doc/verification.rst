@@ -207,7 +207,7 @@ Gate-level check
 
 ``make gate-reset`` simulates the netlist in Icarus Verilog with the platform's cell models, every register and macro word starting at X. The inputs are held idle, rst_n is low for 16 cycles, and TREADY, TVALID, TLAST, PREADY, PSLVERR and irq must be known in every one of the 200 cycles after reset. They already are after a single reset cycle. With no reset at all, TREADY, TVALID, TLAST and irq start at X and a control output is unknown in all 200 cycles, so the check does see X.
 
-``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of the design as it is now (51,484 cells), ``make gate-reset`` passed, and the test passed against the model with 40 shots and 460 records in 46,855 cycles.
+``make gate-test`` runs one top-level test (``GATE_TEST``, top_random_d3_x_cc by default) in the Verilator harness on the netlist, through ``run_top.sh`` with ``FILE_LIST`` set to the netlist's list. Verilator ignores specify blocks, and the platform's flip-flop models clock their state from signals that only the specify block drives, so this build takes the flip-flops from ``dv/gate/mq_flop_models.v`` and the combinational cells from the platform. The checkers of ``dv/sva`` are bound to RTL modules that a flat netlist does not have, so Verilator leaves them out and the test relies on the scoreboard alone. The build takes about five minutes with four compile jobs (``GATE_BUILD_JOBS``). On the netlist of the design as it is now (51,709 cells), ``make gate-reset`` passed, and the test passed against the model with 40 shots and 460 records in 46,855 cycles.
 
 Timing before placement
 -----------------------
