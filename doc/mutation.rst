@@ -24,6 +24,8 @@ removed     11     m30, whose index is out of range, so the file no longer passe
 
 Every test the table uses passed on the unchanged RTL in the same run. The paragraphs below record how the rows moved with each change of the RTL.
 
+The mends of the overflow scan and the watchdog moved m01 from line 620 to line 624 of the window manager and m48 from line 169 to line 191 of the scan. Both texts still stand and keep their roles.
+
 The mends of the stops, the weight slot and the reset weights moved the lines of m04, m05, m06, m08, m09, m11, m24, m33, m43, m44, m46 and m47, which follow their text. The statement of m01 now tests ``stop_now`` (a stop that is running or starts in the same cycle) instead of ``stopping``, so the row reads ``request_valid = !stop_now;`` and still drops the stop test of the watchdog error request. top_watchdog kills it as before.
 
 The two-patch units moved most lines again. Rows whose text still stands followed it, and m01 and m05, whose text now stands more than once, were set on the line that keeps the old role (the watchdog error request of the window manager, and the end of the ingress's row emission). Row m25's line in the growth issue now calls ``far_offset`` with the job's role, so m25 was removed and m43 drawn in the same file and class with ``UNITS=rtl/mq_growth_issue.v dv/mutants/draw.sh 0 1``.
