@@ -39,7 +39,7 @@ variable                effect
 Measured figures
 ----------------
 
-``make coverage`` was last run on 2026-12-22 by ``.ci/run`` on the design as it is now, with 154 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
+``make coverage`` was last run on 2026-12-22 by ``.ci/run`` on the design as it is now, with 159 tests passing, none failing and none listed as known failures. The model self-tests run no RTL and are left out. The totals after the exclusions below were:
 
 ==========  ===============  =========
 measure     covered / total  coverage

@@ -38,7 +38,7 @@ Targets not yet met or measured
    * - reaction time at d = 17
      - Missed after two attempts, by 118 cycles, and listed. make perf measured 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile against 2,665 at the 99th. The shot at the 99th percentile waited 1,597 cycles for the jobs ahead and spent 587 cycles in the grow phase of its last job and 523 in its peel. Over all shots the 99th percentile of the wait is 1,597 cycles, of the last job's grow phase 1,547 and of its peel 951. With 108 shots the 99th percentile is the second-slowest shot, so the part that sets it changes between runs: before the register below, that shot waited 51 cycles and spent 1,594 in its grow phase. The first attempt skipped status parts and handed the grow part over to the drain early (2,763 cycles), and the second made the marks of the drain settle their detectors and ended a pass in its drain (2,728 cycles, 2,726 with the area cuts of the growth engine, the best figure). The register in front of the peeler's neighbourhood reads, which the clock needs (:doc:`microarchitecture`, search pipeline), then added a cycle per level of every cluster's search and took the 99th percentile to 2,783 cycles. The drain, rewake and settle parts of a pass still take 44.2 cycles against the 20 of the budget (:doc:`microarchitecture`, settling marks and the end of the pass), and one union lane costs the grow phase about 6 %. Before the pipelined peeler the 99th percentile was 5,038 cycles. top_final_every_phase_d5 and top_final_every_phase_d7 land a final readout in every phase of both types' jobs, bit-exact against the model.
    * - 533 MHz in ASAP7
-     - Met at D_MAX = 7 in both builds, and not measured at full size. make pnr routed the mem build with no DRC violation and no negative slack (WC setup 109.6 ps, minimum period 1,766.4 ps, hold 45.8 ps at WC and 17.7 ps at BC) and the lsx build the same way (WC setup 14.8 ps, minimum period 1,861.2 ps, hold 45.6 and 17.2 ps), as :doc:`verification` gives in full. The lsx build has 14.8 ps in reserve, less than a percent of the period. Detailed routing took 16.5 GB (mem) and 20.3 GB (lsx) of the build machine's 23 GB, so the full-size builds (D_MAX = 17 and 11, about 51,000 and 56,000 cells) were not laid out, and their clock after routing is known only from the timing before placement (make timing). The earlier attempts, on earlier designs, had stopped in detailed routing or before it, and the first run on this design failed in detailed placement until the placement search was widened (syn/pnr_place.tcl).
+     - Met at D_MAX = 7 in both builds, and not measured at full size. make pnr routed the mem build with no DRC violation and no negative slack (WC setup 40.6 ps, minimum period 1,835.4 ps, hold 53.6 ps at WC and 21.5 ps at BC) and the lsx build the same way (WC setup 10.3 ps, minimum period 1,865.7 ps, hold 47.0 and 20.9 ps), as :doc:`verification` gives in full. Both have little in reserve, and the slack moves from layout to layout: a layout of the mem build on the design before the clear address select failed by 6.7 ps, on a path from s_apb_paddr into the registers' access_error_reg that hold buffers on the input lengthened, and none of that path's logic had changed. Detailed routing took 16.0 GB (mem) and 19.0 GB (lsx) of the build machine's 23 GB, so the full-size builds (D_MAX = 17 and 11, about 51,000 and 56,000 cells) were not laid out, and their clock after routing is known only from the timing before placement (make timing). The earlier attempts, on earlier designs, had stopped in detailed routing or before it, and the first run on this design failed in detailed placement until the placement search was widened (syn/pnr_place.tcl).
    * - area (45,000 cells)
      - Missed after two attempts, and listed. make synth-mem on the design as it is now gives 51,709 standard cells (7,051 flip-flops) after the flow's flat synthesis and 52,922 by unit with the hierarchy kept. The best flat figure, 50,771, was an earlier design before the peeler's neighbourhood reads got their own locate again, which the clock needs (:doc:`microarchitecture`, peeler reads located by the issue). The largest units and their budgets: peeler 12,120 (4,500), growth engine 19,320 (17,000), union-find 7,854 (7,000), window manager 3,064, registers 2,316 and history 1,193 (6,573 together against 6,500). The ingress (2,036), the weight table (2,751) and the frame (2,099) are within about 100 cells of theirs. The first attempt rebuilt the union-find unit with one lane, and the second cut the growth engine (one visit pipeline for both lanes, one-entry forwarding, shorter queues), the peeler's pipelines and the control units. The peeler's two pipelines and the tree walk hold most of what is left over (:doc:`microarchitecture`, cycle budgets and area).
    * - setup before placement, full-size netlist
@@ -94,7 +94,7 @@ Weaknesses
    * - mem-build gate count of the two-patch work
      - The two-patch items were to leave the mem build's generic gate count per unit unchanged. After ABC the counts moved by a few gates, also in units that no item touched (for example one union lane by 36 gates while the other instance of the same module stayed), and before ABC they are the same except 3 cells of the unchanged union lane. The changed units (ingress, history, weight table, growth engine, peeler, commit filter, window manager with its job queue, frame) were each shown equivalent to their earlier versions at LSX = 0 with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``. Those scripts are not in the repository, and no equivalence check of the whole mem build was run.
    * - timing of the two-patch paths
-     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (36.0 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. The lsx layout at D_MAX = 7 meets timing after routing with 14.8 ps of slack, and their timing with wires at full size is not known.
+     - make timing-lsx times the two-patch paths before placement with the rest of the lsx build and finds no failing end (36.0 ps of slack at worst). The paths named in the earlier review are the mode terms of ``mq_neighbour_modes`` in the growth issue, the peel neighbour mask, the peeler's neighbour table and the commit filter, the fold compare in the radius memory's read address, and ``cf_corr``, which goes from the commit filter's edge register through the mode terms into the merge controller without a register. The lsx layout at D_MAX = 7 meets timing after routing with 10.3 ps of slack, and their timing with wires at full size is not known.
    * - area of the window manager, the history and the registers
      - ``make synth-unit`` gives 3,070, 1,137 and 2,298 cells, 6,505 together against the shared budget of 6,500. The history's RTL did not change and its figure moved from 1,105, and other unchanged units moved by up to 48 cells, so the three units are at their budget within the spread of the flow, not safely under it. The window latency of MAX_WINDOW_CYCLES (a 32-bit cycle count, four 32-bit stamps and a 32-bit difference, about 950 cells) and the seven 32-bit counters of the registers (about 1,430) are fixed by the interface.
    * - area of the ingress
@@ -108,7 +108,7 @@ Weaknesses
    * - gate-level check
      - make gate runs one top-level test (top_random_d3_x_cc, d = 3) on the synthesized mem netlist. The Verilator build is two-state, takes our own flip-flop models and has no bound checkers, so only the scoreboard checks it. The Icarus reset check holds every input idle and makes no APB access. The netlist is the synthesis result, before the layout's buffering and resizing, and the lsx netlist is not checked.
    * - layout report
-     - syn/pnr_report.py has read two finished layouts (make pnr, both builds), and both passed. Its failing paths were checked on reports that were spoiled on purpose, not on a layout that failed. The max slew and max cap counts are printed but do not fail the report.
+     - syn/pnr_report.py has read five finished layouts. Four passed, and it failed the one with negative slack (WC setup -6.7 ps in the mem build), naming the three setup figures. Its other failing paths were checked on reports that were spoiled on purpose, not on a layout that failed. The max slew and max cap counts are printed but do not fail the report.
    * - back-to-back settling marks
      - Two neighbouring detectors that join in the drain and whose marks are issued in consecutive cycles would each see the other free and offer the whole weight as a share, where the pass rule gives half of it. The issue covers this with the far-end adjustment (the flag-only bit of a settling mark). With that bit removed, growth_random_d7, growth_dense and growth_mark_pairs still pass, and growth_mark_pairs runs the same number of cycles, so no test shows the case. The step only goes wrong when that half share is the smallest of the pass and the two detectors belong to clusters that stop when they meet, and no directed test builds it.
    * - recheck hold coverage

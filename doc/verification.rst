@@ -170,17 +170,17 @@ variable          default         effect
 
 A test passes only when it exits cleanly with its own ``PASS NAME`` line. A time-out, a crash, a build failure or a log with no PASS line is a failure, also for a test listed in ``dv/known_failures.txt``. The logs are kept in ``build/tests/NAME.log``. On a shared machine ``make test TEST_JOBS=4 BUILD_JOBS=1`` keeps the run to four compile jobs, and ``make coverage COVERAGE_JOBS=4 BUILD_JOBS=1`` does the same for the coverage run.
 
-``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the design as it is now with an empty HOME, took 23 minutes on the eight cores of the build machine, with nothing else running:
+``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the design as it is now with an empty HOME, took 20 minutes on the eight cores of the build machine, with nothing else running:
 
 ==================  ==============
 step                time
 ==================  ==============
-``make lint``       9 s
-``make elab``       10 s
-``make formal``     197 s
-``make coverage``   372 s
-``make mutants``    418 s
-``make test``       384 s
+``make lint``       8 s
+``make elab``       9 s
+``make formal``     159 s
+``make coverage``   361 s
+``make mutants``    340 s
+``make test``       323 s
 ==================  ==============
 
 ``make formal`` runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail. In the run above every task passed, and the step took as long as its two longest tasks:
@@ -269,21 +269,23 @@ design area and utilization         ``Design area`` line of ``6_report.log``
 
 A missing report, section or figure, or a line that cannot be read, fails the report too. We checked the script against the report formats of the installed flow by writing the finish stage's reports, metrics file, constraints and netlist from the synthesized mem netlist with the flow's own report procedure, and then removing or spoiling each section, figure and file in turn. Every such change failed the report, and so did a negative slack, a router violation and a router count that disagreed with the violation list.
 
-``make pnr`` on the design as it is now (D_MAX = 7, five threads) ran both builds to ``finish``. Detailed routing took 41 minutes and 16.5 GB for the mem build and 49 minutes and 20.3 GB for the lsx build, each about an hour in all, and the router reached 0 violations in its fifth and seventh iteration (11,436 and 14,454 after the first). The lsx build ran up to global routing beside the mem build's detailed routing, with two threads, and was finished on its own. The report read:
+``make pnr`` on the design as it is now (D_MAX = 7, five threads) ran both builds to ``finish``, one after the other. Detailed routing took 32 minutes and 16.0 GB for the mem build and 45 minutes and 19.0 GB for the lsx build, and the router reached 0 violations after its fourth iteration in both (11,749 and 13,710 after the first). The report read:
 
 ==================================  =========================  =========================
 figure                              mem build                  lsx build
 ==================================  =========================  =========================
 router DRC violations               0                          0
 unrouted nets                       0                          0
-WC setup / hold worst slack         109.6 / 45.8 ps            14.8 / 45.6 ps
-BC setup / hold worst slack         807.9 / 17.7 ps            797.1 / 17.2 ps
+WC setup / hold worst slack         40.6 / 53.6 ps             10.3 / 47.0 ps
+BC setup / hold worst slack         801.2 / 21.5 ps            773.6 / 20.9 ps
 total negative slack                0.0 ps at both corners     0.0 ps at both corners
-minimum period                      1,766.4 ps                 1,861.2 ps
+minimum period                      1,835.4 ps                 1,865.7 ps
 max slew and max cap violations     0 and 0                    0 and 0
-standard cells (no fill, tap, tie)  41,138                     49,134
+standard cells (no fill, tap, tie)  41,269                     48,767
 macros                              32                         33
-design area, utilization            11,885.0 um^2, 42.0 %      14,351.0 um^2, 41.0 %
+design area, utilization            11,888.0 um^2, 41.0 %      14,322.0 um^2, 41.0 %
 ==================================  =========================  =========================
+
+The lsx RTL does not decode a d = 7 experiment correctly at D_MAX = 7 (:doc:`known_issues`), so its layout stands for size and timing only. A mem layout of the design with the overflow scan and watchdog mends but before the clear address select failed the report with a WC setup slack of -6.7 ps at one end (BC and hold met, no DRC violation). Its worst path ran from s_apb_paddr through 30 hold buffers, most of them on the input net, and the registers' address decode into ``access_error_reg``, logic that had not changed, and the layout before it had met setup with 109.6 ps. The slack of these layouts moves by tens of picoseconds from run to run.
 
 The flow's detailed placement is given a search of 100 um each way (``syn/pnr_place.tcl``), because with the default search the tie cells and clock buffers that land inside the block of the radius memory's 32x46 macros found no free row and the placement failed.
