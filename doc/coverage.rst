@@ -44,8 +44,8 @@ Measured figures
 ==========  ===============  =========
 measure     covered / total  coverage
 ==========  ===============  =========
-lines       3781 / 3802      99.4 %
-branches    4708 / 4737      99.4 %
+lines       3792 / 3811      99.5 %
+branches    4723 / 4749      99.5 %
 ==========  ===============  =========
 
 The least covered files were:
@@ -53,7 +53,7 @@ The least covered files were:
 ============================  ======  ========
 file                          lines   branches
 ============================  ======  ========
-``mq_window_manager.v``       94.4 %  94.3 %
+``mq_window_manager.v``       95.3 %  95.3 %
 ``mq_radius_mem.v``           97.7 %  97.6 %
 ``mq_peeler_walk.v``          99.3 %  98.9 %
 ``mq_frame.v``                99.1 %  99.2 %

@@ -44,7 +44,7 @@ Targets not yet met or measured
    * - setup before placement, full-size netlist
      - Met before placement, after two attempts that missed it. make timing buffers each full-size netlist (mem at D_MAX = 17, lsx at D_MAX = 11) with the resizer's pre-placement buffering before it times it, and it times the paths from rst_n with the rest. No wire is counted before placement, so the figures are optimistic. On the design as it is now the worst setup slack at WC is 319.6 ps in the mem build (9,564 buffers, no failing end, no end within a tenth of the period, the worst into the union-find unit's forwarding register) and 36.0 ps in the lsx build (10,059 buffers, no failing end, 150 ends within a tenth of the period, the worst into the growth issue's first-stage slot). The lsx build has little in reserve, and small changes elsewhere move its paths: the mends of the overflow scan and the watchdog alone left it failing by 17.2 ps on a path from the commit filter's ``ce_ready`` into the radius clear locate, which the tree walk's running flag now keeps out (:doc:`verification`, timing before placement). The stop request of the record master, which comes from s_axis_tvalid, s_axis_tlast and the APB access phase without a register, is not among the ends within a tenth of the period. Before the fix of the earlier design the mem build failed by 345.7 ps at 80 ends, on a path from the peeler's issue choice (the tree walk's state register) through the window address, the growth engine's locate and the bank address arithmetic into the radius memory's read address and enable pins (27 to 32 logic cells). Registering the peeler's requests left a failure of 113.5 ps at 15 ends from the growth engine's status results through the locate that the peeler's reads shared with the visits, and a locate of the peeler's own removed it (:doc:`microarchitecture`, search pipeline and peeler reads located by the issue). The lsx build had failed by 480.2 ps at 167 ends on the design before the area cuts, mostly on the same read address and enable.
    * - CI time of about half an hour
-     - Met. The last .ci/run, on a clean clone of the design as it is now with an empty HOME and nothing else running, took 23 minutes on eight cores: lint 9 s, elab 10 s, formal 197 s, coverage 372 s, mutants 418 s and test 384 s. Earlier runs took 29 minutes beside the end of a layout and 45 minutes beside six top-level runs, so the figure depends mostly on the load of the machine, and a run on a busy machine can take it over half an hour.
+     - Met. The last .ci/run, on a clean clone of the design as it is now with an empty HOME and nothing else running, took 27 minutes on eight cores: lint 11 s, elab 11 s, formal 218 s, coverage 547 s, mutants 462 s and test 372 s. Earlier runs took 29 minutes beside the end of a layout and 45 minutes beside six top-level runs, so the figure depends mostly on the load of the machine, and a run on a busy machine can take it over half an hour.
    * - mutation waivers (at most two)
      - Missed. Of the 37 rows of dv/mutants/mutants.tsv, 34 are killed and 3 (m03, m09 and m40) are waived as proved equivalent by dv/mutants/equiv.sh, one more than the two allowed. No test can kill an equivalent row (:doc:`mutation`).
    * - peel budget (400 cycles per job on average, 750 at the 99th percentile)

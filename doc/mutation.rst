@@ -7,7 +7,7 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test faults. Each is one l
 
 A row that survives gets a test that kills it or is proved equivalent to the design with ``dv/mutants/equiv.sh``. At most two rows may be waived as equivalent, each with its reason in the waiver column of the table. A row leaves the table only if it no longer builds or its line is gone. ``dv/mutants/run.sh`` prints every waived row with its reason and the number of waived survivors, and fails on a survivor without a waiver, a stale row or a test that fails on the unchanged RTL. It does not compare the number of waived rows with the limit.
 
-The results are those of the last ``make mutants``, run by ``.ci/run`` on the design as it is now over all 37 rows (340 s):
+The results are those of the last ``make mutants``, run by ``.ci/run`` on the design as it is now over all 37 rows (462 s):
 
 ==========  =====  ======================================================================================
 outcome     rows   rows

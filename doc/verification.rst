@@ -170,35 +170,35 @@ variable          default         effect
 
 A test passes only when it exits cleanly with its own ``PASS NAME`` line. A time-out, a crash, a build failure or a log with no PASS line is a failure, also for a test listed in ``dv/known_failures.txt``. The logs are kept in ``build/tests/NAME.log``. On a shared machine ``make test TEST_JOBS=4 BUILD_JOBS=1`` keeps the run to four compile jobs, and ``make coverage COVERAGE_JOBS=4 BUILD_JOBS=1`` does the same for the coverage run.
 
-``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the design as it is now with an empty HOME, took 20 minutes on the eight cores of the build machine, with nothing else running:
+``.ci/run`` calls ``make lint``, ``elab``, ``formal``, ``coverage``, ``mutants`` and ``test`` one after the other, prints the time of each and runs all of them even when one fails. The last ``.ci/run``, on a clean clone of the design as it is now with an empty HOME, took 27 minutes on the eight cores of the build machine, with nothing else running:
 
 ==================  ==============
 step                time
 ==================  ==============
-``make lint``       8 s
-``make elab``       9 s
-``make formal``     159 s
-``make coverage``   361 s
-``make mutants``    340 s
-``make test``       323 s
+``make lint``       11 s
+``make elab``       11 s
+``make formal``     218 s
+``make coverage``   547 s
+``make mutants``    462 s
+``make test``       372 s
 ==================  ==============
 
-``make formal`` runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail. In the run above every task passed, and the step took as long as its two longest tasks:
+``make formal`` runs the tasks of all proofs side by side, ``FORMAL_JOBS`` at a time (every core by default), and prints one line per task with its result, engine, bound and time, then the count of passed and failed proofs and the wall-clock time of the step. A proof passes only when all its tasks pass. ``FORMAL_TIMEOUT`` (600 s) limits the CPU time of every process of a task, so a task that only waits for a core on a busy machine is not failed for it, and ``FORMAL_WALL_TIMEOUT`` (three times as long) stops a task that hangs. A task stopped by either limit, an undecided proof and a tool error all fail. In the run above every task passed, and the step took about as long as its longest task:
 
 ================================  ======  ======  ======
 proof                             prove   sums    cover
 ================================  ======  ======  ======
-mq_commit_filter                  6 s             4 s
-mq_fifo                           1 s             0 s
-mq_history                        25 s            59 s
-mq_job_queue                      10 s            4 s
-mq_union_find                     197 s   185 s   62 s
-mq_union_find_one_port            91 s    53 s    25 s
-mq_window_manager                 49 s            12 s
-mq_window_manager_two_patches     54 s            3 s
+mq_commit_filter                  8 s             5 s
+mq_fifo                           2 s             1 s
+mq_history                        29 s            57 s
+mq_job_queue                      11 s            6 s
+mq_union_find                     187 s   215 s   63 s
+mq_union_find_one_port            103 s   47 s    28 s
+mq_window_manager                 66 s            10 s
+mq_window_manager_two_patches     88 s            3 s
 ================================  ======  ======  ======
 
-The tasks add up to 1,146 s, against 1,625 s for the whole step when the proofs ran one after another on an earlier design. The coverage and mutation steps are now the longest. Both build their testbenches again from scratch (the coverage builds with instrumentation, and each mutation row in its own copy), and a compiler cache shared by the builds could shorten them, but we did not try it.
+The tasks add up to 929 s, against 1,625 s for the whole step when the proofs ran one after another on an earlier design. The coverage and mutation steps are now the longest. Both build their testbenches again from scratch (the coverage builds with instrumentation, and each mutation row in its own copy), and a compiler cache shared by the builds could shorten them, but we did not try it.
 
 Gate-level check
 ----------------

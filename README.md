@@ -65,10 +65,10 @@ The SRAM rows count the RAM wrappers of the RTL and the ASAP7 macros they map to
 | reaction time at d = 17, same run and 4-bit weights | 1,505, 2,783 and 3,018 cycles at the 50th, 99th and 100th percentile; the shot at the 99th percentile waits 1,597 cycles for the jobs ahead and spends 587 in the grow phase and 523 in the peel of its last job | 2,665 cycles at the 99th percentile | `make perf` |
 | cycles per job at d = 17, same run and 4-bit weights (mean / 99th percentile) | load 104 / 133, grow 807 / 1,518, peel 707 / 1,060, clear 84 / 118 | 150 / 150, 700 / 1,200, 400 / 750 and 100 / 150 (budgets) | `make perf` |
 | 4-bit against real weights, logical error per round, circuit noise p = 0.3 %, d = 5, 7 and 9, X and Z basis, 3.3 million shots | ratio 1.091 to 1.199, the highest at d = 9 in the Z basis (95 % interval 1.174 to 1.224), every half-width at most 0.029; 4-bit rate per round 9.20, 3.61 and 1.39 x 1e-4 (X) and 9.18, 3.51 and 1.38 x 1e-4 (Z) at d = 5, 7 and 9 | ratio at most 1.25, rate falling with d | `make accuracy` |
-| line and branch coverage of `rtl/` | 99.5 % of lines and 99.4 % of branches over 159 unit and top-level tests | 90 % | `make coverage` |
+| line and branch coverage of `rtl/` | 99.5 % of lines and 99.5 % of branches over 159 unit and top-level tests | 90 % | `make coverage` |
 | unit and top-level tests | 170 passed, 0 failed, none listed as known failures | | `make test` |
 | deliberate test faults (mutants) | 34 of 37 killed, 3 waived as proved equivalent, one more than the two allowed | at most two waived | `make mutants` |
-| CI run on a clean clone | 20 minutes on eight cores: lint 8 s, elab 9 s, formal 159 s, coverage 361 s, mutants 340 s, test 323 s | about half an hour | `.ci/run` |
+| CI run on a clean clone | 27 minutes on eight cores: lint 11 s, elab 11 s, formal 218 s, coverage 547 s, mutants 462 s, test 372 s | about half an hour | `.ci/run` |
 | gate level, synthesized mem netlist | leaves reset from X with every control output known; top_random_d3_x_cc passes against the model (46,855 cycles) | | `make gate` |
 | proofs | FIFO, job queue and history unbounded; the three block invariants bounded at d = 3 (the forest to 16 cycles with both union ports driven, which checks a link from each port, and 16 with one, the round order to 27 and the commit boundary to 8), and the two-patch record order of the window manager to 27 | | `make formal` |
 
